@@ -1,0 +1,5 @@
+`verilator_config
+// Unused result count of the write-order FIFO in the sys multiplexer is left open by design
+lint_off -rule PINCONNECTEMPTY
+// The reset synchronizer's flops are clocked by the clock and cleared by the raw reset by design
+lint_off -rule SYNCASYNCNET -file "*/arn_reset_sync.sv"

@@ -1,0 +1,20 @@
+pkg/arn_pkg.sv
+common/arn_fifo.sv
+common/arn_skid.sv
+common/arn_rr_arb.sv
+common/arn_reset_sync.sv
+common/arn_ram_sp.sv
+common/arn_ram_1r1w.sv
+common/arn_sys_mux.sv
+units/arn_csr.sv
+units/arn_cmd.sv
+units/arn_bt.sv
+units/arn_alloc.sv
+units/arn_hz.sv
+units/arn_app.sv
+units/arn_fch.sv
+units/arn_qk.sv
+units/arn_smx.sv
+units/arn_pv.sv
+units/arn_mrg.sv
+top/arn_top.sv

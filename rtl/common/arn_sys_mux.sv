@@ -1,0 +1,188 @@
+// m_axi_sys multiplexer
+
+module arn_sys_mux #(
+    parameter type rd_req_t = arn_pkg::sys_rd_req_t,
+    parameter type rd_rsp_t = arn_pkg::sys_rd_rsp_t,
+    parameter type wr_req_t = arn_pkg::sys_wr_req_t,
+    parameter type wr_rsp_t = arn_pkg::sys_wr_rsp_t,
+    parameter type axi_req_t = arn_pkg::sys_axi_req_t,
+    parameter type axi_rsp_t = arn_pkg::sys_axi_rsp_t,
+    parameter int unsigned RD_N = arn_pkg::SYS_RD_CLIENTS,
+    parameter int unsigned WR_N = arn_pkg::SYS_WR_CLIENTS,
+    parameter logic [RD_N-1:0] RD_LOW_PRIO = '0
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  rd_req_t [RD_N-1:0]  rd_req_i,
+    output rd_rsp_t [RD_N-1:0]  rd_rsp_o,
+    input  wr_req_t [WR_N-1:0]  wr_req_i,
+    output wr_rsp_t [WR_N-1:0]  wr_rsp_o,
+    output axi_req_t            axi_req_o,
+    input  axi_rsp_t            axi_rsp_i
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned RD_IDX_W = $clog2(RD_N > 1 ? RD_N : 2);
+  localparam int unsigned WR_IDX_W = $clog2(WR_N > 1 ? WR_N : 2);
+  localparam int unsigned W_ORDER_DEPTH = 4;
+
+  // Read address arbitration, low-priority clients only when no other asks
+  logic [RD_N-1:0] ar_req;
+  logic [RD_N-1:0] ar_req_hi;
+  logic [RD_N-1:0] ar_pick;
+  logic [RD_N-1:0] ar_grant;
+  logic [RD_IDX_W-1:0] ar_idx;
+  logic ar_in_ready;
+  sys_axi_ax_t ar_in;
+
+  for (genvar i = 0; i < RD_N; i++) begin : g_ar_req
+    assign ar_req[i] = rd_req_i[i].ar_valid;
+  end
+  assign ar_req_hi = ar_req & ~RD_LOW_PRIO;
+  assign ar_pick = (ar_req_hi != '0) ? ar_req_hi : ar_req;
+
+  arn_rr_arb #(
+      .N(RD_N)
+  ) u_ar_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ar_pick),
+      .advance_i  (ar_in_ready),
+      .grant_o    (ar_grant),
+      .grant_idx_o(ar_idx)
+  );
+
+  always_comb begin
+    ar_in = '0;
+    ar_in.id = SYS_ID_W'(ar_idx);
+    ar_in.addr = rd_req_i[ar_idx].ar.addr;
+    ar_in.len = rd_req_i[ar_idx].ar.len;
+    ar_in.size = 3'd4;
+    ar_in.burst = BURST_INCR;
+  end
+
+  arn_skid #(
+      .T(sys_axi_ax_t)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_req != '0),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ar_in),
+      .out_valid_o(axi_req_o.ar_valid),
+      .out_ready_i(axi_rsp_i.ar_ready),
+      .out_data_o (axi_req_o.ar)
+  );
+
+  // Read data routed by ID
+  logic [RD_IDX_W-1:0] r_idx;
+  assign r_idx = RD_IDX_W'(axi_rsp_i.r.id);
+
+  for (genvar i = 0; i < RD_N; i++) begin : g_rd_rsp
+    assign rd_rsp_o[i].ar_ready = ar_in_ready && ar_grant[i];
+    assign rd_rsp_o[i].r_valid = axi_rsp_i.r_valid && (r_idx == RD_IDX_W'(i));
+    assign rd_rsp_o[i].r.data = axi_rsp_i.r.data;
+    assign rd_rsp_o[i].r.resp = axi_rsp_i.r.resp;
+    assign rd_rsp_o[i].r.last = axi_rsp_i.r.last;
+  end
+  assign axi_req_o.r_ready = rd_req_i[r_idx].r_ready;
+
+  // Write address arbitration
+  logic [WR_N-1:0] aw_req;
+  logic [WR_N-1:0] aw_grant;
+  logic [WR_IDX_W-1:0] aw_idx;
+  logic aw_in_ready;
+  logic aw_take;
+  logic order_ready;
+  sys_axi_ax_t aw_in;
+
+  for (genvar i = 0; i < WR_N; i++) begin : g_aw_req
+    assign aw_req[i] = wr_req_i[i].aw_valid;
+  end
+
+  arn_rr_arb #(
+      .N(WR_N)
+  ) u_aw_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (aw_req),
+      .advance_i  (aw_take),
+      .grant_o    (aw_grant),
+      .grant_idx_o(aw_idx)
+  );
+
+  always_comb begin
+    aw_in = '0;
+    aw_in.id = SYS_ID_W'(aw_idx);
+    aw_in.addr = wr_req_i[aw_idx].aw.addr;
+    aw_in.len = wr_req_i[aw_idx].aw.len;
+    aw_in.size = 3'd4;
+    aw_in.burst = BURST_INCR;
+  end
+
+  assign aw_take = (aw_req != '0) && aw_in_ready && order_ready;
+
+  arn_skid #(
+      .T(sys_axi_ax_t)
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_req != '0 && order_ready),
+      .in_ready_o (aw_in_ready),
+      .in_data_i  (aw_in),
+      .out_valid_o(axi_req_o.aw_valid),
+      .out_ready_i(axi_rsp_i.aw_ready),
+      .out_data_o (axi_req_o.aw)
+  );
+
+  // Lock W to the order of address grants
+  logic [WR_IDX_W-1:0] w_idx;
+  logic w_idx_valid;
+  logic w_done;
+
+  arn_fifo #(
+      .T    (logic [WR_IDX_W-1:0]),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_take),
+      .in_ready_o (order_ready),
+      .in_data_i  (aw_idx),
+      .out_valid_o(w_idx_valid),
+      .out_ready_i(w_done),
+      .out_data_o (w_idx),
+      .count_o    ()
+  );
+
+  assign axi_req_o.w_valid = w_idx_valid && wr_req_i[w_idx].w_valid;
+  assign axi_req_o.w = wr_req_i[w_idx].w;
+  assign w_done = axi_req_o.w_valid && axi_rsp_i.w_ready && wr_req_i[w_idx].w.last;
+
+  // Write responses routed by ID
+  logic [WR_IDX_W-1:0] b_idx;
+  assign b_idx = WR_IDX_W'(axi_rsp_i.b.id);
+
+  for (genvar i = 0; i < WR_N; i++) begin : g_wr_rsp
+    assign wr_rsp_o[i].aw_ready = aw_take && aw_grant[i];
+    assign wr_rsp_o[i].w_ready = w_idx_valid && (w_idx == WR_IDX_W'(i)) && axi_rsp_i.w_ready;
+    assign wr_rsp_o[i].b_valid = axi_rsp_i.b_valid && (b_idx == WR_IDX_W'(i));
+    assign wr_rsp_o[i].b_resp = axi_rsp_i.b.resp;
+  end
+  assign axi_req_o.b_ready = wr_req_i[b_idx].b_ready;
+
+`ifndef SYNTHESIS
+  a_r_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.r_valid |-> 32'(axi_rsp_i.r.id) < RD_N);
+  a_b_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.b_valid |-> 32'(axi_rsp_i.b.id) < WR_N);
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(axi_req_o.ar));
+`endif
+
+endmodule
