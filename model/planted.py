@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Run each model once per deliberate test bug and expect the checker to find it.
+
+Every row below is a deliberate test bug, applied to a copy of a model in the
+build folder. The models themselves are never changed.
+"""
+
+import subprocess
+import sys
+from pathlib import Path
+
+PLANTED = [
+    ("lifecycle", "read of the gated row before its write response",
+     "& !(pages[jobs[s].reg[lp]].gated & jobs[s].reg[lp] = jobs[s].tail)", ""),
+    ("lifecycle", "free not deferred while a read is pending",
+     "if pages[p].hz > 0 then\n    pages[p].deferred := true;",
+     "if false then\n    pages[p].deferred := true;"),
+    ("lifecycle", "acknowledgement before old-epoch retirement",
+     "ackpending & !oldjobs(1 - cur)\n==>", "ackpending\n==>"),
+    ("lifecycle", "child of a FORK not reserved at dispatch",
+     "      seqs[c].st := SChild;\n      seqs[c].used := true;\n", ""),
+    ("lifecycle", "copy source registered after its count is released",
+     "        pages[old].hz := pages[old].hz + 1;\n        if pages[old].cnt > 0 then",
+     "        if pages[old].cnt > 0 then"),
+    ("pipeline", "no forwarding in the count read-modify-write",
+     "if s2.valid & s2.page = s1.page then", "if false then"),
+    ("pipeline", "fill does not merge a block-table write still in flight",
+     "if wvalid then fdata[went] := wval; endif;", ""),
+    ("pipeline", "write does not update a fill in flight of the same line",
+     "if fvalid then fdata[e] := v; endif;", ""),
+    ("pipeline", "free not deferred by the tracker",
+     "if k != 0 & hz[k].pend > 0 then", "if false then"),
+    ("pipeline", "deferred free never pushed back",
+     "        if hz[i].deferred then\n          push_page(hz[i].page);",
+     "        if false then\n          push_page(hz[i].page);"),
+]
+
+
+def run(build, model, old, new, index):
+    text = Path(f"{model}.m").read_text()
+    if old not in text:
+        return "text to change not found"
+    folder = Path(build) / "planted"
+    folder.mkdir(parents=True, exist_ok=True)
+    src = folder / f"{model}_{index}.m"
+    src.write_text(text.replace(old, new, 1))
+    csrc = src.with_suffix(".c")
+    exe = src.with_suffix("")
+    subprocess.run(["rumur", "--deadlock-detection", "stuck", "--output", str(csrc), str(src)],
+                   check=True, capture_output=True)
+    subprocess.run(["cc", "-O2", "-mcx16", "-std=gnu11", "-o", str(exe), str(csrc), "-lpthread"],
+                   check=True, capture_output=True)
+    try:
+        out = subprocess.run([str(exe)], capture_output=True, text=True, timeout=300).stdout
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    if "No error found" in out:
+        return "missed"
+    for line in out.splitlines():
+        if "failed" in line or "out-of-range" in line or "deadlock" in line:
+            return "caught: " + line.strip()
+    return "caught"
+
+
+def main():
+    build = sys.argv[1] if len(sys.argv) > 1 else "build"
+    missed = 0
+    for index, (model, what, old, new) in enumerate(PLANTED):
+        result = run(build, model, old, new, index)
+        print(f"planted {index} [{model}] {what}: {result}")
+        if not result.startswith("caught"):
+            missed += 1
+    print(f"planted: {len(PLANTED) - missed} caught, {missed} missed")
+    return 1 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
