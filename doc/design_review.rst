@@ -1,0 +1,227 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the customer's requirements by reviewers
+who had no part in it. They worked concrete cases through
+the plan, recomputed its budgets, and reported only faults that they could show
+with a failing case. Every fix below is part of the architecture and of the
+interface specification. A second review of the plan settled five more cases
+(S1 to S5), which the interface specification states as rules.
+
+The last column names the test or run that covers each finding. Tests named there
+are in ``dv/top/test_main.py`` and run with ``make test``. Their current results are
+in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
+has no covering test in this release, and the entry says which feature it waits
+for.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - A global job at ``t`` = 41 on an idle engine. The page list reaches the
+       read side while the new K and V are still being read, so nothing gates the
+       tail page, and row 9 is read before token 41 is written.
+     - Data corruption
+     - The append request enters the gate table when it is accepted, and the tail
+       page is handed to the read side only after that. The entry clears on the
+       last B response or when the append is dropped.
+     - ``test_r1_slow_sys_fast_kv`` (slow ``m_axi_sys``, fast KV ports) with the
+       KV-port monitor that fails on a read of row ``t`` before its B response
+   * - R2
+     - After a fork that shares tail page X, one sharer's job drops its reference
+       and registers X as a copy source only about 240 cycles later. The sibling
+       closes in between, X is freed and reused by another sequence, and the copy
+       carries foreign data. The late registration can also find the in-flight
+       tracker full of later pages and hang.
+     - Data corruption, hang
+     - The copy source is registered in job order before its count is touched.
+       An atomic release-if-shared decides the copy, and the copy's last read
+       retires the registration.
+     - Not written yet. Waits for fork and copy-on-write, and for the
+       page-lifecycle protocol model (``make model``)
+   * - R3
+     - A commit shrinks a window while an old-epoch job of the same ring waits
+       behind a full in-flight tracker. The walker remaps the ring and frees
+       pages, which are reused. The old job then remaps the ring back and reads
+       reused pages, and the committed count ends low.
+     - Data corruption, hang
+     - A flip marker travels with the job stream. The walker starts on a layer
+       only after the marker has passed and the old epoch has drained. A ring is
+       remapped only forward. S5 refines this.
+     - Not written yet. Waits for local layers and window resize
+   * - R4
+     - A job of 4 query heads whose outputs are packed 1 KB apart writes 2 KB and
+       overwrites the next job's heads.
+     - Data corruption
+     - The engine writes exactly 256 B per head of the pass.
+     - ``test_r4_packed_four_head_outputs`` and ``test_head_counts_adjacent``
+       (1, 4, 8, 12 and 16 heads back to back, guard bytes checked)
+   * - R5
+     - The tail and the interrupt move when the record's W beat is accepted. On a
+       real interconnect the host then reads the previous lap's record.
+     - Data corruption seen by software
+     - ``CQ_TAIL`` and ``irq_ring`` move only after the record's B response. The
+       latency target is still measured to the last W beat, and the time to the
+       interrupt is reported beside it.
+     - ``test_r5_slow_write_response`` (write responses 400 to 600 cycles late,
+       ``CQ_TAIL`` polled against each record's B response)
+   * - R6
+     - ABORT of a sequence on ring 0 drains its jobs while ring 2 admits another
+       job of it, which reads pages the close has freed or leaks a new page. FORK
+       has the same race and can be starved.
+     - Data corruption, leak
+     - CLOSE and ABORT set a closing flag, and FORK a forking flag, at dispatch.
+       Until the command completes, the sequence's jobs from every ring complete
+       at once with ``ST_ABORTED`` or ``ST_RETRY``.
+     - Not written yet. The CLOSE case can run on this release, and the FORK case
+       waits for fork
+   * - R7
+     - A copy-source read returns SLVERR. The job fails, but the sequence is not
+       faulted, and later jobs read the uncopied rows of the new tail page.
+     - Data corruption
+     - A read error on a copy source faults the sequence. The specification goes
+       further and faults it on any read or write error of its jobs.
+     - Not written yet. Waits for copy-on-write
+   * - R8
+     - Both KV ports land a 64 B beat in the same single-port lane in one cycle,
+       about one cycle in eight, with nowhere to hold the second. Landing priority
+       leaves reads about 1.1 (FP8) and 1.0 (BF16) times the data rate.
+     - Data error, or a miss of the 85% target
+     - Each port collects four beats into a 256 B landing word and writes whole
+       words. Compute reads whole words, and bursts sit on 256 B boundaries.
+     - Not written yet. The throughput test waits for FP8 and local layers
+   * - R9
+     - The latency budget left out the cold block-table read ahead of the new K and
+       V read, the query read queued ahead of it, and the gate holding the whole
+       tail page. Worked through, a cold FP8 job takes about 1,680 cycles.
+     - Target miss
+     - The new K and V are read at dispatch, block-table and K and V reads go ahead
+       of query reads, and only the burst that holds the written row is gated. The
+       cold BF16 case (about 1,590 cycles) is a predicted miss and stays on the
+       known-issues list with its measured figure.
+     - ``test_latency_warm`` and ``test_latency_cold`` (BF16). The FP8 cases wait
+       for FP8
+   * - R10
+     - The plan flushed subnormals. With V drawn from N(0, 1), about 1% of E4M3
+       values are subnormal, and zeroing them misses the accuracy target about 12
+       times over.
+     - Data error
+     - FP8 subnormals are decoded exactly and BF16 subnormals are kept.
+     - Not written yet. The FP8 accuracy test waits for FP8. The score unit's own
+       testbench with subnormal operands is not written yet
+   * - R11
+     - A commit with nothing in flight copies about 68 Kbit of shadow before the
+       flip, which delays the acknowledgement about 1,100 cycles against 256. The
+       acknowledgement can also wait behind 256 output beats.
+     - Target miss
+     - The inactive bank is the shadow, so a commit only checks and flips, and
+       changed entries are copied after the flip. Records pass output bursts at
+       burst boundaries, and output bursts are at most 64 beats.
+     - Not written yet. Both cases (idle, and under full output traffic) can run
+       on this release
+   * - R12
+     - The accumulator loop as planned is a shift of 0 to 45 bits and a 46-bit add
+       in one cycle, about 2.45 to 2.6 ns against 2.5 ns at the slow corner.
+     - Timing closure fails
+     - The loop either shifts or adds in a cycle, never both, and the value array
+       stalls one token per shift.
+     - Not run yet. Needs synthesis and timing of the full design at 400 MHz, and
+       a top-level test that forces many rescales
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - An FP8 sequence holds 100 keys stored as ``k`` / 0.5. A commit changes
+       ``K_SCALE`` to 0.25, which the plan allowed at any time, and every later
+       job dequantizes the old keys with the new scale.
+     - Data error
+     - ``K_SCALE`` and ``V_SCALE`` may change only while no sequence is open, else
+       the commit completes with ``ST_CONFIG_INVALID``. The softmax scale may
+       change at any time.
+     - Not written yet. Waits for FP8
+   * - S2
+     - The interconnect interleaves the R beats of two bursts with different ARIDs,
+       as AXI allows. A landing path that expects each burst whole puts a beat of
+       one burst into the other's word.
+     - Data corruption
+     - Read data may interleave between IDs on every manager. The engine
+       assembles each landing word by burst tag.
+     - Not written yet. Needs a memory model that interleaves R beats of
+       different IDs
+   * - S3
+     - Sequence 5 has a job in flight. FORK of 5 on ring 0 passes its checks and
+       waits for the drain, and CLOSE of 5 on ring 1 does the same, because the
+       flags only turn jobs away. When the job retires, the close walk frees the
+       unshared pages and the fork walk then copies the old entries into the
+       child and raises their counts. Those pages are free and referenced at once.
+     - Data corruption
+     - A control command is held at its ring head, setting no flag, while its
+       sequence (parent or child for FORK) has another control command in
+       progress. It checks the sequence's state again before it starts.
+     - Not written yet. The CLOSE case can run on this release
+   * - S4
+     - A commit grows a window from ``R`` = 9 to 17 while an OPEN on another ring
+       has reserved 9 pages per local table but has not completed. The grow counts
+       only the sequences open at the flip, and the new sequence later releases 17
+       per table at its close. The committed count falls below the pages promised,
+       and a ring can find the pool empty.
+     - Hang, data corruption
+     - The flip of a window-changing commit is held while any OPEN, FORK, CLOSE or
+       ABORT is between its first reservation change and its completion.
+     - Not written yet. Waits for local layers and window resize
+   * - S5
+     - After a shrink, the first job of each ring remaps the ring itself, which
+       takes several block-table round trips. Because the block-table stage works
+       in job order, every job behind it waits, a dispatch bubble for other
+       sequences that the requirements rule out.
+     - Target miss
+     - After a shrink, jobs use the ring length in the table header with their new
+       ``W``, which needs no page outside the old ring. The background walker does
+       the remap and the page releases in short steps that yield to jobs.
+     - Not written yet. Waits for window resize
+
+Protocol models
+===============
+
+The page-lifecycle models (``make model``) found one more case in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - M1
+     - FORK of sequence 3 into sequence 7 is dispatched while 7 is closed and
+       waits for 3 to drain. OPEN of 7 on another ring then maps pages for 7. The
+       fork walker overwrites 7's tables with 3's entries, and the pages of the
+       OPEN are never freed.
+     - Leak, data corruption
+     - The FORK reserves the child at dispatch. A command naming the child is
+       held at its ring head until the FORK completes.
+     - ``make model`` (message model, and its planted check that removes the
+       reservation). Top-level test not written yet, it waits for FORK
+

@@ -1,0 +1,1760 @@
+==================================
+Arneb-ATTN interface specification
+==================================
+
+Arneb-ATTN computes decode attention over a paged key-value cache. A job is one
+decode step of one sequence, layer and KV head. It appends the new token's K and V
+to the sequence's cache, attends the keys that its layer allows, and writes BF16
+output for up to 16 query heads that share the KV head. You control the engine
+through registers on an AXI4-Lite port and through submission and completion rings
+in device memory. Descriptors, block tables, queries, new K and V, outputs and
+completion records travel on one 128-bit AXI4 manager (``m_axi_sys``). KV pages are
+read and appended on two 512-bit AXI4 managers (``m_axi_kv0`` and ``m_axi_kv1``).
+
+This document specifies what you see at the ports and registers. It is written so
+that a testbench and a reference model can be built from it without the RTL. A few
+features are specified here but not built in this release, and they are listed in
+`Implementation status`_.
+
+
+Sizes and conventions
+=====================
+
+Every size below is a field of the configuration struct ``arn_pkg::cfg_t``, which
+is the value parameter ``CFG`` of ``arn_top``. Targets hold at the defaults. The
+simulation configuration ``CFG_SIM`` differs only in ``POOL_PAGES`` (1,024).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Field
+     - Default
+     - What you see
+   * - ``NUM_SEQ``
+     - 256
+     - Sequence numbers 0 to 255
+   * - ``NUM_RINGS``
+     - 4
+     - Submission and completion ring pairs
+   * - ``MAX_LAYERS``
+     - 64
+     - Layers 0 to 63
+   * - ``MAX_KV_HEADS``
+     - 16
+     - KV heads 0 to 15 in each layer
+   * - ``POOL_PAGES``
+     - 65,536
+     - Largest size of each pool
+   * - ``HZ_ENTRIES``
+     - 64
+     - Local pool margin kept out of reservations
+   * - ``JOB_SLOTS``
+     - 32
+     - Jobs in the pipeline at once, and the range of append AWID values
+   * - ``KV_OUTSTANDING``
+     - 32
+     - Reads outstanding on each KV port, and the range of their ARID values
+   * - ``HEAD_DIM``
+     - 128
+     - Elements in every query, key, value and output row
+   * - ``HEADS_PER_PASS``
+     - 8
+     - Query heads computed in one pass over the pages
+   * - ``STAGING_SLOTS``, ``TC_ENTRIES``
+     - 32, 512
+     - Not visible except through performance
+
+Every structure in memory is little endian. BF16 and FP32 are the IEEE-754 based
+formats. FP8 is E4M3 with exponent bias 7, a largest finite value of 448,
+subnormals, no infinities, and NaN encoded as ``S.1111.111``. Addresses are 48
+bits wide, and the upper 16 bits of every 64-bit address field in memory are
+ignored.
+
+A position ``t`` is the index of a token in its sequence, counted from 0. A
+logical page ``p`` holds positions ``32p`` to ``32p+31``, and a position's row is
+``t mod 32``. Division in this document is integer division.
+
+
+Clock and reset
+===============
+
+The engine runs on ``clk_i`` at 400 MHz, and every port is synchronous to it.
+There is one clock and one reset domain, so a reset always applies to the whole
+engine. ``rst_ni`` is active low and asserted asynchronously.
+Its release is synchronized, so the engine leaves reset on the second rising edge
+of ``clk_i`` after ``rst_ni`` rises.
+
+While the engine is in reset, every VALID and READY that it drives is low, so no
+port accepts or starts a transfer. ``irq_ring`` and ``irq_error`` are low. A
+request that you present during reset or in the first cycle after it simply waits
+until the engine raises READY.
+
+A reset abandons every transaction in flight on the three managers. You must reset
+the interconnect and the memory with the engine, because a response that arrives
+after reset for a request issued before it is a protocol error. Memory is not
+changed by a reset, but a write that was in flight may have been partly done.
+
+After reset the engine is in the following state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - State after reset
+   * - Registers
+     - Reset values of `Register map`_. The scale table is not reset
+   * - Both configuration banks
+     - Layer table and ``NUM_LAYERS`` zero. ``EPOCH`` is 0
+   * - Pools
+     - Not initialized. ``POOL_READY`` is 0, every free and committed count is 0
+   * - Sequences
+     - All 256 closed, with no flag set
+   * - Rings
+     - Disabled, indices 0, not halted
+   * - Errors and interrupts
+     - ``ERR_STATUS`` 0, log empty, interrupts low
+   * - ``STATUS.IDLE``
+     - 1
+
+Because every sequence is closed after reset, the pages that block tables in memory
+name are meaningless. You must clear the block tables of a sequence (every entry
+0) before you open it again, and you must initialize the pools before the first
+descriptor.
+
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Port
+     - Kind
+     - Width
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low, asynchronous assertion
+   * - ``s_axil_*``
+     - AXI4-Lite subordinate
+     - 32-bit data, 16-bit address
+     - AXI4-Lite register port
+   * - ``m_axi_sys_*``
+     - AXI4 manager
+     - 128-bit data, 48-bit address, 4-bit ID
+     - Descriptors, block tables, queries, new K and V, outputs, records
+   * - ``m_axi_kv0_*``
+     - AXI4 manager
+     - 512-bit data, 48-bit address, 6-bit ID
+     - Page reads, K appends, copy-on-write writes
+   * - ``m_axi_kv1_*``
+     - AXI4 manager
+     - 512-bit data, 48-bit address, 6-bit ID
+     - Page reads, V appends, copy-on-write writes
+   * - ``irq_ring[3:0]``
+     - out
+     - 4
+     - Level, bit ``i`` high while completion ring ``i`` holds unconsumed records
+   * - ``irq_error``
+     - out
+     - 1
+     - Level, high while an enabled error status bit is set
+
+The AXI signals carry the standard names with the port as prefix. The following
+table lists them per channel. Signals marked in are inputs of the engine. On the
+managers ``awid``, ``bid``, ``arid`` and ``rid`` are 4 bits wide on ``m_axi_sys``
+and 6 bits on the KV ports, and ``wdata``, ``wstrb`` and ``rdata`` are 128, 16 and
+128 bits on ``m_axi_sys`` and 512, 64 and 512 bits on the KV ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Channel
+     - Signals (width)
+   * - s_axil AW
+     - ``awaddr`` (16), ``awprot`` (3, ignored), ``awvalid``, ``awready`` (out)
+   * - s_axil W
+     - ``wdata`` (32), ``wstrb`` (4), ``wvalid``, ``wready`` (out)
+   * - s_axil B
+     - ``bresp`` (2, out), ``bvalid`` (out), ``bready``
+   * - s_axil AR
+     - ``araddr`` (16), ``arprot`` (3, ignored), ``arvalid``, ``arready`` (out)
+   * - s_axil R
+     - ``rdata`` (32, out), ``rresp`` (2, out), ``rvalid`` (out), ``rready``
+   * - manager AW
+     - ``awid``, ``awaddr`` (48), ``awlen`` (8), ``awsize`` (3), ``awburst`` (2),
+       ``awlock``, ``awcache`` (4), ``awprot`` (3), ``awvalid``, ``awready`` (in)
+   * - manager W
+     - ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready`` (in)
+   * - manager B
+     - ``bid`` (in), ``bresp`` (2, in), ``bvalid`` (in), ``bready``
+   * - manager AR
+     - ``arid``, ``araddr`` (48), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2),
+       ``arlock``, ``arcache`` (4), ``arprot`` (3), ``arvalid``, ``arready`` (in)
+   * - manager R
+     - ``rid`` (in), ``rdata`` (in), ``rresp`` (2, in), ``rlast`` (in),
+       ``rvalid`` (in), ``rready``
+
+Register port
+-------------
+
+Reads and writes are independent, and each has at most one response outstanding.
+AW and W may arrive in either order. Byte strobes apply to every writable field.
+Address bits [1:0] are ignored. An address that names no register reads 0, ignores
+writes, and responds OKAY. Every response is OKAY.
+
+Manager ports
+-------------
+
+Every burst is INCR, never crosses a 4 KB boundary, and carries ``AxLOCK`` 0,
+``AxCACHE`` 0b0011 and ``AxPROT`` 0. The engine accepts responses of different IDs
+in any order, and read beats of different IDs may interleave on every manager. The
+engine keeps the data of each burst apart by its ID.
+
+The engine holds room for all the data of a read before it issues the address, so
+it never needs another transfer to complete before it takes R. On the KV ports
+``RREADY`` is high at all times outside reset. ``BREADY``, and ``RREADY`` on
+``m_axi_sys``, may be low for a few cycles, but they never wait for another
+transfer to complete.
+
+.. list-table:: Use of ``m_axi_sys``
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Traffic
+     - ID
+     - Form
+   * - Descriptor reads
+     - AR 0
+     - Up to four 64 B descriptors in one burst, never past the end of the ring
+   * - Block-table reads
+     - AR 1
+     - 16 B beats
+   * - New K and V reads
+     - AR 2
+     - 256 B each
+   * - Query reads
+     - AR 3
+     - 256 B per query head, only heads below ``num_heads``
+   * - Block-table writes
+     - AW 0
+     - 16 B beats, partial strobes allowed
+   * - Outputs and records
+     - AW 1
+     - Full strobes, bursts of at most 64 beats
+
+Beats on ``m_axi_sys`` are 16 B (``AxSIZE`` 4). Query reads have the lowest
+priority among the reads.
+
+.. list-table:: Use of ``m_axi_kv0`` and ``m_axi_kv1``
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Traffic
+     - ID
+     - Form
+   * - Page reads
+     - AR 0 to 31
+     - Live rows only, at most 1 KB, on 256 B boundaries, never crossing a 1 KB
+       boundary. K rows and V rows are never in one burst. Either port may be used
+   * - K append
+     - AW job slot
+     - One row on ``m_axi_kv0``, 256 B (BF16, ``AWLEN`` 3) or 128 B (FP8,
+       ``AWLEN`` 1), full strobes
+   * - V append
+     - AW job slot
+     - The same row of the V half, on ``m_axi_kv1``
+   * - Copy-on-write
+     - AW job slot
+     - Whole rows of the new page, at most 1 KB per burst, never crossing 1 KB,
+       full strobes, on either port
+
+Beats on the KV ports are 64 B (``AxSIZE`` 6). A page read burst in an FP8 page can
+include one dead row next to a live one, because FP8 rows come in pairs of 256 B.
+
+
+Register map
+============
+
+Access types are RO (read only), RW (read and write), W1C (write 1 to clear) and
+W1P (write 1 to start an action, reads 0). Bits that a table does not list are
+reserved, read 0 and ignore writes. Registers marked shadow belong to the
+configuration that the next COMMIT makes active (see `Configuration and epochs`_).
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 24 10 8 12 37
+
+   * - Offset
+     - Register and field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``ID``
+     - [31:0]
+     - RO
+     - 0x41524E42
+     - ASCII "ARNB"
+   * - 0x004
+     - ``VERSION``
+     - [31:0]
+     - RO
+     - 0x00010000
+     - Major version in [31:16], minor in [15:0]
+   * - 0x008
+     - ``CTRL.ENABLE``
+     - [0]
+     - RW
+     - 0
+     - Descriptors are read from the rings only while set
+   * -
+     - ``CTRL.POOL_INIT``
+     - [1]
+     - W1P
+     - 0
+     - Initialize both pools from the pool size registers
+   * - 0x00C
+     - ``STATUS.POOL_READY``
+     - [0]
+     - RO
+     - 0
+     - Pools are initialized
+   * -
+     - ``STATUS.INIT_BUSY``
+     - [1]
+     - RO
+     - 0
+     - Pool initialization in progress
+   * -
+     - ``STATUS.COMMIT_BUSY``
+     - [2]
+     - RO
+     - 0
+     - The shadow is being refreshed after a flip, and shadow writes are dropped
+   * -
+     - ``STATUS.IDLE``
+     - [3]
+     - RO
+     - 1
+     - No job or command is in progress and no descriptor is waiting in the engine
+   * - 0x010
+     - ``EPOCH``
+     - [15:0]
+     - RO
+     - 0
+     - Epoch of the active configuration, wraps at 2^16
+   * - 0x014
+     - ``KV_BASE_LO``
+     - [31:0]
+     - RW
+     - 0
+     - Base of the KV page area, bits [31:0]. Bits [13:0] must be 0
+   * - 0x018
+     - ``KV_BASE_HI``
+     - [15:0]
+     - RW
+     - 0
+     - Base of the KV page area, bits [47:32]
+   * - 0x01C
+     - ``PAGE_CFG.PAGE_16K``
+     - [0]
+     - RW
+     - 0
+     - Pages are 16 KB when set and 8 KB when clear
+   * -
+     - ``PAGE_CFG.BT_TABLE_LOG2``
+     - [12:8]
+     - RW
+     - 0
+     - Size of one block table in bytes as a power of two, 8 to 20
+   * - 0x020
+     - ``NUM_LAYERS`` (shadow)
+     - [6:0]
+     - RW
+     - 0
+     - Layers in use, 0 to 64
+   * - 0x024
+     - ``POOL_LOCAL_SIZE``
+     - [16:0]
+     - RW
+     - 0
+     - Pages in the local pool, at most ``POOL_PAGES``
+   * - 0x028
+     - ``POOL_GLOBAL_SIZE``
+     - [16:0]
+     - RW
+     - 0
+     - Pages in the global pool, at most ``POOL_PAGES``
+   * - 0x02C
+     - ``POOL_LOCAL_FREE``
+     - [16:0]
+     - RO
+     - 0
+     - Pages on the local free list
+   * - 0x030
+     - ``POOL_GLOBAL_FREE``
+     - [16:0]
+     - RO
+     - 0
+     - Pages on the global free list
+   * - 0x034
+     - ``POOL_LOCAL_COMMITTED``
+     - [16:0]
+     - RO
+     - 0
+     - Local pages promised to open sequences
+   * - 0x040
+     - ``ERR_STATUS``
+     - [17:0]
+     - W1C
+     - 0
+     - Bit ``n`` for status code ``n`` (3 to 11), bit 16 for a ring halt, bit 17 for
+       a dropped shadow write
+   * - 0x044
+     - ``ERR_ENABLE``
+     - [17:0]
+     - RW
+     - 0
+     - ``irq_error`` is high while ``ERR_STATUS & ERR_ENABLE`` is not 0
+   * - 0x048
+     - ``ERR_LOG0.CODE``
+     - [7:0]
+     - RO
+     - 0
+     - Status code of the first logged error, 0x11 for a dropped shadow write
+   * -
+     - ``ERR_LOG0.OPCODE``
+     - [15:8]
+     - RO
+     - 0
+     - Opcode of the descriptor, 0 where there is none
+   * -
+     - ``ERR_LOG0.SEQ``
+     - [23:16]
+     - RO
+     - 0
+     - Low 8 bits of the descriptor's ``seq``
+   * -
+     - ``ERR_LOG0.RING``
+     - [25:24]
+     - RO
+     - 0
+     - Ring of the descriptor
+   * -
+     - ``ERR_LOG0.VALID``
+     - [31]
+     - RO
+     - 0
+     - The log holds an error. Any write to ``ERR_LOG0`` clears the log
+   * - 0x04C
+     - ``ERR_LOG1.INFO``
+     - [31:0]
+     - RO
+     - 0
+     - Detail of the logged error, see `Errors`_
+
+Ring registers
+--------------
+
+Ring ``i`` (0 to 3) has its registers at 0x100 + 0x40 × ``i`` plus the offset
+below. The four indices are free-running 16-bit counters, and the slot of an index
+is the index modulo the ring size. Entries pending are tail minus head modulo 2^16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 24 10 8 8 41
+
+   * - Offset
+     - Register and field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x00
+     - ``SQ_BASE_LO``
+     - [31:0]
+     - RW
+     - 0
+     - Submission ring base, bits [31:0]. Bits [5:0] must be 0
+   * - 0x04
+     - ``SQ_BASE_HI``
+     - [15:0]
+     - RW
+     - 0
+     - Submission ring base, bits [47:32]
+   * - 0x08
+     - ``RING_SIZE.SIZE_LOG2``
+     - [3:0]
+     - RW
+     - 0
+     - Entries in each of the two rings as a power of two, 2 to 12
+   * - 0x0C
+     - ``SQ_TAIL``
+     - [15:0]
+     - RW
+     - 0
+     - Doorbell. You write the index past your last descriptor
+   * - 0x10
+     - ``SQ_HEAD``
+     - [15:0]
+     - RO
+     - 0
+     - Index past the last descriptor the engine has read. Slots behind it are free
+   * - 0x14
+     - ``CQ_BASE_LO``
+     - [31:0]
+     - RW
+     - 0
+     - Completion ring base, bits [31:0]. Bits [4:0] must be 0
+   * - 0x18
+     - ``CQ_BASE_HI``
+     - [15:0]
+     - RW
+     - 0
+     - Completion ring base, bits [47:32]
+   * - 0x1C
+     - ``CQ_HEAD``
+     - [15:0]
+     - RW
+     - 0
+     - Index past the last record you have consumed
+   * - 0x20
+     - ``CQ_TAIL``
+     - [15:0]
+     - RO
+     - 0
+     - Index past the last record the engine has written
+   * - 0x24
+     - ``RING_CTRL.ENABLE``
+     - [0]
+     - RW
+     - 0
+     - Descriptors are read from this ring only while set
+   * -
+     - ``RING_CTRL.RESET``
+     - [1]
+     - W1P
+     - 0
+     - Zero the four indices and clear the halt
+   * -
+     - ``RING_CTRL.WEIGHT``
+     - [11:8]
+     - RW
+     - 0
+     - Share of this ring in the weighted round robin, 0 acts as 1
+   * - 0x28
+     - ``RING_STATUS.HALTED``
+     - [0]
+     - RO
+     - 0
+     - The ring has stopped after an error
+   * -
+     - ``RING_STATUS.HALT_CODE``
+     - [15:8]
+     - RO
+     - 0
+     - Status code of the error that halted the ring
+
+Layer table and scale table
+---------------------------
+
+The layer table and the scale table are shadow registers. Layer ``L`` (0 to 63)
+has its entry at 0x1000 + 0x10 × ``L``. Layer ``L`` and KV head ``h`` have scale
+entry ``n`` = 16 × ``L`` + ``h`` at 0x2000 + 8 × ``n``. The scale table is not reset, so you
+must write every scale entry that a committed FP8 layer uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 24 10 8 8 41
+
+   * - Offset
+     - Register and field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - +0x0
+     - ``LAYER_CFG.KIND``
+     - [0]
+     - RW
+     - 0
+     - 0 global layer, 1 local (sliding window) layer
+   * -
+     - ``LAYER_CFG.FMT``
+     - [1]
+     - RW
+     - 0
+     - KV format, 0 BF16, 1 FP8 E4M3
+   * -
+     - ``LAYER_CFG.KV_HEADS``
+     - [8:4]
+     - RW
+     - 0
+     - KV heads of the layer, 1 to 16
+   * -
+     - ``LAYER_CFG.SINKS``
+     - [22:16]
+     - RW
+     - 0
+     - Sink tokens ``S`` of a local layer, 0 to 64
+   * - +0x4
+     - ``LAYER_WINDOW.WINDOW``
+     - [15:0]
+     - RW
+     - 0
+     - Window ``W`` of a local layer, 1 to 32,768
+   * - +0x8
+     - ``LAYER_SM_SCALE``
+     - [31:0]
+     - RW
+     - 0
+     - Softmax scale, FP32
+   * - 0x2000 + 8n
+     - ``K_SCALE``
+     - [31:0]
+     - RW
+     - none
+     - K dequantization scale of an FP8 layer, FP32
+   * - 0x2004 + 8n
+     - ``V_SCALE``
+     - [31:0]
+     - RW
+     - none
+     - V dequantization scale of an FP8 layer, FP32
+
+The scales apply to FP8 layers only. A BF16 layer uses 1.0 for both, whatever the
+table holds. ``WINDOW`` and ``SINKS`` are ignored for a global layer.
+
+Rules for the global registers
+------------------------------
+
+``KV_BASE``, ``PAGE_CFG`` and the pool sizes may be changed only while no
+sequence is open and the engine is idle. The engine does not check this, and the
+result of a change at another time is not defined. ``KV_BASE`` must be a multiple
+of 16 KB.
+
+Writing 1 to ``CTRL.POOL_INIT`` sets ``INIT_BUSY`` and clears ``POOL_READY``. The
+global pool is then filled with page IDs 0 to ``POOL_GLOBAL_SIZE`` - 1 and the
+local pool with IDs ``POOL_GLOBAL_SIZE`` to ``POOL_GLOBAL_SIZE`` +
+``POOL_LOCAL_SIZE`` - 1. The committed count becomes 0. When it is done,
+``INIT_BUSY`` clears and ``POOL_READY`` is set. Each pool then hands out its IDs in
+increasing order until a page returns to it, and in an order that is not specified
+after that. A write of
+``POOL_INIT`` while ``INIT_BUSY`` is set is ignored. You may start it only while no
+sequence is open and the engine is idle. No descriptor is dispatched while
+``POOL_READY`` is clear.
+
+``ERR_STATUS`` bits are set by the engine and cleared by writing 1. The log in
+``ERR_LOG0`` and ``ERR_LOG1`` captures the first error after it was last cleared
+and keeps it until you write ``ERR_LOG0``.
+
+
+Memory layouts
+==============
+
+Rings
+-----
+
+A submission ring is an array of descriptors of 64 B at ``SQ_BASE``, and the
+paired completion ring is an array of the same number of 32 B records at
+``CQ_BASE``. The number of entries (the ring size) is 2 to the power
+``SIZE_LOG2``. Descriptor ``i`` of a ring is at ``SQ_BASE`` + 64 ×
+(``i`` mod size) and record ``i`` at ``CQ_BASE`` + 32 × (``i`` mod size).
+
+To submit, you write descriptors into the slots from ``SQ_TAIL`` on and then write
+the new ``SQ_TAIL``. Entries pending must never exceed the ring size. The engine
+reads pending descriptors, advances ``SQ_HEAD``, and dispatches them in ring order.
+To consume records, you read the records from ``CQ_HEAD`` up to ``CQ_TAIL`` and
+then write the new ``CQ_HEAD``.
+
+Every descriptor produces exactly one record in the paired completion ring. Records
+are written in completion order, which can differ from the submission order, so you
+match a record to its descriptor by its tag. The engine dispatches a descriptor
+only while the records it still owes to that ring, plus ``CQ_TAIL`` - ``CQ_HEAD``,
+stay below the ring size, so a record never overwrites one that you have not
+consumed. A ring whose records you do not consume stops, which is not an error.
+
+Bit 0 of a record's ``flags`` is the phase. It is bit ``SIZE_LOG2`` of the index at
+which the record was written, so it is 0 in the first pass through the ring after
+a ring reset, 1 in the second, and so on.
+
+Descriptor
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 14 68
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 1
+     - ``opcode``
+     - See `Opcodes and status codes`_
+   * - 1
+     - 1
+     - ``num_heads``
+     - JOB: query heads, 1 to 16
+   * - 2
+     - 1
+     - ``layer``
+     - JOB: layer
+   * - 3
+     - 1
+     - ``kv_head``
+     - JOB: KV head
+   * - 4
+     - 4
+     - ``tag``
+     - Any value, returned in the record
+   * - 8
+     - 2
+     - ``seq``
+     - Sequence, 0 to 255 (FORK: the parent)
+   * - 10
+     - 2
+     - ``seq2``
+     - FORK: the child
+   * - 12
+     - 4
+     - ``arg``
+     - JOB: position ``t``. OPEN: initial length ``n``. POOL_RESIZE: page count
+       in [30:0] and direction in [31]
+   * - 16
+     - 8
+     - ``addr0``
+     - JOB: queries. OPEN and FORK: block-table base of the new sequence
+   * - 24
+     - 8
+     - ``addr1``
+     - JOB: new K
+   * - 32
+     - 8
+     - ``addr2``
+     - JOB: new V
+   * - 40
+     - 8
+     - ``addr3``
+     - JOB: output
+   * - 48
+     - 16
+     - reserved
+     - Ignored
+
+Fields that an opcode does not use are ignored. In a JOB, ``addr0`` to ``addr3``
+must be multiples of 16. The queries are ``num_heads`` rows of 128 BF16 at
+``addr0`` + 256 × ``h``. New K and new V are one row of 128 BF16 each. The output
+is ``num_heads`` rows of 128 BF16 at ``addr3`` + 256 × ``h``, with element ``d`` of
+head ``h`` at byte 256 × ``h`` + 2 × ``d``. The engine writes exactly these
+256 × ``num_heads`` bytes and nothing around them. A block-table base must be a
+multiple of 64.
+
+Completion record
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 14 68
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 1
+     - ``status``
+     - See `Opcodes and status codes`_
+   * - 1
+     - 1
+     - ``opcode``
+     - Opcode of the descriptor
+   * - 2
+     - 1
+     - ``flags``
+     - [0] phase, other bits 0
+   * - 3
+     - 1
+     - ``ring``
+     - Ring number
+   * - 4
+     - 4
+     - ``tag``
+     - Tag of the descriptor
+   * - 8
+     - 2
+     - ``seq``
+     - ``seq`` of the descriptor
+   * - 10
+     - 2
+     - ``epoch``
+     - Epoch the job ran under. COMMIT and POOL_RESIZE: the new epoch. Other
+       commands and jobs completed at admission: the epoch at admission
+   * - 12
+     - 4
+     - ``arg``
+     - ``arg`` of the descriptor
+   * - 16
+     - 4
+     - ``pages_read``
+     - JOB: page references fetched over all passes
+   * - 20
+     - 2
+     - ``pages_new``
+     - Pages mapped into a block table, saturating at 65,535
+   * - 22
+     - 2
+     - ``pages_freed``
+     - Page references removed from a block table, saturating at 65,535
+   * - 24
+     - 8
+     - reserved
+     - Written as 0
+
+For a job that completes with ``ST_OK``, ``pages_read`` is the number of pages the
+job attends times its passes, ``pages_new`` is 1 when it mapped a new tail or sink
+page, or a copy-on-write page, and ``pages_freed`` counts a ring page released by
+the slide and a shared page released by a copy. A job that completes with an error
+maps and releases nothing, and its ``pages_read`` is any value from 0 to the full
+count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
+added, and CLOSE and ABORT report in ``pages_freed`` the references they removed.
+Every other record carries 0 in the three counts.
+
+Opcodes and status codes
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Opcode
+     - Name
+     - Action
+   * - 0x00
+     - ``OP_NOP``
+     - Completes with ``ST_OK`` and changes nothing
+   * - 0x01
+     - ``OP_JOB``
+     - One decode step
+   * - 0x02
+     - ``OP_OPEN``
+     - Open a sequence
+   * - 0x03
+     - ``OP_FORK``
+     - Open a child that shares the parent's pages
+   * - 0x04
+     - ``OP_CLOSE``
+     - Close a sequence and release its pages
+   * - 0x05
+     - ``OP_ABORT``
+     - Cancel a sequence's jobs in flight, then close it
+   * - 0x06
+     - ``OP_POOL_RESIZE``
+     - Move free pages between the pools
+   * - 0x07
+     - ``OP_COMMIT``
+     - Make the shadow configuration active
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - ``ST_OK``
+     - Done
+   * - 0x01
+     - ``ST_RETRY``
+     - Pages or reservation not available, or the sequence is being forked.
+       Nothing changed, and you may submit the descriptor again
+   * - 0x02
+     - ``ST_ABORTED``
+     - The sequence was being closed or aborted
+   * - 0x03
+     - ``ST_SEQ_NOT_OPEN``
+     - The job's sequence is not open
+   * - 0x04
+     - ``ST_BAD_PARAM``
+     - A field is out of range
+   * - 0x05
+     - ``ST_BT_INVALID``
+     - A block-table entry that the job needs is invalid
+   * - 0x06
+     - ``ST_READ_ERR``
+     - A read returned SLVERR or DECERR
+   * - 0x07
+     - ``ST_WRITE_ERR``
+     - A write returned SLVERR or DECERR
+   * - 0x08
+     - ``ST_CONFIG_INVALID``
+     - The shadow configuration cannot be committed now
+   * - 0x09
+     - ``ST_SEQ_FAULTED``
+     - The sequence is faulted and must be closed or aborted
+   * - 0x0A
+     - ``ST_SEQ_STATE``
+     - The sequence or the table entry is not in the state the command needs
+   * - 0x0B
+     - ``ST_BAD_OPCODE``
+     - Unknown opcode, or an opcode that this release does not run
+
+KV pages
+--------
+
+The page with ID ``id`` is at ``KV_BASE`` + ``id`` × page size, where the page size
+is 16 KB with ``PAGE_16K`` set and 8 KB without. A page holds the K rows of 32
+tokens followed by their V rows. A row is 128 elements, 256 B in BF16 and 128 B in
+FP8. An FP8 layer in 16 KB pages uses only the first 8 KB of each page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Format
+     - K row ``r``
+     - V row ``r``
+   * - BF16
+     - page + 256 × ``r``
+     - page + 8,192 + 256 × ``r``
+   * - FP8
+     - page + 128 × ``r``
+     - page + 4,096 + 128 × ``r``
+
+Page IDs are 17 bits in one space shared by both pools, so a page keeps its
+address when a pool resize moves it to the other pool. A BF16 layer needs 16 KB
+pages.
+
+Block tables
+------------
+
+Every (sequence, layer, KV head) has one block table at
+
+    ``base`` + ((16 × ``layer`` + ``kv_head``) << ``BT_TABLE_LOG2``)
+
+where ``base`` is the block-table base that OPEN or FORK gave the sequence. A table
+has 2^(``BT_TABLE_LOG2`` - 2) entries of 32 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31]
+     - ``VALID``
+     - The entry maps a page
+   * - [30:17]
+     - ``LPAGE``
+     - Low 14 bits of the logical page that the entry maps
+   * - [16:0]
+     - ``PAGE``
+     - Page ID
+
+A global table maps logical page ``p`` at entry ``p``. A local table has a header
+at entry 0, sink pages at entries 1 and 2, and a ring of ``R`` pages from entry 3
+on, where ``R`` = ceil(``W``/32) + 1. Logical page ``p`` of the window lives at
+entry 3 + (``p`` mod ``R``). A ring entry whose ``LPAGE`` differs from the low 14
+bits of ``p`` does not map ``p``.
+
+.. list-table:: Local table header (entry 0)
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31]
+     - ``VALID``
+     - The table is laid out as a ring
+   * - [26:16]
+     - ``RING_LEN``
+     - ``R`` that the ring is laid out with, 2 to 1,025
+   * - [10:0]
+     - ``NEWEST``
+     - Entry offset (``p`` mod ``R``) of the newest mapped ring page, 0 when
+       none is mapped
+
+Sink entry ``k`` (1 or 2) maps the page that holds sink tokens 32 × (``k`` - 1) to
+32 × (``k`` - 1) + 31, with ``LPAGE`` = ``k`` - 1. Only tokens below ``S`` are
+stored there. Sink pages and global-layer pages come from the global pool, and
+ring pages from the local pool. Each token is stored once: a token below ``S`` in
+its sink page, and any other token of a local layer in its ring page, at row
+``t`` mod 32 in both cases.
+
+While a sequence is open only the engine writes its block tables, and you must not
+write them. You may read them, for example to find the pages that OPEN mapped so
+that you can fill them with KV data. Before OPEN, every entry of every table of
+the sequence must be 0. The engine leaves every entry 0 again when the sequence
+closes.
+
+
+Normal operation
+================
+
+The usual flow is as follows.
+
+#. Write ``KV_BASE``, ``PAGE_CFG``, ``POOL_LOCAL_SIZE`` and ``POOL_GLOBAL_SIZE``,
+   write 1 to ``CTRL.POOL_INIT``, and wait for ``STATUS.POOL_READY``.
+#. Set up each ring you use (bases, ``RING_SIZE``, ``WEIGHT``), write
+   ``RING_CTRL.RESET``, then ``RING_CTRL.ENABLE``, and set ``CTRL.ENABLE``.
+#. Write ``NUM_LAYERS``, the layer table and, for FP8 layers, the scale table.
+   Submit a COMMIT and wait for its record, which carries the new epoch.
+#. Submit OPEN for each sequence, with an initial length ``n`` if its prompt was
+   processed elsewhere. Fill the pages that OPEN mapped with the prompt's K and V.
+#. Submit one JOB per decode step, layer and KV head. Read the output when its
+   record arrives.
+#. Submit CLOSE when the sequence ends.
+
+A ring dispatches its descriptors in ring order. The rings share the engine by
+weighted round robin over the rings that are enabled, not halted, not blocked and
+have descriptors pending. Over a long run, rings that always have work dispatch in
+proportion to their ``WEIGHT``.
+
+Jobs
+----
+
+A JOB of position ``t`` does the following, in effect in this order.
+
+#. It appends the new K and V at row ``t`` mod 32 of the page that holds position
+   ``t``. The K row is written on ``m_axi_kv0`` and the V row on ``m_axi_kv1``.
+#. It reads the pages of every key that it attends (see `Keys a job attends`_),
+   including position ``t``. A read of row ``t`` is issued only after the B
+   responses of both append writes have returned.
+#. It computes attention for heads 0 to ``num_heads`` - 1 and writes the output.
+   A job of 9 to 16 heads reads its pages twice, heads 0 to 7 in the first pass and
+   the others in the second. Only the first pass appends.
+#. After the B responses of the output writes, it writes its completion record.
+   ``CQ_TAIL`` advances and ``irq_ring`` rises only after the B response of the
+   record.
+
+The engine keeps no position per table. The keys below ``t`` must have been
+written earlier, by earlier jobs or by you after OPEN. On a global layer, a job
+with ``t`` mod 32 = 0 takes a fresh page for position ``t`` at admission and maps
+it, and any other job needs the page of position ``t`` already mapped. The rule for
+local layers is given in `Keys a job attends`_.
+
+Jobs on one ring are dispatched in ring order, and jobs of one table run through
+the engine in dispatch order. A job therefore sees the token appended by every
+earlier job of its table on the same ring. The order between rings is free, so
+you must put the jobs of one table on one ring, or wait for a job's record before
+you submit the next job of its table on another ring.
+
+Keys a job attends
+------------------
+
+A job of a global layer attends positions 0 to ``t``. A job of a local layer with
+sink count ``S`` and window ``W`` attends the sinks [0, ``S``) and the window
+(``t`` - ``W``, ``t``], each key once. In closed form the keys are
+
+* sinks: [0, min(``S``, ``t`` + 1)),
+* window: (max(``t`` - ``W``, ``S`` - 1), ``t``].
+
+Where the two ranges meet, the window part starts above the last sink, so no key
+is counted twice. A window key whose logical page the ring does not map is not
+attended, which happens only after a window grow (see `Window resize`_). The job
+reads only the pages that hold attended keys, and only their live rows.
+
+.. list-table:: Worked examples
+   :header-rows: 1
+   :widths: 24 10 33 33
+
+   * - Layer
+     - ``t``
+     - Keys
+     - Pages read (rows)
+   * - Global
+     - 41
+     - 0 to 41
+     - Page 0 (0 to 31), page 1 (0 to 9)
+   * - Local, ``S`` = 4, ``W`` = 8
+     - 2
+     - 0 to 2 (all sinks, ``t`` < ``S``)
+     - Sink page 0 (0 to 2)
+   * - Local, ``S`` = 4, ``W`` = 8
+     - 9
+     - 0 to 3 and 4 to 9 (window (1, 9] clipped at ``S``)
+     - Sink page 0 (0 to 3), ring page 0 (4 to 9)
+   * - Local, ``S`` = 4, ``W`` = 8
+     - 40
+     - 0 to 3 and 33 to 40
+     - Sink page 0 (0 to 3), ring page 1 (1 to 8)
+   * - Local, ``S`` = 40, ``W`` = 16
+     - 35
+     - 0 to 35 (``t`` below ``S``)
+     - Sink pages 0 (0 to 31) and 1 (0 to 3)
+   * - Local, ``S`` = 40, ``W`` = 16
+     - 50
+     - 0 to 39 and 40 to 50 (``t`` below ``S`` + ``W``)
+     - Sink pages 0 (0 to 31) and 1 (0 to 7), ring page 1 (8 to 18)
+   * - Local, ``S`` = 40, ``W`` = 16
+     - 60
+     - 0 to 39 and 45 to 60
+     - Sink pages 0 and 1 (0 to 7), ring page 1 (13 to 28)
+   * - Local, ``S`` = 0, ``W`` = 64
+     - 95
+     - 32 to 95 (window starts on a page boundary)
+     - Ring pages 1 and 2 (0 to 31)
+   * - Local, ``S`` = 0, ``W`` = 64
+     - 100
+     - 37 to 100 (window starts mid-page)
+     - Ring pages 1 (5 to 31), 2 (0 to 31), 3 (0 to 4)
+   * - Local, ``S`` = 4, ``W`` = 1,024
+     - 1,100
+     - 0 to 3 and 77 to 1,100
+     - Sink page 0 (0 to 3), ring pages 2 (13 to 31) to 34 (0 to 12), 33 pages
+
+.. note:: Local layers and sinks are specified but not yet built. In this release only
+   the global rule runs.
+
+A local job needs a new page when its token is the first of a page in its store.
+That is a sink page when ``t`` < ``S`` and ``t`` mod 32 = 0, and a ring page when
+``t`` >= ``S`` and either ``t`` mod 32 = 0 or ``t`` = ``S``. A new ring page for
+logical page ``p`` goes to entry 3 + (``p`` mod ``R``). If that entry maps page
+``p`` - ``R``, whose tokens have all left the window, the engine releases that page
+before it takes the new one.
+
+Accuracy
+--------
+
+The score ``s_j`` of key ``j`` for a head is the dot product of the BF16 query and
+the key, computed in FP32. For an FP8 layer the key and the value are decoded
+exactly from E4M3 first. The output of the head is the softmax-weighted sum of the
+values,
+
+    ``o[d]`` = ``v_scale`` × (sum of ``e_j`` × ``v_j[d]``) / (sum of ``e_j``), with ``e_j`` = exp(``sm_scale`` × ``k_scale`` × ``s_j``),
+
+where both sums run over the attended keys. ``k_scale`` and ``v_scale`` are 1 for a
+BF16 layer. The result is rounded to BF16 with round to nearest even.
+
+Compared with float64 attention over the same stored K and V and the same queries,
+at least 99.9% of the outputs of a test lie within 1 BF16 ulp or within 2^-12 of
+the largest \|V\| of the job, whichever is larger, and every output lies within 4
+ulps. Subnormal inputs are kept. A NaN or infinity in a query or key makes every
+output of that head NaN.
+
+.. note:: FP8 layers are specified but not yet built.
+
+An FP8 layer stores the new K as E4M3(``k`` / ``K_SCALE``) and the new V as
+E4M3(``v`` / ``V_SCALE``). The quotient is formed as the product with the FP32
+reciprocal of the scale, rounded once to E4M3 with round to nearest even. Values
+beyond ±448, infinities included, saturate to ±448, and NaN stays NaN.
+
+
+Control commands
+================
+
+Every control command (OPEN, FORK, CLOSE, ABORT, POOL_RESIZE, COMMIT) blocks its
+own ring from the moment it reaches the head until its record has been written, so
+nothing behind it on that ring is dispatched before it completes. The other rings
+keep running. A command is dispatched when it leaves the head of its ring and
+starts. Its record is written when it has finished.
+
+Two control commands never run at the same time for one sequence. A command whose
+sequence (parent or child for FORK) has another control command in progress is
+held at the head of its ring without setting any flag. When the other command
+completes, the held command checks its sequence's state again before it starts.
+
+OPEN
+----
+
+OPEN opens sequence ``seq`` with block-table base ``addr0`` and initial length
+``n`` = ``arg``. It fails with ``ST_SEQ_STATE`` if the sequence is open, and with
+``ST_BAD_PARAM`` if ``seq`` is above 255 or a global table is too small for ``n``.
+
+For local layers OPEN reserves ``RES`` = sum over local layers of ``KV_HEADS`` × ``R``
+local pages (see `Reservations`_) and writes the header of every local table.
+With ``n`` > 0 it maps, in every table (``layer`` < ``NUM_LAYERS``, ``kv_head`` <
+``KV_HEADS``), the pages that positions 0 to ``n`` - 1 need, with fresh pages that
+only this entry references:
+
+* in a global table, logical pages 0 to ceil(``n``/32) - 1,
+* in a local table, the sink pages of positions below min(``S``, ``n``), and the ring
+  pages of positions max(``S``, ``n`` - ``W`` + 1) to ``n`` - 1.
+
+If the pools cannot supply every page, or the reservation does not fit, OPEN
+completes with ``ST_RETRY`` and leaves no page mapped, no reservation taken and the
+sequence closed. ``pages_new`` is the number of pages mapped. The first job of the
+sequence is then at ``t`` = ``n``.
+
+CLOSE
+-----
+
+CLOSE of a sequence that is not open fails with ``ST_SEQ_STATE``. Otherwise it sets
+the closing flag at dispatch. From then on a job of the sequence from any ring
+completes at admission with ``ST_ABORTED`` and changes nothing. CLOSE waits until
+the sequence's jobs in flight have all written their records, then removes one
+reference from the page of every valid entry of every table, writes every entry 0,
+and releases the sequence's reservation. A page whose last reference goes returns
+to its pool once no read of it is in flight. ``pages_freed`` is the number of
+references removed. The sequence is closed when the record is written, and its
+faulted and shared flags are cleared.
+
+For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
+where ``R`` is the current one.
+
+ABORT
+-----
+
+.. note:: The cancelling of jobs in flight is specified but not yet built. In this
+   release ABORT waits for them and then closes the sequence as CLOSE does.
+
+ABORT is CLOSE that also cancels. Jobs of the sequence that are in flight when it
+is dispatched skip their output writes where they can and complete with
+``ST_ABORTED``. A job that was already writing its output may complete with its own
+status, and its output buffer may be partly written, so you must treat the output of
+every job in flight at the ABORT as undefined. ABORT then closes the sequence as
+CLOSE does.
+
+FORK
+----
+
+.. note:: FORK and copy-on-write are specified but not yet built. In this release a
+   FORK descriptor completes with ``ST_BAD_OPCODE``.
+
+FORK opens child ``seq2`` as a copy of the open parent ``seq``, with block-table
+base ``addr0``. It fails, checked in this order, with ``ST_BAD_PARAM`` if either
+number is above 255 or they are equal, with ``ST_SEQ_STATE`` if the parent is not
+open or the child is open, and with ``ST_SEQ_FAULTED`` if the parent is faulted.
+
+At dispatch FORK sets the forking flag on the parent. From then on a job of the
+parent from any ring completes at admission with ``ST_RETRY``. FORK waits until the
+parent's jobs in flight have written their records, reserves ``RES`` local pages
+for the child (``ST_RETRY`` if they do not fit), brings every ring of the parent to
+the current ring length, copies every table of the parent to the child, and adds
+one reference to every page that the copy maps. The partly filled tail page is
+shared too. Both sequences are then marked shared until each is closed.
+
+A job of a shared sequence whose token goes into a partly filled page (``t`` mod 32
+not 0, and for a local layer ``t`` not equal to ``S``) copies the page first if it
+is still shared:
+
+#. At admission a global-layer job, or a local job with ``t`` < ``S``, takes a spare
+   page from the global pool (``ST_RETRY`` if there is none). A ring page copy
+   takes its page from the sequence's reservation.
+#. The engine removes the job's reference from the old page only if another table
+   still references it. If it did, the live rows of the old page (rows 0 to ``t``
+   mod 32 - 1 of both halves) are copied to the new page, the new page is mapped
+   in the job's table, and the token is appended there.
+#. Otherwise the job appends in place and the spare returns to its pool.
+
+The sharer that removes the last other reference appends in place, so a page is
+copied at most once per extra sharer. Which sharer copies is decided by the order
+in which their jobs reach the block-table stage.
+
+POOL_RESIZE
+-----------
+
+.. note:: POOL_RESIZE is specified but not yet built. In this release it completes with
+   ``ST_BAD_OPCODE``.
+
+POOL_RESIZE moves ``N`` = ``arg`` [30:0] free pages from the local pool to the
+global pool when ``arg`` [31] is 0, and the other way when it is 1. It is an epoch
+change (see `Configuration and epochs`_) and completes with ``ST_RETRY`` and no
+change when
+
+* local to global: fewer than ``N`` local pages are free,
+  ``POOL_LOCAL_SIZE`` - ``N`` < ``POOL_LOCAL_COMMITTED`` + ``HZ_ENTRIES``, or
+  ``POOL_GLOBAL_SIZE`` + ``N`` > ``POOL_PAGES``,
+* global to local: fewer than ``N`` global pages are free, or
+  ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
+
+Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
+acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
+job of the old epoch has completed. It does not change the active configuration.
+At the flip, both free counts and both size registers change at once. The page IDs
+move in the background and keep their addresses. After a resize, the order in which
+a pool hands out its IDs is not specified.
+
+NOP
+---
+
+NOP completes at once with ``ST_OK``. It is not a fence, and its record can pass
+the records of jobs ahead of it.
+
+
+Configuration and epochs
+========================
+
+The engine keeps two banks of the configuration (``NUM_LAYERS``, the layer table
+and the scale table). One bank is active, and the other is the shadow that your
+register writes go to. Reads of these registers return the shadow. Each job takes
+a snapshot of the active bank at admission (layer kind, format, ``W``, ``S``,
+``KV_HEADS``, scales and softmax scale) together with the current epoch, and runs
+wholly under that snapshot.
+
+COMMIT
+------
+
+COMMIT checks the shadow and, if it passes, makes the shadow active. The steps are
+as follows.
+
+#. The COMMIT blocks its ring. If another epoch change (COMMIT or POOL_RESIZE) has
+   not been acknowledged, it waits.
+#. It checks the shadow. Any failure completes the COMMIT with
+   ``ST_CONFIG_INVALID`` and changes nothing.
+#. It flips the banks and increments ``EPOCH``. Jobs dispatched after the flip take
+   the new snapshot, and those dispatched before keep the old one. The old active
+   bank becomes the shadow and is refreshed with the new values in the background,
+   with ``STATUS.COMMIT_BUSY`` set until that is done.
+#. It waits until every job of the old epoch has written its record, and then
+   writes the acknowledgement record (``ST_OK``, ``epoch`` = the new epoch). The ring
+   is unblocked when that record has been written.
+
+The acknowledgement record is written within 256 cycles after the B response of
+the record of the last old-epoch job. When you see it, every job of the old epoch,
+on every ring, has completed. A COMMIT is a barrier on its own ring only. The
+other rings keep dispatching throughout, and their jobs near the flip can run
+under either epoch. The record's ``epoch`` field tells you which.
+
+The check fails in these cases.
+
+* A value is out of range for a layer below ``NUM_LAYERS``: ``KV_HEADS`` 0 or above
+  16, ``SINKS`` above 64, ``WINDOW`` 0 or above 32,768 for a local layer, or
+  ``NUM_LAYERS`` above 64.
+* A BF16 layer exists while ``PAGE_16K`` is clear.
+* A local table would not fit in its block table, because 3 + ``R`` exceeds
+  2^(``BT_TABLE_LOG2`` - 2).
+* A sequence is open and ``NUM_LAYERS``, or a layer's ``KIND``, ``FMT``, ``SINKS``,
+  ``KV_HEADS``, ``K_SCALE`` or ``V_SCALE``, would change. A sequence counts as open
+  from the dispatch of its OPEN or FORK until its CLOSE or ABORT completes.
+
+The softmax scale may change at any time. ``K_SCALE`` and ``V_SCALE`` of FP8
+layers may change only while no sequence is open, because the stored pages were
+quantized with the old scales.
+
+You should finish your shadow writes before you ring the doorbell of the COMMIT.
+A shadow write that the engine accepted before the check is part of the commit. A
+shadow write while ``COMMIT_BUSY`` is set is dropped and sets ``ERR_STATUS`` bit
+17. A write after that goes to the next commit.
+
+Window resize
+-------------
+
+.. note:: Window resize is specified but not yet built.
+
+A window resize is a COMMIT whose shadow changes ``WINDOW`` of a local layer.
+Sequences stay open through it. The engine follows the discipline of the
+"Reconfigurable cache architecture study", section 5: it keeps resident data across
+the change and reorders it rather than invalidating it, and it tells the host when
+it is done.
+
+* A grow adds (``R_new`` - ``R_old``) × ``KV_HEADS`` pages per open sequence to the
+  committed count at the flip. If that does not fit, the COMMIT completes with
+  ``ST_RETRY`` and changes nothing.
+* The flip of a window-changing COMMIT is held while any OPEN, FORK, CLOSE or ABORT
+  is between its first reservation change and its completion, so the grow is
+  counted against a stable set of sequences. While the flip is held, no further
+  OPEN, FORK, CLOSE or ABORT starts, so the wait ends.
+* The flip of a window change of a layer is also held until every ring of that
+  layer has been laid out with the current length.
+
+After the flip, each ring is remapped to its new length ``R_new``. Resident pages
+move to entry 3 + (``p`` mod ``R_new``), and a page with no live token in the new
+window is released. A ring is only ever remapped forward to the current length.
+The header's ``RING_LEN`` tells you which layout a table has.
+
+* After a shrink, jobs use the ring length in the table header with their new
+  ``W``. The remap and the page releases are done by a background walker, one table
+  per step. A job whose table is being remapped waits for that step, and jobs of
+  other tables run between steps. The walker starts on a layer only after every
+  job of the old epoch has completed. The committed count of a ring drops when the
+  ring is remapped.
+* After a grow, the first job of the new epoch that meets a ring laid out with a
+  smaller length remaps it before it builds its page list, and the walker remaps
+  the rings that no job visits. No page is released by a grow. The window covers
+  only the pages still resident and fills as tokens arrive.
+
+A released page is returned to its pool only after every read of it in flight has
+landed, so a shrink while reads of the reclaimed pages are in flight is safe.
+
+
+Admission and reservations
+==========================
+
+Admission
+---------
+
+A JOB is checked when it reaches the head of its ring. The first check that fails
+decides the record, which is written at once without any change of state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Order
+     - Check
+     - Status if it fails
+   * - 1
+     - ``num_heads`` 1 to 16, ``seq`` below 256, ``layer`` below the active
+       ``NUM_LAYERS``, ``kv_head`` below the layer's ``KV_HEADS``, ``t`` at most
+       2^21 - 1, and for a global layer ``t``/32 below the table's entry count
+     - ``ST_BAD_PARAM``
+   * - 2
+     - The sequence is open
+     - ``ST_SEQ_NOT_OPEN``
+   * - 3
+     - The sequence is not closing
+     - ``ST_ABORTED``
+   * - 4
+     - The sequence is not being forked
+     - ``ST_RETRY``
+   * - 5
+     - The sequence is not faulted
+     - ``ST_SEQ_FAULTED``
+   * - 6
+     - The global pool supplies every page the job may need
+     - ``ST_RETRY``
+
+The pages of check 6 are a new page for position ``t`` (``t`` mod 32 = 0 on a
+global layer, or a new sink page on a local layer), and a spare for a copy when the
+sequence is shared. A job that passes takes a job slot and a completion credit and
+is dispatched. A job waits, and is not failed, while no job slot or credit is free.
+
+A job that passes admission can still fail in the block-table stage. It completes
+with ``ST_BT_INVALID`` if an entry that it needs is invalid (on a global layer, any
+of pages 0 to ``t``/32 other than a new tail, and on a local layer, the page of
+position ``t`` when it is not new). It completes with ``ST_SEQ_STATE`` if the table
+already maps the logical page of its new page. In both cases it writes no output
+and maps no page, and its admission pages return to the pool. The engine checks
+every entry that the job needs before it writes the table.
+
+Reservations
+------------
+
+.. note:: Local layers, and with them reservations, are specified but not yet built.
+
+Local pages are promised at OPEN and FORK, not at admission. A sequence reserves
+``R`` = ceil(``W``/32) + 1 pages for every local table, and the pool's committed
+count (``POOL_LOCAL_COMMITTED``) must stay at or below ``POOL_LOCAL_SIZE`` -
+``HZ_ENTRIES``. A request that would pass it completes with ``ST_RETRY``. A ring
+never maps more than ``R`` pages, and a slide or a copy releases the old page
+before it takes the new one. A local job therefore never waits for a page and
+never fails for want of one.
+
+
+Ordering and shared resources
+=============================
+
+The following table gives the outcome wherever two requests meet on one address or
+resource, or states that the order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - Two jobs of one table on one ring
+     - They run in ring order. The later job reads the earlier job's token, and
+       its read of that row waits for the earlier append's B responses
+   * - Two jobs of one table on two rings
+     - The order is free. The later one may read the row before the earlier one
+       writes it, or fail with ``ST_BT_INVALID`` or ``ST_SEQ_STATE``. Submit
+       dependent jobs on one ring
+   * - Two jobs with the same ``t`` in one table
+     - Both append the same row. Which data stays is free. At ``t`` mod 32 = 0 the
+       second completes with ``ST_SEQ_STATE``
+   * - A read and an append of the same row
+     - A burst that holds the row is issued only after both B responses of the
+       append. Bursts of other rows of the page are not held
+   * - A page released while reads of it are in flight
+     - It returns to its pool only after the last of those reads has landed. A page
+       is never reused while a read of it is in flight
+   * - Two allocations from one pool
+     - Each page goes to one requester. The order between requesters is free
+   * - Jobs of a sequence and CLOSE or ABORT on another ring
+     - A job admitted before the closing flag runs (CLOSE waits for it). A job
+       admitted after it completes with ``ST_ABORTED``
+   * - Jobs of a parent and FORK
+     - A job admitted before the forking flag runs (FORK waits for it). A job
+       admitted after it completes with ``ST_RETRY``. Jobs of the child complete
+       with ``ST_SEQ_NOT_OPEN`` until the FORK record is written
+   * - Jobs and OPEN of their sequence on another ring
+     - A job admitted before the OPEN completes gets ``ST_SEQ_NOT_OPEN``
+   * - An OPEN that runs short of pages and other requests
+     - The OPEN may take pages before it finds the pool short and returns them.
+       Meanwhile an allocation of another ring can find the pool short and
+       complete with ``ST_RETRY``, and the free counts can dip
+   * - Two control commands for one sequence
+     - The second is held at its ring head, sets no flag, and checks the state
+       again when the first completes. Of two OPENs, exactly one succeeds
+   * - FORK and a command naming its child
+     - The FORK reserves the child at dispatch. An OPEN, FORK or CLOSE that names
+       the child is held at its ring head until the FORK completes
+   * - COMMIT flip and dispatch on other rings
+     - A job dispatched before the flip runs in the old epoch, after it in the
+       new. The order between rings is free. The record's ``epoch`` tells which
+   * - Two epoch changes on two rings
+     - The second waits until the first is acknowledged. Which is first is free
+   * - Shadow writes and COMMIT
+     - A write accepted before the check is part of this commit. A write during
+       ``COMMIT_BUSY`` is dropped and sets ``ERR_STATUS`` bit 17. A later write
+       goes to the next commit
+   * - Window COMMIT and OPEN, FORK, CLOSE or ABORT
+     - The flip waits until the command has completed
+   * - Window shrink and jobs of a table being remapped
+     - The job uses ``RING_LEN`` from the header. A job and a walker step on one
+       table do not overlap. Both layouts give the same keys
+   * - FP8 scale change while a sequence is open
+     - ``ST_CONFIG_INVALID``
+   * - Two sharers append to one shared partial page
+     - One copies and the other appends in place. Which one copies is free
+   * - A sharer closes while another copies from the shared page
+     - The copy source stays out of the pool until the copy's reads have landed
+   * - Records and output writes on ``m_axi_sys``
+     - A record may pass queued output bursts of other jobs at a burst boundary. A
+       job's record is written only after its own output B responses
+   * - Records and ``CQ_HEAD``
+     - A record never overwrites a slot you have not consumed
+   * - ``SQ_TAIL`` write while the engine reads the ring
+     - The engine reads only up to the tail it has seen, and reads the rest after
+   * - KV read beats of different ARIDs
+     - They may interleave. The engine assembles each 256 B word by burst tag
+   * - Register read and write of one register in one cycle
+     - The read returns the old or the new value. The order is free
+
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Case
+     - Status
+     - Effect
+   * - Unknown opcode
+     - ``ST_BAD_OPCODE``
+     - Record, nothing changes
+   * - Field out of range
+     - ``ST_BAD_PARAM``
+     - Record, nothing changes
+   * - Job of a sequence that is not open
+     - ``ST_SEQ_NOT_OPEN``
+     - Record, nothing changes
+   * - Needed block-table entry invalid
+     - ``ST_BT_INVALID``
+     - No output, no page mapped
+   * - Table already maps the job's new page, OPEN of an open sequence, CLOSE of
+       a closed one
+     - ``ST_SEQ_STATE``
+     - Record, nothing changes
+   * - Pool, spare, reservation, grow or resize short, or parent being forked
+     - ``ST_RETRY``
+     - Record, nothing changes, no ``ERR_STATUS`` bit
+   * - Sequence closing
+     - ``ST_ABORTED``
+     - Record, no ``ERR_STATUS`` bit
+   * - Read error on a page, query, new K or V, or block table
+     - ``ST_READ_ERR``
+     - No output. The sequence becomes faulted
+   * - Write error on an append, a copy, an output or a block table
+     - ``ST_WRITE_ERR``
+     - The output may be partly written. The sequence becomes faulted
+   * - Job of a faulted sequence
+     - ``ST_SEQ_FAULTED``
+     - Record, nothing changes
+   * - Shadow check fails
+     - ``ST_CONFIG_INVALID``
+     - Record, nothing changes
+   * - Read error on a descriptor
+     - none
+     - The ring halts with ``HALT_CODE`` ``ST_READ_ERR``
+   * - Write error on a completion record
+     - none
+     - The ring halts with ``HALT_CODE`` ``ST_WRITE_ERR``
+   * - Shadow write during ``COMMIT_BUSY``
+     - none
+     - The write is dropped
+
+A sequence becomes faulted on any read or write error of one of its jobs. The
+record does not say which access failed, and a failed new K or V read or a failed
+append leaves the token unwritten, so later jobs of the sequence would read a
+stale row. A faulted sequence completes every job with ``ST_SEQ_FAULTED`` until you
+close or abort it.
+
+A record with a status other than ``ST_OK``, ``ST_RETRY`` and ``ST_ABORTED`` sets
+``ERR_STATUS`` bit ``status``. A ring halt sets bit 16, and a dropped shadow write
+bit 17. The log holds the first of these events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - ``ERR_LOG0`` fields and ``ERR_LOG1``
+   * - Error record
+     - ``CODE`` = status, ``OPCODE``, ``SEQ``, ``RING`` of the descriptor.
+       ``ERR_LOG1`` = its tag
+   * - Ring halt
+     - ``CODE`` = halt code, ``OPCODE`` 0, ``SEQ`` 0, ``RING``. ``ERR_LOG1`` = the
+       index of the descriptor whose read failed, or of the record whose write
+       failed
+   * - Dropped shadow write
+     - ``CODE`` 0x11 (the ``ERR_STATUS`` bit), ``OPCODE`` 0, ``SEQ`` 0, ``RING`` 0.
+       ``ERR_LOG1`` = the register address
+
+A control command that meets a read or write error completes with that status. An
+OPEN or FORK that fails this way leaves its new sequence open and faulted, so you
+must close it. A CLOSE or ABORT that fails this way still closes the sequence, and
+pages that it could not release stay allocated until the next ``POOL_INIT``.
+
+A descriptor whose read failed is not counted in ``SQ_HEAD``. A halted ring reads
+no more descriptors. Descriptors it had already dispatched complete, and their
+records are written and counted in ``CQ_TAIL``. To restart a
+halted ring, clear ``RING_CTRL.ENABLE``, wait until the ring owes no record, write
+``RING_CTRL.RESET``, program the ring again and set ``ENABLE``.
+
+
+Interrupts
+==========
+
+``irq_ring[i]`` is the registered value of ``CQ_TAIL`` != ``CQ_HEAD`` for ring
+``i``, so it follows a change of either index one cycle later. ``CQ_TAIL`` advances
+only after the record's B response, so the interrupt never rises before it. It falls
+when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. ``irq_error`` is the registered
+value of ``(ERR_STATUS & ERR_ENABLE)`` != 0. Both are level signals.
+
+
+Ring control
+============
+
+Clearing ``RING_CTRL.ENABLE`` or ``CTRL.ENABLE`` stops the reading of descriptors.
+Descriptors that the engine has already read (``SQ_HEAD`` has passed them) are
+still dispatched and completed. ``RING_CTRL.RESET`` zeroes ``SQ_TAIL``,
+``SQ_HEAD``, ``CQ_HEAD`` and ``CQ_TAIL``, clears the halt, and restarts the
+engine's record index for the ring. You may use it only while the ring is disabled
+and owes no record, and you must change ``RING_SIZE`` and the bases only then.
+
+
+Performance targets
+===================
+
+The figures below are the targets that the tests measure. Measured values are in
+the README with the make target that produced them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Conditions
+   * - KV read utilization at least 85% of 128 B per cycle
+     - FP8 decode of 32 sequences, half local (``W`` = 1,024, ``S`` = 4) and half
+       global (``t`` up to 4,096), read latency uniform from 100 to 400 cycles, 10%
+       random ready backpressure. Live KV bytes landed per cycle, steady state
+   * - Job latency within 1,500 cycles
+     - One sink page and 128 window tokens, 200-cycle read and write-response
+       latency, BF16 and FP8, warm and cold. From acceptance of the doorbell write to
+       acceptance of the record's last W beat. The time to ``irq_ring`` is reported
+       beside it
+   * - Acknowledgement within 256 cycles
+     - After the last old-epoch job retires, for COMMIT, POOL_RESIZE and window
+       resize. No dispatch bubble for other sequences
+
+
+Protocol models
+===============
+
+Two Murphi models check the page lifecycle, and ``make model`` runs them with
+rumur. Each run must end with no error, and a model that runs past five minutes
+fails. The same target then applies ten deliberate test bugs, one at a time, to
+copies of the models and expects each to be caught, so that a check that cannot
+fail is noticed.
+
+The message model (``model/lifecycle.m``) has two sequences, three pages of two
+tokens, tables of two logical pages and one window shrink from two pages to
+one. Its rules are admission with a tail page or a copy spare, translation with
+tracker registration, lazy remap, the window slide, release-if-shared and
+copy-on-write, the append write and its B response with the read gate, read
+issue and landing, CLOSE, ABORT, FORK with its walker, the background remap, the
+flip and the acknowledgement. It checks that every page is on its stack or has a
+count equal to its references minus one, that every pending read is registered
+with the tracker, that no read lands on a row that is unwritten or belongs to
+another sequence or page, and that the acknowledgement waits for the old epoch.
+
+The pipeline model (``model/pipeline.m``) steps the count read-modify-write of
+``arn_alloc``, the tracker of ``arn_hz`` and one line of the translation cache
+of ``arn_bt`` one clock at a time. In one cycle it takes a count operation, a
+registration, a retirement and the free that the count pipeline produces, in
+any combination on the same page. It checks the counts against a reference
+count, that a page goes back to its stack only with no reference and no pending
+read, that no freed page is lost, and that a cached entry always equals the
+last block-table write.
+
+The models found one fault in the plan, and their writer settled four points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Finding
+     - Rule in this specification
+   * - FORK dispatched with the child closed, then OPEN of the child on another
+       ring before the fork walker runs. The walker overwrites the child's
+       tables, and the pages the OPEN mapped are never freed
+     - The FORK reserves the child at dispatch, and a command naming the child
+       waits for the FORK (see the table above). Top-level test: not written
+       yet, it waits for FORK
+   * - A line fill of the translation cache can reach memory before a
+       block-table write of ``arn_bt`` that was issued earlier
+     - A fill merges the engine's own block-table writes that have no B
+       response yet, and a write updates a fill in flight of the same line
+   * - Two updates of one count word in consecutive cycles
+     - The count read-modify-write forwards the value being written to the read
+       behind it
+   * - A free and the last retirement of the same page in one cycle
+     - The page returns to its stack in that cycle, and no deferred entry is left
+   * - Jobs of one table
+     - The models allow one job of a table in flight at a time, as a host that
+       submits decode steps in order does. Several tables of one sequence are
+       not modelled
+
+What the models leave out: the split between the local and the global pool,
+reservations and the committed count, POOL_RESIZE, a window grow, multiple
+jobs of one table in flight, AXI interleaving and error responses, and the
+walker guard against old-epoch jobs of the same table, which needs two jobs of
+one table in flight. Each sequence opens at most once per run.
+
+
+Implementation status
+=====================
+
+This release builds the main path: the four rings, global layers in BF16, OPEN with
+and without an initial length, JOB, CLOSE, COMMIT with its acknowledgement, and
+in-order page handoff from the read ports to the compute pipeline. The following
+are specified above but not yet built.
+
+* Local layers, sinks, reservations and the committed count.
+* FP8 layers, FP8 append conversion and the scale table in use.
+* FORK and copy-on-write. A FORK descriptor completes with ``ST_BAD_OPCODE``.
+* POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
+* Window resize, ring remap and the background walker.
+* Merging of page partials in arrival order. Pages are merged in page-list order.
+* The second read port in use for page reads. Page reads may use either port, and
+  appends already write K on ``m_axi_kv0`` and V on ``m_axi_kv1``.
+* ABORT's cancelling of jobs in flight. ABORT waits for them and closes the
+  sequence as CLOSE does.
+* The ring halt on a completion-record write error.
+
+Where the RTL of this release differs from this specification in a feature that it
+builds, the difference is listed in the known-issues list of the repository.
