@@ -6,15 +6,26 @@ SEED ?= 1
 
 include tools/flow.mk
 
+RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = top
+SUITES = unit_alloc_hz unit_qk_smx top
+
+SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
+SUITE_unit_alloc_hz_MODULES = test_alloc_hz
+SUITE_unit_alloc_hz_PYPATH = $(CURDIR)/dv/unit/alloc_hz:$(CURDIR)/dv
+SUITE_unit_alloc_hz_SRC = -F $(CURDIR)/dv/unit/alloc_hz/files.f
+
+SUITE_unit_qk_smx_TOP = arn_qk_smx_tb
+SUITE_unit_qk_smx_MODULES = test_qk_smx
+SUITE_unit_qk_smx_PYPATH = $(CURDIR)/dv/unit/qk_smx:$(CURDIR)/dv
+SUITE_unit_qk_smx_SRC = -F $(CURDIR)/dv/unit/qk_smx/files.f
 
 SUITE_top_TOP = arn_tb_top
 SUITE_top_MODULES = test_main
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
-SUITE_top_SRC = -F $(CURDIR)/rtl/macros.f -F $(CURDIR)/rtl/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
+SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
 .PHONY: all lint lint-verilator lint-slang test elab model clean $(addprefix sim-,$(SUITES))
 
