@@ -3,3 +3,5 @@
 lint_off -rule PINCONNECTEMPTY
 // The reset synchronizer's flops are clocked by the clock and cleared by the raw reset by design
 lint_off -rule SYNCASYNCNET -file "*/arn_reset_sync.sv"
+// Assertions disable on the asynchronous reset, which Verilator reports as a synchronous use
+lint_off -rule SYNCASYNCNET

@@ -54,7 +54,11 @@ module arn_ram_1r1w #(
       if (re_i) rrow_q <= rrow;
     end
 
-    assign rdata_o = WIDTH'(row_rdata[rrow_q]);
+    if (ROWS > 1) begin : g_rmux
+      assign rdata_o = WIDTH'(row_rdata[rrow_q]);
+    end else begin : g_rone
+      assign rdata_o = WIDTH'(row_rdata[0]);
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col

@@ -53,7 +53,11 @@ module arn_ram_sp #(
       if (en_i && !we_i) row_sel_q <= row_sel;
     end
 
-    assign rdata_o = WIDTH'(row_rdata[row_sel_q]);
+    if (ROWS > 1) begin : g_rmux
+      assign rdata_o = WIDTH'(row_rdata[row_sel_q]);
+    end else begin : g_rone
+      assign rdata_o = WIDTH'(row_rdata[0]);
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_en;
