@@ -9,6 +9,7 @@ common/arn_sys_mux.sv
 units/arn_csr.sv
 units/arn_cmd.sv
 units/arn_bt.sv
+units/arn_alloc_stack.sv
 units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app.sv

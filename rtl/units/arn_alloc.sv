@@ -3,32 +3,575 @@
 module arn_alloc #(
     parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  arn_pkg::glb_cfg_t    glb_cfg_i,
-    input  logic                 init_i,
-    output arn_pkg::pool_sts_t   pool_sts_o,
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  arn_pkg::glb_cfg_t   glb_cfg_i,
+    input  logic                init_i,
+    output arn_pkg::pool_sts_t  pool_sts_o,
     // Admission client
-    input  logic                 cmd_req_valid_i,
-    output logic                 cmd_req_ready_o,
-    input  arn_pkg::alloc_req_t  cmd_req_i,
-    output logic                 cmd_rsp_valid_o,
-    input  logic                 cmd_rsp_ready_i,
-    output arn_pkg::alloc_rsp_t  cmd_rsp_o,
+    input  logic                cmd_req_valid_i,
+    output logic                cmd_req_ready_o,
+    input  arn_pkg::alloc_req_t cmd_req_i,
+    output logic                cmd_rsp_valid_o,
+    input  logic                cmd_rsp_ready_i,
+    output arn_pkg::alloc_rsp_t cmd_rsp_o,
     // Translation client
-    input  logic                 bt_req_valid_i,
-    output logic                 bt_req_ready_o,
-    input  arn_pkg::alloc_req_t  bt_req_i,
-    output logic                 bt_rsp_valid_o,
-    input  logic                 bt_rsp_ready_i,
-    output arn_pkg::alloc_rsp_t  bt_rsp_o,
+    input  logic                bt_req_valid_i,
+    output logic                bt_req_ready_o,
+    input  arn_pkg::alloc_req_t bt_req_i,
+    output logic                bt_rsp_valid_o,
+    input  logic                bt_rsp_ready_i,
+    output arn_pkg::alloc_rsp_t bt_rsp_o,
     // Frees pass through the in-flight tracker
-    output logic                 free_req_valid_o,
-    input  logic                 free_req_ready_i,
-    output arn_pkg::hz_page_t    free_req_o,
-    input  logic                 free_push_valid_i,
-    output logic                 free_push_ready_o,
-    input  arn_pkg::hz_page_t    free_push_i
+    output logic                free_req_valid_o,
+    input  logic                free_req_ready_i,
+    output arn_pkg::hz_page_t   free_req_o,
+    input  logic                free_push_valid_i,
+    output logic                free_push_ready_o,
+    input  arn_pkg::hz_page_t   free_push_i
 );
+
+  import arn_pkg::*;
+
+  localparam int unsigned POOL = CFG.POOL_PAGES;
+  localparam int unsigned TOTAL_W = $clog2(POOL + 1);
+  localparam int unsigned SPACE_W = TOTAL_W + 1;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned COUNT_WORDS = 2 * POOL / LANES;
+  localparam int unsigned COUNT_AW = $clog2(COUNT_WORDS);
+  localparam int unsigned CLEAR_W = COUNT_AW + 1;
+  localparam int unsigned CLIENTS = 2;
+  localparam int unsigned CLIENT_CMD = 0;
+  localparam int unsigned CLIENT_BT = 1;
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned FREE_DEPTH = 4;
+  localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int unsigned AMOUNT_W = RES_W + 1;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  typedef logic [PAGE_ID_W-1:0] id_t;
+  typedef logic [COUNT_AW-1:0] word_t;
+  typedef logic [LANES*COUNT_W-1:0] count_word_t;
+
+  // Leave reset before any ready rises
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // Register both request streams
+  logic [CLIENTS-1:0] in_valid;
+  logic [CLIENTS-1:0] in_ready;
+  alloc_req_t [CLIENTS-1:0] in_req;
+  logic [CLIENTS-1:0] req_valid;
+  logic [CLIENTS-1:0] req_ready;
+  alloc_req_t [CLIENTS-1:0] req;
+
+  assign in_valid[CLIENT_CMD] = cmd_req_valid_i && alive_q;
+  assign in_valid[CLIENT_BT] = bt_req_valid_i && alive_q;
+  assign in_req[CLIENT_CMD] = cmd_req_i;
+  assign in_req[CLIENT_BT] = bt_req_i;
+  assign cmd_req_ready_o = in_ready[CLIENT_CMD] && alive_q;
+  assign bt_req_ready_o = in_ready[CLIENT_BT] && alive_q;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_skid
+    arn_skid #(
+        .T(alloc_req_t)
+    ) u_skid (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (in_valid[c]),
+        .in_ready_o (in_ready[c]),
+        .in_data_i  (in_req[c]),
+        .out_valid_o(req_valid[c]),
+        .out_ready_i(req_ready[c]),
+        .out_data_o (req[c])
+    );
+  end
+
+  // Latch the pool sizes at initialization
+  logic [TOTAL_W-1:0] global_size_q;
+  logic [SPACE_W-1:0] space_q;
+  logic [TOTAL_W-1:0] limit_q;
+  logic [TOTAL_W-1:0] global_size_in;
+  logic [TOTAL_W-1:0] local_size_in;
+  glb_cfg_t glb_cfg_unused;
+
+  // Only the pool sizes are used here
+  assign glb_cfg_unused = glb_cfg_i;
+
+  assign global_size_in = (32'(glb_cfg_i.global_size) > POOL) ? TOTAL_W'(POOL) :
+      TOTAL_W'(glb_cfg_i.global_size);
+  assign local_size_in = (32'(glb_cfg_i.local_size) > POOL) ? TOTAL_W'(POOL) :
+      TOTAL_W'(glb_cfg_i.local_size);
+
+  // Sequence the initialization
+  logic init_req_q;
+  logic init_start;
+  logic init_run_q;
+  logic clear_busy_q;
+  logic [CLEAR_W-1:0] clear_word_q;
+  logic ready_q;
+  logic [1:0] stack_busy;
+  logic init_active;
+  logic s2_valid_q;
+
+  assign init_start  = init_req_q && !s2_valid_q;
+  assign init_active = init_req_q || clear_busy_q || (stack_busy != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_req_q <= 1'b0;
+      init_run_q <= 1'b0;
+      clear_busy_q <= 1'b0;
+      clear_word_q <= '0;
+      ready_q <= 1'b0;
+      global_size_q <= '0;
+      space_q <= '0;
+      limit_q <= '0;
+    end else begin
+      if (init_i) init_req_q <= 1'b1;
+      if (init_start) begin
+        init_req_q <= 1'b0;
+        clear_busy_q <= 1'b1;
+        clear_word_q <= '0;
+        ready_q <= 1'b0;
+        global_size_q <= global_size_in;
+        space_q <= SPACE_W'(global_size_in) + SPACE_W'(local_size_in);
+        limit_q <= (32'(local_size_in) > CFG.HZ_ENTRIES) ?
+            local_size_in - TOTAL_W'(CFG.HZ_ENTRIES) : '0;
+      end else if (clear_busy_q) begin
+        clear_word_q <= clear_word_q + 1'b1;
+        if (clear_word_q == CLEAR_W'(COUNT_WORDS - 1)) clear_busy_q <= 1'b0;
+      end else if (init_run_q && stack_busy == '0) begin
+        ready_q <= 1'b1;
+      end
+      if (init_start) init_run_q <= 1'b1;
+      else if (!clear_busy_q && stack_busy == '0) init_run_q <= 1'b0;
+    end
+  end
+
+  // Keep one stack per pool
+  id_t [1:0][2:0] pop_ids;
+  logic [1:0][3:0] stack_avail;
+  logic [1:0][TOTAL_W-1:0] stack_total;
+  logic [1:0][1:0] pop_count;
+  logic [1:0] push_valid;
+  id_t push_id;
+
+  for (genvar p = 0; p < 2; p++) begin : g_stack
+    arn_alloc_stack #(
+        .DEPTH(POOL)
+    ) u_stack (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .init_start_i(init_start),
+        .init_base_i ((p == POOL_LOCAL) ? PAGE_ID_W'(global_size_in) : '0),
+        .init_size_i ((p == POOL_LOCAL) ? local_size_in : global_size_in),
+        .init_busy_o (stack_busy[p]),
+        .pop_count_i (pop_count[p]),
+        .pop_ids_o   (pop_ids[p]),
+        .avail_o     (stack_avail[p]),
+        .total_o     (stack_total[p]),
+        .push_valid_i(push_valid[p]),
+        .push_id_i   (push_id),
+        // Reserved for the pool resize mover
+        .hold_i      (1'b0)
+    );
+  end
+
+  // Pick one request, only from a client with response room
+  logic [CLIENTS-1:0][RSP_CNT_W-1:0] rsp_count;
+  logic [CLIENTS-1:0] rsp_room;
+  logic [CLIENTS-1:0] eligible;
+  logic [CLIENTS-1:0] grant;
+  logic grant_idx;
+  logic s2_client_q;
+  logic s1_fire;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_room
+    assign rsp_room[c] = (32'(rsp_count[c]) + 32'(s2_valid_q && (s2_client_q == 1'(c)))) <
+        RSP_DEPTH;
+    assign eligible[c] = req_valid[c] && rsp_room[c];
+    assign req_ready[c] = s1_fire && grant[c];
+  end
+
+  arn_rr_arb #(
+      .N(CLIENTS)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .advance_i  (s1_fire),
+      .grant_o    (grant),
+      .grant_idx_o(grant_idx)
+  );
+
+  // Decode the chosen request; until the first initialization every request is refused
+  alloc_req_t sel;
+  logic is_alloc;
+  logic is_count_op;
+  logic in_range;
+  word_t sel_word;
+  logic [2:0] need;
+  logic alloc_fail;
+  logic alloc_wait;
+  logic count_go;
+  logic hit;
+  logic flush_forced;
+  logic free_room;
+  logic stall;
+  logic [FREE_CNT_W-1:0] free_count;
+
+  logic sel_pool;
+
+  assign sel = req[grant_idx];
+  assign sel_pool = sel.pool;
+  assign is_alloc = (sel.op == AL_ALLOC);
+  assign is_count_op = (sel.op == AL_DECREF) || (sel.op == AL_RELEASE_SHARED) ||
+      (sel.op == AL_INCREF);
+  assign in_range = (32'(sel.page) < 32'(space_q));
+  assign sel_word = word_t'(sel.page >> 2);
+  assign need = 3'(sel.count);
+  assign alloc_fail = (sel.count == '0) || (stack_total[sel_pool] < TOTAL_W'(need));
+  assign alloc_wait = !alloc_fail && (stack_avail[sel_pool] < 4'(need));
+  assign count_go = ready_q && is_count_op && in_range;
+  assign free_room = (32'(free_count) + 2) <= FREE_DEPTH;
+  assign stall = (ready_q && is_alloc && alloc_wait) || (count_go && !hit && flush_forced);
+  assign s1_fire = (eligible != '0) && !init_active && free_room && !stall;
+
+  // Account local reservations
+  logic [TOTAL_W-1:0] committed_q;
+  logic [AMOUNT_W-1:0] reserve_sum;
+  logic reserve_ok;
+  logic unreserve_ok;
+
+  assign reserve_sum  = AMOUNT_W'(committed_q) + AMOUNT_W'(sel.amount);
+  assign reserve_ok   = ready_q && (reserve_sum <= AMOUNT_W'(limit_q));
+  assign unreserve_ok = ready_q && (AMOUNT_W'(sel.amount) <= AMOUNT_W'(committed_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+    end else if (init_start) begin
+      committed_q <= '0;
+    end else if (s1_fire && sel.op == AL_RESERVE && reserve_ok) begin
+      committed_q <= TOTAL_W'(reserve_sum);
+    end else if (s1_fire && sel.op == AL_UNRESERVE && unreserve_ok) begin
+      committed_q <= committed_q - TOTAL_W'(sel.amount);
+    end
+  end
+
+  // Pop the pages of an allocation. A free page always holds count 0, because only a
+  // decrement at 0 frees it and initialization clears every count, so nothing is written here.
+  logic alloc_ok;
+  alloc_rsp_t s1_rsp;
+
+  assign alloc_ok = ready_q && is_alloc && !alloc_fail;
+
+  for (genvar p = 0; p < 2; p++) begin : g_pop
+    assign pop_count[p] = (s1_fire && alloc_ok && sel.pool == pool_e'(p)) ? sel.count : 2'd0;
+  end
+
+  always_comb begin
+    s1_rsp = '0;
+    unique case (sel.op)
+      AL_ALLOC: begin
+        s1_rsp.ok = alloc_ok;
+        for (int unsigned i = 0; i < 3; i++) begin
+          if (alloc_ok && i < 32'(sel.count)) s1_rsp.pages[i] = pop_ids[sel_pool][i];
+        end
+      end
+      AL_RESERVE: s1_rsp.ok = reserve_ok;
+      AL_UNRESERVE: s1_rsp.ok = unreserve_ok;
+      default: s1_rsp.ok = 1'b0;
+    endcase
+  end
+
+  // Hold the response stage
+  logic s2_count_q;
+  logic s2_from_wb_q;
+  alloc_op_e s2_op_q;
+  id_t s2_page_q;
+  word_t s2_word_q;
+  alloc_rsp_t s2_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_count_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_fire;
+      s2_count_q <= s1_fire && count_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_fire) begin
+      s2_client_q <= grant_idx;
+      s2_from_wb_q <= hit;
+      s2_op_q <= sel.op;
+      s2_page_q <= sel.page;
+      s2_word_q <= sel_word;
+      s2_rsp_q <= s1_rsp;
+    end
+  end
+
+  // Hold back the newest count word. The single-port RAM takes both the read and the write of
+  // every update, so updates to different words go at one per two cycles, while consecutive
+  // updates to one word are served from this register at one per cycle.
+  logic wb_valid_q;
+  logic wb_dirty_q;
+  word_t wb_word_q;
+  count_word_t wb_data_q;
+  logic next_wb_valid;
+  word_t next_wb_word;
+
+  assign next_wb_valid = s2_count_q || wb_valid_q;
+  assign next_wb_word = s2_count_q ? s2_word_q : wb_word_q;
+  assign hit = next_wb_valid && (next_wb_word == sel_word);
+
+  // A different word entering the holding register forces the old one out first
+  assign flush_forced = s2_count_q && wb_valid_q && wb_dirty_q && (wb_word_q != s2_word_q);
+
+  // Drive the count RAM port
+  logic cnt_en;
+  logic cnt_we;
+  word_t cnt_addr;
+  count_word_t cnt_wdata;
+  count_word_t cnt_rdata;
+  logic count_read;
+  logic idle_flush;
+
+  assign count_read = s1_fire && count_go && !hit;
+  assign idle_flush = !clear_busy_q && !flush_forced && !count_read && wb_valid_q && wb_dirty_q;
+
+  always_comb begin
+    cnt_en = 1'b0;
+    cnt_we = 1'b0;
+    cnt_addr = sel_word;
+    cnt_wdata = wb_data_q;
+    if (clear_busy_q) begin
+      cnt_en = 1'b1;
+      cnt_we = 1'b1;
+      cnt_addr = word_t'(clear_word_q);
+      cnt_wdata = '0;
+    end else if (flush_forced || idle_flush) begin
+      cnt_en   = 1'b1;
+      cnt_we   = 1'b1;
+      cnt_addr = wb_word_q;
+    end else if (count_read) begin
+      cnt_en = 1'b1;
+    end
+  end
+
+  arn_ram_sp #(
+      .WORDS(COUNT_WORDS),
+      .WIDTH(LANES * COUNT_W)
+  ) u_count_ram (
+      .clk_i  (clk_i),
+      .en_i   (cnt_en),
+      .we_i   (cnt_we),
+      .addr_i (cnt_addr),
+      .wdata_i(cnt_wdata),
+      .rdata_o(cnt_rdata)
+  );
+
+  // Update the count of the page in the response stage
+  count_word_t old_word;
+  count_word_t new_word;
+  logic [COUNT_W-1:0] old_count;
+  logic [COUNT_W-1:0] new_count;
+  logic [1:0] lane;
+  logic count_ok;
+  logic released;
+  logic freed;
+  alloc_rsp_t s2_rsp;
+
+  assign lane = s2_page_q[1:0];
+  assign old_word = s2_from_wb_q ? wb_data_q : cnt_rdata;
+  assign old_count = old_word[lane*COUNT_W+:COUNT_W];
+
+  always_comb begin
+    new_count = old_count;
+    count_ok = 1'b1;
+    released = 1'b0;
+    freed = 1'b0;
+    unique case (s2_op_q)
+      AL_DECREF: begin
+        if (old_count == '0) begin
+          freed = 1'b1;
+          released = 1'b1;
+        end else begin
+          new_count = old_count - 1'b1;
+        end
+      end
+      AL_RELEASE_SHARED: begin
+        if (old_count != '0) begin
+          new_count = old_count - 1'b1;
+          released  = 1'b1;
+        end
+      end
+      // Refuse an increment at the limit and keep the count
+      AL_INCREF: begin
+        if (old_count == COUNT_MAX) count_ok = 1'b0;
+        else new_count = old_count + 1'b1;
+      end
+      default: count_ok = 1'b0;
+    endcase
+    new_word = old_word;
+    new_word[lane*COUNT_W+:COUNT_W] = new_count;
+  end
+
+  always_comb begin
+    s2_rsp = s2_rsp_q;
+    if (s2_count_q) begin
+      s2_rsp.ok = count_ok;
+      s2_rsp.released = released;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_dirty_q <= 1'b0;
+    end else if (init_start) begin
+      wb_valid_q <= 1'b0;
+      wb_dirty_q <= 1'b0;
+    end else if (s2_count_q) begin
+      wb_valid_q <= 1'b1;
+      wb_dirty_q <= 1'b1;
+    end else if (flush_forced || idle_flush) begin
+      wb_dirty_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_count_q) begin
+      wb_word_q <= s2_word_q;
+      wb_data_q <= new_word;
+    end
+  end
+
+  // Queue responses in order per client
+  logic [CLIENTS-1:0] rsp_push;
+  logic [CLIENTS-1:0] rsp_in_ready;
+  logic [CLIENTS-1:0] rsp_valid;
+  logic [CLIENTS-1:0] rsp_ready;
+  alloc_rsp_t [CLIENTS-1:0] rsp_data;
+
+  assign rsp_ready[CLIENT_CMD] = cmd_rsp_ready_i;
+  assign rsp_ready[CLIENT_BT] = bt_rsp_ready_i;
+  assign cmd_rsp_valid_o = rsp_valid[CLIENT_CMD];
+  assign bt_rsp_valid_o = rsp_valid[CLIENT_BT];
+  assign cmd_rsp_o = rsp_data[CLIENT_CMD];
+  assign bt_rsp_o = rsp_data[CLIENT_BT];
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_rsp
+    assign rsp_push[c] = s2_valid_q && (s2_client_q == 1'(c));
+
+    arn_fifo #(
+        .T    (alloc_rsp_t),
+        .DEPTH(RSP_DEPTH)
+    ) u_rsp_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (rsp_push[c]),
+        .in_ready_o (rsp_in_ready[c]),
+        .in_data_i  (s2_rsp),
+        .out_valid_o(rsp_valid[c]),
+        .out_ready_i(rsp_ready[c]),
+        .out_data_o (rsp_data[c]),
+        .count_o    (rsp_count[c])
+    );
+  end
+
+  // Send freed pages to the tracker
+  logic free_push_in;
+  logic free_in_ready;
+  hz_page_t free_page;
+
+  assign free_push_in   = s2_count_q && freed;
+  assign free_page.page = s2_page_q;
+
+  arn_fifo #(
+      .T    (hz_page_t),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (free_push_in),
+      .in_ready_o (free_in_ready),
+      .in_data_i  (free_page),
+      .out_valid_o(free_req_valid_o),
+      .out_ready_i(free_req_ready_i),
+      .out_data_o (free_req_o),
+      .count_o    (free_count)
+  );
+
+  // Pages back from the tracker join their pool by ID range against the size latched at
+  // initialization. The pool resize will need a pool bit per page instead, which fits beside each
+  // count (four 9-bit lanes still fit one 39-bit macro word).
+  logic push_global;
+
+  assign free_push_ready_o = alive_q && ready_q && !init_active;
+  assign push_global = (32'(free_push_i.page) < 32'(global_size_q));
+  assign push_id = free_push_i.page;
+  assign push_valid[POOL_GLOBAL] = free_push_valid_i && free_push_ready_o && push_global;
+  assign push_valid[POOL_LOCAL] = free_push_valid_i && free_push_ready_o && !push_global;
+
+  // Report pool state
+  pool_sts_t pool_sts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_sts_q <= '0;
+    end else begin
+      pool_sts_q.ready <= ready_q;
+      pool_sts_q.init_busy <= init_active;
+      pool_sts_q.local_free <= PAGE_ID_W'(stack_total[POOL_LOCAL]);
+      pool_sts_q.global_free <= PAGE_ID_W'(stack_total[POOL_GLOBAL]);
+      pool_sts_q.local_committed <= PAGE_ID_W'(committed_q);
+    end
+  end
+
+  assign pool_sts_o = pool_sts_q;
+
+`ifndef SYNTHESIS
+  a_cmd_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_req_valid_i && !cmd_req_ready_o |=> cmd_req_valid_i && $stable(
+      cmd_req_i
+  ));
+  a_bt_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bt_req_valid_i && !bt_req_ready_o |=> bt_req_valid_i && $stable(
+      bt_req_i
+  ));
+  a_free_push_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_push_valid_i && !free_push_ready_o |=> free_push_valid_i && $stable(
+      free_push_i
+  ));
+  a_rsp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_push & ~rsp_in_ready) == '0);
+  a_free_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_push_in |-> free_in_ready);
+  a_committed_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> committed_q <= limit_q);
+  a_push_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_push_valid_i && free_push_ready_o |-> 32'(free_push_i.page) < 32'(space_q));
+  a_flush_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_forced && count_read));
+  a_no_fire_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_active |-> !s1_fire);
+`endif
 
 endmodule

@@ -1,0 +1,482 @@
+"""Unit tests of the page allocator together with the in-flight tracker."""
+
+import random
+
+import cocotb
+
+from alloc_hz_env import HZ_ENTRIES, POOL_PAGES, Env, Request
+from alloc_hz_model import (
+    AL_ALLOC,
+    AL_DECREF,
+    AL_INCREF,
+    AL_RELEASE_SHARED,
+    AL_RESERVE,
+    AL_UNRESERVE,
+    COUNT_MAX,
+    POOL_GLOBAL,
+    POOL_LOCAL,
+)
+
+OUT_OF_RANGE = 2 * POOL_PAGES + 5
+
+
+async def setup(dut, seed, global_size=None, local_size=None):
+    env = Env(dut, seed)
+    await env.start()
+    if global_size is not None:
+        await env.init_pools(global_size, local_size)
+        dut._log.info("pools ready: global %d, local %d", global_size, local_size)
+    return env
+
+
+async def alloc(env, pool, count, client=None):
+    rsp = await env.request(client or env.cmd, Request(AL_ALLOC, pool=pool, count=count))
+    return rsp
+
+
+async def count_op(env, op, page, client=None):
+    return await env.request(client or env.bt, Request(op, page=page))
+
+
+def expect(cond, text):
+    if not cond:
+        raise AssertionError(text)
+
+
+@cocotb.test()
+async def test_before_init(dut):
+    """Every request before the first initialization is refused and changes nothing."""
+    env = await setup(dut, 11)
+    req = env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_GLOBAL, count=1))
+    await env.wait_event(req.done, 100)
+    expect(req.rsp[0] == 0, "allocation before init succeeded")
+    rsp = await count_op(env, AL_DECREF, 3)
+    expect(rsp[0] == 0, "decrement before init succeeded")
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=1))
+    expect(rsp[0] == 0, "reservation before init succeeded")
+    expect(int(dut.pool_ready_o.value) == 0, "pool ready before init")
+    dut._log.info("requests before init refused")
+    await env.check_quiet()
+
+
+@cocotb.test()
+async def test_init_order_exhaustion(dut):
+    """After init each pool hands out its IDs in increasing order until it runs dry."""
+    env = await setup(dut, 12)
+    for global_size, local_size in ((100, 150), (37, 255), (256, 256)):
+        await env.init_pools(global_size, local_size)
+        await env.check_quiet()
+        for pool, base, size, step in (
+            (POOL_GLOBAL, 0, global_size, 3),
+            (POOL_LOCAL, global_size, local_size, 2),
+        ):
+            next_id = base
+            while size - (next_id - base) >= step:
+                rsp = await alloc(env, pool, step)
+                expect(rsp[0] == 1, f"pool {pool} refused with {size - next_id + base} left")
+                expect(rsp[2][:step] == list(range(next_id, next_id + step)), f"got {rsp}")
+                next_id += step
+            left = size - (next_id - base)
+            if left:
+                rsp = await alloc(env, pool, 3)
+                expect(rsp == (0, 0, [0, 0, 0]), f"short pool answered {rsp}")
+                rsp = await alloc(env, pool, left)
+                expect(rsp[0] == 1, "last pages refused")
+            for count in (1, 2, 3):
+                rsp = await alloc(env, pool, count)
+                expect(rsp == (0, 0, [0, 0, 0]), f"empty pool answered {rsp}")
+            dut._log.info("pool %d of %d pages exhausted in order", pool, size)
+        await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, 0)
+    expect(rsp[0] == 0, "allocation of zero pages succeeded")
+    dut._log.info("response latency %d to %d cycles after acceptance", min(env.latency), max(env.latency))
+    expect(max(env.latency) <= 3, "response later than three cycles after acceptance")
+
+
+@cocotb.test()
+async def test_free_lifo(dut):
+    """A page freed with no pending read comes straight back and is the next one handed out."""
+    env = await setup(dut, 13, 64, 128)
+    for _ in range(4):
+        await alloc(env, POOL_GLOBAL, 3)
+    await alloc(env, POOL_LOCAL, 3)
+    rsp = await count_op(env, AL_DECREF, 5)
+    expect(rsp == (1, 1, [0, 0, 0]), f"decrement of count 0 answered {rsp}")
+    await env.drain()
+    expect(env.free_pushes == [5], f"pushes {env.free_pushes}")
+    await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, 1)
+    expect(rsp[2][0] == 5, f"freed page not reused first: {rsp}")
+    await count_op(env, AL_DECREF, 7)
+    await count_op(env, AL_DECREF, 3)
+    await count_op(env, AL_DECREF, 65)
+    await env.drain()
+    rsp = await alloc(env, POOL_GLOBAL, 3)
+    expect(rsp[2] == [3, 7, 12], f"stack order after frees: {rsp}")
+    rsp = await alloc(env, POOL_LOCAL, 1)
+    expect(rsp[2][0] == 65, f"local page not back in its pool: {rsp}")
+    await env.check_quiet()
+    dut._log.info("frees return in stack order")
+
+
+@cocotb.test()
+async def test_deferred_free(dut):
+    """A free of a page with pending reads waits for the last retirement."""
+    env = await setup(dut, 14, 64, 128)
+    rsp = await alloc(env, POOL_GLOBAL, 2)
+    page, other = rsp[2][0], rsp[2][1]
+    env.register(page, "fch", -1)
+    env.register(page, "app", -1)
+    await env.wait_until(lambda: page in env.tracker.table, 50, "registration")
+    await env.wait_until(lambda: env.tracker.table[page][0] == 2, 50, "second registration")
+    free_before = env.pools.free_count(POOL_GLOBAL)
+    rsp = await count_op(env, AL_DECREF, page)
+    expect(rsp[1] == 1, "page not freed")
+    await env.cycles(100)
+    expect(page not in env.free_pushes, "page pushed while reads pending")
+    expect(env.free_reqs == [page], f"free requests {env.free_reqs}")
+    await env.check_quiet()
+    expect(env.pools.free_count(POOL_GLOBAL) == free_before, "free count moved")
+    env.retire_now(page, "fch")
+    await env.cycles(50)
+    expect(page not in env.free_pushes, "page pushed with one read pending")
+    env.retire_now(page, "app")
+    await env.drain()
+    expect(env.free_pushes == [page], f"pushes {env.free_pushes}")
+    rsp = await alloc(env, POOL_GLOBAL, 1)
+    expect(rsp[2][0] == page, f"deferred page not reused first: {rsp}")
+    dut._log.info("deferred free released after the last retirement")
+
+    # Retire on both ports in one cycle, the last two reads of a deferred page
+    env.register(page, "fch", -1)
+    env.register(page, "app", -1)
+    await env.wait_until(lambda: env.tracker.table.get(page, [0])[0] == 2, 50, "registrations")
+    await count_op(env, AL_DECREF, page)
+    await env.cycles(20)
+    expect(env.free_pushes.count(page) == 1, "page pushed while reads pending")
+    env.retire_now(page, "fch")
+    env.retire_now(page, "app")
+    await env.drain()
+    expect(env.free_pushes.count(page) == 2, "page not pushed after both retirements")
+    dut._log.info("both retire ports served in one cycle")
+
+    # Register a page in the very cycle its free reaches the tracker
+    met = []
+
+    def meet(env):
+        if int(dut.free_req_valid_o.value) and int(dut.free_req_page_o.value) == other:
+            if not met and env.reg_current is None:
+                env.register(other, "fch", 40)
+                met.append(env.cycle)
+
+    env.generator = meet
+    await count_op(env, AL_DECREF, other)
+    await env.cycles(10)
+    env.generator = None
+    expect(met and env.free_reqs[-1] == other, "free and registration did not meet")
+    expect(other not in env.free_pushes, "page pushed while its read is pending")
+    await env.drain()
+    expect(env.free_pushes[-1] == other, "page lost")
+    await env.check_quiet()
+    dut._log.info("registration and free met in cycle %d", met[0])
+
+
+@cocotb.test()
+async def test_release_shared(dut):
+    """Release-if-shared decrements only a count above zero."""
+    env = await setup(dut, 15, 64, 128)
+    rsp = await alloc(env, POOL_LOCAL, 1)
+    page = rsp[2][0]
+    rsp = await count_op(env, AL_RELEASE_SHARED, page)
+    expect(rsp == (1, 0, [0, 0, 0]), f"release of count 0: {rsp}")
+    await count_op(env, AL_INCREF, page)
+    await count_op(env, AL_INCREF, page)
+    rsp = await count_op(env, AL_RELEASE_SHARED, page)
+    expect(rsp == (1, 1, [0, 0, 0]), f"release of count 2: {rsp}")
+    rsp = await count_op(env, AL_RELEASE_SHARED, page)
+    expect(rsp == (1, 1, [0, 0, 0]), f"release of count 1: {rsp}")
+    rsp = await count_op(env, AL_RELEASE_SHARED, page)
+    expect(rsp == (1, 0, [0, 0, 0]), f"release of count 0 again: {rsp}")
+    expect(not env.free_reqs, "release freed a page")
+    rsp = await count_op(env, AL_DECREF, page)
+    expect(rsp == (1, 1, [0, 0, 0]), f"decrement of count 0: {rsp}")
+    await env.drain()
+    expect(env.free_pushes == [page], "page not freed by the decrement")
+    rsp = await count_op(env, AL_INCREF, OUT_OF_RANGE)
+    expect(rsp[0] == 0, "count operation outside the ID space succeeded")
+    await env.check_quiet()
+    dut._log.info("release-if-shared checked at counts 0, 1 and 2")
+
+
+@cocotb.test()
+async def test_incref_limit(dut):
+    """A count saturates at 255 references minus one, refusing the increment beyond."""
+    env = await setup(dut, 16, 64, 128)
+    rsp = await alloc(env, POOL_GLOBAL, 1)
+    page = rsp[2][0]
+    for _ in range(COUNT_MAX):
+        env.submit(env.bt, Request(AL_INCREF, page=page))
+    await env.drain()
+    expect(env.pools.counts[page] == COUNT_MAX, "count not at the limit")
+    rsp = await count_op(env, AL_INCREF, page)
+    expect(rsp == (0, 0, [0, 0, 0]), f"increment past the limit answered {rsp}")
+    for _ in range(COUNT_MAX):
+        env.submit(env.bt, Request(AL_DECREF, page=page))
+    await env.drain()
+    expect(not env.free_reqs, "page freed early")
+    rsp = await count_op(env, AL_DECREF, page)
+    expect(rsp[1] == 1, "last decrement did not free")
+    await env.drain()
+    await env.check_quiet()
+    dut._log.info("count limit %d held", COUNT_MAX)
+
+
+@cocotb.test()
+async def test_reservations(dut):
+    """Local reservations stop at the pool size less the tracker entries."""
+    env = await setup(dut, 17, 64, 150)
+    limit = 150 - HZ_ENTRIES
+    steps = [
+        (AL_RESERVE, 50, 1),
+        (AL_RESERVE, limit - 50, 1),
+        (AL_RESERVE, 1, 0),
+        (AL_UNRESERVE, 10, 1),
+        (AL_RESERVE, 11, 0),
+        (AL_RESERVE, 10, 1),
+        (AL_UNRESERVE, limit + 1, 0),
+        (AL_RESERVE, 0, 1),
+        (AL_UNRESERVE, limit, 1),
+        (AL_UNRESERVE, 1, 0),
+        (AL_RESERVE, (1 << 20) - 1, 0),
+    ]
+    for op, amount, ok in steps:
+        rsp = await env.request(env.cmd, Request(op, amount=amount))
+        expect(rsp[0] == ok, f"op {op} amount {amount} answered {rsp}")
+        await env.check_quiet()
+    await env.init_pools(64, 40)
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=1))
+    expect(rsp[0] == 0, "reservation in a pool smaller than the tracker")
+    dut._log.info("reservation limit %d held", limit)
+
+
+@cocotb.test()
+async def test_tracker_full(dut):
+    """A full tracker holds off new pages, never present ones, and recovers."""
+    env = await setup(dut, 18)
+    pages = list(range(300, 300 + HZ_ENTRIES))
+    for page in pages:
+        env.register(page, "fch", -1)
+    await env.wait_until(lambda: env.tracker.occupied() == HZ_ENTRIES, 400, "a full tracker")
+    env.register(pages[10], "app", -1)
+    await env.wait_until(lambda: env.tracker.table[pages[10]][0] == 2, 20, "a present page")
+    env.register(500, "app", -1)
+    blocked = env.reg_blocked_cycles
+    await env.cycles(40)
+    expect(env.reg_blocked_cycles - blocked >= 39, "new page not held off")
+    expect(500 not in env.tracker.table, "new page entered a full tracker")
+    env.retire_now(pages[10], "fch")
+    await env.cycles(20)
+    expect(500 not in env.tracker.table, "page with a pending read left the tracker")
+    env.retire_now(pages[10], "app")
+    await env.wait_until(lambda: 500 in env.tracker.table, 20, "recovery")
+    dut._log.info("tracker full for %d cycles, then recovered", env.reg_blocked_cycles)
+    for page in pages:
+        if page != pages[10]:
+            env.retire_now(page, "fch" if page % 2 else "app")
+    env.retire_now(500, "fch")
+    await env.drain()
+    expect(env.tracker.occupied() == 0, "entries left behind")
+
+
+@cocotb.test()
+async def test_epoch_counts(dut):
+    """Jobs are counted per epoch parity, with starts and ends in one cycle."""
+    env = await setup(dut, 19)
+    plan = [(0, None), (0, None), (1, None), (0, 1), (None, 0), (1, 1), (1, None), (None, 1), (0, 0)]
+    for start, done in plan:
+        env.job_start_next, env.job_done_next = start, done
+        await env.cycles(2)
+    expect(int(dut.epoch_busy_o.value) == 1, "epoch 0 should be busy alone")
+    env.job_done_next = 0
+    await env.cycles(2)
+    env.job_done_next = 0
+    await env.cycles(2)
+    expect(int(dut.epoch_busy_o.value) == 0, "epochs should be idle")
+    dut._log.info("epoch counts checked")
+
+
+@cocotb.test()
+async def test_back_to_back_counts(dut):
+    """Count updates at full rate on the same and on different words."""
+    env = await setup(dut, 20, 64, 128)
+    rng = random.Random(20)
+    await alloc(env, POOL_GLOBAL, 3)
+    await alloc(env, POOL_GLOBAL, 3)
+    await alloc(env, POOL_GLOBAL, 3)
+    pages = list(range(9))
+    shadow = {p: 0 for p in pages}
+    ops = 0
+    reserves = 0
+    for _ in range(400):
+        page = rng.choice(pages[:4]) if rng.random() < 0.6 else rng.choice(pages)
+        if shadow[page] > 0 and rng.random() < 0.4:
+            op = rng.choice((AL_DECREF, AL_RELEASE_SHARED))
+            shadow[page] -= 1
+        elif shadow[page] < COUNT_MAX:
+            op = AL_INCREF
+            shadow[page] += 1
+        else:
+            op = AL_RELEASE_SHARED
+            shadow[page] -= 1
+        env.submit(env.bt, Request(op, page=page))
+        ops += 1
+        if rng.random() < 0.3:
+            env.submit(env.cmd, Request(AL_RESERVE, amount=0))
+            reserves += 1
+    start = env.cycle
+    await env.drain()
+    spent = env.cycle - start
+    dut._log.info("%d count operations took %d cycles", ops, spent)
+    expect(env.pools.counts == shadow, "counts differ from the shadow")
+    expect(spent < 2 * ops + reserves + 50, "count pipeline slower than two cycles per operation")
+
+
+def random_traffic(rng, ops_weights, reg_prob, job_prob):
+    """Generator called every cycle to feed both clients, the tracker and the job counts."""
+
+    def generate(env):
+        pools, tracker = env.pools, env.tracker
+        if not env.cmd.queue and env.cmd.current is None:
+            roll = rng.random()
+            if roll < ops_weights["alloc"]:
+                count = 0 if rng.random() < 0.02 else rng.randint(1, 3)
+                pool = rng.choice((POOL_GLOBAL, POOL_LOCAL))
+                env.submit(env.cmd, Request(AL_ALLOC, pool=pool, count=count))
+            elif roll < ops_weights["alloc"] + 0.1:
+                env.submit(env.cmd, Request(AL_RESERVE, amount=rng.randint(0, 40)))
+            elif roll < ops_weights["alloc"] + 0.2:
+                env.submit(env.cmd, Request(AL_UNRESERVE, amount=rng.randint(0, 40)))
+        # Never free a page with a registration on its way, nor register one being freed
+        registering = {item[0] for item in env.reg_queue}
+        if env.reg_current is not None:
+            registering.add(env.reg_current[0])
+        freeing = {r.page for r in list(env.bt.queue) + [env.bt.current] if r is not None}
+        owned = list(pools.counts)
+        if not env.bt.queue and env.bt.current is None and owned:
+            page = rng.choice(owned)
+            roll = rng.random()
+            if roll < 0.04:
+                env.submit(env.bt, Request(AL_INCREF, page=OUT_OF_RANGE))
+            elif roll < ops_weights["decref"]:
+                if page not in registering:
+                    env.submit(env.bt, Request(AL_DECREF, page=page))
+            elif roll < ops_weights["decref"] + 0.2:
+                env.submit(env.bt, Request(AL_RELEASE_SHARED, page=page))
+            elif pools.counts[page] < COUNT_MAX or rng.random() < 0.5:
+                env.submit(env.bt, Request(AL_INCREF, page=page))
+        if not env.reg_queue and env.reg_current is None and owned and rng.random() < reg_prob:
+            page = rng.choice(owned)
+            if page not in freeing:
+                env.register(page)
+        if rng.random() < job_prob:
+            env.job_start_next = rng.randint(0, 1)
+        if rng.random() < job_prob:
+            busy = [e for e in (0, 1) if tracker.jobs[e]]
+            if busy:
+                env.job_done_next = rng.choice(busy)
+
+    return generate
+
+
+async def release_everything(env):
+    """Retire every read and drop every count so that all pages go home."""
+    env.generator = None
+    await env.drain()
+    while env.pools.counts:
+        for page, count in list(env.pools.counts.items()):
+            for _ in range(count + 1):
+                env.submit(env.bt, Request(AL_DECREF, page=page))
+        await env.drain()
+    for epoch in (0, 1):
+        while env.tracker.jobs[epoch]:
+            env.job_done_next = epoch
+            await env.cycles(1)
+    await env.drain()
+    await env.check_quiet()
+    gs, ls = env.pools.global_size, env.pools.local_size
+    expect(env.pools.free_count(POOL_GLOBAL) == gs, "global pages lost")
+    expect(env.pools.free_count(POOL_LOCAL) == ls, "local pages lost")
+    expect(env.tracker.occupied() == 0, "tracker entries left behind")
+
+
+async def run_random(dut, seed, cycles, sizes, probs, ret_delay, alloc_weight):
+    global_size, local_size = sizes
+    valid_prob, ready_prob = probs
+    env = await setup(dut, seed, global_size, local_size)
+    env.ret_delay = ret_delay
+    rng = random.Random(seed)
+    for client in env.clients:
+        client.valid_prob = valid_prob
+        client.ready_prob = ready_prob
+    env.generator = random_traffic(rng, {"alloc": alloc_weight, "decref": 0.45}, 0.4, 0.05)
+    for _ in range(cycles // 1000):
+        await env.cycles(1000)
+        dut._log.info(
+            "cycle %d: %d and %d answers, %d frees, free %d/%d, tracker %d, blocked %d",
+            env.cycle,
+            env.cmd.answered,
+            env.bt.answered,
+            len(env.free_pushes),
+            env.pools.free_count(POOL_GLOBAL),
+            env.pools.free_count(POOL_LOCAL),
+            env.tracker.occupied(),
+            env.reg_blocked_cycles,
+        )
+    await release_everything(env)
+    expect(len(env.free_pushes) > 50, "too few frees exercised")
+    return env
+
+
+@cocotb.test()
+async def test_random_full_rate(dut):
+    """Random traffic at full rate on small pools, checked against the model."""
+    await run_random(dut, 101, 8000, (40, 90), (1.0, 1.0), (4, 60), 0.7)
+
+
+@cocotb.test()
+async def test_random_backpressure(dut):
+    """Random traffic with gaps on the requests and backpressure on the responses."""
+    await run_random(dut, 102, 8000, (96, 200), (0.6, 0.5), (20, 400), 0.1)
+
+
+@cocotb.test()
+async def test_random_odd_sizes(dut):
+    """Random traffic on pools of odd sizes with a slow response side."""
+    await run_random(dut, 104, 6000, (255, 17), (0.9, 0.3), (4, 120), 0.15)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic leaves a clean allocator and tracker."""
+    env = await setup(dut, 103, 50, 80)
+    rng = random.Random(103)
+    env.generator = random_traffic(rng, {"alloc": 0.7, "decref": 0.45}, 0.5, 0.1)
+    await env.cycles(1500)
+    env.generator = None
+    first = Request(AL_ALLOC, pool=POOL_GLOBAL, count=1)
+
+    def present_first():
+        env.submit(env.cmd, first)
+        env.register(7, "fch", 5)
+
+    await env.reset(3, present_first)
+    req = first
+    await env.wait_event(req.done, 50)
+    expect(req.rsp[0] == 0, "allocation after reset succeeded before init")
+    expect(int(dut.epoch_busy_o.value) == 0, "epoch counts survived reset")
+    await env.drain()
+    await env.init_pools(50, 80)
+    env.generator = random_traffic(rng, {"alloc": 0.7, "decref": 0.45}, 0.5, 0.1)
+    await env.cycles(1500)
+    await release_everything(env)
+    dut._log.info("reset in mid-traffic recovered")

@@ -1,0 +1,208 @@
+// Page stack of one pool
+
+module arn_alloc_stack #(
+    parameter int unsigned DEPTH = 65536,
+    localparam int unsigned ID_W = arn_pkg::PAGE_ID_W,
+    localparam int unsigned WORDS = DEPTH / 2,
+    localparam int unsigned WORD_AW = $clog2(WORDS),
+    localparam int unsigned TOTAL_W = $clog2(DEPTH + 1)
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Initialization
+    input  logic                         init_start_i,
+    input  logic [   ID_W-1:0]           init_base_i,
+    input  logic [TOTAL_W-1:0]           init_size_i,
+    output logic                         init_busy_o,
+    // Pops from the top, up to three a cycle
+    input  logic [        1:0]           pop_count_i,
+    output logic [        2:0][ID_W-1:0] pop_ids_o,
+    output logic [        3:0]           avail_o,
+    output logic [TOTAL_W-1:0]           total_o,
+    // One push a cycle
+    input  logic                         push_valid_i,
+    input  logic [   ID_W-1:0]           push_id_i,
+    // Gives the RAM port to the pool resize mover
+    input  logic                         hold_i
+);
+
+  localparam int unsigned CACHE_N = 8;
+  localparam int unsigned CNT_W = 4;
+  localparam int unsigned WORDS_W = WORD_AW + 1;
+  localparam logic [CNT_W-1:0] REFILL_LEVEL = CNT_W'(4);
+  localparam logic [CNT_W-1:0] SPILL_LEVEL = CNT_W'(7);
+
+  typedef logic [ID_W-1:0] id_t;
+
+  // Top of stack in registers, entry 0 next to the RAM
+  id_t [CACHE_N-1:0] cache_q;
+  logic [CNT_W-1:0] cache_count_q;
+  logic [WORDS_W-1:0] mem_words_q;
+  logic arriving_q;
+
+  // Initialization state
+  logic init_busy_q;
+  logic [WORDS_W-1:0] init_word_q;
+  logic [WORDS_W-1:0] init_words_q;
+  id_t init_id_q;
+  id_t init_base_q;
+  logic init_odd_q;
+  logic [TOTAL_W-1:0] size_q;
+  logic init_last;
+
+  // RAM port
+  logic ram_en;
+  logic ram_we;
+  logic [WORD_AW-1:0] ram_addr;
+  logic [2*ID_W-1:0] ram_wdata;
+  logic [2*ID_W-1:0] ram_rdata;
+  logic refill;
+  logic spill;
+  logic [CNT_W-1:0] level;
+
+  assign level = cache_count_q + (arriving_q ? CNT_W'(2) : CNT_W'(0));
+  assign refill = !init_busy_q && !hold_i && (mem_words_q != '0) && (level <= REFILL_LEVEL);
+  assign spill = !init_busy_q && !hold_i && (cache_count_q >= SPILL_LEVEL);
+  assign init_last = (init_word_q + 1'b1 >= init_words_q);
+
+  // Select the RAM access
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = '0;
+    ram_wdata = {cache_q[1], cache_q[0]};
+    if (init_busy_q) begin
+      ram_en = (init_word_q < init_words_q);
+      ram_we = 1'b1;
+      ram_addr = WORD_AW'(init_word_q);
+      ram_wdata = {init_id_q - 1'b1, init_id_q};
+    end else if (spill) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = WORD_AW'(mem_words_q);
+    end else if (refill) begin
+      ram_en   = 1'b1;
+      ram_addr = WORD_AW'(mem_words_q - 1'b1);
+    end
+  end
+
+  arn_ram_sp #(
+      .WORDS(WORDS),
+      .WIDTH(2 * ID_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Read the top three entries
+  for (genvar i = 0; i < 3; i++) begin : g_pop
+    logic [2:0] index;
+    assign index = cache_count_q[2:0] - 3'(i + 1);
+    assign pop_ids_o[i] = cache_q[index];
+  end
+
+  assign avail_o = cache_count_q;
+  assign total_o = TOTAL_W'(cache_count_q) + (arriving_q ? TOTAL_W'(2) : TOTAL_W'(0)) +
+      TOTAL_W'({mem_words_q, 1'b0});
+  assign init_busy_o = init_busy_q;
+
+  // Shift, refill, pop and push the register part
+  id_t  [CACHE_N-1:0] cache_next;
+  logic [  CNT_W-1:0] count_next;
+
+  always_comb begin
+    cache_next = cache_q;
+    count_next = cache_count_q;
+    if (spill) begin
+      for (int unsigned i = 0; i < CACHE_N - 2; i++) cache_next[i] = cache_q[i+2];
+      count_next = count_next - CNT_W'(2);
+    end
+    if (arriving_q) begin
+      for (int unsigned i = CACHE_N - 1; i >= 2; i--) cache_next[i] = cache_next[i-2];
+      cache_next[0] = ram_rdata[ID_W-1:0];
+      cache_next[1] = ram_rdata[2*ID_W-1:ID_W];
+      count_next = count_next + CNT_W'(2);
+    end
+    count_next = count_next - CNT_W'(pop_count_i);
+    if (push_valid_i) begin
+      cache_next[count_next[2:0]] = push_id_i;
+      count_next = count_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_count_q <= '0;
+      mem_words_q <= '0;
+      arriving_q <= 1'b0;
+    end else if (init_start_i) begin
+      cache_count_q <= '0;
+      mem_words_q <= '0;
+      arriving_q <= 1'b0;
+    end else if (init_busy_q) begin
+      if (init_last) begin
+        cache_count_q <= CNT_W'(init_odd_q);
+        mem_words_q   <= init_words_q;
+      end
+    end else begin
+      cache_count_q <= count_next;
+      mem_words_q <= mem_words_q - WORDS_W'(refill) + WORDS_W'(spill);
+      arriving_q <= refill;
+    end
+  end
+
+  // Entry data needs no reset; the odd bottom entry is the base ID
+  always_ff @(posedge clk_i) begin
+    if (init_busy_q && init_last) begin
+      cache_q[0] <= init_base_q;
+    end else if (!init_busy_q) begin
+      cache_q <= cache_next;
+    end
+  end
+
+  // Write the stack in decreasing ID order so that the base is on top
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b0;
+      init_word_q <= '0;
+      init_words_q <= '0;
+      init_id_q <= '0;
+      init_base_q <= '0;
+      init_odd_q <= 1'b0;
+      size_q <= '0;
+    end else if (init_start_i) begin
+      size_q <= init_size_i;
+      init_busy_q <= 1'b1;
+      init_word_q <= '0;
+      init_words_q <= WORDS_W'(init_size_i >> 1);
+      init_id_q <= init_base_i + ID_W'(init_size_i) - 1'b1;
+      init_base_q <= init_base_i;
+      init_odd_q <= init_size_i[0];
+    end else if (init_busy_q) begin
+      init_word_q <= init_word_q + 1'b1;
+      init_id_q   <= init_id_q - ID_W'(2);
+      if (init_last) init_busy_q <= 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_cache_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cache_count_q <= CNT_W'(CACHE_N));
+  a_mem_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_words_q <= WORDS_W'(WORDS));
+  a_pop_available :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CNT_W'(pop_count_i) <= cache_count_q);
+  a_no_push_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> total_o < size_q);
+  a_no_traffic_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_busy_q |-> !push_valid_i && pop_count_i == '0);
+  a_spill_refill_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(spill && arriving_q));
+`endif
+
+endmodule
