@@ -6,7 +6,13 @@ common/arn_reset_sync.sv
 common/arn_ram_sp.sv
 common/arn_ram_1r1w.sv
 common/arn_sys_mux.sv
+units/arn_csr_epoch.sv
 units/arn_csr.sv
+units/arn_cmd_wrr.sv
+units/arn_cmd_fetch.sv
+units/arn_cmd_ctx.sv
+units/arn_cmd_ring.sv
+units/arn_cmd_out.sv
 units/arn_cmd.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv

@@ -16,8 +16,8 @@ module arn_ram_sp #(
   localparam int unsigned BITS = WORDS * WIDTH;
 
   // Macro shape for arrays over 4,096 bits
-  localparam int unsigned MACRO_WIDE = (WIDTH > 39) ? 1 : 0;
-  localparam int unsigned MACRO_DEEP = (!MACRO_WIDE && WORDS > 256) ? 1 : 0;
+  localparam bit MACRO_WIDE = (WIDTH > 39);
+  localparam bit MACRO_DEEP = !MACRO_WIDE && (WORDS > 256);
   localparam int unsigned MACRO_WORDS = MACRO_WIDE ? 256 : (MACRO_DEEP ? 2048 : 256);
   localparam int unsigned MACRO_BITS = MACRO_WIDE ? 256 : (MACRO_DEEP ? 39 : 34);
   localparam int unsigned MACRO_AW = $clog2(MACRO_WORDS);

@@ -79,14 +79,17 @@ module arn_sys_mux #(
   logic [RD_IDX_W-1:0] r_idx;
   assign r_idx = RD_IDX_W'(axi_rsp_i.r.id);
 
+  logic [RD_N-1:0] r_ready_sel;
+
   for (genvar i = 0; i < RD_N; i++) begin : g_rd_rsp
+    assign r_ready_sel[i] = (r_idx == RD_IDX_W'(i)) && rd_req_i[i].r_ready;
     assign rd_rsp_o[i].ar_ready = ar_in_ready && ar_grant[i];
     assign rd_rsp_o[i].r_valid = axi_rsp_i.r_valid && (r_idx == RD_IDX_W'(i));
     assign rd_rsp_o[i].r.data = axi_rsp_i.r.data;
     assign rd_rsp_o[i].r.resp = axi_rsp_i.r.resp;
     assign rd_rsp_o[i].r.last = axi_rsp_i.r.last;
   end
-  assign axi_req_o.r_ready = rd_req_i[r_idx].r_ready;
+  assign axi_req_o.r_ready = |r_ready_sel;
 
   // Write address arbitration
   logic [WR_N-1:0] aw_req;
@@ -165,13 +168,16 @@ module arn_sys_mux #(
   logic [WR_IDX_W-1:0] b_idx;
   assign b_idx = WR_IDX_W'(axi_rsp_i.b.id);
 
+  logic [WR_N-1:0] b_ready_sel;
+
   for (genvar i = 0; i < WR_N; i++) begin : g_wr_rsp
+    assign b_ready_sel[i] = (b_idx == WR_IDX_W'(i)) && wr_req_i[i].b_ready;
     assign wr_rsp_o[i].aw_ready = aw_take && aw_grant[i];
     assign wr_rsp_o[i].w_ready = w_idx_valid && (w_idx == WR_IDX_W'(i)) && axi_rsp_i.w_ready;
     assign wr_rsp_o[i].b_valid = axi_rsp_i.b_valid && (b_idx == WR_IDX_W'(i));
     assign wr_rsp_o[i].b_resp = axi_rsp_i.b.resp;
   end
-  assign axi_req_o.b_ready = wr_req_i[b_idx].b_ready;
+  assign axi_req_o.b_ready = |b_ready_sel;
 
 `ifndef SYNTHESIS
   a_r_id_known :

@@ -5,41 +5,700 @@ module arn_csr #(
     parameter type axil_req_t = arn_pkg::axil_req_t,
     parameter type axil_rsp_t = arn_pkg::axil_rsp_t
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Register bus
-    input  axil_req_t               axil_req_i,
-    output axil_rsp_t               axil_rsp_o,
+    input  axil_req_t                                   axil_req_i,
+    output axil_rsp_t                                   axil_rsp_o,
     // Settings
-    output arn_pkg::glb_cfg_t       glb_cfg_o,
-    output arn_pkg::ring_cfg_t [3:0] ring_cfg_o,
-    input  arn_pkg::ring_sts_t [3:0] ring_sts_i,
-    output logic                    pool_init_o,
-    input  arn_pkg::pool_sts_t      pool_sts_i,
-    input  logic                    engine_idle_i,
+    output arn_pkg::glb_cfg_t                           glb_cfg_o,
+    output arn_pkg::ring_cfg_t   [                 3:0] ring_cfg_o,
+    input  arn_pkg::ring_sts_t   [                 3:0] ring_sts_i,
+    output logic                                        pool_init_o,
+    input  arn_pkg::pool_sts_t                          pool_sts_i,
+    input  logic                                        engine_idle_i,
     // Snapshot for dispatch
-    input  logic                    snap_req_valid_i,
-    output logic                    snap_req_ready_o,
-    input  arn_pkg::snap_req_t      snap_req_i,
-    output logic                    snap_rsp_valid_o,
-    output arn_pkg::snap_rsp_t      snap_rsp_o,
+    input  logic                                        snap_req_valid_i,
+    output logic                                        snap_req_ready_o,
+    input  arn_pkg::snap_req_t                          snap_req_i,
+    output logic                                        snap_rsp_valid_o,
+    output arn_pkg::snap_rsp_t                          snap_rsp_o,
     // Layer look-up for the walkers
-    input  logic                    lcfg_req_valid_i,
-    output logic                    lcfg_req_ready_o,
-    input  logic [arn_pkg::LAYER_W-1:0] lcfg_req_layer_i,
-    output logic                    lcfg_rsp_valid_o,
-    output arn_pkg::layer_cfg_t     lcfg_rsp_o,
+    input  logic                                        lcfg_req_valid_i,
+    output logic                                        lcfg_req_ready_o,
+    input  logic                 [arn_pkg::LAYER_W-1:0] lcfg_req_layer_i,
+    output logic                                        lcfg_rsp_valid_o,
+    output arn_pkg::layer_cfg_t                         lcfg_rsp_o,
     // Commit handshake
-    input  logic                    commit_req_valid_i,
-    output logic                    commit_req_ready_o,
-    input  arn_pkg::commit_req_t    commit_req_i,
-    output logic                    commit_rsp_valid_o,
-    output arn_pkg::commit_rsp_t    commit_rsp_o,
-    output logic [arn_pkg::EPOCH_W-1:0] epoch_o,
+    input  logic                                        commit_req_valid_i,
+    output logic                                        commit_req_ready_o,
+    input  arn_pkg::commit_req_t                        commit_req_i,
+    output logic                                        commit_rsp_valid_o,
+    output arn_pkg::commit_rsp_t                        commit_rsp_o,
+    output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o,
     // Errors
-    input  logic [1:0]              err_evt_valid_i,
-    input  arn_pkg::err_evt_t [1:0] err_evt_i,
-    output logic                    irq_error_o
+    input  logic                 [                 1:0] err_evt_valid_i,
+    input  arn_pkg::err_evt_t    [                 1:0] err_evt_i,
+    output logic                                        irq_error_o
 );
+
+  import arn_pkg::*;
+
+  localparam int unsigned RINGS = 4;
+  localparam int unsigned LAYERS = 1 << LAYER_W;
+  localparam int unsigned HEADS = 1 << KVH_W;
+  localparam int unsigned SCALE_W = LAYER_W + KVH_W;
+  localparam int unsigned POOL_W = PAGE_ID_W;
+  localparam int unsigned ERR_W = ERR_BIT_SHADOW_DROP + 1;
+
+  typedef enum logic [0:0] {
+    WR_IDLE,
+    WR_MERGE
+  } wr_state_e;
+
+  typedef enum logic [0:0] {
+    RD_IDLE,
+    RD_WAIT
+  } rd_state_e;
+
+  typedef enum logic [2:0] {
+    AREA_GLOBAL,
+    AREA_RING,
+    AREA_LAYER,
+    AREA_SCALE,
+    AREA_NONE
+  } area_e;
+
+  // Merge a write under its byte strobes
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old_value,
+                                              input logic [31:0] new_value, input logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic area_e decode_area(input logic [7:0] page);
+    if (page == 8'h00) return AREA_GLOBAL;
+    if (page == 8'h01) return AREA_RING;
+    if (page[7:2] == 6'b000100) return AREA_LAYER;
+    if (page[7:5] == 3'b001) return AREA_SCALE;
+    return AREA_NONE;
+  endfunction
+
+  // Address fields are sized for the default table shape
+  if ((CFG.MAX_LAYERS != LAYERS) || (CFG.MAX_KV_HEADS != HEADS)) begin : g_shape_check
+    $error("arn_csr supports exactly %0d layers and %0d KV heads", LAYERS, HEADS);
+  end
+
+  // Ports come up after reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // Shadow bank access and commit state
+  logic layer_write;
+  logic num_layers_write;
+  logic [31:0] layer_wold;
+  logic [31:0] layer_rword;
+  logic [6:0] num_layers_shadow;
+  logic [6:0] num_layers_active;
+  logic commit_busy;
+  logic merge_write;
+  logic scale_rmw;
+  logic act_free;
+
+  // ---------------------------------------------------------------------------
+  // Register bus, write side
+  // ---------------------------------------------------------------------------
+
+  logic aw_full_q;
+  logic [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic w_full_q;
+  logic [31:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic b_valid_q;
+  wr_state_e wr_state_q;
+  logic wr_start;
+  logic wr_now;
+  logic wr_drop;
+  logic wr_shadow_target;
+  area_e wr_area;
+  logic [SCALE_W-1:0] wr_scale_idx;
+  logic [LAYER_W-1:0] wr_layer;
+  logic [1:0] wr_field;
+  logic [1:0] wr_ring;
+  logic [5:0] wr_ring_reg;
+  logic [7:0] wr_global_reg;
+  logic copy_busy;
+  logic commit_hold;
+  logic commit_take;
+
+  assign wr_area = decode_area(aw_addr_q[15:8]);
+  assign wr_scale_idx = aw_addr_q[SCALE_W+2:3];
+  assign wr_layer = aw_addr_q[LAYER_W+3:4];
+  assign wr_field = aw_addr_q[3:2];
+  assign wr_ring = aw_addr_q[7:6];
+  assign wr_ring_reg = {aw_addr_q[5:2], 2'b00};
+  assign wr_global_reg = {aw_addr_q[7:2], 2'b00};
+  assign wr_shadow_target = (wr_area == AREA_LAYER) || (wr_area == AREA_SCALE) ||
+      ((wr_area == AREA_GLOBAL) && (wr_global_reg == REG_NUM_LAYERS[7:0]));
+
+  // Commit takes precedence over a write that would start in the same cycle, and a
+  // snapshot over the active-bank read of a scale write
+  assign wr_start = aw_full_q && w_full_q && !b_valid_q && (wr_state_q == WR_IDLE) &&
+      !commit_hold && !commit_take && !((wr_area == AREA_SCALE) && !copy_busy && !act_free);
+  assign wr_drop = wr_start && wr_shadow_target && copy_busy;
+  assign wr_now = wr_start && !wr_drop && (wr_area != AREA_SCALE);
+
+  // Accept address and data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_full_q <= 1'b0;
+      w_full_q  <= 1'b0;
+      aw_addr_q <= '0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+    end else begin
+      if (axil_req_i.aw_valid && axil_rsp_o.aw_ready) begin
+        aw_full_q <= 1'b1;
+        aw_addr_q <= axil_req_i.aw_addr;
+      end else if (wr_start) begin
+        aw_full_q <= 1'b0;
+      end
+      if (axil_req_i.w_valid && axil_rsp_o.w_ready) begin
+        w_full_q <= 1'b1;
+        w_data_q <= axil_req_i.w_data;
+        w_strb_q <= axil_req_i.w_strb;
+      end else if (wr_start) begin
+        w_full_q <= 1'b0;
+      end
+    end
+  end
+
+  // Scale writes read the old pair first because the RAM has no byte mask
+  logic [SCALE_W-1:0] merge_idx_q;
+  logic merge_half_q;
+  logic [31:0] merge_data_q;
+  logic [3:0] merge_strb_q;
+  logic [31:0] merge_old;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_state_q <= WR_IDLE;
+      b_valid_q <= 1'b0;
+      merge_idx_q <= '0;
+      merge_half_q <= 1'b0;
+      merge_data_q <= '0;
+      merge_strb_q <= '0;
+    end else begin
+      if (b_valid_q && axil_req_i.b_ready) b_valid_q <= 1'b0;
+      unique case (wr_state_q)
+        WR_IDLE: begin
+          if (wr_start && !wr_drop && (wr_area == AREA_SCALE)) begin
+            wr_state_q   <= WR_MERGE;
+            merge_idx_q  <= wr_scale_idx;
+            merge_half_q <= aw_addr_q[2];
+            merge_data_q <= w_data_q;
+            merge_strb_q <= w_strb_q;
+          end else if (wr_start) begin
+            b_valid_q <= 1'b1;
+          end
+        end
+        WR_MERGE: begin
+          wr_state_q <= WR_IDLE;
+          b_valid_q  <= 1'b1;
+        end
+        default: wr_state_q <= WR_IDLE;
+      endcase
+    end
+  end
+
+  logic shd_re;
+  logic [SCALE_W-1:0] shd_raddr;
+  logic [63:0] shd_rdata;
+  logic [63:0] shd_wdata;
+
+  assign merge_old = merge_half_q ? shd_rdata[63:32] : shd_rdata[31:0];
+
+  always_comb begin
+    shd_wdata = shd_rdata;
+    if (merge_half_q) shd_wdata[63:32] = merge_bytes(merge_old, merge_data_q, merge_strb_q);
+    else shd_wdata[31:0] = merge_bytes(merge_old, merge_data_q, merge_strb_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register bus, read side
+  // ---------------------------------------------------------------------------
+
+  logic ar_full_q;
+  logic [AXIL_ADDR_W-1:0] ar_addr_q;
+  logic r_valid_q;
+  logic [31:0] r_data_q;
+  rd_state_e rd_state_q;
+  area_e rd_area;
+  logic rd_go;
+  logic rd_scale_go;
+  logic [31:0] rd_value;
+  logic rd_half_q;
+  logic [1:0] rd_ring;
+  logic [5:0] rd_ring_reg;
+  logic [7:0] rd_global_reg;
+  logic [LAYER_W-1:0] rd_layer;
+
+  assign rd_area = decode_area(ar_addr_q[15:8]);
+  assign rd_ring = ar_addr_q[7:6];
+  assign rd_ring_reg = {ar_addr_q[5:2], 2'b00};
+  assign rd_global_reg = {ar_addr_q[7:2], 2'b00};
+  assign rd_layer = ar_addr_q[LAYER_W+3:4];
+
+  // Registers are word aligned
+  logic unused_byte_offset;
+  assign unused_byte_offset = ^{ar_addr_q[1:0], aw_addr_q[1:0]};
+  assign rd_go = ar_full_q && !r_valid_q && (rd_state_q == RD_IDLE);
+
+  // The write merge owns the shadow read port when both ask
+  assign rd_scale_go = rd_go && (rd_area == AREA_SCALE) &&
+      !(wr_start && !wr_drop && (wr_area == AREA_SCALE));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_full_q  <= 1'b0;
+      ar_addr_q  <= '0;
+      r_valid_q  <= 1'b0;
+      r_data_q   <= '0;
+      rd_state_q <= RD_IDLE;
+      rd_half_q  <= 1'b0;
+    end else begin
+      if (axil_req_i.ar_valid && axil_rsp_o.ar_ready) begin
+        ar_full_q <= 1'b1;
+        ar_addr_q <= axil_req_i.ar_addr;
+      end
+      if (r_valid_q && axil_req_i.r_ready) r_valid_q <= 1'b0;
+      unique case (rd_state_q)
+        RD_IDLE: begin
+          if (rd_scale_go) begin
+            rd_state_q <= RD_WAIT;
+            rd_half_q  <= ar_addr_q[2];
+          end else if (rd_go && (rd_area != AREA_SCALE)) begin
+            ar_full_q <= 1'b0;
+            r_valid_q <= 1'b1;
+            r_data_q  <= rd_value;
+          end
+        end
+        RD_WAIT: begin
+          rd_state_q <= RD_IDLE;
+          ar_full_q  <= 1'b0;
+          r_valid_q  <= 1'b1;
+          r_data_q   <= rd_half_q ? shd_rdata[63:32] : shd_rdata[31:0];
+        end
+        default: rd_state_q <= RD_IDLE;
+      endcase
+    end
+  end
+
+  // Shadow read port
+  assign scale_rmw = wr_start && !wr_drop && (wr_area == AREA_SCALE);
+  assign shd_re = scale_rmw || rd_scale_go;
+  assign shd_raddr = (wr_start && !wr_drop && (wr_area == AREA_SCALE)) ?
+      wr_scale_idx : ar_addr_q[SCALE_W+2:3];
+
+  always_comb begin
+    axil_rsp_o = '0;
+    axil_rsp_o.aw_ready = alive_q && !aw_full_q;
+    axil_rsp_o.w_ready = alive_q && !w_full_q;
+    axil_rsp_o.b_valid = b_valid_q;
+    axil_rsp_o.b_resp = RESP_OKAY;
+    axil_rsp_o.ar_ready = alive_q && !ar_full_q;
+    axil_rsp_o.r_valid = r_valid_q;
+    axil_rsp_o.r_data = r_data_q;
+    axil_rsp_o.r_resp = RESP_OKAY;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Global and ring registers
+  // ---------------------------------------------------------------------------
+
+  logic ctrl_enable_q;
+  logic pool_init_q;
+  logic [ADDR_W-1:0] kv_base_q;
+  logic page_16k_q;
+  logic [4:0] bt_table_log2_q;
+  logic [POOL_W-1:0] pool_local_size_q;
+  logic [POOL_W-1:0] pool_global_size_q;
+  logic [ERR_W-1:0] err_enable_q;
+  logic [RINGS-1:0][ADDR_W-1:0] sq_base_q;
+  logic [RINGS-1:0][ADDR_W-1:0] cq_base_q;
+  logic [RINGS-1:0][3:0] size_log2_q;
+  logic [RINGS-1:0][RING_IDX_W-1:0] sq_tail_q;
+  logic [RINGS-1:0][RING_IDX_W-1:0] cq_head_q;
+  logic [RINGS-1:0] ring_enable_q;
+  logic [RINGS-1:0][3:0] weight_q;
+  logic [RINGS-1:0] ring_reset_q;
+  logic [31:0] wr_old;
+  logic [31:0] wr_value;
+  logic err_log_clear;
+  logic [ERR_W-1:0] err_clear;
+  logic [ERR_W-1:0] wr_clear_bits;
+
+  // Current register value under the write address
+  always_comb begin
+    wr_old = '0;
+    unique case (wr_area)
+      AREA_GLOBAL: begin
+        unique case (wr_global_reg)
+          REG_KV_BASE_LO[7:0]: wr_old = kv_base_q[31:0];
+          REG_KV_BASE_HI[7:0]: wr_old = 32'(kv_base_q[ADDR_W-1:32]);
+          REG_PAGE_CFG[7:0]: wr_old = {19'b0, bt_table_log2_q, 7'b0, page_16k_q};
+          REG_NUM_LAYERS[7:0]: wr_old = 32'(num_layers_shadow);
+          REG_POOL_LOCAL_SIZE[7:0]: wr_old = 32'(pool_local_size_q);
+          REG_POOL_GLOBAL_SIZE[7:0]: wr_old = 32'(pool_global_size_q);
+          REG_ERR_ENABLE[7:0]: wr_old = 32'(err_enable_q);
+          default: wr_old = '0;
+        endcase
+      end
+      AREA_RING: begin
+        unique case (wr_ring_reg)
+          RING_SQ_BASE_LO[5:0]: wr_old = sq_base_q[wr_ring][31:0];
+          RING_SQ_BASE_HI[5:0]: wr_old = 32'(sq_base_q[wr_ring][ADDR_W-1:32]);
+          RING_SIZE[5:0]: wr_old = 32'(size_log2_q[wr_ring]);
+          RING_SQ_TAIL[5:0]: wr_old = 32'(sq_tail_q[wr_ring]);
+          RING_CQ_BASE_LO[5:0]: wr_old = cq_base_q[wr_ring][31:0];
+          RING_CQ_BASE_HI[5:0]: wr_old = 32'(cq_base_q[wr_ring][ADDR_W-1:32]);
+          RING_CQ_HEAD[5:0]: wr_old = 32'(cq_head_q[wr_ring]);
+          RING_CTRL[5:0]: wr_old = {20'b0, weight_q[wr_ring], 7'b0, ring_enable_q[wr_ring]};
+          default: wr_old = '0;
+        endcase
+      end
+      AREA_LAYER: wr_old = layer_wold;
+      default: wr_old = '0;
+    endcase
+  end
+
+  assign wr_value = merge_bytes(wr_old, w_data_q, w_strb_q);
+  assign wr_clear_bits = ERR_W'(merge_bytes(32'b0, w_data_q, w_strb_q));
+  assign err_log_clear = wr_now && (wr_area == AREA_GLOBAL) && (wr_global_reg == REG_ERR_LOG0[7:0]);
+  assign err_clear = (wr_now && (wr_area == AREA_GLOBAL) &&
+                      (wr_global_reg == REG_ERR_STATUS[7:0])) ? wr_clear_bits : '0;
+
+  // Update global and ring registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_enable_q <= 1'b0;
+      pool_init_q <= 1'b0;
+      kv_base_q <= '0;
+      page_16k_q <= 1'b0;
+      bt_table_log2_q <= '0;
+      pool_local_size_q <= '0;
+      pool_global_size_q <= '0;
+      err_enable_q <= '0;
+      sq_base_q <= '0;
+      cq_base_q <= '0;
+      size_log2_q <= '0;
+      sq_tail_q <= '0;
+      cq_head_q <= '0;
+      ring_enable_q <= '0;
+      weight_q <= '0;
+      ring_reset_q <= '0;
+    end else begin
+      pool_init_q  <= 1'b0;
+      ring_reset_q <= '0;
+      if (wr_now && (wr_area == AREA_GLOBAL)) begin
+        unique case (wr_global_reg)
+          REG_CTRL[7:0]: begin
+            if (w_strb_q[0]) begin
+              ctrl_enable_q <= w_data_q[0];
+              pool_init_q   <= w_data_q[1] && !pool_sts_i.init_busy;
+            end
+          end
+          REG_KV_BASE_LO[7:0]: kv_base_q[31:0] <= wr_value;
+          REG_KV_BASE_HI[7:0]: kv_base_q[ADDR_W-1:32] <= wr_value[ADDR_W-33:0];
+          REG_PAGE_CFG[7:0]: begin
+            page_16k_q <= wr_value[0];
+            bt_table_log2_q <= wr_value[12:8];
+          end
+          REG_POOL_LOCAL_SIZE[7:0]: pool_local_size_q <= wr_value[POOL_W-1:0];
+          REG_POOL_GLOBAL_SIZE[7:0]: pool_global_size_q <= wr_value[POOL_W-1:0];
+          REG_ERR_ENABLE[7:0]: err_enable_q <= wr_value[ERR_W-1:0];
+          default: ;
+        endcase
+      end
+      if (wr_now && (wr_area == AREA_RING)) begin
+        unique case (wr_ring_reg)
+          RING_SQ_BASE_LO[5:0]: sq_base_q[wr_ring][31:0] <= wr_value;
+          RING_SQ_BASE_HI[5:0]: sq_base_q[wr_ring][ADDR_W-1:32] <= wr_value[ADDR_W-33:0];
+          RING_SIZE[5:0]: size_log2_q[wr_ring] <= wr_value[3:0];
+          RING_SQ_TAIL[5:0]: sq_tail_q[wr_ring] <= wr_value[RING_IDX_W-1:0];
+          RING_CQ_BASE_LO[5:0]: cq_base_q[wr_ring][31:0] <= wr_value;
+          RING_CQ_BASE_HI[5:0]: cq_base_q[wr_ring][ADDR_W-1:32] <= wr_value[ADDR_W-33:0];
+          RING_CQ_HEAD[5:0]: cq_head_q[wr_ring] <= wr_value[RING_IDX_W-1:0];
+          RING_CTRL[5:0]: begin
+            ring_enable_q[wr_ring] <= wr_value[0];
+            weight_q[wr_ring] <= wr_value[11:8];
+            if (w_strb_q[0] && w_data_q[1]) begin
+              ring_reset_q[wr_ring] <= 1'b1;
+              sq_tail_q[wr_ring] <= '0;
+              cq_head_q[wr_ring] <= '0;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Epoch banks
+  // ---------------------------------------------------------------------------
+
+
+  assign layer_write = wr_now && (wr_area == AREA_LAYER);
+  assign num_layers_write = wr_now && (wr_area == AREA_GLOBAL) &&
+      (wr_global_reg == REG_NUM_LAYERS[7:0]);
+  assign merge_write = (wr_state_q == WR_MERGE);
+
+  arn_csr_epoch u_epoch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alive_i            (alive_q),
+      .layer_we_i         (layer_write),
+      .layer_widx_i       (wr_layer),
+      .layer_wfield_i     (wr_field),
+      .layer_wdata_i      (wr_value),
+      .layer_wold_o       (layer_wold),
+      .layer_ridx_i       (rd_layer),
+      .layer_rfield_i     (ar_addr_q[3:2]),
+      .layer_rword_o      (layer_rword),
+      .num_layers_we_i    (num_layers_write),
+      .num_layers_wdata_i (wr_value[6:0]),
+      .num_layers_shadow_o(num_layers_shadow),
+      .num_layers_active_o(num_layers_active),
+      .scale_rmw_i        (scale_rmw),
+      .act_free_o         (act_free),
+      .page_16k_i         (page_16k_q),
+      .bt_table_log2_i    (bt_table_log2_q),
+      .scale_re_i         (shd_re),
+      .scale_raddr_i      (shd_raddr),
+      .scale_rdata_o      (shd_rdata),
+      .scale_we_i         (merge_write),
+      .scale_waddr_i      (merge_idx_q),
+      .scale_wdata_i      (shd_wdata),
+      .host_idle_i        (wr_state_q == WR_IDLE),
+      .commit_take_o      (commit_take),
+      .copy_busy_o        (copy_busy),
+      .commit_busy_o      (commit_busy),
+      .commit_hold_o      (commit_hold),
+      .snap_req_valid_i   (snap_req_valid_i),
+      .snap_req_ready_o   (snap_req_ready_o),
+      .snap_req_i         (snap_req_i),
+      .snap_rsp_valid_o   (snap_rsp_valid_o),
+      .snap_rsp_o         (snap_rsp_o),
+      .lcfg_req_valid_i   (lcfg_req_valid_i),
+      .lcfg_req_ready_o   (lcfg_req_ready_o),
+      .lcfg_req_layer_i   (lcfg_req_layer_i),
+      .lcfg_rsp_valid_o   (lcfg_rsp_valid_o),
+      .lcfg_rsp_o         (lcfg_rsp_o),
+      .commit_req_valid_i (commit_req_valid_i),
+      .commit_req_ready_o (commit_req_ready_o),
+      .commit_req_i       (commit_req_i),
+      .commit_rsp_valid_o (commit_rsp_valid_o),
+      .commit_rsp_o       (commit_rsp_o),
+      .epoch_o            (epoch_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  logic [ERR_W-1:0] err_status_q;
+  logic [ERR_W-1:0] err_set;
+  logic err_log_valid_q;
+  logic [31:0] err_log0_q;
+  logic [31:0] err_log1_q;
+  logic irq_error_q;
+  logic shadow_drop_evt;
+  logic log_take;
+  logic [31:0] log0_next;
+  logic [31:0] log1_next;
+
+  assign shadow_drop_evt = wr_drop;
+
+  always_comb begin
+    err_set = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (err_evt_valid_i[i] && (32'(err_evt_i[i].bit_index) < ERR_W)) begin
+        err_set[err_evt_i[i].bit_index] = 1'b1;
+      end
+    end
+    if (shadow_drop_evt) err_set[ERR_BIT_SHADOW_DROP] = 1'b1;
+  end
+
+  // First error of the cycle in port order, the dropped write last
+  always_comb begin
+    log_take  = 1'b1;
+    log0_next = '0;
+    log1_next = '0;
+    if (err_evt_valid_i[0]) begin
+      log0_next = {
+        1'b1, 5'b0, err_evt_i[0].ring, err_evt_i[0].seq, err_evt_i[0].opcode, err_evt_i[0].code
+      };
+      log1_next = err_evt_i[0].info;
+    end else if (err_evt_valid_i[1]) begin
+      log0_next = {
+        1'b1, 5'b0, err_evt_i[1].ring, err_evt_i[1].seq, err_evt_i[1].opcode, err_evt_i[1].code
+      };
+      log1_next = err_evt_i[1].info;
+    end else if (shadow_drop_evt) begin
+      log0_next = {1'b1, 23'b0, 8'(ERR_BIT_SHADOW_DROP)};
+      log1_next = 32'({aw_addr_q[AXIL_ADDR_W-1:2], 2'b00});
+    end else begin
+      log_take = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_status_q <= '0;
+      err_log_valid_q <= 1'b0;
+      err_log0_q <= '0;
+      err_log1_q <= '0;
+      irq_error_q <= 1'b0;
+    end else begin
+      err_status_q <= (err_status_q & ~err_clear) | err_set;
+      irq_error_q  <= |(err_status_q & err_enable_q);
+      if (log_take && (!err_log_valid_q || err_log_clear)) begin
+        err_log_valid_q <= 1'b1;
+        err_log0_q <= log0_next;
+        err_log1_q <= log1_next;
+      end else if (err_log_clear) begin
+        err_log_valid_q <= 1'b0;
+        err_log0_q <= '0;
+        err_log1_q <= '0;
+      end
+    end
+  end
+
+  assign irq_error_o = irq_error_q;
+
+  // ---------------------------------------------------------------------------
+  // Read decode
+  // ---------------------------------------------------------------------------
+
+
+
+  always_comb begin
+    rd_value = '0;
+    unique case (rd_area)
+      AREA_GLOBAL: begin
+        unique case (rd_global_reg)
+          REG_ID[7:0]: rd_value = ID_VALUE;
+          REG_VERSION[7:0]: rd_value = VERSION_VALUE;
+          REG_CTRL[7:0]: rd_value = {31'b0, ctrl_enable_q};
+          REG_STATUS[7:0]: begin
+            rd_value = {28'b0, engine_idle_i, commit_busy, pool_sts_i.init_busy, pool_sts_i.ready};
+          end
+          REG_EPOCH[7:0]: rd_value = 32'(epoch_o);
+          REG_KV_BASE_LO[7:0]: rd_value = kv_base_q[31:0];
+          REG_KV_BASE_HI[7:0]: rd_value = 32'(kv_base_q[ADDR_W-1:32]);
+          REG_PAGE_CFG[7:0]: rd_value = {19'b0, bt_table_log2_q, 7'b0, page_16k_q};
+          REG_NUM_LAYERS[7:0]: rd_value = 32'(num_layers_shadow);
+          REG_POOL_LOCAL_SIZE[7:0]: rd_value = 32'(pool_local_size_q);
+          REG_POOL_GLOBAL_SIZE[7:0]: rd_value = 32'(pool_global_size_q);
+          REG_POOL_LOCAL_FREE[7:0]: rd_value = 32'(pool_sts_i.local_free);
+          REG_POOL_GLOBAL_FREE[7:0]: rd_value = 32'(pool_sts_i.global_free);
+          REG_POOL_LOCAL_COMMITTED[7:0]: rd_value = 32'(pool_sts_i.local_committed);
+          REG_ERR_STATUS[7:0]: rd_value = 32'(err_status_q);
+          REG_ERR_ENABLE[7:0]: rd_value = 32'(err_enable_q);
+          REG_ERR_LOG0[7:0]: rd_value = err_log0_q;
+          REG_ERR_LOG1[7:0]: rd_value = err_log1_q;
+          default: rd_value = '0;
+        endcase
+      end
+      AREA_RING: begin
+        unique case (rd_ring_reg)
+          RING_SQ_BASE_LO[5:0]: rd_value = sq_base_q[rd_ring][31:0];
+          RING_SQ_BASE_HI[5:0]: rd_value = 32'(sq_base_q[rd_ring][ADDR_W-1:32]);
+          RING_SIZE[5:0]: rd_value = 32'(size_log2_q[rd_ring]);
+          RING_SQ_TAIL[5:0]: rd_value = 32'(sq_tail_q[rd_ring]);
+          RING_SQ_HEAD[5:0]: rd_value = 32'(ring_sts_i[rd_ring].sq_head);
+          RING_CQ_BASE_LO[5:0]: rd_value = cq_base_q[rd_ring][31:0];
+          RING_CQ_BASE_HI[5:0]: rd_value = 32'(cq_base_q[rd_ring][ADDR_W-1:32]);
+          RING_CQ_HEAD[5:0]: rd_value = 32'(cq_head_q[rd_ring]);
+          RING_CQ_TAIL[5:0]: rd_value = 32'(ring_sts_i[rd_ring].cq_tail);
+          RING_CTRL[5:0]: rd_value = {20'b0, weight_q[rd_ring], 7'b0, ring_enable_q[rd_ring]};
+          RING_STATUS[5:0]: begin
+            rd_value = {16'b0, ring_sts_i[rd_ring].halt_code, 7'b0, ring_sts_i[rd_ring].halted};
+          end
+          default: rd_value = '0;
+        endcase
+      end
+      AREA_LAYER: rd_value = layer_rword;
+      default: rd_value = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settings out
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    glb_cfg_o = '0;
+    glb_cfg_o.enable = ctrl_enable_q;
+    glb_cfg_o.kv_base = kv_base_q;
+    glb_cfg_o.page_16k = page_16k_q;
+    glb_cfg_o.bt_table_log2 = bt_table_log2_q;
+    glb_cfg_o.num_layers = num_layers_active;
+    glb_cfg_o.local_size = pool_local_size_q;
+    glb_cfg_o.global_size = pool_global_size_q;
+    for (int r = 0; r < RINGS; r++) begin
+      ring_cfg_o[r].enable = ring_enable_q[r];
+      ring_cfg_o[r].reset_req = ring_reset_q[r];
+      ring_cfg_o[r].weight = weight_q[r];
+      ring_cfg_o[r].size_log2 = size_log2_q[r];
+      ring_cfg_o[r].sq_base = sq_base_q[r];
+      ring_cfg_o[r].cq_base = cq_base_q[r];
+      ring_cfg_o[r].sq_tail = sq_tail_q[r];
+      ring_cfg_o[r].cq_head = cq_head_q[r];
+    end
+  end
+
+  assign pool_init_o = pool_init_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.b_valid && !axil_req_i.b_ready |=> axil_rsp_o.b_valid);
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.r_valid && !axil_req_i.r_ready |=> axil_rsp_o.r_valid);
+  a_r_data_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.r_valid && !axil_req_i.r_ready |=> $stable(
+      axil_rsp_o.r_data
+  ));
+  a_no_shadow_write_while_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_busy |-> !(layer_write || num_layers_write || merge_write));
+  a_drop_only_while_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_drop |-> copy_busy);
+  a_commit_beats_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_take |-> !wr_start);
+  a_ring_reset_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_reset_q != '0 |=> ring_reset_q == '0 || $changed(
+      ring_reset_q
+  ));
+  a_no_config_in_reset :
+  assert property (@(posedge clk_i) !alive_q |-> !axil_rsp_o.aw_ready && !axil_rsp_o.ar_ready &&
+      !axil_rsp_o.w_ready && !snap_req_ready_o && !commit_req_ready_o);
+`endif
 
 endmodule

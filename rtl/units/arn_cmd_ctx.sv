@@ -1,0 +1,198 @@
+// Sequence context table and job slots
+
+module arn_cmd_ctx #(
+    parameter int unsigned RINGS = 4
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // Flags of the sequence under admission
+    input  logic [   arn_pkg::SEQ_W-1:0]                     seq_i,
+    output logic                                             open_o,
+    output logic                                             opening_o,
+    output logic                                             closing_o,
+    output logic                                             faulted_o,
+    output logic                                             shared_o,
+    // Control commands in progress for the sequences at the ring heads
+    input  logic [            RINGS-1:0][arn_pkg::SEQ_W-1:0] busy_seq_i,
+    output logic [            RINGS-1:0]                     busy_o,
+    // Table base, read as a command is taken and written by OPEN
+    input  logic                                             base_re_i,
+    input  logic [   arn_pkg::SEQ_W-1:0]                     base_raddr_i,
+    output logic [  arn_pkg::ADDR_W-1:0]                     base_rdata_o,
+    input  logic                                             base_we_i,
+    input  logic [  arn_pkg::ADDR_W-1:0]                     base_wdata_i,
+    // State changes of the sequence under admission
+    input  logic                                             open_start_i,
+    input  logic                                             close_start_i,
+    input  logic                                             dispatch_i,
+    // Control commands whose records have been written
+    input  logic                                             fin_open_i,
+    input  logic                                             fin_close_i,
+    input  logic [arn_pkg::STATUS_W-1:0]                     fin_status_i,
+    input  logic [   arn_pkg::SEQ_W-1:0]                     fin_seq_i,
+    // Job completions
+    input  logic                                             job_done_i,
+    input  logic [   arn_pkg::SEQ_W-1:0]                     done_seq_i,
+    input  logic [   arn_pkg::JOB_W-1:0]                     done_slot_i,
+    input  logic                                             done_write_err_i,
+    // Drain checks for the commands parked on each ring
+    input  logic [            RINGS-1:0][arn_pkg::SEQ_W-1:0] drain_seq_i,
+    output logic [            RINGS-1:0]                     drained_o,
+    // Summary
+    output logic                                             any_open_o,
+    output logic                                             slot_free_any_o,
+    output logic [   arn_pkg::JOB_W-1:0]                     slot_free_idx_o,
+    output logic                                             slots_idle_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned SEQS = 1 << SEQ_W;
+  localparam int unsigned SLOTS = 1 << JOB_W;
+  localparam int unsigned INFLIGHT_W = JOB_W + 1;
+  localparam int unsigned OPEN_CNT_W = SEQ_W + 1;
+
+  logic [SEQS-1:0] open_q;
+  logic [SEQS-1:0] opening_q;
+  logic [SEQS-1:0] closing_q;
+  logic [SEQS-1:0] faulted_q;
+  logic [SEQS-1:0] shared_q;
+  logic [SEQS-1:0][INFLIGHT_W-1:0] inflight_q;
+  logic [OPEN_CNT_W-1:0] open_count_q;
+  logic [SLOTS-1:0] slot_used_q;
+
+  assign open_o = open_q[seq_i];
+  assign opening_o = opening_q[seq_i];
+  assign closing_o = closing_q[seq_i];
+  assign faulted_o = faulted_q[seq_i];
+  assign shared_o = shared_q[seq_i];
+  assign any_open_o = (open_count_q != '0);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_lookup
+    assign drained_o[r] = (inflight_q[drain_seq_i[r]] == '0);
+    assign busy_o[r] = opening_q[busy_seq_i[r]] || closing_q[busy_seq_i[r]];
+  end
+
+  // An OPEN that meets a memory error leaves its sequence open and faulted
+  logic fin_ok;
+  logic fin_err;
+
+  assign fin_ok  = (fin_status_i == ST_OK);
+  assign fin_err = (fin_status_i == ST_READ_ERR) || (fin_status_i == ST_WRITE_ERR);
+
+  arn_ram_1r1w #(
+      .WORDS(SEQS),
+      .WIDTH(ADDR_W)
+  ) u_base (
+      .clk_i  (clk_i),
+      .we_i   (base_we_i),
+      .waddr_i(seq_i),
+      .wdata_i(base_wdata_i),
+      .re_i   (base_re_i),
+      .raddr_i(base_raddr_i),
+      .rdata_o(base_rdata_o)
+  );
+
+  // Track flags. A sequence counts as open from its OPEN until its CLOSE record is written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      opening_q <= '0;
+      closing_q <= '0;
+      faulted_q <= '0;
+      shared_q <= '0;
+      open_count_q <= '0;
+    end else begin
+      if (open_start_i) opening_q[seq_i] <= 1'b1;
+      if (close_start_i) closing_q[seq_i] <= 1'b1;
+      if (job_done_i && done_write_err_i) faulted_q[done_seq_i] <= 1'b1;
+      if (fin_open_i) begin
+        opening_q[fin_seq_i] <= 1'b0;
+        open_q[fin_seq_i] <= fin_ok || fin_err;
+        if (fin_err) faulted_q[fin_seq_i] <= 1'b1;
+      end
+      if (fin_close_i) begin
+        open_q[fin_seq_i] <= 1'b0;
+        closing_q[fin_seq_i] <= 1'b0;
+        faulted_q[fin_seq_i] <= 1'b0;
+        shared_q[fin_seq_i] <= 1'b0;
+      end
+      open_count_q <= open_count_q + OPEN_CNT_W'(open_start_i) -
+          OPEN_CNT_W'((fin_open_i && !fin_ok && !fin_err) || fin_close_i);
+    end
+  end
+
+  // Count jobs in flight per sequence, where a dispatch and a completion can meet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      for (int s = 0; s < SEQS; s++) begin
+        logic inc;
+        logic dec;
+        inc = dispatch_i && (seq_i == SEQ_W'(s));
+        dec = job_done_i && (done_seq_i == SEQ_W'(s));
+        if (inc && !dec) inflight_q[s] <= inflight_q[s] + 1'b1;
+        else if (dec && !inc) inflight_q[s] <= inflight_q[s] - 1'b1;
+      end
+    end
+  end
+
+  // Lowest free job slot
+  always_comb begin
+    slot_free_any_o = 1'b0;
+    slot_free_idx_o = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!slot_used_q[s]) begin
+        slot_free_any_o = 1'b1;
+        slot_free_idx_o = JOB_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_used_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (dispatch_i && (slot_free_idx_o == JOB_W'(s))) slot_used_q[s] <= 1'b1;
+        else if (job_done_i && (done_slot_i == JOB_W'(s))) slot_used_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  assign slots_idle_o = (slot_used_q == '0);
+
+`ifndef SYNTHESIS
+  a_no_double_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_done_i |-> slot_used_q[done_slot_i]);
+  a_inflight_never_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_done_i |-> inflight_q[done_seq_i] != '0);
+  a_inflight_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_i |-> inflight_q[seq_i] < INFLIGHT_W'(SLOTS));
+  a_slot_before_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_i |-> slot_free_any_o);
+  a_dispatch_open_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_i |-> open_q[seq_i] && !closing_q[seq_i]);
+  a_open_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_start_i |-> !open_q[seq_i] && !opening_q[seq_i] && !closing_q[seq_i]);
+  a_close_only_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_start_i |-> open_q[seq_i] && !opening_q[seq_i] && !closing_q[seq_i]);
+  a_fin_open_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fin_open_i |-> opening_q[fin_seq_i]);
+  a_fin_close_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fin_close_i |-> closing_q[fin_seq_i] && (inflight_q[fin_seq_i] == '0));
+  a_one_fin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fin_open_i && fin_close_i));
+  a_open_count_never_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((fin_open_i && !fin_ok && !fin_err) || fin_close_i) |-> open_count_q != '0);
+`endif
+
+endmodule

@@ -1,0 +1,313 @@
+// Descriptor fetch from the submission rings
+
+module arn_cmd_fetch #(
+    parameter type sys_rd_req_t = arn_pkg::sys_rd_req_t,
+    parameter type sys_rd_rsp_t = arn_pkg::sys_rd_rsp_t,
+    parameter int unsigned DEPTH = 4
+) (
+    input  logic                                                                  clk_i,
+    input  logic                                                                  rst_ni,
+    input  logic                                                                  enable_i,
+    input  arn_pkg::ring_cfg_t [                    3:0]                          ring_cfg_i,
+    input  logic               [                    3:0]                          halted_i,
+    // Descriptor reads
+    output sys_rd_req_t                                                           sys_rd_req_o,
+    input  sys_rd_rsp_t                                                           sys_rd_rsp_i,
+    // Ring heads
+    output logic               [                    3:0]                          head_valid_o,
+    output arn_pkg::desc_t     [                    3:0]                          head_o,
+    input  logic               [                    3:0]                          head_pop_i,
+    // Read errors
+    output logic                                                                  err_valid_o,
+    output logic               [    arn_pkg::RING_W-1:0]                          err_ring_o,
+    output logic               [arn_pkg::RING_IDX_W-1:0]                          err_index_o,
+    // Descriptors read into the engine, per ring
+    output logic               [                    3:0][arn_pkg::RING_IDX_W-1:0] read_index_o,
+    output logic                                                                  idle_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned RINGS = 4;
+  localparam int unsigned BEATS = 4;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned SIZE_W = 13;
+
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic [RING_IDX_W-1:0] start;
+    logic [2:0] count;
+  } burst_t;
+
+  // Per ring room, pending work and distance to the ring end
+  logic [RINGS-1:0][RING_IDX_W-1:0] fetch_ptr_q;
+  logic [RINGS-1:0] busy_q;
+  logic [RINGS-1:0] stale_q;
+  logic [RINGS-1:0][CNT_W-1:0] fifo_count;
+  logic [RINGS-1:0] fifo_in_ready;
+  logic [RINGS-1:0] fifo_push;
+  logic [RINGS-1:0][2:0] burst_count;
+  logic [RINGS-1:0][2:0] burst_count_q;
+  logic [RINGS-1:0][ADDR_W-1:0] burst_addr_q;
+  logic [RINGS-1:0] want;
+  logic [RINGS-1:0] want_q;
+  logic pick_valid;
+  logic [RING_W-1:0] pick;
+  logic ar_load;
+
+  // Size and place each ring's next burst a cycle ahead, then gate it by busy, halt and reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= '0;
+      burst_count_q <= '0;
+      burst_addr_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        logic [RING_IDX_W-1:0] unfetched;
+        logic [SIZE_W-1:0] size;
+        logic [SIZE_W-1:0] slot;
+        logic [SIZE_W-1:0] to_end;
+        logic [2:0] count;
+
+        unfetched = ring_cfg_i[r].sq_tail - fetch_ptr_q[r];
+        size = SIZE_W'(1) << ring_cfg_i[r].size_log2;
+        slot = SIZE_W'(fetch_ptr_q[r]) & (size - 1'b1);
+        to_end = size - slot;
+        count = 3'(DEPTH) - 3'(fifo_count[r]);
+        if (unfetched < RING_IDX_W'(count)) count = 3'(unfetched);
+        if (to_end < SIZE_W'(count)) count = 3'(to_end);
+        burst_count_q[r] <= count;
+        burst_addr_q[r] <= ring_cfg_i[r].sq_base + (ADDR_W'(slot) << 6);
+        want_q[r] <= enable_i && ring_cfg_i[r].enable && (count != 3'd0) &&
+            !ring_cfg_i[r].reset_req && !(ar_load && (pick == RING_W'(r)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      burst_count[r] = burst_count_q[r];
+      want[r] = want_q[r] && !busy_q[r] && !halted_i[r] && !ring_cfg_i[r].reset_req;
+    end
+  end
+
+  // Pick a ring by weight
+  logic [RINGS-1:0][3:0] weights;
+  logic ar_valid_q;
+  sys_ax_t ar_q;
+  logic out_ready;
+  burst_t in_burst;
+  burst_t out_burst;
+  logic out_valid;
+  logic out_pop;
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_weight
+    assign weights[r] = ring_cfg_i[r].weight;
+  end
+
+  arn_cmd_wrr #(
+      .N(RINGS)
+  ) u_wrr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want),
+      .weight_i     (weights),
+      .take_i       (ar_load),
+      .grant_valid_o(pick_valid),
+      .grant_o      (pick)
+  );
+
+  // Issue one burst at a time per ring, so the order FIFO needs one entry per ring
+  assign ar_load = pick_valid && !ar_valid_q && out_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_q.addr  <= burst_addr_q[pick];
+      ar_q.len   <= 8'((32'(burst_count[pick]) * BEATS) - 1);
+    end else if (ar_valid_q && sys_rd_rsp_i.ar_ready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign in_burst.ring  = pick;
+  assign in_burst.start = fetch_ptr_q[pick];
+  assign in_burst.count = burst_count[pick];
+
+  arn_fifo #(
+      .T    (burst_t),
+      .DEPTH(RINGS)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_load),
+      .in_ready_o (out_ready),
+      .in_data_i  (in_burst),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_burst),
+      .count_o    ()
+  );
+
+  // Assemble four beats into a descriptor. Room was held at issue, so R is never held off.
+  logic [BEATS-2:0][SYS_DATA_W-1:0] beats_q;
+  logic [1:0] beat_q;
+  logic [2:0] desc_q;
+  logic desc_err_q;
+  logic burst_err_q;
+  logic r_take;
+  logic desc_done;
+  logic beat_err;
+  desc_t desc_full;
+
+  assign r_take = sys_rd_rsp_i.r_valid && out_valid;
+  assign beat_err = (sys_rd_rsp_i.r.resp != RESP_OKAY);
+  assign desc_done = r_take && (beat_q == 2'(BEATS - 1));
+  assign desc_full = {sys_rd_rsp_i.r.data, beats_q[2], beats_q[1], beats_q[0]};
+  assign out_pop = r_take && sys_rd_rsp_i.r.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      desc_q <= '0;
+      desc_err_q <= 1'b0;
+      burst_err_q <= 1'b0;
+    end else if (r_take) begin
+      beat_q <= beat_q + 1'b1;
+      desc_err_q <= (desc_done ? 1'b0 : desc_err_q | beat_err);
+      if (desc_done) desc_q <= desc_q + 1'b1;
+      if (desc_done && (desc_err_q || beat_err)) burst_err_q <= 1'b1;
+      if (sys_rd_rsp_i.r.last) begin
+        beat_q <= '0;
+        desc_q <= '0;
+        desc_err_q <= 1'b0;
+        burst_err_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_take && (beat_q != 2'(BEATS - 1))) beats_q[beat_q] <= sys_rd_rsp_i.r.data;
+  end
+
+  // Report the first bad descriptor of a burst and drop the rest
+  logic err_valid_q;
+  logic [RING_W-1:0] err_ring_q;
+  logic [RING_IDX_W-1:0] err_index_q;
+  logic desc_bad;
+
+  assign desc_bad = desc_err_q || beat_err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_ring_q  <= '0;
+      err_index_q <= '0;
+    end else begin
+      err_valid_q <= desc_done && desc_bad && !burst_err_q && !stale_q[out_burst.ring];
+      if (desc_done && desc_bad && !burst_err_q) begin
+        err_ring_q  <= out_burst.ring;
+        err_index_q <= out_burst.start + RING_IDX_W'(desc_q);
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_ring_o  = err_ring_q;
+  assign err_index_o = err_index_q;
+
+  // Ring buffers
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    assign fifo_push[r] = desc_done && !desc_bad && !burst_err_q && !stale_q[r] &&
+        (out_burst.ring == RING_W'(r));
+
+    arn_fifo #(
+        .T    (desc_t),
+        .DEPTH(DEPTH)
+    ) u_desc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (ring_cfg_i[r].reset_req),
+        .in_valid_i (fifo_push[r]),
+        .in_ready_o (fifo_in_ready[r]),
+        .in_data_i  (desc_full),
+        .out_valid_o(head_valid_o[r]),
+        .out_ready_i(head_pop_i[r]),
+        .out_data_o (head_o[r]),
+        .count_o    (fifo_count[r])
+    );
+  end
+
+  // Count descriptors that landed whole, leaving out a failed one
+  logic [RINGS-1:0][RING_IDX_W-1:0] read_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_index_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (ring_cfg_i[r].reset_req) read_index_q[r] <= '0;
+        else if (fifo_push[r]) read_index_q[r] <= read_index_q[r] + 1'b1;
+      end
+    end
+  end
+
+  assign read_index_o = read_index_q;
+
+  // Fetch pointers, and bursts that a ring reset overtook
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_ptr_q <= '0;
+      busy_q <= '0;
+      stale_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (ar_load && (pick == RING_W'(r))) begin
+          fetch_ptr_q[r] <= fetch_ptr_q[r] + RING_IDX_W'(burst_count[r]);
+          busy_q[r] <= 1'b1;
+        end
+        if (out_pop && (out_burst.ring == RING_W'(r))) begin
+          busy_q[r]  <= 1'b0;
+          stale_q[r] <= 1'b0;
+        end
+        if (ring_cfg_i[r].reset_req) begin
+          fetch_ptr_q[r] <= '0;
+          if (busy_q[r] && !(out_pop && (out_burst.ring == RING_W'(r)))) stale_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sys_rd_req_o = '0;
+    sys_rd_req_o.ar_valid = ar_valid_q;
+    sys_rd_req_o.ar = ar_q;
+    sys_rd_req_o.r_ready = out_valid;
+  end
+
+  assign idle_o = !ar_valid_q && !out_valid && (head_valid_o == '0);
+
+`ifndef SYNTHESIS
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_q && !sys_rd_rsp_i.ar_ready |=> ar_valid_q && $stable(
+      ar_q
+  ));
+  a_r_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> out_valid);
+  a_room_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fifo_push != '0 |-> (fifo_push & ~fifo_in_ready) == '0);
+  a_burst_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_load |-> burst_count[pick] != 3'd0 && burst_count[pick] <= 3'(DEPTH));
+  a_last_on_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_take && sys_rd_rsp_i.r.last |-> desc_done && (desc_q + 1'b1 == out_burst.count));
+`endif
+
+endmodule

@@ -1,0 +1,184 @@
+// Dispatch and record queues
+
+module arn_cmd_out #(
+    parameter int unsigned OUT_DEPTH  = 2,
+    parameter int unsigned CTRL_DEPTH = 8
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Pushes from the admission sequencer
+    input  logic                bt_push_i,
+    output logic                bt_room_o,
+    input  arn_pkg::bt_req_t    bt_i,
+    input  logic                job_push_i,
+    output logic                job_room_o,
+    input  arn_pkg::job_t       job_i,
+    input  logic                rec_push_i,
+    output logic                rec_room_o,
+    input  arn_pkg::rec_req_t   rec_i,
+    // Streams out
+    output logic                bt_valid_o,
+    input  logic                bt_ready_i,
+    output arn_pkg::bt_req_t    bt_req_o,
+    output logic                app_valid_o,
+    input  logic                app_ready_i,
+    output arn_pkg::job_t       app_job_o,
+    output logic                qk_valid_o,
+    input  logic                qk_ready_i,
+    output arn_pkg::job_t       qk_job_o,
+    output logic                mrg_valid_o,
+    input  logic                mrg_ready_i,
+    output arn_pkg::job_t       mrg_job_o,
+    output logic                rec_valid_o,
+    input  logic                rec_ready_i,
+    output arn_pkg::rec_req_t   rec_o,
+    // Control completions from bt
+    input  logic                ctrl_done_valid_i,
+    input  arn_pkg::ctrl_done_t ctrl_done_i,
+    input  logic                ctrl_send_i,
+    output logic                ctrl_room_o,
+    output logic                ctrl_valid_o,
+    input  logic                ctrl_pop_i,
+    output arn_pkg::ctrl_done_t ctrl_o,
+    output logic                idle_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned CTRL_CNT_W = $clog2(CTRL_DEPTH + 1);
+
+  logic app_room;
+  logic qk_room;
+  logic mrg_room;
+  logic ctrl_in_ready;
+  logic [OUT_CNT_W-1:0] bt_count;
+  logic [OUT_CNT_W-1:0] app_count;
+  logic [OUT_CNT_W-1:0] qk_count;
+  logic [OUT_CNT_W-1:0] mrg_count;
+  logic [OUT_CNT_W-1:0] rec_count;
+  logic [CTRL_CNT_W-1:0] ctrl_pending_q;
+
+  // A job goes to all three job queues in one step
+  assign job_room_o = app_room && qk_room && mrg_room;
+
+  arn_fifo #(
+      .T    (bt_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_bt_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (bt_push_i),
+      .in_ready_o (bt_room_o),
+      .in_data_i  (bt_i),
+      .out_valid_o(bt_valid_o),
+      .out_ready_i(bt_ready_i),
+      .out_data_o (bt_req_o),
+      .count_o    (bt_count)
+  );
+
+  arn_fifo #(
+      .T    (job_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_app_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_push_i),
+      .in_ready_o (app_room),
+      .in_data_i  (job_i),
+      .out_valid_o(app_valid_o),
+      .out_ready_i(app_ready_i),
+      .out_data_o (app_job_o),
+      .count_o    (app_count)
+  );
+
+  arn_fifo #(
+      .T    (job_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_qk_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_push_i),
+      .in_ready_o (qk_room),
+      .in_data_i  (job_i),
+      .out_valid_o(qk_valid_o),
+      .out_ready_i(qk_ready_i),
+      .out_data_o (qk_job_o),
+      .count_o    (qk_count)
+  );
+
+  arn_fifo #(
+      .T    (job_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_mrg_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_push_i),
+      .in_ready_o (mrg_room),
+      .in_data_i  (job_i),
+      .out_valid_o(mrg_valid_o),
+      .out_ready_i(mrg_ready_i),
+      .out_data_o (mrg_job_o),
+      .count_o    (mrg_count)
+  );
+
+  arn_fifo #(
+      .T    (rec_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_rec_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rec_push_i),
+      .in_ready_o (rec_room_o),
+      .in_data_i  (rec_i),
+      .out_valid_o(rec_valid_o),
+      .out_ready_i(rec_ready_i),
+      .out_data_o (rec_o),
+      .count_o    (rec_count)
+  );
+
+  // Control completions have no ready, so commands sent to bt are capped at the queue depth
+  arn_fifo #(
+      .T    (ctrl_done_t),
+      .DEPTH(CTRL_DEPTH)
+  ) u_ctrl_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ctrl_done_valid_i),
+      .in_ready_o (ctrl_in_ready),
+      .in_data_i  (ctrl_done_i),
+      .out_valid_o(ctrl_valid_o),
+      .out_ready_i(ctrl_pop_i),
+      .out_data_o (ctrl_o),
+      .count_o    ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ctrl_pending_q <= '0;
+    else ctrl_pending_q <= ctrl_pending_q + CTRL_CNT_W'(ctrl_send_i) - CTRL_CNT_W'(ctrl_pop_i);
+  end
+
+  assign ctrl_room_o = (ctrl_pending_q < CTRL_CNT_W'(CTRL_DEPTH));
+  assign idle_o = (bt_count == '0) && (app_count == '0) && (qk_count == '0) &&
+      (mrg_count == '0) && (rec_count == '0) && (ctrl_pending_q == '0);
+
+`ifndef SYNTHESIS
+  a_ctrl_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_done_valid_i |-> ctrl_in_ready && (ctrl_pending_q != '0));
+  a_job_queues_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push_i |-> job_room_o && bt_room_o);
+  a_push_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (bt_push_i |-> bt_room_o) and (rec_push_i |-> rec_room_o));
+  a_pop_only_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_pop_i |-> ctrl_valid_o);
+`endif
+
+endmodule

@@ -1,0 +1,513 @@
+// Epoch banks of the layer and scale tables
+
+module arn_csr_epoch (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        alive_i,
+    // Host access to the shadow bank
+    input  logic                                        layer_we_i,
+    input  logic                 [arn_pkg::LAYER_W-1:0] layer_widx_i,
+    input  logic                 [                 1:0] layer_wfield_i,
+    input  logic                 [                31:0] layer_wdata_i,
+    output logic                 [                31:0] layer_wold_o,
+    input  logic                 [arn_pkg::LAYER_W-1:0] layer_ridx_i,
+    input  logic                 [                 1:0] layer_rfield_i,
+    output logic                 [                31:0] layer_rword_o,
+    input  logic                                        num_layers_we_i,
+    input  logic                 [                 6:0] num_layers_wdata_i,
+    output logic                 [                 6:0] num_layers_shadow_o,
+    output logic                 [                 6:0] num_layers_active_o,
+    input  logic                                        scale_re_i,
+    input  logic                 [                 9:0] scale_raddr_i,
+    output logic                 [                63:0] scale_rdata_o,
+    input  logic                                        scale_we_i,
+    input  logic                 [                 9:0] scale_waddr_i,
+    input  logic                 [                63:0] scale_wdata_i,
+    input  logic                                        scale_rmw_i,
+    output logic                                        act_free_o,
+    input  logic                                        host_idle_i,
+    input  logic                                        page_16k_i,
+    input  logic                 [                 4:0] bt_table_log2_i,
+    output logic                                        commit_take_o,
+    output logic                                        copy_busy_o,
+    output logic                                        commit_busy_o,
+    output logic                                        commit_hold_o,
+    // Snapshot for dispatch
+    input  logic                                        snap_req_valid_i,
+    output logic                                        snap_req_ready_o,
+    input  arn_pkg::snap_req_t                          snap_req_i,
+    output logic                                        snap_rsp_valid_o,
+    output arn_pkg::snap_rsp_t                          snap_rsp_o,
+    // Layer look-up for the walkers
+    input  logic                                        lcfg_req_valid_i,
+    output logic                                        lcfg_req_ready_o,
+    input  logic                 [arn_pkg::LAYER_W-1:0] lcfg_req_layer_i,
+    output logic                                        lcfg_rsp_valid_o,
+    output arn_pkg::layer_cfg_t                         lcfg_rsp_o,
+    // Commit handshake
+    input  logic                                        commit_req_valid_i,
+    output logic                                        commit_req_ready_o,
+    input  arn_pkg::commit_req_t                        commit_req_i,
+    output logic                                        commit_rsp_valid_o,
+    output arn_pkg::commit_rsp_t                        commit_rsp_o,
+    output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned LAYERS = 1 << LAYER_W;
+  localparam int unsigned HEADS = 1 << KVH_W;
+  localparam int unsigned SCALE_W = LAYER_W + KVH_W;
+  localparam int unsigned SCALES = 1 << SCALE_W;
+  localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
+  localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
+
+  typedef enum logic [1:0] {
+    CM_IDLE,
+    CM_CHECK,
+    CM_RESP
+  } cm_state_e;
+
+  // Register view of one layer entry
+  function automatic logic [31:0] layer_word(input layer_cfg_t cfg, input logic [1:0] field);
+    logic [31:0] word;
+    word = '0;
+    unique case (field)
+      2'd0: begin
+        word[0] = cfg.kind;
+        word[1] = cfg.fmt;
+        word[8:4] = cfg.kv_heads;
+        word[22:16] = cfg.sinks;
+      end
+      2'd1: word[15:0] = cfg.window;
+      2'd2: word = cfg.sm_scale;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic layer_cfg_t layer_update(input layer_cfg_t cfg, input logic [1:0] field,
+                                              input logic [31:0] word);
+    layer_cfg_t result;
+    result = cfg;
+    unique case (field)
+      2'd0: begin
+        result.kind = layer_kind_e'(word[0]);
+        result.fmt = kv_fmt_e'(word[1]);
+        result.kv_heads = word[8:4];
+        result.sinks = word[22:16];
+      end
+      2'd1: result.window = word[15:0];
+      2'd2: result.sm_scale = word;
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // Fields that may change only with no sequence open
+  function automatic logic [13:0] layer_shape(input layer_cfg_t cfg);
+    logic [47:0] unused_fields;
+    unused_fields = {cfg.window, cfg.sm_scale};
+    return {cfg.kind, cfg.fmt, cfg.kv_heads, cfg.sinks};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  logic active_q;
+  logic shadow;
+  logic [EPOCH_W-1:0] epoch_q;
+  layer_cfg_t bank0_q[LAYERS];
+  layer_cfg_t bank1_q[LAYERS];
+  logic [LAYER_CNT_W-1:0] num_layers_q[2];
+  logic [LAYERS-1:0] layer_dirty_q;
+  logic num_layers_dirty_q;
+  logic [LAYERS-1:0][HEADS-1:0] scale_dirty_q;
+  logic [LAYERS-1:0][HEADS-1:0] scale_diff_q;
+  logic [LAYERS-1:0] scale_dirty_layer;
+  logic scale_dirty_any;
+  layer_cfg_t active_cfg[LAYERS];
+  layer_cfg_t shadow_cfg[LAYERS];
+
+  assign shadow = !active_q;
+
+  always_comb begin
+    for (int l = 0; l < LAYERS; l++) begin
+      active_cfg[l] = active_q ? bank1_q[l] : bank0_q[l];
+      shadow_cfg[l] = active_q ? bank0_q[l] : bank1_q[l];
+      scale_dirty_layer[l] = |scale_dirty_q[l];
+    end
+  end
+  assign scale_dirty_any = |scale_dirty_layer;
+
+  assign layer_wold_o = layer_word(shadow_cfg[layer_widx_i], layer_wfield_i);
+  assign layer_rword_o = layer_word(shadow_cfg[layer_ridx_i], layer_rfield_i);
+  assign num_layers_shadow_o = num_layers_q[shadow];
+  assign num_layers_active_o = num_layers_q[active_q];
+
+  // Scale RAM ports, one role each: the active bank serves snapshots and the copy
+  // source, the shadow bank serves the host and the copy destination
+  logic act_re;
+  logic [SCALE_W-1:0] act_raddr;
+  logic act_sel_q;
+  logic shd_sel_q;
+  logic shd_we;
+  logic [SCALE_W-1:0] shd_waddr;
+  logic [63:0] shd_wdata;
+  logic [1:0] ram_re;
+  logic [1:0][SCALE_W-1:0] ram_raddr;
+  logic [1:0] ram_we;
+  logic [1:0][63:0] ram_rdata;
+  logic [63:0] act_rdata;
+
+  for (genvar b = 0; b < 2; b++) begin : g_scale_ram
+    assign ram_re[b] = (active_q == 1'(b)) ? act_re : scale_re_i;
+    assign ram_raddr[b] = (active_q == 1'(b)) ? act_raddr : scale_raddr_i;
+    assign ram_we[b] = (active_q != 1'(b)) && shd_we;
+
+    arn_ram_1r1w #(
+        .WORDS(SCALES),
+        .WIDTH(64)
+    ) u_scale (
+        .clk_i  (clk_i),
+        .we_i   (ram_we[b]),
+        .waddr_i(shd_waddr),
+        .wdata_i(shd_wdata),
+        .re_i   (ram_re[b]),
+        .raddr_i(ram_raddr[b]),
+        .rdata_o(ram_rdata[b])
+    );
+  end
+
+  // Steer read data by the bank that was read, which a flip may have renamed since
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_sel_q <= 1'b0;
+      shd_sel_q <= 1'b1;
+    end else begin
+      if (act_re) act_sel_q <= active_q;
+      if (scale_re_i) shd_sel_q <= shadow;
+    end
+  end
+  assign act_rdata = ram_rdata[act_sel_q];
+  assign scale_rdata_o = ram_rdata[shd_sel_q];
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+
+  cm_state_e cm_state_q;
+  logic commit_take;
+  logic commit_any_open_q;
+  logic shape_diff;
+  logic shape_diff_q;
+  logic flipped_q;
+  logic commit_rsp_valid_q;
+  commit_rsp_t commit_rsp_q;
+  logic copy_busy_q;
+  logic copy_layers;
+
+  assign commit_req_ready_o = alive_i && (cm_state_q == CM_IDLE) && host_idle_i && !copy_busy_q;
+  assign commit_take = commit_req_valid_i && commit_req_ready_o;
+  assign copy_layers = (cm_state_q == CM_RESP) && flipped_q;
+
+  // Only the open flag matters to the check
+  logic unused_commit_fields;
+  assign unused_commit_fields = ^{commit_req_i.ring, commit_req_i.opcode, commit_req_i.arg};
+
+  // Check the shadow every cycle. A commit reads the result one cycle after it is taken.
+  // Values must be in range in every layer below NUM_LAYERS, and with a sequence open
+  // the shape and the FP8 scales must stay as they are.
+  logic shadow_bad;
+  logic shadow_bad_q;
+  logic [LAYER_CNT_W-1:0] nl_shadow;
+  logic [19:0] table_entries;
+
+  assign nl_shadow = num_layers_q[shadow];
+  assign table_entries = (bt_table_log2_i < 5'd2) ? 20'd1 : (20'd1 << (bt_table_log2_i - 5'd2));
+
+  always_comb begin
+    shadow_bad = (nl_shadow > LAYER_CNT_W'(LAYERS));
+    shape_diff = (num_layers_q[0] != num_layers_q[1]);
+    for (int l = 0; l < LAYERS; l++) begin
+      logic [11:0] ring_need;
+      ring_need = 12'd4 + 12'((32'(shadow_cfg[l].window) + 31) >> 5);
+      if (LAYER_CNT_W'(l) < nl_shadow) begin
+        if ((shadow_cfg[l].kv_heads == 5'd0) || (shadow_cfg[l].kv_heads > 5'(HEADS)))
+          shadow_bad = 1'b1;
+        if (shadow_cfg[l].sinks > 7'd64) shadow_bad = 1'b1;
+        if ((shadow_cfg[l].fmt == FMT_BF16) && !page_16k_i) shadow_bad = 1'b1;
+        if ((shadow_cfg[l].kind == KIND_LOCAL) && ((shadow_cfg[l].window == 16'd0) || (shadow_cfg[l].window > 16'h8000))) begin
+          shadow_bad = 1'b1;
+        end
+        if ((shadow_cfg[l].kind == KIND_LOCAL) && (20'(ring_need) > table_entries))
+          shadow_bad = 1'b1;
+        if (layer_shape(bank0_q[l]) != layer_shape(bank1_q[l])) shape_diff = 1'b1;
+        if ((shadow_cfg[l].fmt == FMT_FP8) && (scale_diff_q[l] != '0)) shape_diff = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cm_state_q <= CM_IDLE;
+      commit_any_open_q <= 1'b0;
+      shape_diff_q <= 1'b0;
+      shadow_bad_q <= 1'b0;
+      flipped_q <= 1'b0;
+      commit_rsp_valid_q <= 1'b0;
+      commit_rsp_q <= '0;
+      active_q <= 1'b0;
+      epoch_q <= '0;
+    end else begin
+      shape_diff_q <= shape_diff;
+      shadow_bad_q <= shadow_bad;
+      commit_rsp_valid_q <= 1'b0;
+      unique case (cm_state_q)
+        CM_IDLE: begin
+          if (commit_take) begin
+            cm_state_q <= CM_CHECK;
+            commit_any_open_q <= commit_req_i.any_open;
+          end
+        end
+        CM_CHECK: begin
+          cm_state_q <= CM_RESP;
+          commit_rsp_valid_q <= 1'b1;
+          if (shadow_bad_q || (commit_any_open_q && shape_diff_q)) begin
+            flipped_q <= 1'b0;
+            commit_rsp_q.status <= ST_CONFIG_INVALID;
+            commit_rsp_q.epoch <= epoch_q;
+          end else begin
+            flipped_q <= 1'b1;
+            active_q <= !active_q;
+            epoch_q <= epoch_q + 1'b1;
+            commit_rsp_q.status <= ST_OK;
+            commit_rsp_q.epoch <= epoch_q + 1'b1;
+          end
+        end
+        CM_RESP: cm_state_q <= CM_IDLE;
+        default: cm_state_q <= CM_IDLE;
+      endcase
+    end
+  end
+
+  assign commit_take_o = commit_take;
+  assign commit_busy_o = copy_busy_q || (cm_state_q != CM_IDLE);
+  assign commit_hold_o = (cm_state_q != CM_IDLE);
+  assign copy_busy_o = copy_busy_q;
+  assign commit_rsp_valid_o = commit_rsp_valid_q;
+  assign commit_rsp_o = commit_rsp_q;
+  assign epoch_o = epoch_q;
+
+  // ---------------------------------------------------------------------------
+  // Shadow writes and the copy forward
+  // ---------------------------------------------------------------------------
+
+  logic [LAYER_W-1:0] copy_layer_q;
+  logic [KVH_W-1:0] copy_head;
+  logic copy_issue;
+  logic copy_wr_q;
+  logic [SCALE_W-1:0] copy_idx_q;
+  logic snap_take;
+  logic rmw_q;
+
+  // Layer entries are flops, so the whole dirty set moves in the response cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < LAYERS; l++) begin
+        bank0_q[l] <= '0;
+        bank1_q[l] <= '0;
+      end
+      num_layers_q[0] <= '0;
+      num_layers_q[1] <= '0;
+      layer_dirty_q <= '0;
+      num_layers_dirty_q <= 1'b0;
+    end else if (copy_layers) begin
+      for (int l = 0; l < LAYERS; l++) begin
+        if (layer_dirty_q[l]) begin
+          if (active_q) bank0_q[l] <= bank1_q[l];
+          else bank1_q[l] <= bank0_q[l];
+        end
+      end
+      if (num_layers_dirty_q) num_layers_q[shadow] <= num_layers_q[active_q];
+      layer_dirty_q <= '0;
+      num_layers_dirty_q <= 1'b0;
+    end else begin
+      if (layer_we_i) begin
+        if (shadow) begin
+          bank1_q[layer_widx_i] <=
+              layer_update(bank1_q[layer_widx_i], layer_wfield_i, layer_wdata_i);
+        end else begin
+          bank0_q[layer_widx_i] <=
+              layer_update(bank0_q[layer_widx_i], layer_wfield_i, layer_wdata_i);
+        end
+        if (layer_wfield_i != 2'd3) layer_dirty_q[layer_widx_i] <= 1'b1;
+      end
+      if (num_layers_we_i) begin
+        num_layers_q[shadow] <= num_layers_wdata_i;
+        num_layers_dirty_q   <= 1'b1;
+      end
+    end
+  end
+
+  // Lowest dirty head of the layer under copy
+  always_comb begin
+    copy_head = '0;
+    for (int h = HEADS - 1; h >= 0; h--) begin
+      if (scale_dirty_q[copy_layer_q][h]) copy_head = KVH_W'(h);
+    end
+  end
+
+  // Snapshots own the active read port, so the copy takes only idle cycles
+  assign copy_issue = copy_busy_q && scale_dirty_layer[copy_layer_q] && !snap_take;
+
+  // Walk the scale rows one layer at a time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_busy_q <= 1'b0;
+      copy_layer_q <= '0;
+      copy_wr_q <= 1'b0;
+      copy_idx_q <= '0;
+      scale_dirty_q <= '0;
+      scale_diff_q <= '0;
+      rmw_q <= 1'b0;
+    end else begin
+      rmw_q <= scale_rmw_i;
+
+      // Mark scales that differ from the active bank until the flip, after which the copy
+      // makes both equal
+      if (copy_layers) scale_diff_q <= '0;
+      if (scale_we_i) begin
+        scale_diff_q[scale_waddr_i[SCALE_W-1:KVH_W]][scale_waddr_i[KVH_W-1:0]] <=
+            (scale_wdata_i != act_rdata);
+      end
+
+      copy_wr_q <= copy_issue;
+      if (copy_issue) copy_idx_q <= {copy_layer_q, copy_head};
+      if (copy_layers && scale_dirty_any) begin
+        copy_busy_q  <= 1'b1;
+        copy_layer_q <= '0;
+      end else if (copy_busy_q && !scale_dirty_layer[copy_layer_q]) begin
+        if (copy_layer_q == LAYER_W'(LAYERS - 1)) copy_busy_q <= 1'b0;
+        else copy_layer_q <= copy_layer_q + 1'b1;
+      end
+      if (copy_issue) scale_dirty_q[copy_layer_q][copy_head] <= 1'b0;
+      if (scale_we_i)
+        scale_dirty_q[scale_waddr_i[SCALE_W-1:KVH_W]][scale_waddr_i[KVH_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Shadow write port, shared because host writes are dropped while the copy runs
+  always_comb begin
+    shd_we = scale_we_i || copy_wr_q;
+    shd_waddr = scale_we_i ? scale_waddr_i : copy_idx_q;
+    shd_wdata = scale_we_i ? scale_wdata_i : act_rdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot and layer look-up
+  // ---------------------------------------------------------------------------
+
+  logic snap_s1_valid_q;
+  layer_cfg_t snap_s1_cfg_q;
+  logic snap_s1_layer_ok_q;
+  logic snap_s1_head_ok_q;
+  logic snap_rsp_valid_q;
+  snap_rsp_t snap_rsp_q;
+  logic lcfg_rsp_valid_q;
+  layer_cfg_t lcfg_rsp_q;
+  layer_cfg_t snap_cfg;
+
+  assign snap_req_ready_o = alive_i;
+  assign snap_take = snap_req_valid_i && snap_req_ready_o;
+  assign snap_cfg = active_cfg[snap_req_i.layer];
+  // The host merge reads the active pair beside the shadow pair to see whether it changes
+  assign act_free_o = !snap_take;
+  assign act_re = snap_take || copy_issue || scale_rmw_i;
+
+  always_comb begin
+    act_raddr = scale_raddr_i;
+    if (snap_take) act_raddr = {snap_req_i.layer, snap_req_i.kv_head};
+    else if (copy_issue) act_raddr = {copy_layer_q, copy_head};
+  end
+
+  // Stage one reads the bank, stage two joins the scale pair
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_s1_valid_q  <= 1'b0;
+      snap_rsp_valid_q <= 1'b0;
+      lcfg_rsp_valid_q <= 1'b0;
+    end else begin
+      snap_s1_valid_q  <= snap_take;
+      snap_rsp_valid_q <= snap_s1_valid_q;
+      lcfg_rsp_valid_q <= lcfg_req_valid_i && lcfg_req_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snap_take) begin
+      snap_s1_cfg_q <= snap_cfg;
+      snap_s1_layer_ok_q <= (LAYER_CNT_W'(snap_req_i.layer) < num_layers_q[active_q]);
+      snap_s1_head_ok_q <= ({1'b0, snap_req_i.kv_head} < snap_cfg.kv_heads);
+    end
+    if (snap_s1_valid_q) begin
+      snap_rsp_q.layer_ok <= snap_s1_layer_ok_q;
+      snap_rsp_q.head_ok <= snap_s1_head_ok_q;
+      snap_rsp_q.snap.kind <= snap_s1_cfg_q.kind;
+      snap_rsp_q.snap.fmt <= snap_s1_cfg_q.fmt;
+      snap_rsp_q.snap.kv_heads <= snap_s1_cfg_q.kv_heads;
+      snap_rsp_q.snap.sinks <= snap_s1_cfg_q.sinks;
+      snap_rsp_q.snap.window <= snap_s1_cfg_q.window;
+      snap_rsp_q.snap.sm_scale <= snap_s1_cfg_q.sm_scale;
+      // A BF16 layer runs with unit scales whatever the table holds
+      snap_rsp_q.snap.k_scale <= (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[31:0];
+      snap_rsp_q.snap.v_scale <= (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[63:32];
+    end
+    if (lcfg_req_valid_i && lcfg_req_ready_o) lcfg_rsp_q <= active_cfg[lcfg_req_layer_i];
+  end
+
+  assign snap_rsp_valid_o = snap_rsp_valid_q;
+  assign snap_rsp_o = snap_rsp_q;
+  assign lcfg_req_ready_o = alive_i;
+  assign lcfg_rsp_valid_o = lcfg_rsp_valid_q;
+  assign lcfg_rsp_o = lcfg_rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_one_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_take |=> !commit_req_ready_o);
+  a_no_host_write_while_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_busy_q |-> !(layer_we_i || num_layers_we_i || scale_we_i));
+  a_no_host_write_during_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cm_state_q != CM_IDLE) |-> !(layer_we_i || num_layers_we_i || scale_we_i));
+  a_shadow_port_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(scale_we_i && copy_wr_q));
+  a_snap_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_take |-> ##2 snap_rsp_valid_o);
+  a_epoch_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+      epoch_q
+  ) |-> epoch_q == $past(
+      epoch_q
+  ) + 1'b1);
+  a_bank_flip_with_epoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(active_q) |-> $changed(epoch_q));
+  a_active_layers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      num_layers_q[active_q] <= LAYER_CNT_W'(LAYERS));
+  a_merge_has_active_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scale_we_i |-> rmw_q);
+  a_rmw_not_with_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scale_rmw_i |-> !snap_take && !copy_issue);
+  a_copy_done_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(copy_busy_q) |-> !scale_dirty_any);
+`endif
+
+endmodule
