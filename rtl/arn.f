@@ -19,6 +19,9 @@ units/arn_alloc_stack.sv
 units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app.sv
+units/arn_fch_freelist.sv
+units/arn_fch_store.sv
+units/arn_fch_port.sv
 units/arn_fch.sv
 units/arn_qk.sv
 units/arn_smx.sv

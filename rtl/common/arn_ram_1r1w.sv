@@ -38,7 +38,6 @@ module arn_ram_1r1w #(
     logic [COLS*MACRO_BITS-1:0] wdata_pad;
     logic [ROW_W-1:0] wrow;
     logic [ROW_W-1:0] rrow;
-    logic [ROW_W-1:0] rrow_q;
 
     assign wdata_pad = (COLS * MACRO_BITS)'(wdata_i);
     if (ROWS > 1) begin : g_rowsel
@@ -50,11 +49,13 @@ module arn_ram_1r1w #(
     end
 
     // Remember which row answers
-    always_ff @(posedge clk_i) begin
-      if (re_i) rrow_q <= rrow;
-    end
-
     if (ROWS > 1) begin : g_rmux
+      logic [ROW_W-1:0] rrow_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) rrow_q <= rrow;
+      end
+
       assign rdata_o = WIDTH'(row_rdata[rrow_q]);
     end else begin : g_rone
       assign rdata_o = WIDTH'(row_rdata[0]);
@@ -66,7 +67,8 @@ module arn_ram_1r1w #(
             .wclk     (clk_i),
             .waddr_in (MACRO_AW'(waddr_i)),
             .wdata_in (wdata_pad[c*MACRO_BITS+:MACRO_BITS]),
-            .wmask_in ({MACRO_BITS{we_i && (wrow == ROW_W'(r))}}),
+            .wmask_in ({MACRO_BITS{1'b1}}),
+            .wen_in   (we_i && (wrow == ROW_W'(r))),
             .rclk     (clk_i),
             .ren_in   (re_i && (rrow == ROW_W'(r))),
             .raddr_in (MACRO_AW'(raddr_i)),

@@ -37,7 +37,6 @@ module arn_ram_sp #(
     logic [ROWS-1:0][COLS*MACRO_BITS-1:0] row_rdata;
     logic [COLS*MACRO_BITS-1:0] wdata_pad;
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_sel_q;
     logic [MACRO_AW-1:0] macro_addr;
 
     assign wdata_pad = (COLS * MACRO_BITS)'(wdata_i);
@@ -49,11 +48,13 @@ module arn_ram_sp #(
     end
 
     // Remember which row answers
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) row_sel_q <= row_sel;
-    end
-
     if (ROWS > 1) begin : g_rmux
+      logic [ROW_W-1:0] row_sel_q;
+
+      always_ff @(posedge clk_i) begin
+        if (en_i && !we_i) row_sel_q <= row_sel;
+      end
+
       assign rdata_o = WIDTH'(row_rdata[row_sel_q]);
     end else begin : g_rone
       assign rdata_o = WIDTH'(row_rdata[0]);

@@ -5,6 +5,7 @@ module fakeregfile_128x64 (
     input  logic [6:0]  waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in,
+    input  logic        wen_in,
     input  logic        rclk,
     input  logic        ren_in,
     input  logic [6:0]  raddr_in,
@@ -15,7 +16,7 @@ module fakeregfile_128x64 (
 
   // Masked write
   always_ff @(posedge wclk) begin
-    mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
 
   // Registered read
