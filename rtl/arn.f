@@ -26,5 +26,10 @@ units/arn_fch.sv
 units/arn_qk.sv
 units/arn_smx.sv
 units/arn_pv.sv
+units/arn_mrg_sum.sv
+units/arn_mrg_recip.sv
+units/arn_mrg_cvt.sv
+units/arn_mrg_wr.sv
+units/arn_mrg_rec.sv
 units/arn_mrg.sv
 top/arn_top.sv

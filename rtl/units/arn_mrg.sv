@@ -5,43 +5,668 @@ module arn_mrg #(
     parameter type sys_wr_req_t = arn_pkg::sys_wr_req_t,
     parameter type sys_wr_rsp_t = arn_pkg::sys_wr_rsp_t
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  arn_pkg::ring_cfg_t [3:0] ring_cfg_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  arn_pkg::ring_cfg_t  [3:0] ring_cfg_i,
     // Jobs at dispatch
-    input  logic                job_valid_i,
-    output logic                job_ready_o,
-    input  arn_pkg::job_t       job_i,
+    input  logic                      job_valid_i,
+    output logic                      job_ready_o,
+    input  arn_pkg::job_t             job_i,
     // Records from cmd
-    input  logic                rec_valid_i,
-    output logic                rec_ready_o,
-    input  arn_pkg::rec_req_t   rec_i,
+    input  logic                      rec_valid_i,
+    output logic                      rec_ready_o,
+    input  arn_pkg::rec_req_t         rec_i,
     // Slot partials
-    input  logic                part_valid_i,
-    output logic                part_ready_o,
-    input  arn_pkg::part_t      part_i,
+    input  logic                      part_valid_i,
+    output logic                      part_ready_o,
+    input  arn_pkg::part_t            part_i,
     // Accumulator banks
-    input  logic                bank_valid_i,
-    output logic                bank_ready_o,
-    input  arn_pkg::pv_bank_t   bank_i,
-    output logic                pv_rd_valid_o,
-    output arn_pkg::pv_rd_req_t pv_rd_req_o,
-    input  arn_pkg::pv_rd_rsp_t pv_rd_rsp_i,
-    output logic                bank_release_o,
+    input  logic                      bank_valid_i,
+    output logic                      bank_ready_o,
+    input  arn_pkg::pv_bank_t         bank_i,
+    output logic                      pv_rd_valid_o,
+    output arn_pkg::pv_rd_req_t       pv_rd_req_o,
+    input  arn_pkg::pv_rd_rsp_t       pv_rd_rsp_i,
+    output logic                      bank_release_o,
     // Append outcome
-    input  logic                app_sts_valid_i,
-    output logic                app_sts_ready_o,
-    input  arn_pkg::app_sts_t   app_sts_i,
+    input  logic                      app_sts_valid_i,
+    output logic                      app_sts_ready_o,
+    input  arn_pkg::app_sts_t         app_sts_i,
     // Output and record writes
-    output sys_wr_req_t         sys_wr_req_o,
-    input  sys_wr_rsp_t         sys_wr_rsp_i,
+    output sys_wr_req_t               sys_wr_req_o,
+    input  sys_wr_rsp_t               sys_wr_rsp_i,
     // Reports after the record's write response
-    output logic                cpl_done_valid_o,
-    output arn_pkg::cpl_done_t  cpl_done_o,
-    output logic                hz_job_done_o,
-    output logic                hz_job_epoch_o,
-    output logic                err_evt_valid_o,
-    output arn_pkg::err_evt_t   err_evt_o
+    output logic                      cpl_done_valid_o,
+    output arn_pkg::cpl_done_t        cpl_done_o,
+    output logic                      hz_job_done_o,
+    output logic                      hz_job_epoch_o,
+    output logic                      err_evt_valid_o,
+    output arn_pkg::err_evt_t         err_evt_o
 );
+
+  import arn_pkg::*;
+
+  localparam int unsigned HEADS = CFG.HEADS_PER_PASS;
+  localparam int unsigned GROUPS = CFG.HEAD_DIM / PV_RD_DIMS;
+  localparam int unsigned JOB_DEPTH = 16;
+  localparam int unsigned JOB_PTR_W = $clog2(JOB_DEPTH);
+  localparam int unsigned CPL_DEPTH = 8;
+  localparam int unsigned APP_DEPTH = 4;
+  localparam int unsigned BEAT_DEPTH = 16;
+  localparam int unsigned BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int unsigned SUM_W = 64;
+  localparam int unsigned FRAC_W = 42;
+  localparam int unsigned MANT_W = 25;
+  localparam int unsigned FEXP_W = 12;
+  localparam int unsigned CVT_LAT = 6;
+  localparam int unsigned HEAD_W = 3;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned BEATS_W = 9;
+  localparam int unsigned MAX_BURST = 64;
+  localparam int unsigned HEAD_BYTES = 256;
+  localparam int unsigned PASS_BYTES = HEAD_BYTES * PASS_HEADS;
+  localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] slot;
+    logic [RING_W-1:0] ring;
+    logic [SEQ_W-1:0] seq;
+    logic [31:0] tag;
+    logic [POS_W-1:0] pos;
+    logic [EPOCH_W-1:0] epoch;
+    logic [HEADS_W-1:0] num_heads;
+    logic [ADDR_W-1:0] out_addr;
+    logic [31:0] v_scale;
+  } job_info_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] slot;
+    logic [RING_W-1:0] ring;
+    logic [SEQ_W-1:0] seq;
+    logic [31:0] tag;
+    logic [POS_W-1:0] pos;
+    logic [EPOCH_W-1:0] epoch;
+    logic two_pass;
+    logic [STATUS_W-1:0] status;
+  } cpl_entry_t;
+
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic has_job;
+    logic [JOB_W-1:0] job;
+    logic [SEQ_W-1:0] seq;
+    logic [7:0] opcode;
+    logic [STATUS_W-1:0] status;
+    logic is_job;
+    logic epoch_lsb;
+    logic [31:0] tag;
+  } rec_info_t;
+
+  typedef struct packed {
+    logic [MANT_W-1:0] mant;
+    logic signed [FEXP_W-1:0] exp;
+    logic sign;
+    logic zero;
+    logic nan;
+  } factor_t;
+
+  typedef enum logic [2:0] {
+    OUT_WAIT,
+    OUT_READ,
+    OUT_DRAIN,
+    OUT_RELEASE,
+    OUT_FINISH
+  } out_state_e;
+
+  // First failure wins
+  function automatic logic [STATUS_W-1:0] first_error(input logic [STATUS_W-1:0] first,
+                                                      input logic [STATUS_W-1:0] second);
+    return (first != ST_OK) ? first : second;
+  endfunction
+
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  // Keep jobs from dispatch until their record is queued
+
+  job_info_t jobs_q[JOB_DEPTH];
+  logic [JOB_PTR_W-1:0] wr_ptr_q;
+  logic [JOB_PTR_W-1:0] fac_ptr_q;
+  logic [JOB_PTR_W-1:0] out_ptr_q;
+  logic [JOB_PTR_W:0] job_count_q;
+  logic [JOB_PTR_W:0] fac_count_q;
+  logic job_take;
+  logic fac_job_done;
+  logic out_job_done;
+  logic [JOB_W-1:0] fac_slot;
+  logic [HEADS_W-1:0] fac_heads;
+  logic [31:0] fac_scale;
+  // The scale field of the output-side copy is read by the scale side only
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_info_t out_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job_ready_o = run_q && (job_count_q < (JOB_PTR_W + 1)'(JOB_DEPTH));
+  assign job_take = job_valid_i && job_ready_o;
+  assign fac_slot = jobs_q[fac_ptr_q].slot;
+  assign fac_heads = jobs_q[fac_ptr_q].num_heads;
+  assign fac_scale = jobs_q[fac_ptr_q].v_scale;
+  assign out_job = jobs_q[out_ptr_q];
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      jobs_q[wr_ptr_q].slot <= job_i.slot;
+      jobs_q[wr_ptr_q].ring <= job_i.ring;
+      jobs_q[wr_ptr_q].seq <= job_i.seq;
+      jobs_q[wr_ptr_q].tag <= job_i.tag;
+      jobs_q[wr_ptr_q].pos <= job_i.pos;
+      jobs_q[wr_ptr_q].epoch <= job_i.epoch;
+      jobs_q[wr_ptr_q].num_heads <= job_i.num_heads;
+      jobs_q[wr_ptr_q].out_addr <= job_i.out_addr;
+      // Only FP8 values carry a scale
+      jobs_q[wr_ptr_q].v_scale <= (job_i.snap.fmt == FMT_FP8) ? job_i.snap.v_scale : FP32_ONE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      fac_ptr_q <= '0;
+      out_ptr_q <= '0;
+      job_count_q <= '0;
+      fac_count_q <= '0;
+    end else begin
+      if (job_take) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (fac_job_done) fac_ptr_q <= fac_ptr_q + 1'b1;
+      if (out_job_done) out_ptr_q <= out_ptr_q + 1'b1;
+      job_count_q <= job_count_q + (JOB_PTR_W + 1)'(job_take) - (JOB_PTR_W + 1)'(out_job_done);
+      fac_count_q <= fac_count_q + (JOB_PTR_W + 1)'(job_take) - (JOB_PTR_W + 1)'(fac_job_done);
+    end
+  end
+
+  // Merge denominators and compute output scales
+
+  logic fin_valid;
+  logic fin_ready;
+  logic [HEADS-1:0][SUM_W-1:0] fin_sum;
+  logic [HEADS-1:0] fin_nan;
+  logic [JOB_W-1:0] fin_job;
+  logic fin_pass;
+  logic [STATUS_W-1:0] fin_status;
+
+  arn_mrg_sum #(
+      .HEADS (HEADS),
+      .SUM_W (SUM_W),
+      .FRAC_W(FRAC_W)
+  ) u_sum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .part_valid_i(part_valid_i),
+      .part_ready_o(part_ready_o),
+      .part_i      (part_i),
+      .fin_valid_o (fin_valid),
+      .fin_ready_i (fin_ready),
+      .fin_sum_o   (fin_sum),
+      .fin_nan_o   (fin_nan),
+      .fin_job_o   (fin_job),
+      .fin_pass_o  (fin_pass),
+      .fin_status_o(fin_status)
+  );
+
+  // Two factor sets, so one pass computes while the previous one writes
+  factor_t factors_q[2][HEADS];
+  logic [1:0] set_busy_q;
+  logic [1:0] set_ready_q;
+  logic [1:0][STATUS_W-1:0] set_status_q;
+  logic set_wr_q;
+  logic set_rd_q;
+  logic fac_pass_q;
+  logic stream_q;
+  logic [HEAD_W-1:0] stream_head_q;
+  logic stream_start;
+  logic stream_last;
+  logic set_free;
+
+  logic recip_valid;
+  logic [HEAD_W:0] recip_tag;
+  logic [MANT_W-1:0] recip_mant;
+  logic signed [FEXP_W-1:0] recip_exp;
+  logic recip_sign;
+  logic recip_zero;
+  logic recip_nan;
+
+  assign stream_start = !stream_q && fin_valid && (fac_count_q != '0) && !set_busy_q[set_wr_q];
+  assign stream_last = stream_q && (stream_head_q == HEAD_W'(HEADS - 1));
+  assign fin_ready = stream_last;
+  assign fac_job_done = stream_last && (fac_pass_q || (fac_heads <= HEADS_W'(HEADS)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= 1'b0;
+      stream_head_q <= '0;
+      set_wr_q <= 1'b0;
+      set_busy_q <= '0;
+      set_ready_q <= '0;
+      set_status_q <= '0;
+      fac_pass_q <= 1'b0;
+    end else begin
+      if (stream_start) begin
+        stream_q <= 1'b1;
+        stream_head_q <= '0;
+        set_busy_q[set_wr_q] <= 1'b1;
+        set_status_q[set_wr_q] <= fin_status;
+      end else if (stream_last) begin
+        stream_q   <= 1'b0;
+        set_wr_q   <= !set_wr_q;
+        fac_pass_q <= fac_job_done ? 1'b0 : 1'b1;
+      end else if (stream_q) begin
+        stream_head_q <= stream_head_q + 1'b1;
+      end
+      if (recip_valid && (recip_tag[HEAD_W-1:0] == HEAD_W'(HEADS - 1))) begin
+        set_ready_q[recip_tag[HEAD_W]] <= 1'b1;
+      end
+      if (set_free) begin
+        set_busy_q[set_rd_q]  <= 1'b0;
+        set_ready_q[set_rd_q] <= 1'b0;
+      end
+    end
+  end
+
+  arn_mrg_recip #(
+      .SUM_W (SUM_W),
+      .FRAC_W(FRAC_W),
+      .TAG_W (HEAD_W + 1),
+      .MANT_W(MANT_W),
+      .EXP_W (FEXP_W)
+  ) u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stream_q),
+      .in_tag_i   ({set_wr_q, stream_head_q}),
+      .in_sum_i   (fin_sum[stream_head_q]),
+      .in_nan_i   (fin_nan[stream_head_q]),
+      .in_scale_i (fac_scale),
+      .out_valid_o(recip_valid),
+      .out_tag_o  (recip_tag),
+      .out_mant_o (recip_mant),
+      .out_exp_o  (recip_exp),
+      .out_sign_o (recip_sign),
+      .out_zero_o (recip_zero),
+      .out_nan_o  (recip_nan)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (recip_valid) begin
+      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]] <= '{
+          mant: recip_mant,
+          exp: recip_exp,
+          sign: recip_sign,
+          zero: recip_zero,
+          nan: recip_nan
+      };
+    end
+  end
+
+  // Take each bank, read it, convert and queue bursts
+
+  logic app_valid;
+  logic app_pop;
+  logic app_fifo_ready;
+
+  assign app_sts_ready_o = run_q && app_fifo_ready;
+  app_sts_t app_head;
+
+  arn_fifo #(
+      .T    (app_sts_t),
+      .DEPTH(APP_DEPTH)
+  ) u_app_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (app_sts_valid_i && run_q),
+      .in_ready_o (app_fifo_ready),
+      .in_data_i  (app_sts_i),
+      .out_valid_o(app_valid),
+      .out_ready_i(app_pop),
+      .out_data_o (app_head),
+      .count_o    ()
+  );
+
+  out_state_e out_state_q;
+  logic out_pass_q;
+  logic out_bank_q;
+  logic pass_ok_q;
+  logic [STATUS_W-1:0] job_status_q;
+  logic [HEAD_W:0] pass_heads_q;
+  logic [HEAD_W-1:0] rd_head_q;
+  logic [GROUP_W-1:0] rd_group_q;
+  logic [BEAT_CNT_W:0] in_flight_q;
+  logic [BEAT_CNT_W-1:0] beat_count;
+  logic bank_take;
+  logic rd_issue;
+  logic rd_last;
+  logic [1:0] rsp_valid_q;
+  logic [1:0][HEAD_W-1:0] rsp_head_q;
+  logic [CVT_LAT-1:0] cvt_valid_q;
+  logic release_q;
+  logic last_pass;
+  logic [HEAD_W:0] heads_now;
+  logic [STATUS_W-1:0] pass_status;
+  logic two_pass_first;
+  logic pass_go;
+  logic cpl_in_ready;
+  logic burst_ready;
+  logic burst_valid;
+  logic burst_fence;
+  logic [ADDR_W-1:0] burst_addr;
+  logic [7:0] burst_len;
+  logic gen_active_q;
+  logic [ADDR_W-1:0] gen_addr_q;
+  logic [BEATS_W-1:0] gen_left_q;
+  logic finish_go;
+  logic beat_push;
+  logic [PV_RD_DIMS-1:0][15:0] beat_data;
+
+  assign last_pass = out_pass_q || (out_job.num_heads <= HEADS_W'(HEADS));
+  assign heads_now = out_pass_q ? (HEAD_W + 1)'(out_job.num_heads - HEADS_W'(HEADS)) :
+      ((out_job.num_heads > HEADS_W'(HEADS)) ? (HEAD_W + 1)'(HEADS) :
+      (HEAD_W + 1)'(out_job.num_heads));
+  assign pass_status = first_error(set_status_q[set_rd_q], bank_i.status);
+
+  // Take a bank once its scales and the job's append outcome are known
+  // The first of two passes also waits for the second pass's status, so a job that
+  // fails in its second pass writes nothing at all
+  assign two_pass_first = !out_pass_q && (out_job.num_heads > HEADS_W'(HEADS));
+  assign bank_ready_o = run_q && (out_state_q == OUT_WAIT) && (job_count_q != '0) &&
+      set_ready_q[set_rd_q] && (!two_pass_first || set_ready_q[!set_rd_q]) && app_valid;
+  assign pass_go = (job_status_q == ST_OK) && (pass_status == ST_OK) &&
+      (app_head.status == ST_OK) && (!two_pass_first || (set_status_q[!set_rd_q] == ST_OK));
+  assign bank_take = bank_valid_i && bank_ready_o;
+
+  // Read while the beat FIFO has room for everything in flight
+  assign rd_issue = (out_state_q == OUT_READ) &&
+      ((in_flight_q + (BEAT_CNT_W + 1)'(beat_count)) < (BEAT_CNT_W + 1)'(BEAT_DEPTH));
+  assign rd_last = (rd_head_q == HEAD_W'(pass_heads_q - 1'b1)) &&
+      (rd_group_q == GROUP_W'(GROUPS - 1));
+  assign pv_rd_valid_o = rd_issue;
+  assign pv_rd_req_o.bank = out_bank_q;
+  assign pv_rd_req_o.head = rd_head_q;
+  assign pv_rd_req_o.group = rd_group_q;
+  assign beat_push = cvt_valid_q[CVT_LAT-1];
+
+  assign finish_go = (out_state_q == OUT_FINISH) &&
+      (!last_pass || (cpl_in_ready && burst_ready && app_valid));
+  assign set_free = finish_go;
+  assign out_job_done = finish_go && last_pass;
+  assign app_pop = out_job_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_state_q <= OUT_WAIT;
+      out_pass_q <= 1'b0;
+      out_bank_q <= 1'b0;
+      pass_ok_q <= 1'b0;
+      job_status_q <= ST_OK;
+      pass_heads_q <= '0;
+      rd_head_q <= '0;
+      rd_group_q <= '0;
+      set_rd_q <= 1'b0;
+      release_q <= 1'b0;
+      in_flight_q <= '0;
+      rsp_valid_q <= '0;
+      cvt_valid_q <= '0;
+    end else begin
+      release_q   <= 1'b0;
+      rsp_valid_q <= {rsp_valid_q[0], rd_issue};
+      cvt_valid_q <= {cvt_valid_q[CVT_LAT-2:0], rsp_valid_q[1]};
+      in_flight_q <= in_flight_q + (BEAT_CNT_W + 1)'(rd_issue) - (BEAT_CNT_W + 1)'(beat_push);
+      case (out_state_q)
+        OUT_WAIT: begin
+          if (bank_take) begin
+            out_bank_q <= bank_i.bank;
+            pass_heads_q <= heads_now;
+            rd_head_q <= '0;
+            rd_group_q <= '0;
+            job_status_q <= first_error(job_status_q, pass_status);
+            // Write nothing for a pass whose job has failed so far
+            pass_ok_q <= pass_go;
+            if (pass_go) begin
+              out_state_q <= OUT_READ;
+            end else begin
+              out_state_q <= OUT_RELEASE;
+            end
+          end
+        end
+        OUT_READ: begin
+          if (rd_issue) begin
+            rd_group_q <= rd_group_q + 1'b1;
+            if (rd_group_q == GROUP_W'(GROUPS - 1)) rd_head_q <= rd_head_q + 1'b1;
+            if (rd_last) out_state_q <= OUT_DRAIN;
+          end
+        end
+        OUT_DRAIN: begin
+          if ((rsp_valid_q == '0) && !gen_active_q) out_state_q <= OUT_RELEASE;
+        end
+        OUT_RELEASE: begin
+          release_q   <= 1'b1;
+          out_state_q <= OUT_FINISH;
+        end
+        default: begin
+          if (finish_go) begin
+            set_rd_q <= !set_rd_q;
+            out_state_q <= OUT_WAIT;
+            if (last_pass) begin
+              out_pass_q   <= 1'b0;
+              job_status_q <= ST_OK;
+            end else begin
+              out_pass_q <= 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign bank_release_o = release_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_q[0]) rsp_head_q[1] <= rsp_head_q[0];
+    if (rd_issue) rsp_head_q[0] <= rd_head_q;
+  end
+
+  // Convert eight dimensions per read
+  for (genvar k = 0; k < PV_RD_DIMS; k++) begin : g_lane
+    factor_t lane_factor;
+    assign lane_factor = factors_q[set_rd_q][rsp_head_q[1]];
+
+    arn_mrg_cvt #(
+        .ACC_W (ACC_W),
+        .MANT_W(MANT_W),
+        .FEXP_W(FEXP_W)
+    ) u_cvt (
+        .clk_i   (clk_i),
+        .acc_i   (pv_rd_rsp_i.acc[k]),
+        .exp_i   (pv_rd_rsp_i.exp),
+        .f_mant_i(lane_factor.mant),
+        .f_exp_i (lane_factor.exp),
+        .f_sign_i(lane_factor.sign),
+        .f_zero_i(lane_factor.zero),
+        .f_nan_i (lane_factor.nan),
+        .bf16_o  (beat_data[k])
+    );
+  end
+
+  // Split the pass into bursts of at most 64 beats that stay inside 4 KB
+  logic [BEATS_W-1:0] to_boundary;
+  logic [BEATS_W-1:0] gen_beats;
+  logic gen_push;
+  logic fence_push;
+
+  assign to_boundary = BEATS_W'(256) - BEATS_W'(gen_addr_q[11:4]);
+  always_comb begin
+    gen_beats = gen_left_q;
+    if (gen_beats > BEATS_W'(MAX_BURST)) gen_beats = BEATS_W'(MAX_BURST);
+    if (gen_beats > to_boundary) gen_beats = to_boundary;
+  end
+
+  assign gen_push = gen_active_q && burst_ready;
+  assign fence_push = out_job_done;
+  assign burst_valid = gen_push || fence_push;
+  assign burst_fence = !gen_active_q;
+  assign burst_addr = gen_addr_q;
+  assign burst_len = 8'(gen_beats - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_active_q <= 1'b0;
+      gen_addr_q   <= '0;
+      gen_left_q   <= '0;
+    end else if ((out_state_q == OUT_WAIT) && bank_take && pass_go) begin
+      gen_active_q <= 1'b1;
+      gen_addr_q   <= out_job.out_addr + (out_pass_q ? ADDR_W'(PASS_BYTES) : '0);
+      gen_left_q   <= BEATS_W'(heads_now) << GROUP_W;
+    end else if (gen_push) begin
+      gen_addr_q <= gen_addr_q + (ADDR_W'(gen_beats) << 4);
+      gen_left_q <= gen_left_q - gen_beats;
+      if (gen_left_q == gen_beats) gen_active_q <= 1'b0;
+    end
+  end
+
+  // Track jobs until their writes are acknowledged
+  cpl_entry_t cpl_in;
+  logic fence_done;
+  logic fence_err;
+  logic rq_valid;
+  logic rq_taken;
+  logic [ADDR_W-1:0] rq_addr;
+  cpl_rec_t rq_data;
+  rec_info_t rq_info;
+  logic rec_done;
+  logic rec_err;
+  rec_info_t rec_done_info;
+
+  always_comb begin
+    cpl_in.slot = out_job.slot;
+    cpl_in.ring = out_job.ring;
+    cpl_in.seq = out_job.seq;
+    cpl_in.tag = out_job.tag;
+    cpl_in.pos = out_job.pos;
+    cpl_in.epoch = out_job.epoch;
+    cpl_in.two_pass = out_job.num_heads > HEADS_W'(HEADS);
+    cpl_in.status = first_error(job_status_q, app_head.status);
+  end
+
+  arn_mrg_rec #(
+      .cpl_entry_t(cpl_entry_t),
+      .rec_info_t (rec_info_t),
+      .CPL_DEPTH  (CPL_DEPTH)
+  ) u_rec (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ring_cfg_i      (ring_cfg_i),
+      .cpl_valid_i     (out_job_done),
+      .cpl_ready_o     (cpl_in_ready),
+      .cpl_i           (cpl_in),
+      .fence_done_i    (fence_done),
+      .fence_err_i     (fence_err),
+      .rec_valid_i     (rec_valid_i),
+      .rec_ready_o     (rec_ready_o),
+      .rec_i           (rec_i),
+      .rq_valid_o      (rq_valid),
+      .rq_ready_i      (rq_taken),
+      .rq_addr_o       (rq_addr),
+      .rq_data_o       (rq_data),
+      .rq_info_o       (rq_info),
+      .rec_done_i      (rec_done),
+      .rec_err_i       (rec_err),
+      .rec_done_info_i (rec_done_info),
+      .cpl_done_valid_o(cpl_done_valid_o),
+      .cpl_done_o      (cpl_done_o),
+      .hz_job_done_o   (hz_job_done_o),
+      .hz_job_epoch_o  (hz_job_epoch_o),
+      .err_evt_valid_o (err_evt_valid_o),
+      .err_evt_o       (err_evt_o)
+  );
+
+  // Write outputs and records
+
+  arn_mrg_wr #(
+      .sys_wr_req_t(sys_wr_req_t),
+      .sys_wr_rsp_t(sys_wr_rsp_t),
+      .rec_info_t  (rec_info_t),
+      .BURST_DEPTH (4),
+      .BEAT_DEPTH  (BEAT_DEPTH),
+      .TAG_DEPTH   (16)
+  ) u_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .burst_valid_i  (burst_valid),
+      .burst_ready_o  (burst_ready),
+      .burst_fence_i  (burst_fence),
+      .burst_addr_i   (burst_addr),
+      .burst_len_i    (burst_len),
+      .beat_valid_i   (beat_push),
+      .beat_ready_o   (),
+      .beat_i         (beat_data),
+      .beat_count_o   (beat_count),
+      .rec_valid_i    (rq_valid),
+      .rec_ready_o    (rq_taken),
+      .rec_addr_i     (rq_addr),
+      .rec_data_i     (rq_data),
+      .rec_info_i     (rq_info),
+      .sys_wr_req_o   (sys_wr_req_o),
+      .sys_wr_rsp_i   (sys_wr_rsp_i),
+      .fence_done_o   (fence_done),
+      .fence_err_o    (fence_err),
+      .rec_done_o     (rec_done),
+      .rec_err_o      (rec_err),
+      .rec_done_info_o(rec_done_info)
+  );
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic out_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_busy_q <= 1'b0;
+    else if (bank_take) out_busy_q <= 1'b1;
+    else if (release_q) out_busy_q <= 1'b0;
+  end
+
+  a_release_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_release_o |-> out_busy_q);
+  a_read_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pv_rd_valid_o |-> out_busy_q);
+  a_bank_matches_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_take |-> (bank_i.job == out_job.slot) && (bank_i.pass == out_pass_q));
+  a_partial_matches_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stream_start |-> (fin_job == fac_slot) && (fin_pass == fac_pass_q));
+  a_app_matches_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_job_done |-> (app_head.job == out_job.slot));
+  a_no_output_for_failed_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_push |-> pass_ok_q);
+  a_record_after_last_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_job_done |-> last_pass);
+  a_fence_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_push |-> burst_ready);
+  a_job_hold :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ));
+  a_rec_hold :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(
+      rec_i
+  ));
+`endif
 
 endmodule

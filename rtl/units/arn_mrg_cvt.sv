@@ -1,0 +1,156 @@
+// Accumulator to BF16 lane
+
+module arn_mrg_cvt #(
+    parameter int unsigned ACC_W  = 48,
+    parameter int unsigned MANT_W = 25,
+    parameter int unsigned FEXP_W = 12
+) (
+    input  logic                     clk_i,
+    input  logic        [ ACC_W-1:0] acc_i,
+    input  logic signed [      15:0] exp_i,
+    input  logic        [MANT_W-1:0] f_mant_i,
+    input  logic signed [FEXP_W-1:0] f_exp_i,
+    input  logic                     f_sign_i,
+    input  logic                     f_zero_i,
+    input  logic                     f_nan_i,
+    output logic        [      15:0] bf16_o
+);
+
+  localparam int unsigned E_W = 20;
+  localparam int unsigned LZC_W = $clog2(ACC_W + 1);
+  localparam int unsigned NORM_W = 26;
+  localparam int unsigned LO_W = 12;
+  localparam int unsigned HI_W = MANT_W - LO_W;
+  localparam int unsigned PROD_W = NORM_W + MANT_W;
+  localparam int unsigned SH_W = 5;
+  localparam logic signed [15:0] EXP_NAN = 16'sh7FFF;
+  localparam logic [15:0] BF16_QNAN = 16'h7FC0;
+  localparam logic [14:0] BF16_INF = 15'h7F80;
+
+  // Take the magnitude
+  logic [ACC_W-1:0] mag1_q;
+  logic sign1_q;
+  logic nan1_q;
+  logic zero1_q;
+  logic signed [E_W-1:0] exp1_q;
+  logic [MANT_W-1:0] fm1_q;
+
+  always_ff @(posedge clk_i) begin
+    mag1_q  <= acc_i[ACC_W-1] ? (~acc_i + ACC_W'(1)) : acc_i;
+    sign1_q <= acc_i[ACC_W-1] ^ f_sign_i;
+    nan1_q  <= (exp_i == EXP_NAN) || f_nan_i;
+    zero1_q <= f_zero_i;
+    exp1_q  <= E_W'(exp_i) + E_W'(f_exp_i) + E_W'(ACC_W - 1);
+    fm1_q   <= f_mant_i;
+  end
+
+  // Normalize the accumulator
+  logic [LZC_W-1:0] lzc;
+  // Bits below the kept significand are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACC_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NORM_W-1:0] norm2_q;
+  logic sign2_q;
+  logic nan2_q;
+  logic zero2_q;
+  logic signed [E_W-1:0] exp2_q;
+  logic [MANT_W-1:0] fm2_q;
+
+  always_comb begin
+    lzc = LZC_W'(ACC_W);
+    for (int i = 0; i < ACC_W; i++) begin
+      if (mag1_q[i]) lzc = LZC_W'(ACC_W - 1 - i);
+    end
+  end
+
+  assign shifted = mag1_q << lzc;
+
+  always_ff @(posedge clk_i) begin
+    norm2_q <= shifted[ACC_W-1-:NORM_W];
+    sign2_q <= sign1_q;
+    nan2_q  <= nan1_q;
+    zero2_q <= zero1_q || (mag1_q == '0);
+    exp2_q  <= exp1_q - E_W'(lzc);
+    fm2_q   <= fm1_q;
+  end
+
+  // Multiply by the head scale in two halves
+  logic [NORM_W+HI_W-1:0] hi3_q;
+  logic [NORM_W+LO_W-1:0] lo3_q;
+  logic [PROD_W-1:0] prod4_q;
+  logic sign3_q;
+  logic nan3_q;
+  logic zero3_q;
+  logic signed [E_W-1:0] exp3_q;
+  logic sign4_q;
+  logic nan4_q;
+  logic zero4_q;
+  logic signed [E_W-1:0] exp4_q;
+
+  always_ff @(posedge clk_i) begin
+    hi3_q   <= (NORM_W + HI_W)'(norm2_q) * (NORM_W + HI_W)'(fm2_q[MANT_W-1:LO_W]);
+    lo3_q   <= (NORM_W + LO_W)'(norm2_q) * (NORM_W + LO_W)'(fm2_q[LO_W-1:0]);
+    sign3_q <= sign2_q;
+    nan3_q  <= nan2_q;
+    zero3_q <= zero2_q;
+    exp3_q  <= exp2_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    prod4_q <= (PROD_W'(hi3_q) << LO_W) + PROD_W'(lo3_q);
+    sign4_q <= sign3_q;
+    nan4_q  <= nan3_q;
+    zero4_q <= zero3_q;
+    exp4_q  <= exp3_q;
+  end
+
+  // Normalize the product and bias the exponent
+  logic [NORM_W-1:0] m5_q;
+  logic signed [E_W-1:0] biased5_q;
+  logic sign5_q;
+  logic nan5_q;
+  logic zero5_q;
+
+  always_ff @(posedge clk_i) begin
+    if (prod4_q[PROD_W-1]) begin
+      m5_q <= prod4_q[PROD_W-1-:NORM_W];
+      biased5_q <= exp4_q + E_W'(128);
+    end else begin
+      m5_q <= prod4_q[PROD_W-2-:NORM_W];
+      biased5_q <= exp4_q + E_W'(127);
+    end
+    sign5_q <= sign4_q;
+    nan5_q  <= nan4_q;
+    zero5_q <= zero4_q;
+  end
+
+  // Round to nearest even, subnormals and overflow included
+  logic [15:0] bf16_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [SH_W-1:0] denorm;
+    logic [NORM_W-1:0] m;
+    logic lost;
+    logic guard;
+    logic sticky;
+    logic [14:0] body;
+    logic [14:0] rounded;
+    if (biased5_q >= E_W'(1)) denorm = '0;
+    else if (biased5_q <= -E_W'(30)) denorm = SH_W'(31);
+    else denorm = SH_W'(E_W'(1) - biased5_q);
+    m = m5_q >> denorm;
+    lost = |(m5_q & ~(NORM_W'('1) << denorm));
+    guard = m[NORM_W-9];
+    sticky = lost || (|m[NORM_W-10:0]);
+    body = {(biased5_q >= E_W'(1)) ? biased5_q[7:0] : 8'd0, m[NORM_W-2-:7]};
+    rounded = body + 15'(guard && (sticky || m[NORM_W-8]));
+    if (nan5_q) bf16_q <= BF16_QNAN;
+    else if (zero5_q) bf16_q <= {sign5_q, 15'd0};
+    else if (biased5_q >= E_W'(255)) bf16_q <= {sign5_q, BF16_INF};
+    else bf16_q <= {sign5_q, rounded};
+  end
+
+  assign bf16_o = bf16_q;
+
+endmodule
