@@ -12,7 +12,6 @@ module arn_ram_sp #(
     output logic [WIDTH-1:0]         rdata_o
 );
 
-  localparam int unsigned ADDR_W = $clog2(WORDS);
   localparam int unsigned BITS = WORDS * WIDTH;
 
   // Macro shape for arrays over 4,096 bits

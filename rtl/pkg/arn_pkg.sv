@@ -69,7 +69,6 @@ package arn_pkg;
   localparam int unsigned RING_W = 2;
   localparam int unsigned JOB_W = 5;
   localparam int unsigned STG_W = 5;
-  localparam int unsigned HZ_W = 6;
   localparam int unsigned EPOCH_W = 16;
   localparam int unsigned STATUS_W = 8;
   localparam int unsigned HEADS_W = 5;
@@ -82,7 +81,6 @@ package arn_pkg;
   localparam int unsigned PASS_HEADS = 8;
   localparam int unsigned STG_WORD_W = 2048;
   localparam int unsigned STG_WORDS_PER_SLOT = 16;
-  localparam int unsigned GLOBAL_POOL_BASE = 0;
   localparam int unsigned MAX_POS = (1 << POS_W) - 1;
 
   // Sys ID assignment, one per client
