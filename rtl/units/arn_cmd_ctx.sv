@@ -34,7 +34,7 @@ module arn_cmd_ctx #(
     input  logic                                             job_done_i,
     input  logic [   arn_pkg::SEQ_W-1:0]                     done_seq_i,
     input  logic [   arn_pkg::JOB_W-1:0]                     done_slot_i,
-    input  logic                                             done_write_err_i,
+    input  logic                                             done_fault_i,
     // Drain checks for the commands parked on each ring
     input  logic [            RINGS-1:0][arn_pkg::SEQ_W-1:0] drain_seq_i,
     output logic [            RINGS-1:0]                     drained_o,
@@ -105,7 +105,7 @@ module arn_cmd_ctx #(
     end else begin
       if (open_start_i) opening_q[seq_i] <= 1'b1;
       if (close_start_i) closing_q[seq_i] <= 1'b1;
-      if (job_done_i && done_write_err_i) faulted_q[done_seq_i] <= 1'b1;
+      if (job_done_i && done_fault_i) faulted_q[done_seq_i] <= 1'b1;
       if (fin_open_i) begin
         opening_q[fin_seq_i] <= 1'b0;
         open_q[fin_seq_i] <= fin_ok || fin_err;
