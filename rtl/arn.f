@@ -23,7 +23,15 @@ units/arn_fch_freelist.sv
 units/arn_fch_store.sv
 units/arn_fch_port.sv
 units/arn_fch.sv
+units/arn_fp_round.sv
+units/arn_fp_mul.sv
+units/arn_qk_fp8.sv
+units/arn_qk_csa.sv
+units/arn_qk_dot.sv
 units/arn_qk.sv
+units/arn_smx_exp2_rom.sv
+units/arn_smx_exp2.sv
+units/arn_smx_head.sv
 units/arn_smx.sv
 units/arn_pv.sv
 units/arn_mrg_sum.sv

@@ -1,0 +1,259 @@
+// Score array and softmax testbench top
+
+module arn_qk_smx_tb
+  import arn_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // Jobs
+    input  logic                     job_valid,
+    output logic                     job_ready,
+    input  logic [        JOB_W-1:0] job_slot,
+    input  logic [      HEADS_W-1:0] job_num_heads,
+    input  logic [       ADDR_W-1:0] job_q_addr,
+    input  logic [             31:0] job_sm_scale,
+    input  logic [             31:0] job_k_scale,
+    // Query reads
+    output logic                     sys_ar_valid,
+    input  logic                     sys_ar_ready,
+    output logic [       ADDR_W-1:0] sys_ar_addr,
+    output logic [              7:0] sys_ar_len,
+    input  logic                     sys_r_valid,
+    output logic                     sys_r_ready,
+    input  logic [   SYS_DATA_W-1:0] sys_r_data,
+    input  logic [              1:0] sys_r_resp,
+    input  logic                     sys_r_last,
+    // Slots
+    input  logic                     slot_valid,
+    output logic                     slot_ready,
+    input  logic [        JOB_W-1:0] slot_job,
+    input  logic                     slot_pass,
+    input  logic                     slot_end_mark,
+    input  logic [     STATUS_W-1:0] slot_status,
+    input  logic [        STG_W-1:0] slot_stg,
+    input  logic                     slot_fmt,
+    input  logic [        POS_W-1:0] slot_tok_base,
+    input  logic [              3:0] slot_word_lo,
+    input  logic [              3:0] slot_word_hi,
+    input  logic [        ROW_W-1:0] slot_row_lo,
+    input  logic [        ROW_W-1:0] slot_row_hi,
+    // K store fill
+    input  logic                     kst_we,
+    input  logic [   STG_ADDR_W-1:0] kst_addr,
+    input  logic [   STG_WORD_W-1:0] kst_data,
+    // Scores, observed between the units
+    output logic                     score_valid,
+    output logic                     score_ready,
+    output logic [              1:0] score_kind,
+    output logic [        JOB_W-1:0] score_job,
+    output logic                     score_pass,
+    output logic [     STATUS_W-1:0] score_status,
+    output logic [        STG_W-1:0] score_stg,
+    output logic [        ROW_W-1:0] score_row,
+    output logic                     score_live,
+    output logic                     score_last,
+    output logic [              3:0] score_heads,
+    output logic [             31:0] score_sm_scale,
+    output logic [             31:0] score_k_scale,
+    output logic [PASS_HEADS*32-1:0] score_data,
+    // Probabilities
+    output logic                     prob_valid,
+    input  logic                     prob_ready,
+    output logic [              1:0] prob_kind,
+    output logic [        JOB_W-1:0] prob_job,
+    output logic                     prob_pass,
+    output logic [     STATUS_W-1:0] prob_status,
+    output logic [        STG_W-1:0] prob_stg,
+    output logic [        ROW_W-1:0] prob_row,
+    output logic                     prob_skip,
+    output logic                     prob_last,
+    output logic [              3:0] prob_heads,
+    output logic [ PASS_HEADS*8-1:0] prob_rescale,
+    output logic [PASS_HEADS*32-1:0] prob_data,
+    // Partials
+    output logic                     part_valid,
+    input  logic                     part_ready,
+    output logic [              1:0] part_kind,
+    output logic [        JOB_W-1:0] part_job,
+    output logic                     part_pass,
+    output logic [     STATUS_W-1:0] part_status,
+    output logic [PASS_HEADS*16-1:0] part_max,
+    output logic [PASS_HEADS*32-1:0] part_sum,
+    // Stand-alone FP32 multiplier, the one the softmax unit uses
+    input  logic                     mul_valid,
+    input  logic [             31:0] mul_a,
+    input  logic [             31:0] mul_b,
+    output logic                     mul_out_valid,
+    output logic [             31:0] mul_out
+);
+
+  localparam int unsigned STG_WORDS = 1 << STG_ADDR_W;
+
+  // Build the job header from the fields the score path uses
+  job_t job;
+
+  always_comb begin
+    job = '0;
+    job.slot = job_slot;
+    job.num_heads = job_num_heads;
+    job.q_addr = job_q_addr;
+    job.snap.sm_scale = job_sm_scale;
+    job.snap.k_scale = job_k_scale;
+  end
+
+  // Flatten the query read client
+  sys_rd_req_t sys_rd_req;
+  sys_rd_rsp_t sys_rd_rsp;
+
+  assign sys_ar_valid = sys_rd_req.ar_valid;
+  assign sys_ar_addr  = sys_rd_req.ar.addr;
+  assign sys_ar_len   = sys_rd_req.ar.len;
+  assign sys_r_ready  = sys_rd_req.r_ready;
+
+  always_comb begin
+    sys_rd_rsp = '0;
+    sys_rd_rsp.ar_ready = sys_ar_ready;
+    sys_rd_rsp.r_valid = sys_r_valid;
+    sys_rd_rsp.r.data = sys_r_data;
+    sys_rd_rsp.r.resp = sys_r_resp;
+    sys_rd_rsp.r.last = sys_r_last;
+  end
+
+  // Build the slot
+  slot_t slot;
+
+  always_comb begin
+    slot = '0;
+    slot.job = slot_job;
+    slot.pass = slot_pass;
+    slot.end_mark = slot_end_mark;
+    slot.status = slot_status;
+    slot.stg = slot_stg;
+    slot.fmt = kv_fmt_e'(slot_fmt);
+    slot.tok_base = slot_tok_base;
+    slot.word_lo = slot_word_lo;
+    slot.word_hi = slot_word_hi;
+    slot.row_lo = slot_row_lo;
+    slot.row_hi = slot_row_hi;
+  end
+
+  // Model the K store, data two cycles after the read
+  logic [STG_WORD_W-1:0] kst_mem[STG_WORDS];
+  logic k_rd_en;
+  logic [STG_ADDR_W-1:0] k_rd_addr;
+  logic [STG_WORD_W-1:0] k_rd_data;
+  logic [STG_WORD_W-1:0] k_pipe_q;
+
+  always_ff @(posedge clk) begin
+    if (kst_we) kst_mem[kst_addr] <= kst_data;
+    if (k_rd_en) k_pipe_q <= kst_mem[k_rd_addr];
+    k_rd_data <= k_pipe_q;
+  end
+
+  // Connect the units
+  score_t score;
+  prob_t  prob;
+  part_t  part;
+
+  arn_qk #(
+      .CFG(CFG_DEFAULT)
+  ) u_qk (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_valid_i  (job_valid),
+      .job_ready_o  (job_ready),
+      .job_i        (job),
+      .sys_rd_req_o (sys_rd_req),
+      .sys_rd_rsp_i (sys_rd_rsp),
+      .slot_valid_i (slot_valid),
+      .slot_ready_o (slot_ready),
+      .slot_i       (slot),
+      .k_rd_en_o    (k_rd_en),
+      .k_rd_addr_o  (k_rd_addr),
+      .k_rd_data_i  (k_rd_data),
+      .score_valid_o(score_valid),
+      .score_ready_i(score_ready),
+      .score_o      (score)
+  );
+
+  arn_smx #(
+      .CFG(CFG_DEFAULT)
+  ) u_smx (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .score_valid_i(score_valid),
+      .score_ready_o(score_ready),
+      .score_i      (score),
+      .prob_valid_o (prob_valid),
+      .prob_ready_i (prob_ready),
+      .prob_o       (prob),
+      .part_valid_o (part_valid),
+      .part_ready_i (part_ready),
+      .part_o       (part)
+  );
+
+  arn_fp_mul u_mul (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (mul_valid),
+      .a_i        (mul_a),
+      .b_i        (mul_b),
+      .out_valid_o(mul_out_valid),
+      .prod_o     (mul_out)
+  );
+
+  // Flatten the streams
+  assign score_kind = score.kind;
+  assign score_job = score.job;
+  assign score_pass = score.pass;
+  assign score_status = score.status;
+  assign score_stg = score.stg;
+  assign score_row = score.row;
+  assign score_live = score.live;
+  assign score_last = score.slot_last;
+  assign score_heads = score.heads;
+  assign score_sm_scale = score.sm_scale;
+  assign score_k_scale = score.k_scale;
+  assign score_data = score.score;
+
+  assign prob_kind = prob.kind;
+  assign prob_job = prob.job;
+  assign prob_pass = prob.pass;
+  assign prob_status = prob.status;
+  assign prob_stg = prob.stg;
+  assign prob_row = prob.row;
+  assign prob_skip = prob.skip;
+  assign prob_last = prob.slot_last;
+  assign prob_heads = prob.heads;
+  assign prob_rescale = prob.rescale;
+  assign prob_data = prob.prob;
+
+  assign part_kind = part.kind;
+  assign part_job = part.job;
+  assign part_pass = part.pass;
+  assign part_status = part.status;
+  assign part_max = part.max;
+  assign part_sum = part.sum;
+
+  // Check that waiting beats hold
+  a_score_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      score_valid && !score_ready |=> score_valid && $stable(
+      score
+  ));
+  a_prob_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prob_valid && !prob_ready |=> prob_valid && $stable(
+      prob
+  ));
+  a_part_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      part_valid && !part_ready |=> part_valid && $stable(
+      part
+  ));
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !job_ready && !slot_ready && !sys_ar_valid && !sys_r_ready && !score_valid
+      && !prob_valid && !part_valid);
+
+endmodule

@@ -1,0 +1,367 @@
+// Running max, probability and slot sum of one head
+
+module arn_smx_head (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      in_valid_i,
+    input  arn_pkg::tok_kind_e        in_kind_i,
+    input  logic                      in_live_i,
+    input  logic                      in_last_i,
+    input  logic               [31:0] x_i,
+    // Probability, ten cycles after the input
+    output logic               [31:0] prob_o,
+    output logic               [ 7:0] rescale_o,
+    // Slot partial, fourteen cycles after the input
+    output logic               [15:0] part_max_o,
+    output logic               [31:0] part_sum_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned FRAC_W = 30;
+  localparam int unsigned MAG_W = 47;
+  localparam int unsigned FIX_W = MAG_W + 1;
+  localparam int unsigned INT_W = FIX_W - FRAC_W;
+  localparam int unsigned SUM_W = 37;
+  localparam int unsigned LEAD_W = $clog2(SUM_W);
+  localparam int unsigned STAGES = 13;
+  localparam int unsigned FLAG_STAGES = 10;
+  localparam logic signed [15:0] MAX_NONE = 16'sh8000;
+  localparam logic [31:0] QNAN = 32'h7FC0_0000;
+
+  // Carry beat flags
+  logic [STAGES-1:0] valid_q;
+  tok_kind_e [FLAG_STAGES-1:0] kind_q;
+  logic [1:0] live_q;
+  logic [FLAG_STAGES-1:0] last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    kind_q <= {kind_q[FLAG_STAGES-2:0], in_kind_i};
+    live_q <= {live_q[0], in_live_i};
+    last_q <= {last_q[FLAG_STAGES-2:0], in_last_i};
+  end
+
+  // Shift x onto a grid of 30 fraction bits
+  logic [7:0] x_exp;
+  logic [23:0] x_sig;
+  logic [7:0] x_exp_eff;
+  logic [MAG_W-1:0] f1_mag_d;
+  logic f1_sticky_d;
+
+  always_comb begin
+    x_exp = x_i[30:23];
+    x_sig = {x_exp != 8'h00, x_i[22:0]};
+    x_exp_eff = (x_exp == 8'h00) ? 8'd1 : x_exp;
+    f1_sticky_d = 1'b0;
+    if (x_exp_eff >= 8'd120) begin
+      f1_mag_d = MAG_W'(x_sig) << (x_exp_eff - 8'd120);
+    end else begin
+      f1_mag_d = MAG_W'(x_sig >> (8'd120 - x_exp_eff));
+      f1_sticky_d = |(x_sig & ((24'd1 << (8'd120 - x_exp_eff)) - 24'd1));
+      if (8'd120 - x_exp_eff >= 8'd24) begin
+        f1_mag_d = '0;
+        f1_sticky_d = (x_sig != '0);
+      end
+    end
+  end
+
+  logic [MAG_W-1:0] f1_mag_q;
+  logic f1_sticky_q;
+  logic f1_sign_q;
+  logic f1_sat_q;
+  logic f1_nan_q;
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      f1_mag_q    <= f1_mag_d;
+      f1_sticky_q <= f1_sticky_d;
+      f1_sign_q   <= x_i[31];
+      // Beyond 2^17 the value saturates
+      f1_sat_q    <= (x_exp >= 8'd144) && !(x_exp == 8'hFF && x_i[22:0] != '0);
+      f1_nan_q    <= (x_exp == 8'hFF) && (x_i[22:0] != '0);
+    end
+  end
+
+  // Floor, fraction and clamped ceiling
+  logic signed [FIX_W-1:0] fix;
+  logic signed [INT_W-1:0] floor_d;
+  logic signed [INT_W:0] ceil_full;
+  logic signed [15:0] ceil_d;
+  logic round_up;
+
+  always_comb begin
+    fix = f1_sign_q ? -signed'({1'b0, f1_mag_q}) : signed'({1'b0, f1_mag_q});
+    floor_d = INT_W'(fix >>> FRAC_W);
+    round_up = (fix[FRAC_W-1:0] != '0) || (!f1_sign_q && f1_sticky_q);
+    ceil_full = (INT_W + 1)'(floor_d) + (INT_W + 1)'(round_up);
+    if (f1_sat_q) begin
+      floor_d = f1_sign_q ? {1'b1, (INT_W - 1)'(0)} : {1'b0, {(INT_W - 1) {1'b1}}};
+    end
+    if (f1_sat_q || ceil_full > 19'sd32767 || ceil_full < -19'sd32768) begin
+      ceil_d = f1_sign_q ? 16'sh8000 : 16'sh7FFF;
+    end else begin
+      ceil_d = 16'(ceil_full);
+    end
+  end
+
+  logic signed [INT_W-1:0] f2_floor_q;
+  logic [FRAC_W-1:0] f2_frac_q;
+  logic signed [15:0] f2_ceil_q;
+  logic f2_nan_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      f2_floor_q <= floor_d;
+      f2_frac_q  <= f1_sat_q ? '0 : fix[FRAC_W-1:0];
+      f2_ceil_q  <= ceil_d;
+      f2_nan_q   <= f1_nan_q;
+    end
+  end
+
+  // Track the running maximum of the pass
+  logic signed [15:0] max_q;
+  logic has_max_q;
+  logic signed [15:0] max_new;
+  logic has_new;
+  logic [7:0] rise;
+  logic signed [16:0] rise_full;
+  logic update;
+  logic signed [INT_W:0] y_int;
+  logic [7:0] shift;
+
+  always_comb begin
+    update = valid_q[1] && kind_q[1] == TK_TOKEN && live_q[1] && !f2_nan_q;
+    max_new = max_q;
+    has_new = has_max_q;
+    rise = '0;
+    rise_full = 17'(f2_ceil_q) - 17'(max_q);
+    if (update && !has_max_q) begin
+      max_new = f2_ceil_q;
+      has_new = 1'b1;
+    end else if (update && f2_ceil_q > max_q) begin
+      max_new = f2_ceil_q;
+      rise = (rise_full > 17'sd255) ? 8'd255 : 8'(rise_full);
+    end
+    y_int = (INT_W + 1)'(f2_floor_q) - (INT_W + 1)'(max_new);
+    if (y_int >= 0) begin
+      shift = '0;
+    end else if (y_int < -19'sd255) begin
+      shift = 8'd255;
+    end else begin
+      shift = 8'(-y_int);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_q     <= MAX_NONE;
+      has_max_q <= 1'b0;
+    end else if (valid_q[1] && kind_q[1] == TK_JOB_START) begin
+      max_q     <= MAX_NONE;
+      has_max_q <= 1'b0;
+    end else begin
+      max_q     <= max_new;
+      has_max_q <= has_new;
+    end
+  end
+
+  logic [7:0] mx_shift_q;
+  logic [FRAC_W-1:0] mx_frac_q;
+  logic mx_zero_q;
+  logic mx_nan_q;
+  logic [7:0] mx_rise_q;
+  logic signed [15:0] mx_max_q;
+  logic mx_has_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      mx_shift_q <= shift;
+      mx_frac_q  <= (y_int >= 0) ? '0 : f2_frac_q;
+      mx_zero_q  <= !(kind_q[1] == TK_TOKEN && live_q[1]);
+      mx_nan_q   <= f2_nan_q && kind_q[1] == TK_TOKEN && live_q[1];
+      mx_rise_q  <= rise;
+      mx_max_q   <= max_new;
+      mx_has_q   <= has_new;
+    end
+  end
+
+  // Take exp2 of x - M
+  logic exp_valid;
+  logic [31:0] prob;
+  logic [30:0] prob_fix;
+
+  arn_smx_exp2 u_exp2 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[2]),
+      .shift_i    (mx_shift_q),
+      .frac_i     (mx_frac_q),
+      .zero_i     (mx_zero_q),
+      .nan_i      (mx_nan_q),
+      .out_valid_o(exp_valid),
+      .prob_o     (prob),
+      .prob_fix_o (prob_fix)
+  );
+
+  // Carry rescale, maximum and NaN beside the exp2 stages
+  localparam int unsigned EXP_STAGES = 7;
+  logic [EXP_STAGES-1:0][7:0] rise_d_q;
+  logic [EXP_STAGES-1:0][15:0] max_d_q;
+  logic [EXP_STAGES-1:0] has_d_q;
+  logic [EXP_STAGES-1:0] nan_d_q;
+
+  always_ff @(posedge clk_i) begin
+    rise_d_q <= {rise_d_q[EXP_STAGES-2:0], mx_rise_q};
+    max_d_q  <= {max_d_q[EXP_STAGES-2:0], mx_max_q};
+    has_d_q  <= {has_d_q[EXP_STAGES-2:0], mx_has_q};
+    nan_d_q  <= {nan_d_q[EXP_STAGES-2:0], mx_nan_q};
+  end
+
+  assign prob_o = prob;
+  assign rescale_o = rise_d_q[EXP_STAGES-1];
+
+  // Slot sum in carry-save form, so the rescale shift and the add fit one
+  // cycle. Shifting both halves separately drops at most one unit of 2^-30.
+  logic [SUM_W-1:0] acc_sum_q;
+  logic [SUM_W-1:0] acc_carry_q;
+  logic acc_nan_q;
+  logic [SUM_W-1:0] shifted_sum;
+  logic [SUM_W-1:0] shifted_carry;
+  logic [SUM_W-1:0] addend;
+  logic [SUM_W-1:0] csa_sum;
+  logic [SUM_W-1:0] csa_carry;
+  logic [7:0] acc_shift;
+  logic acc_token;
+  logic acc_last;
+
+  assign acc_token = exp_valid && kind_q[9] == TK_TOKEN;
+  assign acc_last  = acc_token && last_q[9];
+  assign acc_shift = rise_d_q[EXP_STAGES-1];
+
+  always_comb begin
+    if (acc_shift >= 8'(SUM_W)) begin
+      shifted_sum   = '0;
+      shifted_carry = '0;
+    end else begin
+      shifted_sum   = acc_sum_q >> acc_shift;
+      shifted_carry = acc_carry_q >> acc_shift;
+    end
+    addend = SUM_W'(prob_fix);
+    csa_sum = shifted_sum ^ shifted_carry ^ addend;
+    csa_carry = ((shifted_sum & shifted_carry) | (shifted_sum & addend) | (shifted_carry & addend)) << 1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_sum_q   <= '0;
+      acc_carry_q <= '0;
+      acc_nan_q   <= 1'b0;
+    end else if (exp_valid && kind_q[9] == TK_JOB_START) begin
+      acc_sum_q   <= '0;
+      acc_carry_q <= '0;
+      acc_nan_q   <= 1'b0;
+    end else if (acc_token) begin
+      acc_sum_q   <= acc_last ? '0 : csa_sum;
+      acc_carry_q <= acc_last ? '0 : csa_carry;
+      acc_nan_q   <= acc_last ? 1'b0 : (acc_nan_q || nan_d_q[EXP_STAGES-1]);
+    end
+  end
+
+  // Close the slot
+  logic [SUM_W-1:0] s1_sum_q;
+  logic [SUM_W-1:0] s1_carry_q;
+  logic s1_nan_q;
+  logic [15:0] s1_max_q;
+
+  always_ff @(posedge clk_i) begin
+    if (acc_last) begin
+      s1_sum_q   <= csa_sum;
+      s1_carry_q <= csa_carry;
+      s1_nan_q   <= acc_nan_q || nan_d_q[EXP_STAGES-1];
+      s1_max_q   <= has_d_q[EXP_STAGES-1] ? max_d_q[EXP_STAGES-1] : MAX_NONE;
+    end
+  end
+
+  logic [SUM_W-1:0] s2_total_q;
+  logic s2_nan_q;
+  logic [15:0] s2_max_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[10]) begin
+      s2_total_q <= s1_sum_q + s1_carry_q;
+      s2_nan_q   <= s1_nan_q;
+      s2_max_q   <= s1_max_q;
+    end
+  end
+
+  // Normalize the sum
+  logic [LEAD_W-1:0] lead;
+  logic lead_found;
+
+  always_comb begin
+    lead = '0;
+    lead_found = 1'b0;
+    for (int i = 0; i < SUM_W; i++) begin
+      if (s2_total_q[i]) begin
+        lead = LEAD_W'(i);
+        lead_found = 1'b1;
+      end
+    end
+  end
+
+  logic [SUM_W-1:0] s3_norm_q;
+  logic signed [11:0] s3_exp_q;
+  logic s3_zero_q;
+  logic s3_nan_q;
+  logic [15:0] s3_max_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[11]) begin
+      s3_norm_q <= s2_total_q << (LEAD_W'(SUM_W - 1) - lead);
+      s3_exp_q  <= 12'(lead) + 12'sd97;
+      s3_zero_q <= !lead_found;
+      s3_nan_q  <= s2_nan_q;
+      s3_max_q  <= s2_max_q;
+    end
+  end
+
+  logic [31:0] sum_rounded;
+
+  arn_fp_round #(
+      .W(SUM_W)
+  ) u_round (
+      .sign_i  (1'b0),
+      .zero_i  (s3_zero_q),
+      .field_i (s3_norm_q),
+      .exp_i   (s3_exp_q),
+      .sticky_i(1'b0),
+      .fp_o    (sum_rounded)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[12]) begin
+      part_sum_o <= s3_nan_q ? QNAN : sum_rounded;
+      part_max_o <= s3_max_q;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The slot sum stays below 2^6, so the carry-save halves never overflow
+  a_acc_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_token |-> (csa_sum[SUM_W-1] == 1'b0) && (csa_carry[SUM_W-1] == 1'b0));
+  a_max_rises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update && has_max_q |-> max_new >= max_q);
+  a_exp_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exp_valid == valid_q[9]);
+`endif
+
+endmodule
