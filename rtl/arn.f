@@ -14,10 +14,14 @@ units/arn_cmd_ctx.sv
 units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
 units/arn_cmd.sv
+units/arn_bt_cache.sv
+units/arn_bt_walk.sv
+units/arn_bt_emit.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv
 units/arn_alloc.sv
 units/arn_hz.sv
+units/arn_app_wr.sv
 units/arn_app.sv
 units/arn_fch_freelist.sv
 units/arn_fch_store.sv

@@ -8,40 +8,513 @@ module arn_app #(
     parameter type kv_wr_rsp_t = arn_pkg::kv_wr_rsp_t,
     localparam int unsigned GATES = CFG.JOB_SLOTS
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  arn_pkg::glb_cfg_t    glb_cfg_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  arn_pkg::glb_cfg_t               glb_cfg_i,
     // Jobs at dispatch
-    input  logic                 job_valid_i,
-    output logic                 job_ready_o,
-    input  arn_pkg::job_t        job_i,
+    input  logic                            job_valid_i,
+    output logic                            job_ready_o,
+    input  arn_pkg::job_t                   job_i,
     // New K and V reads
-    output sys_rd_req_t          sys_rd_req_o,
-    input  sys_rd_rsp_t          sys_rd_rsp_i,
+    output sys_rd_req_t                     sys_rd_req_o,
+    input  sys_rd_rsp_t                     sys_rd_rsp_i,
     // Append requests from bt
-    input  logic                 req_valid_i,
-    output logic                 req_ready_o,
-    input  arn_pkg::app_req_t    req_i,
+    input  logic                            req_valid_i,
+    output logic                            req_ready_o,
+    input  arn_pkg::app_req_t               req_i,
     // Row writes, K on kv0 and V on kv1
-    output kv_wr_req_t           kv0_wr_req_o,
-    input  kv_wr_rsp_t           kv0_wr_rsp_i,
-    output kv_wr_req_t           kv1_wr_req_o,
-    input  kv_wr_rsp_t           kv1_wr_rsp_i,
+    output kv_wr_req_t                      kv0_wr_req_o,
+    input  kv_wr_rsp_t                      kv0_wr_rsp_i,
+    output kv_wr_req_t                      kv1_wr_req_o,
+    input  kv_wr_rsp_t                      kv1_wr_rsp_i,
     // Read gate
-    output arn_pkg::gate_t [GATES-1:0] gate_o,
+    output arn_pkg::gate_t      [GATES-1:0] gate_o,
     // Copy-source reads through fch
-    output logic                 copy_rd_valid_o,
-    input  logic                 copy_rd_ready_i,
-    output arn_pkg::copy_rd_t    copy_rd_o,
-    input  logic                 copy_beat_valid_i,
-    input  arn_pkg::copy_beat_t  copy_beat_i,
-    output logic                 hz_ret_valid_o,
-    input  logic                 hz_ret_ready_i,
-    output arn_pkg::hz_page_t    hz_ret_o,
+    output logic                            copy_rd_valid_o,
+    input  logic                            copy_rd_ready_i,
+    output arn_pkg::copy_rd_t               copy_rd_o,
+    input  logic                            copy_beat_valid_i,
+    input  arn_pkg::copy_beat_t             copy_beat_i,
+    output logic                            hz_ret_valid_o,
+    input  logic                            hz_ret_ready_i,
+    output arn_pkg::hz_page_t               hz_ret_o,
     // Append outcome in job order
-    output logic                 sts_valid_o,
-    input  logic                 sts_ready_i,
-    output arn_pkg::app_sts_t    sts_o
+    output logic                            sts_valid_o,
+    input  logic                            sts_ready_i,
+    output arn_pkg::app_sts_t               sts_o
 );
+
+  import arn_pkg::*;
+
+  localparam int unsigned BUFS = 8;
+  localparam int unsigned BUF_W = $clog2(BUFS);
+  localparam int unsigned SLOTS = CFG.JOB_SLOTS;
+  localparam int unsigned ROW_BYTES = 256;
+  localparam int unsigned ROW_BEATS = ROW_BYTES / SYS_STRB_W;
+  localparam int unsigned V_OFFSET = TOKENS_PER_PAGE * ROW_BYTES;
+  localparam int unsigned STS_DEPTH = 16;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] k_addr;
+    logic [ADDR_W-1:0] v_addr;
+    logic [BUF_W-1:0]  buf_idx;
+  } rd_job_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]    slot;
+    logic                wait_b;
+    logic [STATUS_W-1:0] status;
+  } sts_ent_t;
+
+  // Hold every ready low until reset has been released
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // Row buffers, taken in dispatch order
+  logic [BUFS-1:0] taken_q;
+  logic [BUFS-1:0] asked_q;
+  logic [BUFS-1:0] landed_q;
+  logic [BUFS-1:0] rd_err_q;
+  logic [BUFS-1:0] drop_q;
+  logic [BUFS-1:0][JOB_W-1:0] slot_q;
+  logic [BUFS-1:0][ADDR_W-1:0] row_addr_q;
+  logic [BUF_W-1:0] alloc_ptr_q;
+  logic [BUF_W-1:0] req_ptr_q;
+  logic [BUF_W-1:0] wr_ptr_q;
+
+  logic job_fire;
+  logic rd_in_ready;
+
+  assign job_ready_o = live_q && !taken_q[alloc_ptr_q] && rd_in_ready;
+  assign job_fire = job_valid_i && job_ready_o;
+
+  // New K and V reads, two bursts of one row each
+  rd_job_t rd_in;
+  rd_job_t rd_head;
+  logic rd_valid;
+  logic rd_pop;
+  logic ar_half_q;
+  logic ar_fire;
+  logic order_in_ready;
+
+  assign rd_in.k_addr  = job_i.k_addr;
+  assign rd_in.v_addr  = job_i.v_addr;
+  assign rd_in.buf_idx = alloc_ptr_q;
+
+  arn_fifo #(
+      .T    (rd_job_t),
+      .DEPTH(BUFS)
+  ) u_rd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_fire),
+      .in_ready_o (rd_in_ready),
+      .in_data_i  (rd_in),
+      .out_valid_o(rd_valid),
+      .out_ready_i(rd_pop),
+      .out_data_o (rd_head),
+      .count_o    ()
+  );
+
+  // A job that finds no read waiting asks for its K row in the cycle it arrives
+  logic ar_valid;
+  rd_job_t ar_job;
+
+  assign ar_valid = rd_valid || job_fire;
+  assign ar_job   = rd_valid ? rd_head : rd_in;
+  assign ar_fire  = ar_valid && sys_rd_rsp_i.ar_ready;
+  assign rd_pop   = ar_fire && ar_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ar_half_q <= 1'b0;
+    else if (ar_fire) ar_half_q <= !ar_half_q;
+  end
+
+  // Buffers whose data is on its way, in request order
+  logic land_valid;
+  logic land_pop;
+  logic [BUF_W-1:0] land_buf;
+
+  arn_fifo #(
+      .T    (logic [BUF_W-1:0]),
+      .DEPTH(BUFS)
+  ) u_order_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_fire && !ar_half_q),
+      .in_ready_o (order_in_ready),
+      .in_data_i  (ar_job.buf_idx),
+      .out_valid_o(land_valid),
+      .out_ready_i(land_pop),
+      .out_data_o (land_buf),
+      .count_o    ()
+  );
+
+  always_comb begin
+    sys_rd_req_o = '0;
+    sys_rd_req_o.ar_valid = ar_valid;
+    sys_rd_req_o.ar.addr = ar_half_q ? ar_job.v_addr : ar_job.k_addr;
+    sys_rd_req_o.ar.len = 8'(ROW_BEATS - 1);
+    sys_rd_req_o.r_ready = live_q;
+  end
+
+  // Assemble four 16-B beats into one 64-B word
+  logic r_fire;
+  logic [4:0] beat_q;
+  logic beat_err_q;
+  logic [2:0][SYS_DATA_W-1:0] part_q;
+  logic word_we;
+  logic word_is_v;
+  logic [$clog2(BUFS*4)-1:0] word_addr;
+  logic [KV_DATA_W-1:0] word_data;
+
+  assign r_fire = sys_rd_rsp_i.r_valid && live_q;
+  assign land_pop = r_fire && (beat_q == 5'd31);
+  assign word_we = r_fire && (beat_q[1:0] == 2'd3);
+  assign word_is_v = beat_q[4];
+  assign word_addr = {land_buf, beat_q[3:2]};
+  assign word_data = {sys_rd_rsp_i.r.data, part_q[2], part_q[1], part_q[0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      beat_err_q <= 1'b0;
+    end else if (r_fire) begin
+      beat_q <= beat_q + 5'd1;
+      beat_err_q <= land_pop ? 1'b0 : (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire && (beat_q[1:0] != 2'd3)) part_q[beat_q[1:0]] <= sys_rd_rsp_i.r.data;
+  end
+
+  // Accept the append once the job holds a buffer
+  logic req_fire;
+  logic [JOB_W-1:0] req_slot;
+
+  assign req_slot = slot_q[req_ptr_q];
+  assign req_ready_o = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] &&
+      !gate_o[req_slot].valid;
+  assign req_fire = req_valid_i && req_ready_o;
+
+  // Row writes, launched in job order on both ports together
+  logic k_idle;
+  logic v_idle;
+  logic head_ready;
+  logic head_write;
+  logic launch;
+  logic settle;
+  logic sts_in_ready;
+  logic release_q;
+  logic [BUF_W-1:0] release_buf_q;
+  logic [ADDR_W-1:0] k_row_addr;
+  logic k_b_valid;
+  logic [JOB_W-1:0] k_b_id;
+  logic k_b_err;
+  logic v_b_valid;
+  logic [JOB_W-1:0] v_b_id;
+  logic v_b_err;
+
+  // The head may go in the cycle its last beat lands
+  logic head_landing;
+  logic head_landed;
+  logic head_err;
+
+  assign head_landing = land_pop && (land_buf == wr_ptr_q);
+  assign head_landed = landed_q[wr_ptr_q] || head_landing;
+  assign head_err = landed_q[wr_ptr_q] ? rd_err_q[wr_ptr_q] :
+      (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY));
+  assign head_ready = taken_q[wr_ptr_q] && asked_q[wr_ptr_q] && head_landed && sts_in_ready &&
+      !release_q;
+  assign head_write = !drop_q[wr_ptr_q] && !head_err;
+  assign launch = head_ready && head_write && k_idle && v_idle;
+  assign settle = head_ready && !head_write;
+
+  // Form the row address at acceptance, with one add because page and row bits do not overlap
+  logic [ADDR_W-1:0] row_offset;
+  logic [ADDR_W-1:0] req_row_addr;
+
+  assign row_offset = glb_cfg_i.page_16k ? ADDR_W'({req_i.page, 1'b0, req_i.row, 8'b0}) :
+      ADDR_W'({req_i.page, req_i.row, 8'b0});
+  assign req_row_addr = glb_cfg_i.kv_base + row_offset;
+  assign k_row_addr = row_addr_q[wr_ptr_q];
+
+  arn_app_wr #(
+      .kv_wr_req_t(kv_wr_req_t),
+      .kv_wr_rsp_t(kv_wr_rsp_t),
+      .BUFS       (BUFS)
+  ) u_k_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .live_i       (live_q),
+      .buf_we_i     (word_we && !word_is_v),
+      .buf_waddr_i  (word_addr),
+      .buf_wdata_i  (word_data),
+      .launch_i     (launch),
+      .launch_addr_i(k_row_addr),
+      .launch_id_i  (slot_q[wr_ptr_q]),
+      .launch_buf_i (wr_ptr_q),
+      .idle_o       (k_idle),
+      .wr_req_o     (kv0_wr_req_o),
+      .wr_rsp_i     (kv0_wr_rsp_i),
+      .b_valid_o    (k_b_valid),
+      .b_id_o       (k_b_id),
+      .b_err_o      (k_b_err)
+  );
+
+  arn_app_wr #(
+      .kv_wr_req_t(kv_wr_req_t),
+      .kv_wr_rsp_t(kv_wr_rsp_t),
+      .BUFS       (BUFS)
+  ) u_v_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .live_i       (live_q),
+      .buf_we_i     (word_we && word_is_v),
+      .buf_waddr_i  (word_addr),
+      .buf_wdata_i  (word_data),
+      .launch_i     (launch),
+      .launch_addr_i(k_row_addr + ADDR_W'(V_OFFSET)),
+      .launch_id_i  (slot_q[wr_ptr_q]),
+      .launch_buf_i (wr_ptr_q),
+      .idle_o       (v_idle),
+      .wr_req_o     (kv1_wr_req_o),
+      .wr_rsp_i     (kv1_wr_rsp_i),
+      .b_valid_o    (v_b_valid),
+      .b_id_o       (v_b_id),
+      .b_err_o      (v_b_err)
+  );
+
+  // Buffer bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      asked_q <= '0;
+      landed_q <= '0;
+      rd_err_q <= '0;
+      drop_q <= '0;
+      slot_q <= '0;
+      row_addr_q <= '0;
+      alloc_ptr_q <= '0;
+      req_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      release_q <= 1'b0;
+      release_buf_q <= '0;
+    end else begin
+      if (job_fire) begin
+        taken_q[alloc_ptr_q] <= 1'b1;
+        asked_q[alloc_ptr_q] <= 1'b0;
+        landed_q[alloc_ptr_q] <= 1'b0;
+        slot_q[alloc_ptr_q] <= job_i.slot;
+        alloc_ptr_q <= alloc_ptr_q + BUF_W'(1);
+      end
+
+      if (land_pop) begin
+        landed_q[land_buf] <= 1'b1;
+        rd_err_q[land_buf] <= beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY);
+      end
+
+      if (req_fire) begin
+        asked_q[req_ptr_q] <= 1'b1;
+        drop_q[req_ptr_q] <= req_i.drop;
+        row_addr_q[req_ptr_q] <= req_row_addr;
+        req_ptr_q <= req_ptr_q + BUF_W'(1);
+      end
+
+      // A written buffer is free once both ports have sent its row
+      if (launch) begin
+        release_q <= 1'b1;
+        release_buf_q <= wr_ptr_q;
+        wr_ptr_q <= wr_ptr_q + BUF_W'(1);
+      end else if (settle) begin
+        taken_q[wr_ptr_q] <= 1'b0;
+        wr_ptr_q <= wr_ptr_q + BUF_W'(1);
+      end
+
+      if (release_q && k_idle && v_idle) begin
+        release_q <= 1'b0;
+        taken_q[release_buf_q] <= 1'b0;
+      end
+    end
+  end
+
+  // Gate entries and write responses per job slot
+  logic [SLOTS-1:0] k_done_q;
+  logic [SLOTS-1:0] v_done_q;
+  logic [SLOTS-1:0] b_err_q;
+  logic [SLOTS-1:0] b_done_q;
+  logic [SLOTS-1:0] writing_q;
+  gate_t [SLOTS-1:0] gate_q;
+  logic sts_pop;
+  sts_ent_t sts_head;
+  logic sts_valid;
+
+  // Responses of this cycle count at once, so the gate opens in the cycle after the last one
+  logic [SLOTS-1:0] k_hit;
+  logic [SLOTS-1:0] v_hit;
+  logic [SLOTS-1:0] both_back;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_b_hit
+    assign k_hit[i] = k_b_valid && (k_b_id == JOB_W'(i));
+    assign v_hit[i] = v_b_valid && (v_b_id == JOB_W'(i));
+    assign both_back[i] = writing_q[i] && (k_done_q[i] || k_hit[i]) && (v_done_q[i] || v_hit[i]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k_done_q <= '0;
+      v_done_q <= '0;
+      b_err_q <= '0;
+      b_done_q <= '0;
+      writing_q <= '0;
+      gate_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        // Enter the gate at acceptance
+        if (req_fire && !req_i.drop && (req_slot == JOB_W'(i))) begin
+          gate_q[i].valid <= 1'b1;
+          gate_q[i].page  <= req_i.page;
+          gate_q[i].row   <= req_i.row;
+        end
+
+        // Clear it without a write when the new row could not be read
+        if (settle && (slot_q[wr_ptr_q] == JOB_W'(i))) gate_q[i].valid <= 1'b0;
+
+        if (launch && (slot_q[wr_ptr_q] == JOB_W'(i))) writing_q[i] <= 1'b1;
+        if (k_hit[i]) begin
+          k_done_q[i] <= 1'b1;
+          if (k_b_err) b_err_q[i] <= 1'b1;
+        end
+        if (v_hit[i]) begin
+          v_done_q[i] <= 1'b1;
+          if (v_b_err) b_err_q[i] <= 1'b1;
+        end
+
+        // Both responses are back
+        if (both_back[i]) begin
+          writing_q[i] <= 1'b0;
+          k_done_q[i] <= 1'b0;
+          v_done_q[i] <= 1'b0;
+          b_done_q[i] <= 1'b1;
+          gate_q[i].valid <= 1'b0;
+        end
+
+        if (sts_pop && (sts_head.slot == JOB_W'(i)) && sts_head.wait_b) begin
+          b_done_q[i] <= 1'b0;
+          b_err_q[i]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign gate_o = gate_q;
+
+  // Outcome per job, in job order
+  sts_ent_t sts_in;
+
+  assign sts_in.slot   = slot_q[wr_ptr_q];
+  assign sts_in.wait_b = launch;
+  assign sts_in.status = (!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK;
+
+  arn_fifo #(
+      .T    (sts_ent_t),
+      .DEPTH(STS_DEPTH)
+  ) u_sts_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (launch || settle),
+      .in_ready_o (sts_in_ready),
+      .in_data_i  (sts_in),
+      .out_valid_o(sts_valid),
+      .out_ready_i(sts_pop),
+      .out_data_o (sts_head),
+      .count_o    ()
+  );
+
+  assign sts_valid_o = sts_valid && (!sts_head.wait_b || b_done_q[sts_head.slot]);
+  assign sts_pop = sts_valid_o && sts_ready_i;
+  assign sts_o.job = sts_head.slot;
+  assign sts_o.status = (sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status;
+
+  // Hold the copy-on-write ports idle
+  assign copy_rd_valid_o = 1'b0;
+  assign copy_rd_o = '0;
+  assign hz_ret_valid_o = 1'b0;
+  assign hz_ret_o = '0;
+
+  // Unused fields
+  logic unused;
+  assign unused = ^{job_i, req_i, copy_rd_ready_i, copy_beat_valid_i, copy_beat_i, hz_ret_ready_i,
+                    sys_rd_rsp_i.r.last, order_in_ready, land_valid, glb_cfg_i};
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] gate_valid;
+  for (genvar i = 0; i < SLOTS; i++) begin : g_gate_valid
+    assign gate_valid[i] = gate_q[i].valid;
+  end
+
+  a_job_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ));
+  a_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ));
+  a_sts_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sts_valid_o && !sts_ready_i |=> sts_valid_o && $stable(
+      sts_o
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid &&
+      $stable(
+      sys_rd_req_o.ar
+  ));
+  a_req_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> req_i.job == req_slot);
+  a_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> land_valid);
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire && !ar_half_q |-> order_in_ready);
+  a_k_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      k_b_valid |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
+  a_v_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      v_b_valid |-> writing_q[v_b_id] && !v_done_q[v_b_id]);
+  a_gate_until_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch |-> gate_q[slot_q[wr_ptr_q]].valid);
+  a_gate_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (writing_q & ~gate_valid) == '0);
+  a_aw_gated_k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kv0_wr_req_o.aw_valid |-> gate_q[JOB_W'(kv0_wr_req_o.aw.id)].valid);
+  a_aw_gated_v :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kv1_wr_req_o.aw_valid |-> gate_q[JOB_W'(kv1_wr_req_o.aw.id)].valid);
+  a_aw_page_k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kv0_wr_req_o.aw_valid && glb_cfg_i.page_16k |->
+      PAGE_ID_W'((kv0_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> 14) ==
+      gate_q[JOB_W'(kv0_wr_req_o.aw.id)].page);
+  a_aw_page_v :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kv1_wr_req_o.aw_valid && glb_cfg_i.page_16k |->
+      PAGE_ID_W'((kv1_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> 14) ==
+      gate_q[JOB_W'(kv1_wr_req_o.aw.id)].page);
+`endif
 
 endmodule

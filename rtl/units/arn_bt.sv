@@ -7,45 +7,535 @@ module arn_bt #(
     parameter type sys_wr_req_t = arn_pkg::sys_wr_req_t,
     parameter type sys_wr_rsp_t = arn_pkg::sys_wr_rsp_t
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  arn_pkg::glb_cfg_t     glb_cfg_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  arn_pkg::glb_cfg_t                          glb_cfg_i,
     // Work in dispatch order
-    input  logic                  req_valid_i,
-    output logic                  req_ready_o,
-    input  arn_pkg::bt_req_t      req_i,
-    output logic                  ctrl_done_valid_o,
-    output arn_pkg::ctrl_done_t   ctrl_done_o,
+    input  logic                                       req_valid_i,
+    output logic                                       req_ready_o,
+    input  arn_pkg::bt_req_t                           req_i,
+    output logic                                       ctrl_done_valid_o,
+    output arn_pkg::ctrl_done_t                        ctrl_done_o,
     // Layer look-up for the walkers
-    output logic                  lcfg_req_valid_o,
-    input  logic                  lcfg_req_ready_i,
-    output logic [arn_pkg::LAYER_W-1:0] lcfg_req_layer_o,
-    input  logic                  lcfg_rsp_valid_i,
-    input  arn_pkg::layer_cfg_t   lcfg_rsp_i,
+    output logic                                       lcfg_req_valid_o,
+    input  logic                                       lcfg_req_ready_i,
+    output logic                [arn_pkg::LAYER_W-1:0] lcfg_req_layer_o,
+    input  logic                                       lcfg_rsp_valid_i,
+    input  arn_pkg::layer_cfg_t                        lcfg_rsp_i,
     // Block-table reads and writes
-    output sys_rd_req_t           sys_rd_req_o,
-    input  sys_rd_rsp_t           sys_rd_rsp_i,
-    output sys_wr_req_t           sys_wr_req_o,
-    input  sys_wr_rsp_t           sys_wr_rsp_i,
+    output sys_rd_req_t                                sys_rd_req_o,
+    input  sys_rd_rsp_t                                sys_rd_rsp_i,
+    output sys_wr_req_t                                sys_wr_req_o,
+    input  sys_wr_rsp_t                                sys_wr_rsp_i,
     // Page allocator
-    output logic                  alloc_req_valid_o,
-    input  logic                  alloc_req_ready_i,
-    output arn_pkg::alloc_req_t   alloc_req_o,
-    input  logic                  alloc_rsp_valid_i,
-    output logic                  alloc_rsp_ready_o,
-    input  arn_pkg::alloc_rsp_t   alloc_rsp_i,
+    output logic                                       alloc_req_valid_o,
+    input  logic                                       alloc_req_ready_i,
+    output arn_pkg::alloc_req_t                        alloc_req_o,
+    input  logic                                       alloc_rsp_valid_i,
+    output logic                                       alloc_rsp_ready_o,
+    input  arn_pkg::alloc_rsp_t                        alloc_rsp_i,
     // In-flight registration
-    output logic                  hz_reg_valid_o,
-    input  logic                  hz_reg_ready_i,
-    output arn_pkg::hz_page_t     hz_reg_o,
+    output logic                                       hz_reg_valid_o,
+    input  logic                                       hz_reg_ready_i,
+    output arn_pkg::hz_page_t                          hz_reg_o,
     // Appends
-    output logic                  app_valid_o,
-    input  logic                  app_ready_i,
-    output arn_pkg::app_req_t     app_req_o,
+    output logic                                       app_valid_o,
+    input  logic                                       app_ready_i,
+    output arn_pkg::app_req_t                          app_req_o,
     // Page list
-    output logic                  ref_valid_o,
-    input  logic                  ref_ready_i,
-    output arn_pkg::page_ref_t    ref_o
+    output logic                                       ref_valid_o,
+    input  logic                                       ref_ready_i,
+    output arn_pkg::page_ref_t                         ref_o
 );
+
+  import arn_pkg::*;
+
+  localparam int unsigned USER_W = LPAGE_W + 1;
+  localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned JOB_DEPTH = 4;
+
+  // Job as seen by the lookup and emission sides
+  typedef struct packed {
+    logic [JOB_W-1:0]     slot;
+    logic [SEQ_W-1:0]     seq;
+    logic [LAYER_W-1:0]   layer;
+    logic [KVH_W-1:0]     kv_head;
+    logic [POS_W-1:0]     pos;
+    logic [LPAGE_W-1:0]   last;
+    logic                 append;
+    logic                 two_pass;
+    kv_fmt_e              fmt;
+    logic                 tail_valid;
+    logic [PAGE_ID_W-1:0] tail;
+  } bt_job_t;
+
+  typedef enum logic [2:0] {
+    I_IDLE,
+    I_RUN,
+    I_WAIT_DEC,
+    I_WRITE,
+    I_CTRL_WAIT,
+    I_WALK
+  } issue_state_e;
+
+  // Hold every ready low until reset has been released
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // Work queue; a request that finds it empty is taken at once
+  logic req_in_ready;
+  logic req_q_valid;
+  bt_req_t req_q_out;
+  logic req_valid;
+  logic req_pop;
+  bt_req_t req;
+
+  assign req_ready_o = req_in_ready && live_q;
+  assign req_valid = req_q_valid || (req_valid_i && live_q);
+  assign req = req_q_valid ? req_q_out : req_i;
+
+  arn_fifo #(
+      .T    (bt_req_t),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_valid_i && live_q && !(req_pop && !req_q_valid)),
+      .in_ready_o (req_in_ready),
+      .in_data_i  (req_i),
+      .out_valid_o(req_q_valid),
+      .out_ready_i(req_pop && req_q_valid),
+      .out_data_o (req_q_out),
+      .count_o    ()
+  );
+
+  // Cache access ports of the two clients
+  logic job_acc_valid;
+  logic job_acc_write;
+  logic [LPAGE_W-1:0] job_acc_lpage;
+  bt_entry_t job_acc_data;
+  logic [USER_W-1:0] job_acc_user;
+  logic walk_acc_valid;
+  logic walk_acc_write;
+  logic [SEQ_W-1:0] walk_acc_seq;
+  logic [LAYER_W-1:0] walk_acc_layer;
+  logic [KVH_W-1:0] walk_acc_kv_head;
+  logic [LPAGE_W-1:0] walk_acc_lpage;
+  logic [ADDR_W-1:0] walk_acc_table;
+  bt_entry_t walk_acc_data;
+  logic [USER_W-1:0] walk_acc_user;
+  logic walk_res_ready;
+
+  logic acc_valid;
+  logic acc_ready;
+  logic acc_write;
+  logic [SEQ_W-1:0] acc_seq;
+  logic [LAYER_W-1:0] acc_layer;
+  logic [KVH_W-1:0] acc_kv_head;
+  logic [LPAGE_W-1:0] acc_lpage;
+  logic [ADDR_W-1:0] acc_table;
+  bt_entry_t acc_data;
+  logic [USER_W-1:0] acc_user;
+  logic res_valid;
+  logic res_ready;
+  bt_entry_t res_entry;
+  logic res_err;
+  logic [USER_W-1:0] res_user;
+  logic cache_idle;
+  logic cache_wr_idle;
+  logic cache_wr_err;
+  logic cache_wr_err_clear;
+  logic gen_bump;
+
+  // Walker
+  logic walk_start;
+  logic walk_busy;
+  logic walk_done;
+  ctrl_done_t walk_info;
+  logic walk_alloc_req_valid;
+  alloc_req_t walk_alloc_req;
+  logic walk_alloc_rsp_ready;
+
+  // Lookup side
+  issue_state_e issue_q;
+  bt_job_t cur_q;
+  logic [ADDR_W-1:0] table_q;
+  logic [LPAGE_W-1:0] step_q;
+  logic pass_q;
+  logic flip_q;
+  logic job_in_ready;
+  logic job_valid;
+  logic job_pop;
+  bt_job_t job;
+  logic dec_valid_q;
+  logic dec_write_q;
+  logic dec_post;
+  logic dec_write;
+  logic emit_idle;
+  logic issue_acc_fire;
+  logic pass_done;
+  bt_job_t req_job;
+
+  assign req_job.slot = req.job.slot;
+  assign req_job.seq = req.job.seq;
+  assign req_job.layer = req.job.layer;
+  assign req_job.kv_head = req.job.kv_head;
+  assign req_job.pos = req.job.pos;
+  assign req_job.last = LPAGE_W'(req.job.pos >> 5);
+  assign req_job.append = (req.job.pos[4:0] == '0);
+  assign req_job.two_pass = (req.job.num_heads > HEADS_W'(PASS_HEADS));
+  assign req_job.fmt = req.job.snap.fmt;
+  assign req_job.tail_valid = req.job.adm.tail_valid;
+  assign req_job.tail = req.job.adm.tail;
+
+  assign issue_acc_fire = job_acc_valid && acc_ready && !walk_busy;
+  assign pass_done = (step_q == cur_q.last);
+
+  // An appending job looks up its tail entry first, so a taken entry stops the job early
+  always_comb begin
+    job_acc_valid = 1'b0;
+    job_acc_write = 1'b0;
+    job_acc_lpage = step_q;
+    job_acc_data  = '0;
+    if (issue_q == I_RUN) begin
+      job_acc_valid = 1'b1;
+      if (cur_q.append && !pass_q) begin
+        job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
+      end
+    end else if (issue_q == I_WRITE) begin
+      job_acc_valid = 1'b1;
+      job_acc_write = 1'b1;
+      job_acc_lpage = cur_q.last;
+      job_acc_data.valid = 1'b1;
+      job_acc_data.lpage_lo = cur_q.last[13:0];
+      job_acc_data.page = cur_q.tail;
+    end
+  end
+
+  assign job_acc_user = {pass_q, job_acc_lpage};
+
+  always_comb begin
+    req_pop = 1'b0;
+    walk_start = 1'b0;
+    if (issue_q == I_IDLE && req_valid) begin
+      req_pop = ((req.op == BT_JOB) && job_in_ready) || (req.op == BT_FLIP);
+    end else if (issue_q == I_CTRL_WAIT) begin
+      walk_start = !job_valid && emit_idle && cache_idle && !walk_busy;
+      req_pop = walk_start;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= I_IDLE;
+      cur_q   <= '0;
+      table_q <= '0;
+      step_q  <= '0;
+      pass_q  <= 1'b0;
+      flip_q  <= 1'b0;
+    end else begin
+      unique case (issue_q)
+        I_IDLE: begin
+          if (req_valid) begin
+            if (req.op == BT_JOB) begin
+              // Place the table and hand the job to the emission side
+              if (job_in_ready) begin
+                cur_q <= req_job;
+                table_q <= req.job.bt_base +
+                    (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_cfg_i.bt_table_log2);
+                step_q <= '0;
+                pass_q <= 1'b0;
+                issue_q <= I_RUN;
+              end
+            end else if (req.op == BT_FLIP) begin
+              flip_q <= !flip_q;
+            end else begin
+              issue_q <= I_CTRL_WAIT;
+            end
+          end
+        end
+
+        I_RUN: begin
+          if (issue_acc_fire) begin
+            step_q <= step_q + LPAGE_W'(1);
+            if (pass_done) begin
+              step_q <= '0;
+              if (!pass_q && cur_q.append) begin
+                issue_q <= I_WAIT_DEC;
+              end else if (!pass_q && cur_q.two_pass) begin
+                pass_q <= 1'b1;
+              end else begin
+                issue_q <= I_IDLE;
+              end
+            end
+          end
+        end
+
+        // Write the new tail entry before any later lookup can see the table
+        I_WAIT_DEC: begin
+          if (dec_valid_q) begin
+            if (dec_write_q) begin
+              issue_q <= I_WRITE;
+            end else if (cur_q.two_pass) begin
+              pass_q  <= 1'b1;
+              issue_q <= I_RUN;
+            end else begin
+              issue_q <= I_IDLE;
+            end
+          end
+        end
+
+        I_WRITE: begin
+          if (issue_acc_fire) begin
+            if (cur_q.two_pass) begin
+              pass_q  <= 1'b1;
+              issue_q <= I_RUN;
+            end else begin
+              issue_q <= I_IDLE;
+            end
+          end
+        end
+
+        I_CTRL_WAIT: begin
+          if (walk_start) issue_q <= I_WALK;
+        end
+
+        default: begin
+          if (walk_done) issue_q <= I_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Append decision from the emission side
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+      dec_write_q <= 1'b0;
+    end else if (dec_post) begin
+      dec_valid_q <= 1'b1;
+      dec_write_q <= dec_write;
+    end else if (issue_q == I_WAIT_DEC) begin
+      dec_valid_q <= 1'b0;
+    end
+  end
+
+  arn_fifo #(
+      .T    (bt_job_t),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i ((issue_q == I_IDLE) && req_valid && (req.op == BT_JOB)),
+      .in_ready_o (job_in_ready),
+      .in_data_i  (req_job),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_pop),
+      .out_data_o (job),
+      .count_o    ()
+  );
+
+  // Emission side
+  logic emit_res_ready;
+  logic emit_alloc_req_valid;
+  alloc_req_t emit_alloc_req;
+  logic emit_alloc_rsp_ready;
+
+  arn_bt_emit #(
+      .USER_W(USER_W)
+  ) u_emit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_valid_i      (job_valid),
+      .job_pop_o        (job_pop),
+      .job_slot_i       (job.slot),
+      .job_row_i        (job.pos[ROW_W-1:0]),
+      .job_last_i       (job.last),
+      .job_append_i     (job.append),
+      .job_two_pass_i   (job.two_pass),
+      .job_fmt_i        (job.fmt),
+      .job_tail_valid_i (job.tail_valid),
+      .job_tail_i       (job.tail),
+      .res_valid_i      (res_valid && !walk_busy),
+      .res_ready_o      (emit_res_ready),
+      .res_entry_i      (res_entry),
+      .res_err_i        (res_err),
+      .res_user_i       (res_user),
+      .idle_o           (emit_idle),
+      .dec_post_o       (dec_post),
+      .dec_write_o      (dec_write),
+      .alloc_req_valid_o(emit_alloc_req_valid),
+      .alloc_req_ready_i(alloc_req_ready_i),
+      .alloc_req_o      (emit_alloc_req),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i),
+      .alloc_rsp_ready_o(emit_alloc_rsp_ready),
+      .hz_reg_valid_o   (hz_reg_valid_o),
+      .hz_reg_ready_i   (hz_reg_ready_i),
+      .hz_reg_o         (hz_reg_o),
+      .app_valid_o      (app_valid_o),
+      .app_ready_i      (app_ready_i),
+      .app_req_o        (app_req_o),
+      .ref_valid_o      (ref_valid_o),
+      .ref_ready_i      (ref_ready_i),
+      .ref_o            (ref_o)
+  );
+
+  // Allocator, shared with the walker
+  always_comb begin
+    alloc_req_valid_o = walk_alloc_req_valid;
+    alloc_req_o = walk_alloc_req;
+    alloc_rsp_ready_o = live_q && walk_alloc_rsp_ready;
+    if (!walk_busy) begin
+      alloc_req_valid_o = emit_alloc_req_valid;
+      alloc_req_o = emit_alloc_req;
+      alloc_rsp_ready_o = live_q && emit_alloc_rsp_ready;
+    end
+  end
+
+  // Cache access and result steering
+  always_comb begin
+    if (walk_busy) begin
+      acc_valid = walk_acc_valid;
+      acc_write = walk_acc_write;
+      acc_layer = walk_acc_layer;
+      acc_kv_head = walk_acc_kv_head;
+      acc_lpage = walk_acc_lpage;
+      acc_table = walk_acc_table;
+      acc_data = walk_acc_data;
+      acc_user = walk_acc_user;
+      res_ready = walk_res_ready;
+    end else begin
+      acc_valid = job_acc_valid;
+      acc_write = job_acc_write;
+      acc_layer = cur_q.layer;
+      acc_kv_head = cur_q.kv_head;
+      acc_lpage = job_acc_lpage;
+      acc_table = table_q;
+      acc_data = job_acc_data;
+      acc_user = job_acc_user;
+      res_ready = emit_res_ready;
+    end
+  end
+
+  assign acc_seq = walk_busy ? walk_acc_seq : cur_q.seq;
+
+  arn_bt_cache #(
+      .CFG         (CFG),
+      .sys_rd_req_t(sys_rd_req_t),
+      .sys_rd_rsp_t(sys_rd_rsp_t),
+      .sys_wr_req_t(sys_wr_req_t),
+      .sys_wr_rsp_t(sys_wr_rsp_t),
+      .USER_W      (USER_W)
+  ) u_cache (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .gen_bump_i    (gen_bump),
+      .gen_seq_i     (req.job.seq),
+      .acc_valid_i   (acc_valid),
+      .acc_ready_o   (acc_ready),
+      .acc_write_i   (acc_write),
+      .acc_seq_i     (acc_seq),
+      .acc_layer_i   (acc_layer),
+      .acc_kv_head_i (acc_kv_head),
+      .acc_lpage_i   (acc_lpage),
+      .acc_table_i   (acc_table),
+      .acc_data_i    (acc_data),
+      .acc_user_i    (acc_user),
+      .res_valid_o   (res_valid),
+      .res_ready_i   (res_ready),
+      .res_entry_o   (res_entry),
+      .res_err_o     (res_err),
+      .res_user_o    (res_user),
+      .idle_o        (cache_idle),
+      .wr_idle_o     (cache_wr_idle),
+      .wr_err_o      (cache_wr_err),
+      .wr_err_clear_i(cache_wr_err_clear),
+      .sys_rd_req_o  (sys_rd_req_o),
+      .sys_rd_rsp_i  (sys_rd_rsp_i),
+      .sys_wr_req_o  (sys_wr_req_o),
+      .sys_wr_rsp_i  (sys_wr_rsp_i)
+  );
+
+  arn_bt_walk #(
+      .CFG   (CFG),
+      .USER_W(USER_W)
+  ) u_walk (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .glb_cfg_i           (glb_cfg_i),
+      .start_i             (walk_start),
+      .start_req_i         (req),
+      .busy_o              (walk_busy),
+      .done_o              (walk_done),
+      .done_info_o         (walk_info),
+      .lcfg_req_valid_o    (lcfg_req_valid_o),
+      .lcfg_req_ready_i    (lcfg_req_ready_i),
+      .lcfg_req_layer_o    (lcfg_req_layer_o),
+      .lcfg_rsp_valid_i    (lcfg_rsp_valid_i),
+      .lcfg_rsp_i          (lcfg_rsp_i),
+      .gen_bump_o          (gen_bump),
+      .acc_valid_o         (walk_acc_valid),
+      .acc_ready_i         (acc_ready),
+      .acc_write_o         (walk_acc_write),
+      .acc_seq_o           (walk_acc_seq),
+      .acc_layer_o         (walk_acc_layer),
+      .acc_kv_head_o       (walk_acc_kv_head),
+      .acc_lpage_o         (walk_acc_lpage),
+      .acc_table_o         (walk_acc_table),
+      .acc_data_o          (walk_acc_data),
+      .acc_user_o          (walk_acc_user),
+      .res_valid_i         (res_valid),
+      .res_ready_o         (walk_res_ready),
+      .res_entry_i         (res_entry),
+      .res_err_i           (res_err),
+      .res_user_i          (res_user),
+      .cache_idle_i        (cache_idle),
+      .cache_wr_idle_i     (cache_wr_idle),
+      .cache_wr_err_i      (cache_wr_err),
+      .cache_wr_err_clear_o(cache_wr_err_clear),
+      .alloc_req_valid_o   (walk_alloc_req_valid),
+      .alloc_req_ready_i   (alloc_req_ready_i),
+      .alloc_req_o         (walk_alloc_req),
+      .alloc_rsp_valid_i   (alloc_rsp_valid_i),
+      .alloc_rsp_ready_o   (walk_alloc_rsp_ready),
+      .alloc_rsp_i         (alloc_rsp_i)
+  );
+
+  assign ctrl_done_valid_o = walk_done;
+  assign ctrl_done_o = walk_info;
+
+  // Unused fields
+  logic unused;
+  assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.seq2, req.base2, req.job, job.seq,
+                    job.layer, job.kv_head,
+                    cur_q.slot, cur_q.pos, cur_q.fmt, cur_q.tail_valid};
+
+`ifndef SYNTHESIS
+  a_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ));
+  a_alloc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_valid_o && !alloc_req_ready_i |=> alloc_req_valid_o && $stable(
+      alloc_req_o
+  ));
+  a_decision_awaited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_post |-> !dec_valid_q && (issue_q == I_WAIT_DEC));
+  a_walk_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_busy |-> emit_idle && !job_valid);
+  a_ctrl_done_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_done_valid_o |-> issue_q == I_WALK);
+  a_no_result_while_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_busy |-> !walk_acc_valid);
+`endif
 
 endmodule

@@ -1,0 +1,492 @@
+// Open and close walker for block tables
+
+module arn_bt_walk #(
+    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT,
+    parameter int unsigned USER_W = 17
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  arn_pkg::glb_cfg_t                          glb_cfg_i,
+    // Command
+    input  logic                                       start_i,
+    input  arn_pkg::bt_req_t                           start_req_i,
+    output logic                                       busy_o,
+    output logic                                       done_o,
+    output arn_pkg::ctrl_done_t                        done_info_o,
+    // Layer look-up
+    output logic                                       lcfg_req_valid_o,
+    input  logic                                       lcfg_req_ready_i,
+    output logic                [arn_pkg::LAYER_W-1:0] lcfg_req_layer_o,
+    input  logic                                       lcfg_rsp_valid_i,
+    input  arn_pkg::layer_cfg_t                        lcfg_rsp_i,
+    // Translation cache
+    output logic                                       gen_bump_o,
+    output logic                                       acc_valid_o,
+    input  logic                                       acc_ready_i,
+    output logic                                       acc_write_o,
+    output logic                [  arn_pkg::SEQ_W-1:0] acc_seq_o,
+    output logic                [arn_pkg::LAYER_W-1:0] acc_layer_o,
+    output logic                [  arn_pkg::KVH_W-1:0] acc_kv_head_o,
+    output logic                [arn_pkg::LPAGE_W-1:0] acc_lpage_o,
+    output logic                [ arn_pkg::ADDR_W-1:0] acc_table_o,
+    output arn_pkg::bt_entry_t                         acc_data_o,
+    output logic                [          USER_W-1:0] acc_user_o,
+    input  logic                                       res_valid_i,
+    output logic                                       res_ready_o,
+    input  arn_pkg::bt_entry_t                         res_entry_i,
+    input  logic                                       res_err_i,
+    input  logic                [          USER_W-1:0] res_user_i,
+    input  logic                                       cache_idle_i,
+    input  logic                                       cache_wr_idle_i,
+    input  logic                                       cache_wr_err_i,
+    output logic                                       cache_wr_err_clear_o,
+    // Page allocator
+    output logic                                       alloc_req_valid_o,
+    input  logic                                       alloc_req_ready_i,
+    output arn_pkg::alloc_req_t                        alloc_req_o,
+    input  logic                                       alloc_rsp_valid_i,
+    output logic                                       alloc_rsp_ready_o,
+    input  arn_pkg::alloc_rsp_t                        alloc_rsp_i
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned CNT_W = LPAGE_W + 1;
+  localparam int unsigned WINDOW = 16;
+  localparam int unsigned OUT_W = $clog2(WINDOW + 1);
+  localparam int unsigned DEC_W = 8;
+  localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
+  localparam int unsigned HEAD_CNT_W = KVH_W + 1;
+
+  typedef enum logic [3:0] {
+    W_IDLE,
+    W_LAYER,
+    W_LCFG,
+    W_TABLE,
+    W_ALLOC,
+    W_ALLOC_RSP,
+    W_MAP,
+    W_SCAN,
+    W_NEXT,
+    W_FINISH
+  } walk_state_e;
+
+  typedef enum logic [1:0] {
+    P_RES,
+    P_DECREF,
+    P_CLEAR
+  } scan_state_e;
+
+  walk_state_e state_q;
+  scan_state_e scan_q;
+
+  // Command registers
+  bt_req_t req_q;
+  logic release_q;
+  logic undo_q;
+  logic [STATUS_W-1:0] status_q;
+  logic [CNT_W-1:0] map_pages_q;
+  logic [CNT_W-1:0] table_entries_q;
+  logic [15:0] mapped_q;
+  logic [15:0] freed_q;
+
+  // Position
+  logic [LAYER_CNT_W-1:0] layer_q;
+  logic [HEAD_CNT_W-1:0] head_q;
+  logic [HEAD_CNT_W-1:0] kv_heads_q;
+  logic [ADDR_W-1:0] table_q;
+  logic [CNT_W-1:0] limit_q;
+  logic [CNT_W-1:0] issue_q;
+  logic [CNT_W-1:0] proc_q;
+  logic stop_q;
+  logic [OUT_W-1:0] out_q;
+  logic [DEC_W-1:0] dec_out_q;
+  logic lcfg_sent_q;
+
+  // Failure point of a map walk
+  logic [LAYER_CNT_W-1:0] fail_layer_q;
+  logic [HEAD_CNT_W-1:0] fail_head_q;
+  logic [CNT_W-1:0] fail_page_q;
+
+  // Chunk of pages from the allocator
+  logic [2:0][PAGE_ID_W-1:0] chunk_q;
+  logic [1:0] chunk_len_q;
+  logic [1:0] chunk_pos_q;
+
+  // Table size and page count of the command
+  logic [CNT_W-1:0] table_entries;
+  logic [31:0] arg_pages;
+  logic [CNT_W-1:0] remaining;
+  logic [1:0] chunk_len;
+
+  assign table_entries = (glb_cfg_i.bt_table_log2 >= 5'd18) ? CNT_W'(1 << LPAGE_W)
+                                                              : CNT_W'(1) << (glb_cfg_i.bt_table_log2 - 5'd2);
+  assign arg_pages = (start_req_i.arg >> 5) + 32'(start_req_i.arg[4:0] != '0);
+  assign remaining = map_pages_q - issue_q;
+  assign chunk_len = (remaining >= CNT_W'(3)) ? 2'd3 : 2'(remaining);
+
+  // Table bound for the current table
+  logic last_table;
+  logic [CNT_W-1:0] table_limit;
+
+  assign last_table = undo_q && (layer_q == fail_layer_q) && (head_q == fail_head_q);
+  assign table_limit = !release_q ? map_pages_q :
+      (last_table ? fail_page_q : (undo_q ? map_pages_q : table_entries_q));
+
+  // Handshakes
+  logic lcfg_fire;
+  logic acc_fire;
+  logic res_fire;
+  logic alloc_req_fire;
+  logic alloc_rsp_fire;
+  logic scan_issue;
+  logic scan_write;
+  logic table_done;
+
+  assign lcfg_fire = lcfg_req_valid_o && lcfg_req_ready_i;
+  assign acc_fire = acc_valid_o && acc_ready_i;
+  assign res_fire = res_valid_i && res_ready_o;
+  assign alloc_req_fire = alloc_req_valid_o && alloc_req_ready_i;
+  assign alloc_rsp_fire = alloc_rsp_valid_i && alloc_rsp_ready_o;
+
+  // A read once offered stays offered until taken, and the entry write waits for it
+  logic read_held_q;
+  logic want_write;
+  logic new_read;
+
+  assign want_write = (state_q == W_SCAN) && (scan_q == P_CLEAR);
+  assign new_read = (state_q == W_SCAN) && !want_write && !stop_q && (issue_q < limit_q) &&
+      (out_q < OUT_W'(WINDOW));
+  assign scan_issue = read_held_q || new_read;
+  assign scan_write = want_write && !read_held_q;
+  assign table_done = (state_q == W_SCAN) && (scan_q == P_RES) && (stop_q || (proc_q == limit_q)) &&
+      (out_q == '0) && !read_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_held_q <= 1'b0;
+    else read_held_q <= scan_issue && !acc_ready_i;
+  end
+
+  // Layer look-up
+  logic layer_left;
+
+  assign layer_left = (layer_q < LAYER_CNT_W'(glb_cfg_i.num_layers)) &&
+      (layer_q < LAYER_CNT_W'(CFG.MAX_LAYERS)) && !(undo_q && (layer_q > fail_layer_q));
+  assign lcfg_req_valid_o = (state_q == W_LAYER) && !lcfg_sent_q && layer_left;
+  assign lcfg_req_layer_o = LAYER_W'(layer_q);
+
+  // Cache accesses
+  always_comb begin
+    acc_valid_o = 1'b0;
+    acc_write_o = 1'b0;
+    acc_lpage_o = LPAGE_W'(issue_q);
+    acc_data_o  = '0;
+    if (state_q == W_MAP) begin
+      acc_valid_o = 1'b1;
+      acc_write_o = 1'b1;
+      acc_data_o.valid = 1'b1;
+      acc_data_o.lpage_lo = 14'(issue_q);
+      acc_data_o.page = (chunk_pos_q == 2'd2) ? chunk_q[2] :
+          ((chunk_pos_q == 2'd1) ? chunk_q[1] : chunk_q[0]);
+    end else if (scan_write) begin
+      acc_valid_o = 1'b1;
+      acc_write_o = 1'b1;
+      acc_lpage_o = LPAGE_W'(proc_q - CNT_W'(1));
+    end else if (scan_issue) begin
+      acc_valid_o = 1'b1;
+    end
+  end
+
+  assign acc_seq_o = req_q.job.seq;
+  assign acc_layer_o = LAYER_W'(layer_q);
+  assign acc_kv_head_o = KVH_W'(head_q);
+  assign acc_table_o = table_q;
+  assign acc_user_o = USER_W'(acc_lpage_o);
+  assign res_ready_o = (state_q == W_SCAN) && (scan_q == P_RES);
+
+  // Allocator requests
+  always_comb begin
+    alloc_req_o = '0;
+    alloc_req_o.pool = POOL_GLOBAL;
+    alloc_req_valid_o = 1'b0;
+    if (state_q == W_ALLOC) begin
+      alloc_req_valid_o = 1'b1;
+      alloc_req_o.op = AL_ALLOC;
+      alloc_req_o.count = chunk_len;
+    end else if ((state_q == W_SCAN) && (scan_q == P_DECREF)) begin
+      alloc_req_valid_o = (dec_out_q != '1);
+      alloc_req_o.op = AL_DECREF;
+      alloc_req_o.page = chunk_q[0];
+    end
+  end
+
+  assign alloc_rsp_ready_o = (state_q == W_ALLOC_RSP) || (dec_out_q != '0);
+
+  // Walk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= W_IDLE;
+      scan_q <= P_RES;
+      req_q <= '0;
+      release_q <= 1'b0;
+      undo_q <= 1'b0;
+      status_q <= ST_OK;
+      map_pages_q <= '0;
+      table_entries_q <= '0;
+      mapped_q <= '0;
+      freed_q <= '0;
+      layer_q <= '0;
+      head_q <= '0;
+      kv_heads_q <= '0;
+      table_q <= '0;
+      limit_q <= '0;
+      issue_q <= '0;
+      proc_q <= '0;
+      stop_q <= 1'b0;
+      out_q <= '0;
+      dec_out_q <= '0;
+      lcfg_sent_q <= 1'b0;
+      fail_layer_q <= '0;
+      fail_head_q <= '0;
+      fail_page_q <= '0;
+      chunk_q <= '0;
+      chunk_len_q <= '0;
+      chunk_pos_q <= '0;
+    end else begin
+      // Outstanding reads and releases
+      out_q <= out_q + OUT_W'(scan_issue && acc_fire) - OUT_W'(res_fire);
+      dec_out_q <= dec_out_q + DEC_W'(alloc_req_fire && (alloc_req_o.op == AL_DECREF)) -
+          DEC_W'(alloc_rsp_fire && (state_q != W_ALLOC_RSP));
+
+      unique case (state_q)
+        W_IDLE: begin
+          if (start_i) begin
+            req_q <= start_req_i;
+            status_q <= ST_OK;
+            mapped_q <= '0;
+            freed_q <= '0;
+            layer_q <= '0;
+            head_q <= '0;
+            undo_q <= 1'b0;
+            lcfg_sent_q <= 1'b0;
+            table_entries_q <= table_entries;
+            map_pages_q <= CNT_W'(arg_pages);
+            release_q <= (start_req_i.op == BT_CLOSE);
+            if (start_req_i.op == BT_CLOSE) begin
+              state_q <= W_LAYER;
+            end else if (start_req_i.op == BT_OPEN) begin
+              if (start_req_i.arg == '0) begin
+                state_q <= W_FINISH;
+              end else if (arg_pages > 32'(table_entries)) begin
+                status_q <= ST_BAD_PARAM;
+                state_q  <= W_FINISH;
+              end else begin
+                state_q <= W_LAYER;
+              end
+            end else begin
+              status_q <= ST_BAD_OPCODE;
+              state_q  <= W_FINISH;
+            end
+          end
+        end
+
+        // Ask for the layer kind and head count
+        W_LAYER: begin
+          if (!layer_left) begin
+            state_q <= W_FINISH;
+          end else if (lcfg_fire) begin
+            lcfg_sent_q <= 1'b1;
+            state_q <= W_LCFG;
+          end
+        end
+
+        W_LCFG: begin
+          if (lcfg_rsp_valid_i) begin
+            lcfg_sent_q <= 1'b0;
+            kv_heads_q <= HEAD_CNT_W'(lcfg_rsp_i.kv_heads);
+            head_q <= '0;
+            if ((lcfg_rsp_i.kind == KIND_GLOBAL) && (lcfg_rsp_i.kv_heads != '0)) begin
+              state_q <= W_TABLE;
+            end else begin
+              layer_q <= layer_q + LAYER_CNT_W'(1);
+              state_q <= W_LAYER;
+            end
+          end
+        end
+
+        // Place the table
+        W_TABLE: begin
+          table_q <= req_q.job.bt_base +
+              (ADDR_W'({layer_q[LAYER_W-1:0], head_q[KVH_W-1:0]}) << glb_cfg_i.bt_table_log2);
+          limit_q <= table_limit;
+          issue_q <= '0;
+          proc_q <= '0;
+          stop_q <= 1'b0;
+          scan_q <= P_RES;
+          state_q <= release_q ? W_SCAN : W_ALLOC;
+        end
+
+        // Map fresh pages in chunks of up to three
+        W_ALLOC: begin
+          if (alloc_req_fire) begin
+            chunk_len_q <= chunk_len;
+            state_q <= W_ALLOC_RSP;
+          end
+        end
+
+        W_ALLOC_RSP: begin
+          if (alloc_rsp_fire) begin
+            chunk_q <= alloc_rsp_i.pages;
+            chunk_pos_q <= '0;
+            if (alloc_rsp_i.ok) begin
+              state_q <= W_MAP;
+            end else begin
+              // Give back what this walk took, then report a retry
+              status_q <= ST_RETRY;
+              fail_layer_q <= layer_q;
+              fail_head_q <= head_q;
+              fail_page_q <= issue_q;
+              undo_q <= 1'b1;
+              release_q <= 1'b1;
+              layer_q <= '0;
+              state_q <= W_LAYER;
+            end
+          end
+        end
+
+        W_MAP: begin
+          if (acc_fire) begin
+            mapped_q <= mapped_q + 16'd1;
+            issue_q <= issue_q + CNT_W'(1);
+            chunk_pos_q <= chunk_pos_q + 2'd1;
+            if (issue_q + CNT_W'(1) == limit_q) begin
+              state_q <= W_NEXT;
+            end else if (chunk_pos_q + 2'd1 == chunk_len_q) begin
+              state_q <= W_ALLOC;
+            end
+          end
+        end
+
+        // Release entries up to the first invalid one
+        W_SCAN: begin
+          if (scan_issue && acc_fire) issue_q <= issue_q + CNT_W'(1);
+          unique case (scan_q)
+            P_RES: begin
+              if (table_done) begin
+                state_q <= W_NEXT;
+              end else if (res_fire && !stop_q) begin
+                proc_q <= proc_q + CNT_W'(1);
+                if (res_err_i) begin
+                  status_q <= ST_READ_ERR;
+                  stop_q   <= 1'b1;
+                end else if (res_entry_i.valid) begin
+                  chunk_q[0] <= res_entry_i.page;
+                  scan_q <= P_DECREF;
+                end else begin
+                  stop_q <= 1'b1;
+                end
+              end
+            end
+            P_DECREF: begin
+              if (alloc_req_fire) scan_q <= P_CLEAR;
+            end
+            default: begin
+              if (scan_write && acc_fire) begin
+                freed_q <= freed_q + 16'd1;
+                scan_q  <= P_RES;
+              end
+            end
+          endcase
+        end
+
+        // Step to the next head, then the next layer
+        W_NEXT: begin
+          if (last_table) begin
+            state_q <= W_FINISH;
+          end else if (head_q + HEAD_CNT_W'(1) < kv_heads_q) begin
+            head_q  <= head_q + HEAD_CNT_W'(1);
+            state_q <= W_TABLE;
+          end else begin
+            layer_q <= layer_q + LAYER_CNT_W'(1);
+            state_q <= W_LAYER;
+          end
+        end
+
+        // Wait for every write and release to be answered
+        default: begin
+          if (cache_idle_i && cache_wr_idle_i && (dec_out_q == '0) && (out_q == '0)) begin
+            state_q <= W_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Completion
+  logic finish;
+  assign finish = (state_q == W_FINISH) && cache_idle_i && cache_wr_idle_i && (dec_out_q == '0) &&
+      (out_q == '0);
+
+  always_comb begin
+    done_info_o = '0;
+    done_info_o.ring = req_q.job.ring;
+    done_info_o.seq = req_q.job.seq;
+    done_info_o.opcode = (req_q.op == BT_OPEN) ? OP_OPEN : ((req_q.op == BT_CLOSE) ? OP_CLOSE : OP_FORK);
+    done_info_o.status = ((status_q == ST_OK) && cache_wr_err_i) ? ST_WRITE_ERR : status_q;
+    if (req_q.op == BT_CLOSE) begin
+      done_info_o.pages = freed_q;
+    end else if (status_q == ST_OK) begin
+      done_info_o.pages = mapped_q;
+    end
+  end
+
+  assign done_o = finish;
+  assign busy_o = (state_q != W_IDLE);
+  // Retire the cached lines of the sequence at open and close, so a table rewritten by the host while
+  // the sequence was closed is read afresh
+  assign gen_bump_o = start_i && (state_q == W_IDLE) &&
+      ((start_req_i.op == BT_OPEN) || (start_req_i.op == BT_CLOSE));
+  assign cache_wr_err_clear_o = start_i && (state_q == W_IDLE);
+
+  // Unused fields
+  logic unused;
+  assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sinks, lcfg_rsp_i.window, lcfg_rsp_i.sm_scale,
+                    res_user_i, alloc_rsp_i.released, start_req_i, glb_cfg_i, res_entry_i.lpage_lo,
+                    req_q};
+
+`ifndef SYNTHESIS
+  a_lcfg_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lcfg_req_valid_o && !lcfg_req_ready_i |=> lcfg_req_valid_o && $stable(
+      lcfg_req_layer_o
+  ));
+  a_acc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_valid_o && !acc_ready_i |=> acc_valid_o && $stable(
+      acc_lpage_o
+  ) && $stable(
+      acc_data_o
+  ));
+  a_alloc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_valid_o && !alloc_req_ready_i |=> alloc_req_valid_o && $stable(
+      alloc_req_o
+  ));
+  a_scan_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_fire && !stop_q |-> 32'(res_user_i) == 32'(proc_q));
+  a_lcfg_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lcfg_rsp_valid_i |-> (state_q == W_LCFG) && lcfg_sent_q);
+  a_release_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == W_SCAN) && (scan_q == P_CLEAR) && !(scan_write && acc_fire) |=>
+      (scan_q == P_CLEAR));
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == W_IDLE);
+  a_alloc_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
+`endif
+
+endmodule
