@@ -27,7 +27,7 @@ SUITE_top_MODULES = test_main
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean $(addprefix sim-,$(SUITES))
+.PHONY: all lint lint-verilator lint-slang test elab model clean sim-top-verilator $(addprefix sim-,$(SUITES))
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ lint-slang:
 
 $(addprefix sim-,$(SUITES)): sim-%:
 	$(call cocotb_sim,$(CURDIR)/$(BUILD)/sim/$*,$(SUITE_$*_TOP),$(SUITE_$*_MODULES),$(SUITE_$*_PYPATH),$(SUITE_$*_SRC),$(SEED))
+
+# The top-level tests on Verilator, with line coverage (outside CI: the build takes minutes)
+sim-top-verilator:
+	$(PYTHON) dv/top/run_verilator.py $(CURDIR)/$(BUILD)/verilator $(RTL_DIR)
 
 test: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)

@@ -1,0 +1,596 @@
+"""Host driver: registers, rings, descriptors, block tables and completion records."""
+
+import struct
+from dataclasses import dataclass, field
+
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+from model import engine, numerics
+from model.engine import Expected
+from tb_env import cycle, ROW_BYTES
+
+# Register map
+REG_ID = 0x0000
+REG_VERSION = 0x0004
+REG_CTRL = 0x0008
+REG_STATUS = 0x000C
+REG_EPOCH = 0x0010
+REG_KV_BASE_LO = 0x0014
+REG_KV_BASE_HI = 0x0018
+REG_PAGE_CFG = 0x001C
+REG_NUM_LAYERS = 0x0020
+REG_POOL_LOCAL_SIZE = 0x0024
+REG_POOL_GLOBAL_SIZE = 0x0028
+REG_POOL_LOCAL_FREE = 0x002C
+REG_POOL_GLOBAL_FREE = 0x0030
+REG_POOL_LOCAL_COMMITTED = 0x0034
+REG_ERR_STATUS = 0x0040
+REG_ERR_ENABLE = 0x0044
+REG_ERR_LOG0 = 0x0048
+REG_ERR_LOG1 = 0x004C
+REG_RING_BASE = 0x0100
+REG_RING_STRIDE = 0x0040
+RING_SQ_BASE_LO = 0x00
+RING_SQ_BASE_HI = 0x04
+RING_SIZE = 0x08
+RING_SQ_TAIL = 0x0C
+RING_SQ_HEAD = 0x10
+RING_CQ_BASE_LO = 0x14
+RING_CQ_BASE_HI = 0x18
+RING_CQ_HEAD = 0x1C
+RING_CQ_TAIL = 0x20
+RING_CTRL = 0x24
+RING_STATUS = 0x28
+REG_LAYER_BASE = 0x1000
+REG_LAYER_STRIDE = 0x10
+REG_SCALE_BASE = 0x2000
+ID_VALUE = 0x41524E42
+
+CTRL_ENABLE = 1 << 0
+CTRL_POOL_INIT = 1 << 1
+STATUS_POOL_READY = 1 << 0
+STATUS_INIT_BUSY = 1 << 1
+STATUS_IDLE = 1 << 3
+
+# Memory layout of the testbench
+SQ_AREA = 0x0010_0000
+CQ_AREA = 0x0020_0000
+RING_AREA_STRIDE = 0x4_0000
+BT_AREA = 0x0040_0000
+BT_SEQ_STRIDE = 0x1_0000
+BUFFER_AREA = 0x0100_0000
+BUFFER_END = 0x0200_0000
+KV_BASE = 0x0200_0000
+PAGE_BYTES = 16 << 10
+GUARD_BYTES = 64
+GUARD_FILL = 0xEE
+OUTPUT_FILL = 0xFF
+BF16_NAN = b"\xc0\x7f"
+
+DESC_BYTES = 64
+REC_BYTES = 32
+
+
+def ring_reg(ring, offset):
+    return REG_RING_BASE + REG_RING_STRIDE * ring + offset
+
+
+def descriptor(opcode, tag=0, seq=0, seq2=0, arg=0, heads=0, layer=0, kv_head=0, addrs=(0, 0, 0, 0)):
+    head = struct.pack("<BBBBIHHI", opcode, heads, layer, kv_head, tag, seq, seq2, arg)
+    return head + struct.pack("<QQQQ", *addrs) + bytes(16)
+
+
+@dataclass
+class Record:
+    status: int
+    opcode: int
+    flags: int
+    ring: int
+    tag: int
+    seq: int
+    epoch: int
+    arg: int
+    pages_read: int
+    pages_new: int
+    pages_freed: int
+
+    @classmethod
+    def decode(cls, data):
+        fields = struct.unpack("<BBBBIHHIIHH", data[:24])
+        return cls(*fields)
+
+
+@dataclass
+class Submission:
+    ring: int
+    tag: int
+    expected: Expected
+    doorbell_cycle: int = 0
+    job: dict = field(default_factory=dict)
+    record: Record | None = None
+    record_cycle: int = 0
+
+
+class Host:
+    def __init__(self, env, global_size=64, local_size=64, ring_log2=6, bt_log2=8, seed=1):
+        self.env = env
+        self.memory = env.memory
+        self.log = env.log
+        self.rng = np.random.default_rng(seed)
+        self.model = engine.EngineModel(global_size, local_size, table_entries=1 << (bt_log2 - 2))
+        self.global_size = global_size
+        self.local_size = local_size
+        self.ring_log2 = ring_log2
+        self.bt_log2 = bt_log2
+        self.sq_tail = [0] * 4
+        self.cq_head = [0] * 4
+        self.head_written = [0] * 4
+        self.next_tag = 1
+        self.buffer_next = BUFFER_AREA
+        self.outstanding = {}
+        self.done = []
+        self.accuracy = numerics.Accuracy()
+        self.errors_seen = 0
+
+    # Register access
+    async def write_reg(self, address, value):
+        response = await self.env.axil.write(address, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+        assert int(response.resp) == 0, f"register write 0x{address:04x} answered {response.resp}"
+
+    async def read_reg(self, address):
+        response = await self.env.axil.read(address, 4)
+        assert int(response.resp) == 0, f"register read 0x{address:04x} answered {response.resp}"
+        return int.from_bytes(response.data, "little")
+
+    async def expect_reg(self, address, value, what):
+        seen = await self.read_reg(address)
+        assert seen == value, f"{what}: register 0x{address:04x} reads 0x{seen:x}, expected 0x{value:x}"
+
+    # Memory helpers
+    def buffer(self, size, align=256):
+        address = (self.buffer_next + align - 1) // align * align
+        self.buffer_next = address + size
+        assert self.buffer_next <= BUFFER_END, "testbench buffer area exhausted"
+        return address
+
+    def bt_base(self, seq):
+        return BT_AREA + seq * BT_SEQ_STRIDE
+
+    def table_address(self, seq, layer, kv_head):
+        return self.bt_base(seq) + ((layer * 16 + kv_head) << self.bt_log2)
+
+    def page_address(self, page):
+        return KV_BASE + page * PAGE_BYTES
+
+    # Configuration
+    async def configure(self, layers, num_layers=None, kv_heads=1, enable_errors=True):
+        """Program the engine, initialize the pools and commit the layer table."""
+        env = self.env
+        await self.expect_reg(REG_ID, ID_VALUE, "ID")
+        kv_bytes = (self.global_size + self.local_size) * PAGE_BYTES
+        self.memory.write(KV_BASE, BF16_NAN * (kv_bytes // 2))
+        self.memory.allow_writes("kv0", KV_BASE, KV_BASE + kv_bytes)
+        self.memory.allow_writes("kv1", KV_BASE, KV_BASE + kv_bytes)
+        self.memory.allow_writes("sys", BT_AREA, BUFFER_AREA)
+        self.memory.allow_id("sys", "read", 1, BT_AREA, BUFFER_AREA)
+        self.memory.allow_id("sys", "write", 0, BT_AREA, BUFFER_AREA)
+
+        await self.write_reg(REG_KV_BASE_LO, KV_BASE & 0xFFFFFFFF)
+        await self.write_reg(REG_KV_BASE_HI, KV_BASE >> 32)
+        await self.write_reg(REG_PAGE_CFG, 1 | (self.bt_log2 << 8))
+        await self.write_reg(REG_POOL_GLOBAL_SIZE, self.global_size)
+        await self.write_reg(REG_POOL_LOCAL_SIZE, self.local_size)
+        if enable_errors:
+            await self.write_reg(REG_ERR_ENABLE, 0xFFFFFFFF)
+        await self.write_reg(REG_CTRL, CTRL_POOL_INIT)
+        for _ in range(400):
+            status = await self.read_reg(REG_STATUS)
+            if status & STATUS_POOL_READY and not status & STATUS_INIT_BUSY:
+                break
+            await ClockCycles(env.dut.clk_i, 20)
+        else:
+            raise AssertionError(f"pool initialization did not finish, STATUS 0x{status:x}")
+        await self.write_reg(REG_CTRL, CTRL_ENABLE)
+        await self.check_pools("after POOL_INIT")
+
+        for layer, config in enumerate(layers):
+            await self.write_layer(layer, config)
+            for kv_head in range(config.kv_heads):
+                self.model.write_scale(layer, kv_head, 1.0, 1.0)
+                scale = REG_SCALE_BASE + 8 * (layer * 16 + kv_head)
+                await self.write_reg(scale, numerics.fp32_bits(1.0))
+                await self.write_reg(scale + 4, numerics.fp32_bits(1.0))
+        count = len(layers) if num_layers is None else num_layers
+        self.model.write_num_layers(count)
+        await self.write_reg(REG_NUM_LAYERS, count)
+
+        await self.setup_ring(0)
+        await self.commit(0)
+
+    async def write_layer(self, layer, config):
+        """Write one layer entry into the shadow bank and read it back."""
+        self.model.write_layer(layer, config)
+        base = REG_LAYER_BASE + REG_LAYER_STRIDE * layer
+        value = config.kind | config.fmt << 1 | config.kv_heads << 4 | config.sinks << 16
+        await self.write_reg(base + 0x0, value)
+        await self.write_reg(base + 0x4, config.window)
+        await self.write_reg(base + 0x8, numerics.fp32_bits(config.sm_scale))
+        await self.expect_reg(base + 0x0, value, f"LAYER_CFG of layer {layer} read back")
+        await self.expect_reg(base + 0x8, numerics.fp32_bits(config.sm_scale), f"LAYER_SM_SCALE of layer {layer} read back")
+
+    async def setup_ring(self, ring, weight=1):
+        sq = SQ_AREA + ring * RING_AREA_STRIDE
+        cq = CQ_AREA + ring * RING_AREA_STRIDE
+        size = 1 << self.ring_log2
+        self.memory.write(sq, bytes(DESC_BYTES * size))
+        self.memory.write(cq, bytes(REC_BYTES * size))
+        self.memory.allow_writes("sys", cq, cq + REC_BYTES * size)
+        self.memory.allow_id("sys", "read", 0, sq, sq + DESC_BYTES * size)
+        self.memory.allow_id("sys", "write", 1, cq, cq + REC_BYTES * size)
+        await self.write_reg(ring_reg(ring, RING_SQ_BASE_LO), sq)
+        await self.write_reg(ring_reg(ring, RING_SQ_BASE_HI), 0)
+        await self.write_reg(ring_reg(ring, RING_CQ_BASE_LO), cq)
+        await self.write_reg(ring_reg(ring, RING_CQ_BASE_HI), 0)
+        await self.write_reg(ring_reg(ring, RING_SIZE), self.ring_log2)
+        await self.write_reg(ring_reg(ring, RING_CTRL), 2 | weight << 8)
+        await self.write_reg(ring_reg(ring, RING_CTRL), 1 | weight << 8)
+        self.sq_tail[ring] = 0
+        self.cq_head[ring] = 0
+
+    async def check_idle(self, rings=(0,)):
+        """Every descriptor read and answered, and the engine idle."""
+        for ring in rings:
+            await self.expect_reg(ring_reg(ring, RING_SQ_HEAD), self.sq_tail[ring], f"SQ_HEAD of ring {ring} at the end")
+            await self.expect_reg(ring_reg(ring, RING_CQ_TAIL), self.cq_head[ring], f"CQ_TAIL of ring {ring} at the end")
+        status = await self.read_reg(REG_STATUS)
+        assert status & STATUS_POOL_READY and status & STATUS_IDLE, f"STATUS 0x{status:x} at the end, expected POOL_READY and IDLE"
+        assert not self.outstanding, f"{len(self.outstanding)} descriptors never completed"
+
+    async def check_pools(self, when):
+        await self.expect_reg(REG_POOL_GLOBAL_FREE, self.model.global_free, f"global free count {when}")
+        await self.expect_reg(REG_POOL_LOCAL_FREE, self.model.local_free, f"local free count {when}")
+        await self.expect_reg(REG_POOL_LOCAL_COMMITTED, self.model.local_committed, f"local committed {when}")
+
+    # Submission
+    def post(self, ring, desc, expected, job=None):
+        size = 1 << self.ring_log2
+        assert self.sq_tail[ring] - self.cq_head[ring] < size, "testbench overfilled its ring"
+        slot = self.sq_tail[ring] % size
+        self.memory.write(SQ_AREA + ring * RING_AREA_STRIDE + DESC_BYTES * slot, desc)
+        self.sq_tail[ring] = (self.sq_tail[ring] + 1) & 0xFFFF
+        tag = struct.unpack_from("<I", desc, 4)[0]
+        submission = Submission(ring, tag, expected, job=job or {})
+        self.outstanding[tag] = submission
+        return submission
+
+    async def doorbell(self, ring=0):
+        start = cycle()
+        await self.write_reg(ring_reg(ring, RING_SQ_TAIL), self.sq_tail[ring])
+        for submission in self.outstanding.values():
+            if submission.ring == ring and not submission.doorbell_cycle:
+                submission.doorbell_cycle = start
+        return start
+
+    def tag(self):
+        self.next_tag += 1
+        return self.next_tag
+
+    def post_commit(self, ring=0):
+        expected = self.model.commit()
+        tag = self.tag()
+        expected.tag = tag
+        return self.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected)
+
+    async def commit(self, ring=0):
+        submission = self.post_commit(ring)
+        await self.doorbell(ring)
+        await self.collect(ring, 1)
+        await self.expect_reg(REG_EPOCH, self.model.epoch, "epoch after COMMIT")
+        return submission
+
+    def post_open(self, seq, length, ring=0, history=None):
+        base = self.bt_base(seq)
+        current = self.model.sequences.get(seq)
+        if current is None or not current.open:
+            self.memory.write(base, bytes(BT_SEQ_STRIDE))
+        expected = self.model.open(seq, base, length)
+        tag = self.tag()
+        expected.tag = tag
+        job = {"kind": "open", "seq": seq, "length": length, "history": history}
+        return self.post(ring, descriptor(engine.OP_OPEN, tag=tag, seq=seq, arg=length, addrs=(base, 0, 0, 0)), expected, job)
+
+    def post_close(self, seq, ring=0):
+        expected = self.model.close(seq)
+        tag = self.tag()
+        expected.tag = tag
+        return self.post(ring, descriptor(engine.OP_CLOSE, tag=tag, seq=seq), expected, {"kind": "close", "seq": seq})
+
+    def post_job(self, seq, pos, heads=1, layer=0, kv_head=0, ring=0, out=None, queries=None):
+        """Make queries and the new K and V, post the job and predict its outcome."""
+        tag = self.tag()
+        if queries is None:
+            queries = self.rng.standard_normal((heads, numerics.HEAD_DIM))
+        queries = numerics.to_bf16(queries).astype(np.float64)
+        key = numerics.to_bf16(self.rng.standard_normal(numerics.HEAD_DIM)).astype(np.float64)
+        value = numerics.to_bf16(self.rng.standard_normal(numerics.HEAD_DIM)).astype(np.float64)
+        q_address = self.buffer(max(heads, 1) * 256)
+        k_address = self.buffer(256)
+        v_address = self.buffer(256)
+        out_bytes = max(heads, 1) * 256
+        if out is None:
+            out = self.buffer(out_bytes + 2 * GUARD_BYTES) + GUARD_BYTES
+            self.memory.write(out - GUARD_BYTES, bytes([GUARD_FILL]) * GUARD_BYTES)
+            self.memory.write(out + out_bytes, bytes([GUARD_FILL]) * GUARD_BYTES)
+        self.memory.write(q_address, numerics.bf16_bytes(queries))
+        self.memory.write(k_address, numerics.bf16_bytes(key))
+        self.memory.write(v_address, numerics.bf16_bytes(value))
+        self.memory.write(out, bytes([OUTPUT_FILL]) * out_bytes)
+        self.memory.allow_writes("sys", out, out + out_bytes)
+        self.memory.allow_id("sys", "write", 1, out, out + out_bytes)
+        self.memory.allow_id("sys", "read", 3, q_address, q_address + heads * 256)
+        self.memory.allow_id("sys", "read", 2, k_address, k_address + 256)
+        self.memory.allow_id("sys", "read", 2, v_address, v_address + 256)
+        expected = self.model.job(seq, layer, kv_head, pos, heads, tag, key, value)
+        job = {
+            "kind": "job",
+            "seq": seq,
+            "layer": layer,
+            "kv_head": kv_head,
+            "pos": pos,
+            "heads": heads,
+            "queries": queries,
+            "key": key,
+            "value": value,
+            "out": out,
+            "out_bytes": out_bytes,
+            "q_address": q_address,
+        }
+        if expected.status == engine.ST_OK:
+            job["reference"], job["max_v"] = self.model.job_output(seq, layer, kv_head, pos, queries)
+        desc = descriptor(
+            engine.OP_JOB,
+            tag=tag,
+            seq=seq,
+            arg=pos,
+            heads=heads,
+            layer=layer,
+            kv_head=kv_head,
+            addrs=(q_address, k_address, v_address, out),
+        )
+        return self.post(ring, desc, expected, job)
+
+    def expect_failure(self, submission, status):
+        """Turn a posted job into one that ends with a read or write error."""
+        job = submission.job
+        expected = self.model.fail_job(job["seq"], job["layer"], job["kv_head"], job["pos"], status)
+        expected.tag = submission.tag
+        submission.expected = expected
+        job.pop("reference", None)
+
+    def post_raw(self, opcode, seq=0, ring=0):
+        tag = self.tag()
+        expected = Expected(engine.ST_OK if opcode == engine.OP_NOP else engine.ST_BAD_OPCODE, opcode, seq=seq)
+        expected.tag = tag
+        expected.epoch = self.model.epoch
+        return self.post(ring, descriptor(opcode, tag=tag, seq=seq), expected, {"kind": f"opcode {opcode}"})
+
+    # Completion
+    async def collect(self, ring, count, check=True):
+        """Consume count records of a ring, each only after irq_ring has risen."""
+        dut = self.env.dut
+        size = 1 << self.ring_log2
+        cq = CQ_AREA + ring * RING_AREA_STRIDE
+        taken = []
+        while len(taken) < count:
+            while not int(dut.irq_ring.value) >> ring & 1:
+                await dut.irq_ring.value_change
+            irq_cycle = self.env.irq_rise.get(ring, cycle())
+            irq_fresh = irq_cycle > self.head_written[ring]
+            tail = await self.read_reg(ring_reg(ring, RING_CQ_TAIL))
+            tail_cycle = cycle()
+            pending = (tail - self.cq_head[ring]) & 0xFFFF
+            assert 0 < pending <= size, f"ring {ring}: irq high with CQ_TAIL {tail} and head {self.cq_head[ring]}"
+            first = irq_fresh
+            while self.cq_head[ring] != tail:
+                index = self.cq_head[ring]
+                address = cq + REC_BYTES * (index % size)
+                written = self.memory.record_writes.get(address)
+                assert written is not None, f"ring {ring}: record {index} announced but never written"
+                assert written[1] <= tail_cycle, (
+                    f"ring {ring}: CQ_TAIL passed record {index} at cycle {tail_cycle} before its B at {written[1]}"
+                )
+                if first:
+                    assert written[1] < irq_cycle, (
+                        f"ring {ring}: irq rose at cycle {irq_cycle} before the B of record {index} at {written[1]}"
+                    )
+                first = False
+                raw = self.memory.read(address, REC_BYTES)
+                record = Record.decode(raw)
+                assert raw[24:] == bytes(8), f"ring {ring}: record {index} reserved bytes not 0: {raw[24:].hex()}"
+                assert record.flags >> 1 == 0, f"ring {ring}: record {index} flags 0x{record.flags:x}"
+                phase = (index >> self.ring_log2) & 1
+                assert record.flags & 1 == phase, f"ring {ring}: record {index} phase {record.flags & 1}, expected {phase}"
+                assert record.ring == ring, f"record {index} names ring {record.ring}, expected {ring}"
+                submission = self.outstanding.pop(record.tag, None)
+                assert submission is not None, f"ring {ring}: record {index} has unknown tag {record.tag}: {record}"
+                self.log.info(
+                    "ring %d record %d: tag %d %s %s at cycle %d",
+                    ring,
+                    index,
+                    record.tag,
+                    submission.job.get("kind", "commit"),
+                    engine.status_name(record.status),
+                    written[1],
+                )
+                submission.record = record
+                submission.record_cycle = written[0]
+                submission.irq_cycle = irq_cycle
+                if check:
+                    await self.check(submission)
+                taken.append(submission)
+                self.done.append(submission)
+                self.cq_head[ring] = (index + 1) & 0xFFFF
+            await self.write_reg(ring_reg(ring, RING_CQ_HEAD), self.cq_head[ring])
+            self.head_written[ring] = cycle()
+            tail = await self.read_reg(ring_reg(ring, RING_CQ_TAIL))
+            if tail == self.cq_head[ring]:
+                await ClockCycles(dut.clk_i, 4)
+                assert not int(dut.irq_ring.value) >> ring & 1, f"ring {ring}: irq still high with nothing pending"
+        return taken
+
+    async def check(self, submission):
+        record = submission.record
+        expected = submission.expected
+        name = f"tag {submission.tag} ({submission.job.get('kind', 'commit')})"
+        assert record.status == expected.status, (
+            f"{name}: status {engine.status_name(record.status)}, expected {engine.status_name(expected.status)}"
+        )
+        assert record.opcode == expected.opcode, f"{name}: opcode {record.opcode}, expected {expected.opcode}"
+        assert record.tag == submission.tag, f"{name}: tag {record.tag}"
+        assert record.seq == expected.seq, f"{name}: seq {record.seq}, expected {expected.seq}"
+        assert record.epoch == expected.epoch, f"{name}: epoch {record.epoch}, expected {expected.epoch}"
+        assert record.arg == expected.arg, f"{name}: arg {record.arg}, expected {expected.arg}"
+        if expected.status == engine.ST_OK:
+            for field_name in ("pages_read", "pages_new", "pages_freed"):
+                want = getattr(expected, field_name)
+                if want is not None:
+                    seen = getattr(record, field_name)
+                    assert seen == want, f"{name}: {field_name} {seen}, expected {want}"
+        if expected.status not in (engine.ST_OK, engine.ST_RETRY, engine.ST_ABORTED):
+            status = await self.read_reg(REG_ERR_STATUS)
+            assert status >> expected.status & 1, f"{name}: ERR_STATUS 0x{status:x} lacks bit {expected.status}"
+            assert int(self.env.dut.irq_error.value) == 1, f"{name}: irq_error low after an enabled error"
+            self.errors_seen += 1
+            if self.errors_seen == 1:
+                log0 = await self.read_reg(REG_ERR_LOG0)
+                log1 = await self.read_reg(REG_ERR_LOG1)
+                want = 1 << 31 | submission.ring << 24 | (record.seq & 0xFF) << 16 | record.opcode << 8 | record.status
+                assert log0 == want, f"{name}: ERR_LOG0 0x{log0:08x}, expected 0x{want:08x}"
+                assert log1 == submission.tag, f"{name}: ERR_LOG1 0x{log1:x}, expected the tag 0x{submission.tag:x}"
+        if expected.opcode not in (engine.OP_JOB, engine.OP_OPEN, engine.OP_CLOSE):
+            counts = (record.pages_read, record.pages_new, record.pages_freed)
+            assert counts == (0, 0, 0), f"{name}: page counts {counts} on a record that carries none"
+        kind = submission.job.get("kind")
+        if kind == "open" and expected.status == engine.ST_OK:
+            self.read_back_tables(submission.job["seq"], submission.job["length"], submission.job.get("history"))
+        if kind == "close" and expected.status == engine.ST_OK:
+            for layer in range(self.model.num_layers):
+                for kv_head in range(self.model.layers[layer].kv_heads):
+                    address = self.table_address(submission.job["seq"], layer, kv_head)
+                    table = self.memory.read(address, 1 << self.bt_log2)
+                    assert table == bytes(len(table)), f"{name}: table ({layer}, {kv_head}) not cleared by CLOSE"
+        if kind == "job":
+            self.check_job(submission)
+
+    def read_entry(self, seq, key, lpage):
+        address = self.table_address(seq, *key) + 4 * lpage
+        return struct.unpack("<I", self.memory.read(address, 4))[0]
+
+    def bind_entry(self, seq, key, lpage):
+        entry = self.read_entry(seq, key, lpage)
+        valid, lpage_low, page = entry >> 31, (entry >> 17) & 0x3FFF, entry & 0x1FFFF
+        if not valid:
+            address = self.table_address(seq, *key) + 4 * lpage
+            writes = [
+                f"{port} 0x{low:x}-0x{high:x} B at cycle {b_cycle}"
+                for port, low, high, _, _, b_cycle, _ in self.memory.writes
+                if low <= address < high
+            ]
+            pending = [f"0x{low:x}-0x{high:x}" for low, high in self.memory.pending_writes if low <= address < high]
+            raise AssertionError(
+                f"seq {seq} table {key} entry {lpage} is invalid (0x{entry:08x}) at cycle {cycle()}; "
+                f"writes to it: {writes or 'none'}; still waiting for B: {pending or 'none'}"
+            )
+        assert lpage_low == lpage & 0x3FFF, f"seq {seq} table {key} entry {lpage} names logical page {lpage_low}"
+        self.model.bind_page(seq, key, lpage, page)
+        return page
+
+    def read_back_tables(self, seq, length, history=None):
+        """Learn the pages OPEN mapped, then write the prompt's K and V into them.
+
+        history(rng, length) may supply the K and V rows; they are rounded to BF16.
+        """
+        sequence = self.model.sequences[seq]
+        pages_each = -(-length // engine.TOKENS_PER_PAGE)
+        for key in sequence.tables:
+            for lpage in range(pages_each):
+                self.bind_entry(seq, key, lpage)
+            entry = self.read_entry(seq, key, pages_each)
+            assert not entry >> 31, f"seq {seq} table {key} entry {pages_each} valid past the prompt"
+            if history is None:
+                keys = self.rng.standard_normal((length, numerics.HEAD_DIM))
+                values = self.rng.standard_normal((length, numerics.HEAD_DIM))
+            else:
+                keys, values = history(self.rng, length)
+            keys = numerics.to_bf16(keys).astype(np.float64)
+            values = numerics.to_bf16(values).astype(np.float64)
+            for pos in range(length):
+                page = sequence.tables[key].pages[pos // engine.TOKENS_PER_PAGE]
+                row = pos % engine.TOKENS_PER_PAGE
+                base = self.page_address(page)
+                self.memory.write(base + row * ROW_BYTES, numerics.bf16_bytes(keys[pos]))
+                self.memory.write(base + (32 + row) * ROW_BYTES, numerics.bf16_bytes(values[pos]))
+                self.model.fill_history(seq, key, pos, keys[pos], values[pos])
+        pages = [page for page in self.model.mapped_pages()]
+        assert len(pages) == len(set(pages)), "one page is mapped twice"
+
+    def check_job(self, submission):
+        job = submission.job
+        expected = submission.expected
+        out, out_bytes = job["out"], job["out_bytes"]
+        name = f"job tag {submission.tag} seq {job['seq']} t {job['pos']} heads {job['heads']}"
+        guard = bytes([GUARD_FILL]) * GUARD_BYTES
+        data = self.memory.read(out - GUARD_BYTES, out_bytes + 2 * GUARD_BYTES)
+        if expected.status == engine.ST_WRITE_ERR:
+            self.check_output_writes(name, out, out_bytes, None)
+            return
+        self.check_output_writes(name, out, out_bytes, expected.status == engine.ST_OK)
+        if expected.status != engine.ST_OK:
+            assert data[GUARD_BYTES:-GUARD_BYTES] == bytes([OUTPUT_FILL]) * out_bytes, f"{name}: output written on error"
+            return
+        if data[:GUARD_BYTES] != guard and job.get("guards", True):
+            raise AssertionError(f"{name}: guard bytes before the output changed")
+        if data[-GUARD_BYTES:] != guard and job.get("guards", True):
+            raise AssertionError(f"{name}: guard bytes after the output changed")
+        got = numerics.bf16_from_bytes(data[GUARD_BYTES:-GUARD_BYTES]).reshape(job["heads"], numerics.HEAD_DIM)
+        worst = self.accuracy.add(name, got, job["reference"], job["max_v"])
+        assert worst <= numerics.Accuracy.WORST_LIMIT, f"{name}: output off by {worst:.1f} ulp"
+
+        # Appended row and its gate
+        key = (job["layer"], job["kv_head"])
+        pos = job["pos"]
+        lpage = pos // engine.TOKENS_PER_PAGE
+        page = self.bind_entry(job["seq"], key, lpage)
+        row = pos % engine.TOKENS_PER_PAGE
+        k_row = self.page_address(page) + row * ROW_BYTES
+        v_row = self.page_address(page) + (32 + row) * ROW_BYTES
+        assert self.memory.read(k_row, ROW_BYTES) == numerics.bf16_bytes(job["key"]), f"{name}: K row not appended"
+        assert self.memory.read(v_row, ROW_BYTES) == numerics.bf16_bytes(job["value"]), f"{name}: V row not appended"
+        for row_address, what in ((k_row, "K"), (v_row, "V")):
+            b_cycle = None
+            for port, low, high, aw_cycle, _, b_done, resp in self.memory.writes:
+                if port.startswith("kv") and low <= row_address < high and aw_cycle >= submission.doorbell_cycle:
+                    b_cycle = b_done
+            assert b_cycle is not None, f"{name}: no {what} append write seen"
+            for ar_cycle, port, low, high in self.memory.ar_log:
+                if submission.doorbell_cycle <= ar_cycle < b_cycle and low < row_address + ROW_BYTES and row_address < high:
+                    raise AssertionError(
+                        f"{name}: {port} read 0x{low:x}-0x{high:x} at cycle {ar_cycle} covers the {what} row "
+                        f"of token {pos} before its B at cycle {b_cycle}"
+                    )
+
+    def check_output_writes(self, name, out, out_bytes, expect_written):
+        """Every byte of the output written exactly once, by writes inside it."""
+        written = 0
+        for port, low, high, *_ in self.memory.writes:
+            if port != "sys" or high <= out or low >= out + out_bytes:
+                continue
+            assert out <= low and high <= out + out_bytes, (
+                f"{name}: write 0x{low:x}-0x{high:x} crosses the output 0x{out:x}+{out_bytes}"
+            )
+            written += high - low
+        if expect_written is None:
+            return
+        want = out_bytes if expect_written else 0
+        assert written == want, f"{name}: {written} output bytes written, expected {want}"

@@ -1,0 +1,446 @@
+"""Clock, reset, memories and monitors around arn_tb_top."""
+
+import heapq
+import logging
+import random
+import warnings
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, First, RisingEdge, FallingEdge
+from cocotb.triggers import Event, with_timeout, SimTimeoutError
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+
+CLOCK_PS = 2500
+MEM_BYTES = 64 << 20
+SYS_BYTES = 16
+KV_BYTES = 64
+ROW_BYTES = 256
+KV_BURST_MAX = 1024
+
+
+def cycle():
+    return int(get_sim_time(unit="ps")) // CLOCK_PS
+
+
+def stamp_handshakes(channel):
+    """Tag every transfer a sink takes with the cycle of its handshake."""
+    sample = channel.bus.sample
+
+    def sample_stamped(obj, strict=False):
+        sample(obj, strict)
+        obj.cycle = cycle()
+
+    channel.bus.sample = sample_stamped
+
+
+def pause_pattern(rng, probability):
+    """Random per-cycle pause, or never when probability is zero."""
+    while True:
+        yield probability > 0 and rng.random() < probability
+
+
+class Latency:
+    """Per-transaction latency in cycles: fixed, or uniform over a range."""
+
+    def __init__(self, rng, low, high=None):
+        self.rng = rng
+        self.low = low
+        self.high = low if high is None else high
+
+    def __call__(self):
+        return self.rng.randint(self.low, self.high)
+
+
+class PortSettings:
+    def __init__(self, rng, read_latency=(20, 20), write_latency=(20, 20), pause=0.0):
+        self.read_latency = Latency(rng, *read_latency)
+        self.write_latency = Latency(rng, *write_latency)
+        self.pause = pause
+
+
+class Scoreboard:
+    """Protocol and ordering faults seen by the memories and monitors."""
+
+    def __init__(self, log):
+        self.log = log
+        self.faults = []
+
+    def fault(self, message):
+        if len(self.faults) < 20:
+            self.log.error("fault at cycle %d: %s", cycle(), message)
+        self.faults.append(f"cycle {cycle()}: {message}")
+
+    def check(self):
+        assert not self.faults, f"{len(self.faults)} faults, first: {self.faults[0]}"
+
+
+class SharedMemory:
+    """One flat memory for all three managers, with error ranges and write fences."""
+
+    def __init__(self, scoreboard):
+        self.data = bytearray(MEM_BYTES)
+        self.scoreboard = scoreboard
+        self.read_errors = []
+        self.write_errors = []
+        self.write_windows = {}
+        self.id_windows = {}
+        self.ar_log = []
+        self.writes = []
+        self.pending_writes = {}
+        self.record_writes = {}
+
+    # Host side
+    def write(self, address, data):
+        self.data[address : address + len(data)] = data
+
+    def read(self, address, length):
+        return bytes(self.data[address : address + length])
+
+    def allow_writes(self, port, low, high):
+        self.write_windows.setdefault(port, []).append((low, high))
+
+    def forbid_writes(self, port, low, high):
+        self.write_windows[port] = [
+            window for window in self.write_windows.get(port, []) if window != (low, high)
+        ]
+
+    @staticmethod
+    def hits(ranges, low, high):
+        return any(low < end and start < high for start, end in ranges)
+
+    def allow_id(self, port, direction, ident, low, high):
+        """Say which sys client (by AXI ID) may touch a range."""
+        self.id_windows.setdefault((port, direction, ident), []).append((low, high))
+
+    def check_id(self, port, direction, ident, low, high):
+        if not any(key[0] == port for key in self.id_windows):
+            return
+        windows = self.id_windows.get((port, direction, ident), [])
+        if not any(start <= low and high <= end for start, end in windows):
+            self.scoreboard.fault(f"{port} {direction} ID {ident} at 0x{low:x}-0x{high:x} outside what that client may touch")
+
+    def writable(self, port, low, high):
+        return any(start <= low and high <= end for start, end in self.write_windows.get(port, []))
+
+    def clear_in_flight(self):
+        self.pending_writes = {}
+
+
+class TimedRamRead(AxiRamRead):
+    """AXI4 read subordinate with per-burst latency and out-of-order return across IDs.
+
+    Data is taken when the AR is accepted, so a read issued ahead of a write's
+    response sees the old contents.
+    """
+
+    def __init__(self, port, bus, clock, reset, memory, settings, scoreboard, lanes):
+        self.port = port
+        self.memory = memory
+        self.settings = settings
+        self.scoreboard = scoreboard
+        self.lanes = lanes
+        self.pending = []
+        self.order = 0
+        self.last_due = {}
+        self.wake = Event()
+        self.sender = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=memory.data)
+        self.log.setLevel(logging.WARNING)
+        stamp_handshakes(self.ar_channel)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self.sender is not None:
+                self.sender.cancel()
+                self.sender = None
+            self.pending = []
+            self.last_due = {}
+        elif self.sender is None:
+            self.sender = cocotb.start_soon(self._send_data())
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            arid = int(ar.arid)
+            address = int(ar.araddr)
+            beats = int(ar.arlen) + 1
+            size = int(ar.arsize)
+            low = address - address % self.lanes
+            high = low + beats * self.lanes
+            if int(ar.arburst) != 1 or (1 << size) != self.lanes:
+                self.scoreboard.fault(
+                    f"{self.port} AR burst {int(ar.arburst)} size {size} at 0x{address:x}"
+                )
+            if (low >> 12) != ((high - 1) >> 12):
+                self.scoreboard.fault(f"{self.port} AR 0x{address:x} len {beats} crosses 4 KB")
+            if self.port.startswith("kv") and (
+                address % ROW_BYTES or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)
+            ):
+                self.scoreboard.fault(f"{self.port} AR 0x{address:x} len {beats} breaks the 1 KB burst rule")
+            if (int(ar.arlock), int(ar.arcache), int(ar.arprot)) != (0, 3, 0):
+                self.scoreboard.fault(f"{self.port} AR lock/cache/prot {int(ar.arlock)}/{int(ar.arcache)}/{int(ar.arprot)}")
+            self.memory.check_id(self.port, "read", arid, low, high)
+            self.memory.ar_log.append((ar.cycle, self.port, low, high))
+            for (write_low, write_high), port in self.memory.pending_writes.items():
+                if port.startswith("kv") and write_low < high and low < write_high:
+                    self.scoreboard.fault(
+                        f"{self.port} AR 0x{low:x}-0x{high:x} issued before the B of the "
+                        f"{port} write at 0x{write_low:x}"
+                    )
+            resp = AxiResp.OKAY
+            if high > MEM_BYTES or self.memory.hits(self.memory.read_errors, low, high):
+                resp = AxiResp.SLVERR
+                data = bytes(high - low)
+            else:
+                data = bytes(self.memory.data[low:high])
+            due = max(ar.cycle + self.settings.read_latency(), self.last_due.get(arid, 0))
+            self.last_due[arid] = due
+            self.order += 1
+            heapq.heappush(self.pending, (due, self.order, arid, data, resp, beats))
+            self.wake.set()
+
+    async def _send_data(self):
+        while True:
+            if not self.pending:
+                self.wake.clear()
+                await self.wake.wait()
+                continue
+            wait = self.pending[0][0] - cycle()
+            if wait > 0:
+                self.wake.clear()
+                await First(ClockCycles(self.clock, wait), self.wake.wait())
+                continue
+            _, _, arid, data, resp, beats = heapq.heappop(self.pending)
+            for beat in range(beats):
+                r = self.r_channel._transaction_obj()
+                r.rid = arid
+                r.rdata = int.from_bytes(data[beat * self.lanes : (beat + 1) * self.lanes], "little")
+                r.rresp = resp
+                r.rlast = int(beat == beats - 1)
+                await self.r_channel.send(r)
+
+
+class TimedRamWrite(AxiRamWrite):
+    """AXI4 write subordinate that commits data when it sends the B response."""
+
+    def __init__(self, port, bus, clock, reset, memory, settings, scoreboard, lanes):
+        self.port = port
+        self.memory = memory
+        self.settings = settings
+        self.scoreboard = scoreboard
+        self.lanes = lanes
+        self.pending = []
+        self.order = 0
+        self.last_due = {}
+        self.wake = Event()
+        self.sender = None
+        self.on_record = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=memory.data)
+        self.log.setLevel(logging.WARNING)
+        stamp_handshakes(self.aw_channel)
+        stamp_handshakes(self.w_channel)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self.sender is not None:
+                self.sender.cancel()
+                self.sender = None
+            self.pending = []
+            self.last_due = {}
+            self.memory.clear_in_flight()
+        elif self.sender is None:
+            self.sender = cocotb.start_soon(self._send_responses())
+
+    async def _process_write(self):
+        full = (1 << self.lanes) - 1
+        while True:
+            aw = await self.aw_channel.recv()
+            awid = int(aw.awid)
+            address = int(aw.awaddr)
+            beats = int(aw.awlen) + 1
+            size = int(aw.awsize)
+            low = address - address % self.lanes
+            high = low + beats * self.lanes
+            if int(aw.awburst) != 1 or (1 << size) != self.lanes:
+                self.scoreboard.fault(f"{self.port} AW burst {int(aw.awburst)} size {size}")
+            if (low >> 12) != ((high - 1) >> 12):
+                self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} crosses 4 KB")
+            if not self.memory.writable(self.port, low, high):
+                self.scoreboard.fault(f"{self.port} write 0x{low:x}-0x{high:x} outside every buffer it may write")
+            if (int(aw.awlock), int(aw.awcache), int(aw.awprot)) != (0, 3, 0):
+                self.scoreboard.fault(f"{self.port} AW lock/cache/prot {int(aw.awlock)}/{int(aw.awcache)}/{int(aw.awprot)}")
+            if self.port.startswith("kv") and (address % ROW_BYTES or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
+                self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} breaks the row and 1 KB rules")
+            self.memory.check_id(self.port, "write", awid, low, high)
+            self.memory.pending_writes[(low, high)] = self.port
+            # Keep only the strobed bytes, so that writes in flight to one beat do not undo each other
+            payload = []
+            last_cycle = aw.cycle
+            for beat in range(beats):
+                w = await self.w_channel.recv()
+                strobe = int(w.wstrb)
+                data = int(w.wdata).to_bytes(self.lanes, "little")
+                offset = low + beat * self.lanes
+                if strobe == full:
+                    payload.append((offset, data))
+                else:
+                    for lane in range(self.lanes):
+                        if strobe >> lane & 1:
+                            payload.append((offset + lane, data[lane : lane + 1]))
+                if int(w.wlast) != int(beat == beats - 1):
+                    self.scoreboard.fault(f"{self.port} WLAST wrong on beat {beat} of {beats} at 0x{low:x}")
+                last_cycle = w.cycle
+            resp = AxiResp.OKAY
+            if high > MEM_BYTES or self.memory.hits(self.memory.write_errors, low, high):
+                resp = AxiResp.SLVERR
+            due = max(last_cycle + self.settings.write_latency(), self.last_due.get(awid, 0))
+            self.last_due[awid] = due
+            self.order += 1
+            item = (due, self.order, awid, low, high, payload, resp, aw.cycle, last_cycle)
+            heapq.heappush(self.pending, item)
+            self.wake.set()
+
+    async def _send_responses(self):
+        while True:
+            if not self.pending:
+                self.wake.clear()
+                await self.wake.wait()
+                continue
+            wait = self.pending[0][0] - cycle()
+            if wait > 0:
+                self.wake.clear()
+                await First(ClockCycles(self.clock, wait), self.wake.wait())
+                continue
+            _, _, awid, low, high, payload, resp, aw_cycle, last_cycle = heapq.heappop(self.pending)
+            if resp == AxiResp.OKAY:
+                for address, data in payload:
+                    self.memory.data[address : address + len(data)] = data
+            self.memory.pending_writes.pop((low, high), None)
+            self.memory.writes.append((self.port, low, high, aw_cycle, last_cycle, cycle(), int(resp)))
+            if high - low <= 64:
+                self.memory.record_writes[low] = (last_cycle, cycle())
+            b = self.b_channel._transaction_obj()
+            b.bid = awid
+            b.bresp = resp
+            await self.b_channel.send(b)
+
+
+class Env:
+    """Everything a top-level test needs around the engine."""
+
+    def __init__(self, dut, seed=1, sys=None, kv=None):
+        self.dut = dut
+        warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+        logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
+        self.log = logging.getLogger("cocotb.tb")
+        self.log.setLevel(logging.INFO)
+        self.rng = random.Random(seed)
+        self.scoreboard = Scoreboard(self.log)
+        self.memory = SharedMemory(self.scoreboard)
+        self.sys_settings = sys or PortSettings(self.rng)
+        self.kv_settings = kv or PortSettings(self.rng)
+        self.irq_rise = {}
+        self.reset_checks = 0
+
+        dut.rst_ni.value = 0
+        self.clock = cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False))
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni, reset_active_level=False)
+        self.ports = {}
+        for port, lanes, settings in (
+            ("sys", SYS_BYTES, self.sys_settings),
+            ("kv0", KV_BYTES, self.kv_settings),
+            ("kv1", KV_BYTES, self.kv_settings),
+        ):
+            bus = AxiBus.from_prefix(dut, f"m_axi_{port}")
+            read = TimedRamRead(port, bus.read, dut.clk_i, dut.rst_ni, self.memory, settings, self.scoreboard, lanes)
+            write = TimedRamWrite(port, bus.write, dut.clk_i, dut.rst_ni, self.memory, settings, self.scoreboard, lanes)
+            self.ports[port] = (read, write)
+        self.set_pause(self.sys_settings.pause, self.kv_settings.pause)
+
+        # Drive idle payloads to 0 rather than X. The engine may route READY by ID,
+        # which is legal, and an X ID would then make READY unknown.
+        for name in ("s_axil_awaddr", "s_axil_awprot", "s_axil_wdata", "s_axil_wstrb", "s_axil_araddr", "s_axil_arprot"):
+            getattr(dut, name).value = 0
+        for port in ("sys", "kv0", "kv1"):
+            for name in ("rid", "rdata", "rresp", "rlast", "bid", "bresp"):
+                getattr(dut, f"m_axi_{port}_{name}").value = 0
+        cocotb.start_soon(self._watch_irq())
+        cocotb.start_soon(self._watch_reset_outputs())
+
+    def set_pause(self, sys_pause, kv_pause):
+        register_channels = (
+            self.axil.write_if.aw_channel,
+            self.axil.write_if.w_channel,
+            self.axil.write_if.b_channel,
+            self.axil.read_if.ar_channel,
+            self.axil.read_if.r_channel,
+        )
+        for channel in register_channels:
+            if sys_pause > 0:
+                channel.set_pause_generator(pause_pattern(random.Random(self.rng.random()), sys_pause))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+        for port, (read, write) in self.ports.items():
+            pause = sys_pause if port == "sys" else kv_pause
+            for channel in (read.ar_channel, read.r_channel, write.aw_channel, write.w_channel, write.b_channel):
+                if pause > 0:
+                    channel.set_pause_generator(pause_pattern(random.Random(self.rng.random()), pause))
+                else:
+                    channel.clear_pause_generator()
+                    channel.pause = False
+
+    async def reset(self, cycles=10):
+        self.dut.rst_ni.value = 0
+        await ClockCycles(self.dut.clk_i, cycles)
+        await FallingEdge(self.dut.clk_i)
+        assert not self.scoreboard.faults, f"engine outputs wrong in reset: {self.scoreboard.faults[0]}"
+        self.dut.rst_ni.value = 1
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk_i, count)
+
+    async def _watch_irq(self):
+        previous = 0
+        while True:
+            await self.dut.irq_ring.value_change
+            try:
+                value = int(self.dut.irq_ring.value)
+            except ValueError:
+                continue
+            for ring in range(4):
+                if value >> ring & 1 and not previous >> ring & 1:
+                    self.irq_rise[ring] = cycle()
+            previous = value
+
+    async def _watch_reset_outputs(self):
+        """While rst_ni is low no valid or ready driven by the engine may be high."""
+        names = ["s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid"]
+        for port in ("sys", "kv0", "kv1"):
+            names += [f"m_axi_{port}_{name}" for name in ("awvalid", "wvalid", "arvalid", "bready", "rready")]
+        signals = [getattr(self.dut, name) for name in names]
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            if str(self.dut.rst_ni.value) != "0":
+                await First(FallingEdge(self.dut.rst_ni), *[signal.value_change for signal in signals])
+                for name, signal in zip(names, signals):
+                    if str(signal.value) not in ("0", "1"):
+                        self.scoreboard.fault(f"{name} is {signal.value} outside reset")
+                continue
+            self.reset_checks += 1
+            for name, signal in zip(names, signals):
+                if str(signal.value) not in ("0",):
+                    self.scoreboard.fault(f"{name} is {signal.value} while rst_ni is low")
+
+    async def run(self, body, cycles, name):
+        """Run a test body under the cycle watchdog."""
+        try:
+            await with_timeout(cocotb.start_soon(body), cycles * CLOCK_PS, "ps")
+        except SimTimeoutError:
+            raise AssertionError(f"watchdog: {name} did not finish within {cycles} cycles") from None
+        self.scoreboard.check()
