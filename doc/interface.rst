@@ -1741,8 +1741,9 @@ Implementation status
 
 This release builds the main path: the four rings, global layers in BF16, OPEN with
 and without an initial length, JOB, CLOSE, COMMIT with its acknowledgement, and
-in-order page handoff from the read ports to the compute pipeline. The following
-are specified above but not yet built.
+in-order page handoff from the read ports to the compute pipeline. Page reads use
+both KV ports, K rows on ``m_axi_kv0`` and V rows on ``m_axi_kv1``, and so do the
+appends. The following are specified above but not yet built.
 
 * Local layers, sinks, reservations and the committed count.
 * FP8 layers, FP8 append conversion and the scale table in use.
@@ -1750,8 +1751,6 @@ are specified above but not yet built.
 * POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
 * Window resize, ring remap and the background walker.
 * Merging of page partials in arrival order. Pages are merged in page-list order.
-* The second read port in use for page reads. Page reads may use either port, and
-  appends already write K on ``m_axi_kv0`` and V on ``m_axi_kv1``.
 * ABORT's cancelling of jobs in flight. ABORT waits for them and closes the
   sequence as CLOSE does.
 * The ring halt on a completion-record write error.

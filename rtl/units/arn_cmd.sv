@@ -136,10 +136,7 @@ module arn_cmd #(
     );
   end
 
-  // ---------------------------------------------------------------------------
   // Descriptor fetch
-  // ---------------------------------------------------------------------------
-
   logic [RINGS-1:0] head_valid;
   desc_t [RINGS-1:0] head;
   logic [RINGS-1:0] head_pop;
@@ -171,10 +168,7 @@ module arn_cmd #(
       .idle_o      (fetch_idle)
   );
 
-  // ---------------------------------------------------------------------------
   // Output queues
-  // ---------------------------------------------------------------------------
-
   logic bt_push;
   logic bt_room;
   bt_req_t bt_in;
@@ -228,10 +222,7 @@ module arn_cmd #(
       .idle_o           (out_idle)
   );
 
-  // ---------------------------------------------------------------------------
   // Sequence context and ring state
-  // ---------------------------------------------------------------------------
-
   state_e state_q;
   logic [RING_W-1:0] cur_ring_q;
   desc_t cur_q;
@@ -336,10 +327,7 @@ module arn_cmd #(
       .err_evt_o        (err_evt_o)
   );
 
-  // ---------------------------------------------------------------------------
   // Ring arbitration
-  // ---------------------------------------------------------------------------
-
   // A ring competes while its head may start: descriptors already read are dispatched even
   // when the ring is disabled or halted. A control command waits at the head while its
   // sequence has another in progress, and a second epoch change waits for the first.
@@ -419,10 +407,7 @@ module arn_cmd #(
     assign head_pop[r] = adm_take && (adm_ring == RING_W'(r));
   end
 
-  // ---------------------------------------------------------------------------
   // Admission sequencer
-  // ---------------------------------------------------------------------------
-
   logic [RING_IDX_W-1:0] cur_index_q;
   logic [ADDR_W-1:0] cur_base_q;
   snap_rsp_t snap_q;
@@ -745,10 +730,7 @@ module arn_cmd #(
     endcase
   end
 
-  // ---------------------------------------------------------------------------
   // Parked control commands
-  // ---------------------------------------------------------------------------
-
   // Count records owed on the bypass path per ring. A control command holds its ring until
   // its record, and every record ahead of it on that path, has been written.
   logic [RINGS-1:0][REC_CNT_W-1:0] rec_owed_q;
@@ -830,10 +812,7 @@ module arn_cmd #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Epoch tracking and idle
-  // ---------------------------------------------------------------------------
-
   logic hz_start_q;
   logic hz_epoch_q;
   logic idle_q;
@@ -873,9 +852,7 @@ module arn_cmd #(
   assign hz_job_epoch_o = hz_epoch_q;
   assign engine_idle_o = idle_q;
 
-  // ---------------------------------------------------------------------------
   // Assertions
-  // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   a_snap_hold :

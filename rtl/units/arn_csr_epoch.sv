@@ -111,10 +111,7 @@ module arn_csr_epoch (
     return {cfg.kind, cfg.fmt, cfg.kv_heads, cfg.sinks};
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Banks
-  // ---------------------------------------------------------------------------
-
   logic active_q;
   logic shadow;
   logic [EPOCH_W-1:0] epoch_q;
@@ -193,10 +190,7 @@ module arn_csr_epoch (
   assign act_rdata = ram_rdata[act_sel_q];
   assign scale_rdata_o = ram_rdata[shd_sel_q];
 
-  // ---------------------------------------------------------------------------
   // Commit
-  // ---------------------------------------------------------------------------
-
   cm_state_e cm_state_q;
   logic commit_take;
   logic commit_any_open_q;
@@ -300,10 +294,7 @@ module arn_csr_epoch (
   assign commit_rsp_o = commit_rsp_q;
   assign epoch_o = epoch_q;
 
-  // ---------------------------------------------------------------------------
   // Shadow writes and the copy forward
-  // ---------------------------------------------------------------------------
-
   logic [LAYER_W-1:0] copy_layer_q;
   logic [KVH_W-1:0] copy_head;
   logic copy_issue;
@@ -405,10 +396,7 @@ module arn_csr_epoch (
     shd_wdata = scale_we_i ? scale_wdata_i : act_rdata;
   end
 
-  // ---------------------------------------------------------------------------
   // Snapshot and layer look-up
-  // ---------------------------------------------------------------------------
-
   logic snap_s1_valid_q;
   layer_cfg_t snap_s1_cfg_q;
   logic snap_s1_layer_ok_q;
@@ -473,9 +461,7 @@ module arn_csr_epoch (
   assign lcfg_rsp_valid_o = lcfg_rsp_valid_q;
   assign lcfg_rsp_o = lcfg_rsp_q;
 
-  // ---------------------------------------------------------------------------
   // Assertions
-  // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   a_one_commit :
