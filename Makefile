@@ -27,7 +27,7 @@ SUITE_top_MODULES = test_main
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean sim-top-verilator $(addprefix sim-,$(SUITES))
+.PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator $(addprefix sim-,$(SUITES))
 
 all: lint test elab
 
@@ -51,8 +51,22 @@ sim-top-verilator:
 test: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)
 
+# Units whose own tests pass; their drawn mutants run in CI
+MUTANT_UNITS = alloc,hz,qk,smx,csr,cmd,bt,app,fch,pv,mrg
+MUTANT_JOBS ?= 4
+
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
 elab:
-	@echo "elab: whole design, no latches, loops, undriven or multiply driven nets"
+	@echo "# Units whose own tests pass; their drawn mutants run in CI
+MUTANT_UNITS = alloc,hz,qk,smx,csr,cmd,bt,app,fch,pv,mrg
+MUTANT_JOBS ?= 4
+
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+elab: whole design, no latches, loops, undriven or multiply driven nets"
 	$(ELAB_CMD)
 
 model:
