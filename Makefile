@@ -59,14 +59,7 @@ mutants:
 	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 elab:
-	@echo "# Units whose own tests pass; their drawn mutants run in CI
-MUTANT_UNITS = alloc,hz,qk,smx,csr,cmd,bt,app,fch,pv,mrg
-MUTANT_JOBS ?= 4
-
-mutants:
-	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
-
-elab: whole design, no latches, loops, undriven or multiply driven nets"
+	@echo "elab: whole design, no latches, loops, undriven or multiply driven nets"
 	$(ELAB_CMD)
 
 model:
