@@ -1,4 +1,4 @@
-// FP32 multiplier, five stages
+// FP32 multiplier, six stages
 
 module arn_fp_mul (
     input  logic        clk_i,
@@ -15,12 +15,23 @@ module arn_fp_mul (
   localparam int unsigned LEAD_W = $clog2(PROD_W);
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
 
-  // Multiply significands in three parts and add exponents
-  localparam int unsigned PART_W = 8;
-  localparam int unsigned PARTS = SIG_W / PART_W;
-  localparam int unsigned PP_W = SIG_W + PART_W;
+  // Reduce the partial products to two carry-save rows in the first stage
+  // and add them over the next two, so that no carry chain meets the operand
+  // fan-out and none spans more than half the product
+  localparam int unsigned CSA_ROWS = 2;
+  localparam int unsigned CSA_LEVELS = 7;
+
+  function automatic int unsigned rows_after(int unsigned levels);
+    int unsigned rows;
+    rows = SIG_W;
+    for (int unsigned l = 0; l < levels; l++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
   logic p1_valid_q;
-  logic [PARTS-1:0][PP_W-1:0] p1_part_q;
+  logic [CSA_ROWS-1:0][PROD_W-1:0] p1_rows_q;
   logic signed [11:0] p1_exp_q;
   logic p1_sign_q;
   logic p1_nan_q;
@@ -36,6 +47,7 @@ module arn_fp_mul (
   logic b_zero;
   logic [SIG_W-1:0] a_sig;
   logic [SIG_W-1:0] b_sig;
+  logic [SIG_W-1:0][PROD_W-1:0] pp_rows;
 
   always_comb begin
     a_exp  = a_i[30:23];
@@ -48,6 +60,44 @@ module arn_fp_mul (
     b_zero = (b_i[30:0] == '0);
     a_sig  = {a_exp != 8'h00, a_i[22:0]};
     b_sig  = {b_exp != 8'h00, b_i[22:0]};
+    for (int j = 0; j < SIG_W; j++) begin
+      pp_rows[j] = b_sig[j] ? (PROD_W'(a_sig) << j) : '0;
+    end
+  end
+
+  // Carries never leave the top bit, because the rows add up to the product
+  for (genvar l = 0; l < CSA_LEVELS; l++) begin : g_csa
+    localparam int unsigned N_IN = rows_after(l);
+    localparam int unsigned GROUPS = N_IN / 3;
+    localparam int unsigned REST = N_IN % 3;
+    localparam int unsigned N_OUT = 2 * GROUPS + REST;
+    logic [ N_IN-1:0][PROD_W-1:0] in_rows;
+    logic [N_OUT-1:0][PROD_W-1:0] out_rows;
+
+    if (l == 0) begin : g_first
+      assign in_rows = pp_rows;
+    end else begin : g_next
+      assign in_rows = g_csa[l-1].out_rows;
+    end
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [PROD_W-1:0] a;
+      logic [PROD_W-1:0] b;
+      logic [PROD_W-1:0] c;
+      assign a = in_rows[3*g];
+      assign b = in_rows[3*g+1];
+      assign c = in_rows[3*g+2];
+      assign out_rows[2*g] = a ^ b ^ c;
+      assign out_rows[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+
+    for (genvar r = 0; r < REST; r++) begin : g_rest
+      assign out_rows[2*GROUPS+r] = in_rows[3*GROUPS+r];
+    end
+  end
+
+  if (rows_after(CSA_LEVELS) != CSA_ROWS) begin : g_bad_levels
+    $error("arn_fp_mul: %0d rows after %0d levels", rows_after(CSA_LEVELS), CSA_LEVELS);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,9 +110,7 @@ module arn_fp_mul (
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      for (int p = 0; p < PARTS; p++) begin
-        p1_part_q[p] <= PP_W'(a_sig) * PP_W'(b_sig[p*PART_W+:PART_W]);
-      end
+      p1_rows_q <= g_csa[CSA_LEVELS-1].out_rows;
       p1_exp_q  <= 12'(a_exp == 8'h00 ? 8'd1 : a_exp) + 12'(b_exp == 8'h00 ? 8'd1 : b_exp);
       p1_sign_q <= a_i[31] ^ b_i[31];
       p1_nan_q  <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
@@ -70,7 +118,38 @@ module arn_fp_mul (
     end
   end
 
-  // Add the parts
+  // Add the low halves of the rows and keep the carry
+  localparam int unsigned HALF_W = PROD_W / 2;
+  logic a1_valid_q;
+  logic [HALF_W:0] a1_low_q;
+  logic [CSA_ROWS-1:0][HALF_W-1:0] a1_high_q;
+  logic signed [11:0] a1_exp_q;
+  logic a1_sign_q;
+  logic a1_nan_q;
+  logic a1_inf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a1_valid_q <= 1'b0;
+    end else begin
+      a1_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      a1_low_q <= (HALF_W + 1)'(p1_rows_q[0][HALF_W-1:0]) + (HALF_W + 1)'(p1_rows_q[1][HALF_W-1:0]);
+      for (int r = 0; r < CSA_ROWS; r++) begin
+        a1_high_q[r] <= p1_rows_q[r][PROD_W-1:HALF_W];
+      end
+      a1_exp_q  <= p1_exp_q;
+      a1_sign_q <= p1_sign_q;
+      a1_nan_q  <= p1_nan_q;
+      a1_inf_q  <= p1_inf_q;
+    end
+  end
+
+  // Add the high halves with that carry
   logic s1_valid_q;
   logic [PROD_W-1:0] s1_prod_q;
   logic signed [11:0] s1_exp_q;
@@ -82,18 +161,18 @@ module arn_fp_mul (
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= p1_valid_q;
+      s1_valid_q <= a1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p1_valid_q) begin
-      s1_prod_q <= PROD_W'(p1_part_q[0]) + (PROD_W'(p1_part_q[1]) << PART_W)
-          + (PROD_W'(p1_part_q[2]) << (2 * PART_W));
-      s1_exp_q <= p1_exp_q;
-      s1_sign_q <= p1_sign_q;
-      s1_nan_q <= p1_nan_q;
-      s1_inf_q <= p1_inf_q;
+    if (a1_valid_q) begin
+      s1_prod_q[HALF_W-1:0] <= a1_low_q[HALF_W-1:0];
+      s1_prod_q[PROD_W-1:HALF_W] <= a1_high_q[0] + a1_high_q[1] + HALF_W'(a1_low_q[HALF_W]);
+      s1_exp_q <= a1_exp_q;
+      s1_sign_q <= a1_sign_q;
+      s1_nan_q <= a1_nan_q;
+      s1_inf_q <= a1_inf_q;
     end
   end
 

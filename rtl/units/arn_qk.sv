@@ -47,10 +47,11 @@ module arn_qk #(
   localparam int unsigned HEAD_IDX_W = $clog2(MAX_HEADS);
   localparam int unsigned BEAT_CNT_W = $clog2(MAX_HEADS * BEATS_PER_HEAD + 1);
   localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned FILL_W = $clog2(HEADS);
-  // Score pipeline: three read stages, the decode stage and the array
-  localparam int unsigned DOT_STAGES = 7;
-  localparam int unsigned RD_STAGES = STG_RD_LAT + 1;
+  // Score pipeline: the store read, the decode stage and the array
+  localparam int unsigned DOT_STAGES = 9;
+  localparam int unsigned RD_STAGES = STG_RD_LAT;
   localparam int unsigned CHAIN = RD_STAGES + 1 + DOT_STAGES;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
@@ -81,6 +82,34 @@ module arn_qk #(
     logic [31:0] sm_scale;
     logic [31:0] k_scale;
   } meta_t;
+
+  // Mark operands that are zero, infinite or NaN
+  function automatic logic [HEAD_DIM-1:0] skip_flags(logic [HEAD_DIM-1:0][15:0] values);
+    logic [HEAD_DIM-1:0] flags;
+    for (int i = 0; i < HEAD_DIM; i++) begin
+      flags[i] = (values[i][14:0] == '0) || (values[i][14:7] == 8'hFF);
+    end
+    return flags;
+  endfunction
+
+  // Keep the hidden bits apart and give a zero exponent field its value of 1,
+  // so that the array adds exponents without decoding them
+  function automatic logic [HEAD_DIM-1:0] hidden_bits(logic [HEAD_DIM-1:0][15:0] values);
+    logic [HEAD_DIM-1:0] bits;
+    for (int i = 0; i < HEAD_DIM; i++) begin
+      bits[i] = (values[i][14:7] != 8'h00);
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [HEAD_DIM-1:0][15:0] effective(logic [HEAD_DIM-1:0][15:0] values);
+    logic [HEAD_DIM-1:0][15:0] result;
+    for (int i = 0; i < HEAD_DIM; i++) begin
+      result[i] = values[i];
+      if (values[i][14:7] == 8'h00) result[i][7] = 1'b1;
+    end
+    return result;
+  endfunction
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -146,8 +175,15 @@ module arn_qk #(
 
   // Generate query addresses
   logic ar_busy_q;
+  logic ar_low_done_q;
+  logic ar_prepared_q;
+  logic [PAGE_OFFSET_W:0] ar_low_q;
   logic [ADDR_W-1:0] ar_addr_q;
   logic [BEAT_CNT_W-1:0] ar_left_q;
+  logic [7:0] ar_len_q;
+  logic [ADDR_W-1:0] ar_next_addr_q;
+  logic [BEAT_CNT_W-1:0] ar_next_left_q;
+  logic ar_more_q;
   logic [BEAT_CNT_W-1:0] ar_burst;
   logic [8:0] ar_to_page;
   logic ar_fire;
@@ -164,27 +200,61 @@ module arn_qk #(
 
   always_comb begin
     sys_rd_req_o          = '0;
-    sys_rd_req_o.ar_valid = ar_busy_q;
+    sys_rd_req_o.ar_valid = ar_busy_q && ar_prepared_q;
     sys_rd_req_o.ar.addr  = ar_addr_q;
-    sys_rd_req_o.ar.len   = 8'(ar_burst - 1'b1);
+    sys_rd_req_o.ar.len   = ar_len_q;
     sys_rd_req_o.r_ready  = alive_q;
   end
 
-  assign ar_fire = ar_busy_q && sys_rd_rsp_i.ar_ready;
+  assign ar_fire = ar_busy_q && ar_prepared_q && sys_rd_rsp_i.ar_ready;
 
+  // Prepare each burst over two cycles before it is offered, so that AR ready
+  // only selects registered values. A burst never crosses 4 KB, so the page
+  // number above the offset only takes the carry. A burst carries 16 beats,
+  // so the idle cycles between requests cost nothing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_busy_q <= 1'b0;
+      ar_low_done_q <= 1'b0;
+      ar_prepared_q <= 1'b0;
       ar_addr_q <= '0;
       ar_left_q <= '0;
     end else if (ent_alloc) begin
       ar_busy_q <= 1'b1;
+      ar_low_done_q <= 1'b0;
+      ar_prepared_q <= 1'b0;
       ar_addr_q <= job_head.q_addr;
       ar_left_q <= BEAT_CNT_W'(job_head.ent.num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
     end else if (ar_fire) begin
-      ar_busy_q <= (ar_left_q != ar_burst);
-      ar_addr_q <= ar_addr_q + ADDR_W'({ar_burst, 4'b0});
-      ar_left_q <= ar_left_q - ar_burst;
+      ar_busy_q <= ar_more_q;
+      ar_low_done_q <= 1'b0;
+      ar_prepared_q <= 1'b0;
+      ar_addr_q <= ar_next_addr_q;
+      ar_left_q <= ar_next_left_q;
+    end else if (ar_busy_q) begin
+      ar_low_done_q <= 1'b1;
+      ar_prepared_q <= ar_low_done_q;
+    end
+  end
+
+  // The two preparation steps run only while AR valid is low
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_low_q <= '0;
+      ar_len_q <= '0;
+      ar_next_addr_q <= '0;
+      ar_next_left_q <= '0;
+      ar_more_q <= 1'b0;
+    end else if (ar_busy_q && !ar_low_done_q) begin
+      ar_low_q <= (PAGE_OFFSET_W + 1)'(ar_addr_q[PAGE_OFFSET_W-1:0]) + (PAGE_OFFSET_W + 1)'({ar_burst, 4'b0});
+      ar_len_q <= 8'(ar_burst - 1'b1);
+      ar_next_left_q <= ar_left_q - ar_burst;
+      ar_more_q <= (ar_left_q != ar_burst);
+    end else if (ar_busy_q && !ar_prepared_q) begin
+      ar_next_addr_q <= {
+        ar_addr_q[ADDR_W-1:PAGE_OFFSET_W] + (ADDR_W - PAGE_OFFSET_W)'(ar_low_q[PAGE_OFFSET_W]),
+        ar_low_q[PAGE_OFFSET_W-1:0]
+      };
     end
   end
 
@@ -204,16 +274,51 @@ module arn_qk #(
   logic [QADDR_W-1:0] q_raddr;
   logic [HEAD_BITS-1:0] q_rdata;
 
-  assign rx_fire = sys_rd_rsp_i.r_valid && alive_q;
-  assign rx_total = BEAT_CNT_W'(ent_job_q[rx_ptr_q].num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
-  assign rx_head_done = rx_fire && (rx_beat_q[3:0] == 4'(BEATS_PER_HEAD - 1));
-  assign rx_entry_done = rx_fire && (rx_beat_q == rx_total - 1'b1);
-  assign q_we = rx_head_done;
-  assign q_waddr = {rx_ptr_q, rx_beat_q[HEAD_IDX_W+3:4]};
-  assign q_wdata = {sys_rd_rsp_i.r.data, rx_asm_q};
+  // Register each read beat before it reaches the store
+  logic rx_valid_q;
+  logic [BEAT_BITS-1:0] rx_data_q;
+  logic rx_error_q;
+  logic rx_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+    end else begin
+      rx_valid_q <= sys_rd_rsp_i.r_valid && alive_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (rx_fire) rx_asm_q[rx_beat_q[3:0]] <= sys_rd_rsp_i.r.data;
+    if (sys_rd_rsp_i.r_valid) begin
+      rx_data_q  <= sys_rd_rsp_i.r.data;
+      rx_error_q <= sys_rd_rsp_i.r.resp != RESP_OKAY;
+      rx_last_q  <= sys_rd_rsp_i.r.last;
+    end
+  end
+
+  assign rx_fire = rx_valid_q;
+  // The final beat index trails the pointer by a cycle. An entry takes at
+  // least one whole head of beats, so its first beat is never its last.
+  logic [BEAT_CNT_W-1:0] rx_final_q;
+
+  assign rx_total = BEAT_CNT_W'(ent_job_q[rx_ptr_q].num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_final_q <= '0;
+    end else begin
+      rx_final_q <= rx_total - 1'b1;
+    end
+  end
+
+  assign rx_head_done = rx_fire && (rx_beat_q[3:0] == 4'(BEATS_PER_HEAD - 1));
+  assign rx_entry_done = rx_fire && (rx_beat_q == rx_final_q);
+  assign q_we = rx_head_done;
+  assign q_waddr = {rx_ptr_q, rx_beat_q[HEAD_IDX_W+3:4]};
+  assign q_wdata = {rx_data_q, rx_asm_q};
+
+  always_ff @(posedge clk_i) begin
+    if (rx_fire) rx_asm_q[rx_beat_q[3:0]] <= rx_data_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +366,7 @@ module arn_qk #(
         ent_heads_q[alloc_ptr_q] <= '0;
         alloc_ptr_q              <= alloc_ptr_q + 1'b1;
       end
-      if (rx_fire && sys_rd_rsp_i.r.resp != RESP_OKAY) begin
+      if (rx_fire && rx_error_q) begin
         ent_err_q[rx_ptr_q][rx_beat_q[HEAD_IDX_W+3]] <= 1'b1;
       end
       if (rx_head_done) ent_heads_q[rx_ptr_q] <= ent_heads_q[rx_ptr_q] + 1'b1;
@@ -300,6 +405,10 @@ module arn_qk #(
   // Sequence passes
   state_e state_q;
   logic pass_q;
+  // Copies of the pass bit for the head count and the beat fields, so that
+  // no single register drives the whole sequencer
+  (* keep *) logic pass_count_q;
+  (* keep *) logic pass_field_q;
   logic [FILL_W:0] fill_cnt_q;
   logic [ROW_W-1:0] row_q;
   logic row_active_q;
@@ -320,10 +429,31 @@ module arn_qk #(
   logic [CHAIN-1:0] chain_valid_q;
   meta_t [CHAIN-1:0] chain_meta_q;
 
-  assign cur = ent_job_q[act_ptr_q];
+  // Hold a copy of the active entry, so that the pointer does not fan out into
+  // the sequencer. The copy trails by a cycle, and the sequencer leaves
+  // ST_IDLE a cycle after the pointer or the entry changes.
+  ent_t act_job_q;
+  logic [HEADS_W-1:0] act_heads_q;
+  logic [1:0] act_err_q;
+
+  always_ff @(posedge clk_i) begin
+    act_job_q <= ent_job_q[act_ptr_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_heads_q <= '0;
+      act_err_q   <= '0;
+    end else begin
+      act_heads_q <= ent_heads_q[act_ptr_q];
+      act_err_q   <= ent_err_q[act_ptr_q];
+    end
+  end
+
+  assign cur = act_job_q;
   assign two_pass = (cur.num_heads > HEADS_W'(HEADS));
-  assign pass_heads = pass_q ? 4'(cur.num_heads - HEADS_W'(HEADS)) : (two_pass ? 4'(HEADS) : 4'(cur.num_heads));
-  assign pass_end = pass_q ? cur.num_heads : HEADS_W'(pass_heads);
+  assign pass_heads = pass_count_q ? 4'(cur.num_heads - HEADS_W'(HEADS)) : (two_pass ? 4'(HEADS) : 4'(cur.num_heads));
+  assign pass_end = pass_count_q ? cur.num_heads : HEADS_W'(pass_heads);
   // Walk the rows of the fetched words, two FP8 rows to a word
   always_comb begin
     if (slot_head.fmt == FMT_FP8) begin
@@ -338,9 +468,10 @@ module arn_qk #(
     word_cur = (slot_head.fmt == FMT_FP8) ? row_cur[ROW_W-1:1] : row_cur[3:0];
   end
 
+  // Queries are read up to the alignment stage of the array
   always_comb begin
     tok_in_read = 1'b0;
-    for (int i = 0; i <= RD_STAGES + 1; i++) begin
+    for (int i = 0; i <= RD_STAGES + 2; i++) begin
       if (chain_valid_q[i] && chain_meta_q[i].kind == TK_TOKEN) tok_in_read = 1'b1;
     end
   end
@@ -351,10 +482,10 @@ module arn_qk #(
     slot_pop = 1'b0;
     ent_release = 1'b0;
     q_re = 1'b0;
-    q_raddr = {act_ptr_q, pass_q, FILL_W'(fill_cnt_q)};
+    q_raddr = {act_ptr_q, pass_field_q, FILL_W'(fill_cnt_q)};
     emit_meta = '0;
     emit_meta.job = cur.job;
-    emit_meta.pass = pass_q;
+    emit_meta.pass = pass_field_q;
     emit_meta.heads = pass_heads;
     emit_meta.sm_scale = cur.sm_scale;
     emit_meta.k_scale = cur.k_scale;
@@ -372,7 +503,7 @@ module arn_qk #(
           if (slot_head.end_mark) begin
             emit_meta.kind   = TK_END;
             emit_meta.status = slot_head.status;
-            if (slot_head.status == ST_OK && ent_err_q[act_ptr_q][pass_q]) begin
+            if (slot_head.status == ST_OK && act_err_q[pass_q]) begin
               emit_meta.status = ST_READ_ERR;
             end
             slot_pop = 1'b1;
@@ -396,6 +527,8 @@ module arn_qk #(
     if (!rst_ni) begin
       state_q <= ST_IDLE;
       pass_q <= 1'b0;
+      pass_count_q <= 1'b0;
+      pass_field_q <= 1'b0;
       fill_cnt_q <= '0;
       row_q <= '0;
       row_active_q <= 1'b0;
@@ -409,7 +542,7 @@ module arn_qk #(
         end
         ST_WAIT: begin
           fill_cnt_q <= '0;
-          if (ent_heads_q[act_ptr_q] >= pass_end && !tok_in_read) state_q <= ST_FILL;
+          if (act_heads_q >= pass_end && !tok_in_read) state_q <= ST_FILL;
         end
         ST_FILL: begin
           fill_cnt_q <= fill_cnt_q + 1'b1;
@@ -418,10 +551,14 @@ module arn_qk #(
         ST_RUN: begin
           if (emit && slot_head.end_mark) begin
             if (pass_q || !two_pass) begin
-              pass_q  <= 1'b0;
+              pass_q <= 1'b0;
+              pass_count_q <= 1'b0;
+              pass_field_q <= 1'b0;
               state_q <= ST_IDLE;
             end else begin
-              pass_q  <= 1'b1;
+              pass_q <= 1'b1;
+              pass_count_q <= 1'b1;
+              pass_field_q <= 1'b1;
               state_q <= ST_START;
             end
           end else if (emit) begin
@@ -439,6 +576,11 @@ module arn_qk #(
   logic [FILL_W-1:0] fill_idx_q;
   logic [3:0] fill_heads_q;
   logic [HEADS-1:0][HEAD_DIM-1:0][15:0] query_q;
+  logic [HEADS-1:0][HEAD_DIM-1:0] query_skip_q;
+  logic [HEADS-1:0][HEAD_DIM-1:0] query_hidden_q;
+  logic [HEAD_DIM-1:0][15:0] fill_query;
+
+  assign fill_query = (4'(fill_idx_q) < fill_heads_q) ? q_rdata : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,7 +594,9 @@ module arn_qk #(
     fill_idx_q   <= FILL_W'(fill_cnt_q);
     fill_heads_q <= pass_heads;
     if (fill_valid_q) begin
-      query_q[fill_idx_q] <= (4'(fill_idx_q) < fill_heads_q) ? q_rdata : '0;
+      query_q[fill_idx_q] <= effective(fill_query);
+      query_skip_q[fill_idx_q] <= skip_flags(fill_query);
+      query_hidden_q[fill_idx_q] <= hidden_bits(fill_query);
     end
   end
 
@@ -472,20 +616,18 @@ module arn_qk #(
     end
   end
 
-  // Read the K store
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      k_rd_en_o   <= 1'b0;
-      k_rd_addr_o <= '0;
-    end else begin
-      k_rd_en_o <= emit && (emit_meta.kind == TK_TOKEN);
-      if (emit && emit_meta.kind == TK_TOKEN) k_rd_addr_o <= {slot_head.stg, word_cur};
-    end
-  end
+  // Read the K store straight from the sequencer, so that only the store
+  // latency lies between a beat and its key. The request is formed from
+  // registers through the row logic alone.
+  assign k_rd_en_o   = emit && (emit_meta.kind == TK_TOKEN);
+  assign k_rd_addr_o = {slot_head.stg, word_cur};
 
   // Decode keys, BF16 rows pass through and FP8 rows widen exactly
   logic [HEAD_DIM-1:0][15:0] key_q;
+  logic [HEAD_DIM-1:0] key_skip_q;
+  logic [HEAD_DIM-1:0] key_hidden_q;
   logic [HEAD_DIM-1:0][15:0] key_fp8;
+  logic [HEAD_DIM-1:0][15:0] key_in;
   logic key_valid;
   logic key_half;
 
@@ -499,18 +641,40 @@ module arn_qk #(
     );
   end
 
+  assign key_in = (chain_meta_q[RD_STAGES-1].fmt == FMT_FP8) ? key_fp8 : k_rd_data_i;
+
   always_ff @(posedge clk_i) begin
-    if (key_valid) key_q <= (chain_meta_q[RD_STAGES-1].fmt == FMT_FP8) ? key_fp8 : k_rd_data_i;
+    if (key_valid) begin
+      key_q        <= effective(key_in);
+      key_skip_q   <= skip_flags(key_in);
+      key_hidden_q <= hidden_bits(key_in);
+    end
   end
 
-  // Hold the key one more cycle for the significand products
+  // Hold the key two more cycles for the significand products
+  logic [HEAD_DIM-1:0][15:0] key_mid_q;
   logic [HEAD_DIM-1:0][15:0] key_late_q;
+  logic [HEAD_DIM-1:0] key_mid_skip_q;
+  logic [HEAD_DIM-1:0] key_late_skip_q;
+  logic [HEAD_DIM-1:0] key_mid_hidden_q;
+  logic [HEAD_DIM-1:0] key_late_hidden_q;
   logic dot_valid_in;
+  logic key_mid_valid;
 
-  assign dot_valid_in = chain_valid_q[RD_STAGES] && chain_meta_q[RD_STAGES].kind == TK_TOKEN;
+  assign dot_valid_in  = chain_valid_q[RD_STAGES] && chain_meta_q[RD_STAGES].kind == TK_TOKEN;
+  assign key_mid_valid = chain_valid_q[RD_STAGES+1] && chain_meta_q[RD_STAGES+1].kind == TK_TOKEN;
 
   always_ff @(posedge clk_i) begin
-    if (dot_valid_in) key_late_q <= key_q;
+    if (dot_valid_in) begin
+      key_mid_q        <= key_q;
+      key_mid_skip_q   <= key_skip_q;
+      key_mid_hidden_q <= key_hidden_q;
+    end
+    if (key_mid_valid) begin
+      key_late_q        <= key_mid_q;
+      key_late_skip_q   <= key_mid_skip_q;
+      key_late_hidden_q <= key_mid_hidden_q;
+    end
   end
 
   // Compute scores
@@ -521,29 +685,65 @@ module arn_qk #(
     arn_qk_dot #(
         .DIM(HEAD_DIM)
     ) u_dot (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (dot_valid_in),
-        .q_i        (query_q[h]),
-        .k_i        (key_q),
-        .k_late_i   (key_late_q),
-        .out_valid_o(dot_valid[h]),
-        .score_o    (dot_score[h])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_valid_i     (dot_valid_in),
+        .q_i            (query_q[h]),
+        .q_hidden_i     (query_hidden_q[h]),
+        .q_skip_i       (query_skip_q[h]),
+        .k_i            (key_q),
+        .k_skip_i       (key_skip_q),
+        .k_late_i       (key_late_q),
+        .k_late_hidden_i(key_late_hidden_q),
+        .k_late_skip_i  (key_late_skip_q),
+        .out_valid_o    (dot_valid[h]),
+        .score_o        (dot_score[h])
     );
   end
 
   // Queue scores with a credit for every beat in the chain. The queue is
-  // split in two so that neither half passes 4,096 bits of flops.
+  // split in two so that neither half passes 4,096 bits of flops. A beat
+  // passes the empty queue in its own cycle and is queued only when it is
+  // not taken there.
   meta_t out_meta;
+  meta_t queue_meta;
   logic out_push;
+  logic queue_push;
+  logic queue_valid;
+  logic queue_held_q;
+  logic queue_held_d;
+  (* keep *) logic [1:0] queue_sel_q;
+  logic push_token_q;
+  logic [CREDIT_W-1:0] queue_count;
   logic out_meta_ready;
   logic out_data_ready;
   logic out_data_valid;
   logic [HEADS-1:0][31:0] out_scores;
+  logic [HEADS-1:0][31:0] queue_scores;
   logic [HEADS-1:0][31:0] push_scores;
 
   assign out_push = chain_valid_q[CHAIN-1];
-  assign push_scores = (chain_meta_q[CHAIN-1].kind == TK_TOKEN) ? dot_score : '0;
+  assign push_scores = push_token_q ? dot_score : '0;
+  assign queue_push = out_push && (queue_held_q || !score_ready_i);
+  assign queue_held_d = (queue_count > CREDIT_W'(1)) || (queue_count == CREDIT_W'(1) && !score_ready_i)
+      || queue_push;
+
+  always_ff @(posedge clk_i) begin
+    push_token_q <= chain_meta_q[CHAIN-2].kind == TK_TOKEN;
+  end
+
+  // Keep a register that tells whether the queue holds a beat, so that the
+  // output select leaves a flip-flop and not the queue count. Meta and
+  // scores take their selects from copies of their own.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_held_q <= 1'b0;
+      queue_sel_q  <= '0;
+    end else begin
+      queue_held_q <= queue_held_d;
+      queue_sel_q  <= {2{queue_held_d}};
+    end
+  end
 
   arn_fifo #(
       .T    (meta_t),
@@ -552,13 +752,13 @@ module arn_qk #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (out_push),
+      .in_valid_i (queue_push),
       .in_ready_o (out_meta_ready),
       .in_data_i  (chain_meta_q[CHAIN-1]),
-      .out_valid_o(score_valid_o),
+      .out_valid_o(queue_valid),
       .out_ready_i(score_ready_i),
-      .out_data_o (out_meta),
-      .count_o    ()
+      .out_data_o (queue_meta),
+      .count_o    (queue_count)
   );
 
   arn_fifo #(
@@ -568,14 +768,18 @@ module arn_qk #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (out_push),
+      .in_valid_i (queue_push),
       .in_ready_o (out_data_ready),
       .in_data_i  (push_scores),
       .out_valid_o(out_data_valid),
       .out_ready_i(score_ready_i),
-      .out_data_o (out_scores),
+      .out_data_o (queue_scores),
       .count_o    ()
   );
+
+  assign score_valid_o = queue_held_q || out_push;
+  assign out_meta = queue_sel_q[0] ? queue_meta : chain_meta_q[CHAIN-1];
+  assign out_scores = queue_sel_q[1] ? queue_scores : push_scores;
 
   always_comb begin
     score_o = '0;
@@ -607,9 +811,11 @@ module arn_qk #(
 `ifndef SYNTHESIS
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_push |-> out_meta_ready && out_data_ready);
+      queue_push |-> out_meta_ready && out_data_ready);
   a_out_lockstep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) score_valid_o == out_data_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid == out_data_valid);
+  a_held_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_held_q == queue_valid);
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CREDIT_W'(OUT_DEPTH));
   a_dot_aligned :
@@ -624,8 +830,7 @@ module arn_qk #(
   a_rx_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_fire |-> rx_count_q != '0);
   a_rx_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rx_fire && rx_entry_done |-> sys_rd_rsp_i.r.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_fire && rx_entry_done |-> rx_last_q);
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid && $stable(

@@ -6,10 +6,17 @@ module arn_qk_dot #(
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic                 in_valid_i,
+    // Operands carry a zero exponent field as 1 and their hidden bits apart.
+    // Skip marks an operand that is zero, infinite or NaN.
     input  logic [DIM-1:0][15:0] q_i,
-    // Key at the exponent stage, and the same key one cycle later
+    input  logic [DIM-1:0]       q_hidden_i,
+    input  logic [DIM-1:0]       q_skip_i,
+    // Key at the exponent stage, and the same key two cycles later
     input  logic [DIM-1:0][15:0] k_i,
+    input  logic [DIM-1:0]       k_skip_i,
     input  logic [DIM-1:0][15:0] k_late_i,
+    input  logic [DIM-1:0]       k_late_hidden_i,
+    input  logic [DIM-1:0]       k_late_skip_i,
     output logic                 out_valid_o,
     output logic [   31:0]       score_o
 );
@@ -31,7 +38,7 @@ module arn_qk_dot #(
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
 
   // Track valid beats
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 9;
   logic [STAGES-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -44,6 +51,15 @@ module arn_qk_dot #(
 
   assign out_valid_o = valid_q[STAGES-1];
 
+  // Exponent sum of one product. Zero products take exponent 0 so that they
+  // never set the alignment.
+  function automatic logic [EXP_W-1:0] exp_sum(logic [7:0] q_exp, logic [7:0] k_exp, logic skip);
+    if (skip) begin
+      return '0;
+    end
+    return EXP_W'(q_exp) + EXP_W'(k_exp);
+  endfunction
+
   // Add exponents and find the largest
   logic [DIM-1:0][EXP_W-1:0] m_exp_d;
   logic [EXP_W-1:0] m_max;
@@ -52,30 +68,18 @@ module arn_qk_dot #(
   always_comb begin
     m_nan_d = 1'b0;
     for (int i = 0; i < DIM; i++) begin
-      logic [7:0] q_exp;
-      logic [7:0] k_exp;
-      logic q_zero;
-      logic k_zero;
-      q_exp  = q_i[i][14:7];
-      k_exp  = k_i[i][14:7];
-      q_zero = (q_i[i][14:0] == '0);
-      k_zero = (k_i[i][14:0] == '0);
-      if (q_exp == 8'hFF || k_exp == 8'hFF) begin
+      if (q_i[i][14:7] == 8'hFF || k_i[i][14:7] == 8'hFF) begin
         m_nan_d = 1'b1;
       end
-      // Zero products take exponent 0 so that they never set the alignment
-      if (q_zero || k_zero || q_exp == 8'hFF || k_exp == 8'hFF) begin
-        m_exp_d[i] = '0;
-      end else begin
-        m_exp_d[i] = EXP_W'(q_exp == 8'h00 ? 8'd1 : q_exp) + EXP_W'(k_exp == 8'h00 ? 8'd1 : k_exp);
-      end
+      m_exp_d[i] = exp_sum(q_i[i][14:7], k_i[i][14:7], q_skip_i[i] || k_skip_i[i]);
     end
   end
 
-  // Reduce exponents as a balanced tree, the first levels in this stage and
-  // the rest in the next one to keep the key fan-out off the long path
+  // Reduce exponents as a balanced tree over two stages. The products are
+  // aligned in a third, where the exponent sums are formed again from the
+  // delayed key instead of being carried.
   localparam int unsigned LEVELS = $clog2(DIM);
-  localparam int unsigned EARLY_LEVELS = 4;
+  localparam int unsigned EARLY_LEVELS = 3;
   localparam int unsigned PARTS = DIM >> EARLY_LEVELS;
 
   for (genvar l = 0; l < EARLY_LEVELS; l++) begin : g_max
@@ -95,13 +99,11 @@ module arn_qk_dot #(
     end
   end
 
-  logic [DIM-1:0][EXP_W-1:0] m_exp_q;
   logic [PARTS-1:0][EXP_W-1:0] m_part_q;
   logic m_nan_q;
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      m_exp_q  <= m_exp_d;
       m_part_q <= g_max[EARLY_LEVELS-1].level;
       m_nan_q  <= m_nan_d;
     end
@@ -126,6 +128,16 @@ module arn_qk_dot #(
 
   assign m_max = g_late[LEVELS-1].level[0];
 
+  logic [EXP_W-1:0] x_max_q;
+  logic x_nan_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      x_max_q <= m_max;
+      x_nan_q <= m_nan_q;
+    end
+  end
+
   // Multiply significands and align them to the largest exponent. A negative
   // term is kept in ones' complement, and the missing ones are added with the
   // last pair of sums.
@@ -138,15 +150,17 @@ module arn_qk_dot #(
       logic [SIG_W-1:0] q_sig;
       logic [SIG_W-1:0] k_sig;
       logic [PROD_W-1:0] prod;
+      logic [EXP_W-1:0] exponent;
       logic [EXP_W-1:0] distance;
       logic [ALIGN_W-1:0] mag;
       logic sign;
-      q_sig = {q_i[i][14:7] != 8'h00, q_i[i][6:0]};
-      k_sig = {k_late_i[i][14:7] != 8'h00, k_late_i[i][6:0]};
+      q_sig = {q_hidden_i[i], q_i[i][6:0]};
+      k_sig = {k_late_hidden_i[i], k_late_i[i][6:0]};
       prod = q_sig * k_sig;
       sign = q_i[i][15] ^ k_late_i[i][15];
-      distance = m_max - m_exp_q[i];
-      if (m_exp_q[i] == '0 || distance >= EXP_W'(ALIGN_W)) begin
+      exponent = exp_sum(q_i[i][14:7], k_late_i[i][14:7], q_skip_i[i] || k_late_skip_i[i]);
+      distance = x_max_q - exponent;
+      if (exponent == '0 || distance >= EXP_W'(ALIGN_W)) begin
         mag = '0;
       end else begin
         mag = {prod, FRAC_W'(0)} >> distance;
@@ -177,19 +191,21 @@ module arn_qk_dot #(
   logic a_nan_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
+    if (valid_q[1]) begin
       a_term_q <= a_term_d;
       a_neg_q  <= a_neg_d;
-      a_max_q  <= m_max;
-      a_nan_q  <= m_nan_q;
+      a_max_q  <= x_max_q;
+      a_nan_q  <= x_nan_q;
     end
   end
 
-  // Reduce the terms and the ones' complement corrections to two
+  // Reduce the terms and the ones' complement corrections to four
   // carry-save rows
+  localparam int unsigned T1_ROWS = 4;
+  localparam int unsigned T1_LEVELS = 9;
   localparam int unsigned CSA_ROWS = 2;
   logic [DIM:0][SUM_W-1:0] t1_in;
-  logic [CSA_ROWS-1:0][SUM_W-1:0] t1_rows;
+  logic [T1_ROWS-1:0][SUM_W-1:0] t1_rows;
 
   always_comb begin
     for (int i = 0; i < DIM; i++) begin
@@ -201,35 +217,65 @@ module arn_qk_dot #(
   arn_qk_csa #(
       .N     (DIM + 1),
       .W     (SUM_W),
-      .LEVELS(11),
-      .OUT   (CSA_ROWS)
+      .LEVELS(T1_LEVELS),
+      .OUT   (T1_ROWS)
   ) u_csa (
       .rows_i(t1_in),
       .rows_o(t1_rows)
   );
 
-  logic [CSA_ROWS-1:0][SUM_W-1:0] t1_q;
+  logic [T1_ROWS-1:0][SUM_W-1:0] t1_q;
   logic [EXP_W-1:0] t1_max_q;
   logic t1_nan_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (valid_q[2]) begin
       t1_q     <= t1_rows;
       t1_max_q <= a_max_q;
       t1_nan_q <= a_nan_q;
     end
   end
 
-  // Add the two rows
+  // Reduce to two rows and add their low halves
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  logic [CSA_ROWS-1:0][SUM_W-1:0] l1_rows;
+  logic [LOW_W:0] l1_low_q;
+  logic [CSA_ROWS-1:0][HIGH_W-1:0] l1_high_q;
+  logic [EXP_W-1:0] l1_max_q;
+  logic l1_nan_q;
+
+  arn_qk_csa #(
+      .N     (T1_ROWS),
+      .W     (SUM_W),
+      .LEVELS(2),
+      .OUT   (CSA_ROWS)
+  ) u_csa_last (
+      .rows_i(t1_q),
+      .rows_o(l1_rows)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      l1_low_q <= (LOW_W + 1)'(l1_rows[0][LOW_W-1:0]) + (LOW_W + 1)'(l1_rows[1][LOW_W-1:0]);
+      for (int r = 0; r < CSA_ROWS; r++) begin
+        l1_high_q[r] <= l1_rows[r][SUM_W-1:LOW_W];
+      end
+      l1_max_q <= t1_max_q;
+      l1_nan_q <= t1_nan_q;
+    end
+  end
+
   logic signed [SUM_W-1:0] sum_q;
   logic [EXP_W-1:0] sum_max_q;
   logic sum_nan_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      sum_q     <= t1_q[0] + t1_q[1];
-      sum_max_q <= t1_max_q;
-      sum_nan_q <= t1_nan_q;
+    if (valid_q[4]) begin
+      sum_q[LOW_W-1:0] <= l1_low_q[LOW_W-1:0];
+      sum_q[SUM_W-1:LOW_W] <= l1_high_q[0] + l1_high_q[1] + HIGH_W'(l1_low_q[LOW_W]);
+      sum_max_q <= l1_max_q;
+      sum_nan_q <= l1_nan_q;
     end
   end
 
@@ -258,7 +304,7 @@ module arn_qk_dot #(
   logic n1_nan_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (valid_q[5]) begin
       n1_mag_q  <= n1_mag_d;
       n1_lead_q <= n1_lead_d;
       n1_zero_q <= n1_zero_d;
@@ -298,7 +344,7 @@ module arn_qk_dot #(
   logic n2_nan_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
+    if (valid_q[6]) begin
       if (norm_exp >= 12'sd1) begin
         n2_norm_q   <= n1_mag_q << (LEAD_W'(MAG_W - 1) - n1_lead_q);
         n2_exp_q    <= norm_exp;
@@ -329,7 +375,7 @@ module arn_qk_dot #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
+    if (valid_q[7]) begin
       score_o <= n2_nan_q ? QNAN : rounded;
     end
   end
@@ -338,13 +384,13 @@ module arn_qk_dot #(
   // The sum of 128 aligned terms never reaches 2^39
   a_sum_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[3] |-> sum_q[SUM_W-1] == sum_q[SUM_W-2]);
+      valid_q[5] |-> sum_q[SUM_W-1] == sum_q[SUM_W-2]);
   a_field_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[5] && !n2_zero_q && n2_exp_q >= 12'sd1 |-> n2_norm_q[MAG_W-1]);
+      valid_q[7] && !n2_zero_q && n2_exp_q >= 12'sd1 |-> n2_norm_q[MAG_W-1]);
   a_field_subnormal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[5] && !n2_zero_q && n2_exp_q == 12'sd0 |-> !n2_norm_q[MAG_W-1]);
+      valid_q[7] && !n2_zero_q && n2_exp_q == 12'sd0 |-> !n2_norm_q[MAG_W-1]);
 `endif
 
 endmodule

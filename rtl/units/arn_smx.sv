@@ -24,7 +24,7 @@ module arn_smx #(
   localparam int unsigned HEADS = CFG.HEADS_PER_PASS;
   localparam logic [31:0] LOG2E = 32'h3FB8_AA3B;
   // Stages after the input pop: multiply, then the per-head pipeline
-  localparam int unsigned MUL_STAGES = 5;
+  localparam int unsigned MUL_STAGES = 6;
   localparam int unsigned PROB_STAGE = MUL_STAGES + 10;
   localparam int unsigned PART_STAGE = MUL_STAGES + 14;
   localparam int unsigned CHAIN = PART_STAGE;
@@ -34,6 +34,8 @@ module arn_smx #(
   localparam int unsigned PART_DEPTH = 16;
   localparam int unsigned HALF_HEADS = HEADS / 2;
   localparam int unsigned CREDIT_W = $clog2(PROB_DEPTH + 1);
+  localparam int unsigned PART_CNT_W = $clog2(PART_DEPTH + 1);
+  localparam int unsigned PROB_SEL_COPIES = 3;
 
   typedef struct packed {
     tok_kind_e kind;
@@ -92,7 +94,9 @@ module arn_smx #(
   // Compute the pass scale c = sm_scale * log2(e) * k_scale, with the
   // multiplier operands registered
   cstate_e cstate_q;
-  logic [31:0] c_q;
+  // Keep one copy of c for each head, so that no register drives all eight
+  // multipliers
+  (* keep *) logic [HEADS-1:0][31:0] c_q;
   logic cmul_valid_q;
   logic [31:0] cmul_a_q;
   logic [31:0] cmul_b_q;
@@ -146,7 +150,7 @@ module arn_smx #(
       cmul_a_q <= cmul_out;
       cmul_b_q <= head.k_scale;
     end
-    if (cstate_q == C_KEY && cmul_out_valid) c_q <= cmul_out;
+    if (cstate_q == C_KEY && cmul_out_valid) c_q <= {HEADS{cmul_out}};
   end
 
   // Admit a beat when both output queues have room for what it makes
@@ -216,7 +220,7 @@ module arn_smx #(
         .rst_ni     (rst_ni),
         .in_valid_i (pop),
         .a_i        (head.score[h]),
-        .b_i        (c_q),
+        .b_i        (c_q[h]),
         .out_valid_o(x_valid[h]),
         .prod_o     (x[h])
     );
@@ -237,7 +241,8 @@ module arn_smx #(
   end
 
   // Queue probabilities. Each queue is split so that no part passes 4,096
-  // bits of flops.
+  // bits of flops. A beat passes an empty queue in its own cycle and is
+  // queued only when it is not taken there.
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
@@ -263,15 +268,41 @@ module arn_smx #(
   meta_t prob_meta;
   prob_side_t prob_side_in;
   prob_side_t prob_side_out;
+  prob_side_t prob_side_sel;
   logic [HEADS-1:0][31:0] prob_in;
   logic [HEADS-1:0][31:0] prob_out;
+  logic [HEADS-1:0][31:0] prob_sel;
   logic prob_push;
+  logic prob_queue_push;
+  logic prob_queue_valid;
+  logic prob_held_q;
+  (* keep *) logic [PROB_SEL_COPIES-1:0] prob_sel_q;
+  logic [CREDIT_W-1:0] prob_count;
   logic prob_side_ready;
   logic prob_data_ready;
   logic prob_data_valid;
 
   assign prob_meta = chain_meta_q[PROB_STAGE-1];
   assign prob_push = chain_valid_q[PROB_STAGE-1];
+  assign prob_queue_push = prob_push && (prob_held_q || !prob_ready_i);
+
+  // Keep a register that tells whether the queue holds a beat, so that the
+  // output select leaves a flip-flop and not the queue count. Each part of
+  // the port takes its select from a copy of its own.
+  logic prob_held_d;
+
+  assign prob_held_d = (prob_count > CREDIT_W'(1)) || (prob_count == CREDIT_W'(1) && !prob_ready_i)
+      || prob_queue_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prob_held_q <= 1'b0;
+      prob_sel_q  <= '0;
+    end else begin
+      prob_held_q <= prob_held_d;
+      prob_sel_q  <= {PROB_SEL_COPIES{prob_held_d}};
+    end
+  end
 
   always_comb begin
     prob_side_in.kind = prob_meta.kind;
@@ -284,8 +315,8 @@ module arn_smx #(
     prob_side_in.skip = !(prob_meta.kind == TK_TOKEN && prob_meta.live);
     prob_side_in.slot_last = prob_meta.slot_last;
     prob_side_in.heads = prob_meta.heads;
-    prob_side_in.rescale = (prob_meta.kind == TK_TOKEN) ? rescale : '0;
-    prob_in = (prob_meta.kind == TK_TOKEN) ? prob : '0;
+    prob_side_in.rescale = rescale;
+    prob_in = prob;
   end
 
   arn_fifo #(
@@ -295,13 +326,13 @@ module arn_smx #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (prob_push),
+      .in_valid_i (prob_queue_push),
       .in_ready_o (prob_side_ready),
       .in_data_i  (prob_side_in),
-      .out_valid_o(prob_valid_o),
+      .out_valid_o(prob_queue_valid),
       .out_ready_i(prob_ready_i),
       .out_data_o (prob_side_out),
-      .count_o    ()
+      .count_o    (prob_count)
   );
 
   logic [1:0] prob_half_ready;
@@ -315,7 +346,7 @@ module arn_smx #(
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (prob_push),
+        .in_valid_i (prob_queue_push),
         .in_ready_o (prob_half_ready[half]),
         .in_data_i  (prob_in[half*HALF_HEADS+:HALF_HEADS]),
         .out_valid_o(prob_half_valid[half]),
@@ -328,20 +359,28 @@ module arn_smx #(
   assign prob_data_ready = &prob_half_ready;
   assign prob_data_valid = &prob_half_valid;
 
+  assign prob_valid_o = prob_held_q || prob_push;
+  assign prob_side_sel = prob_sel_q[0] ? prob_side_out : prob_side_in;
+
+  for (genvar half = 0; half < 2; half++) begin : g_prob_sel
+    assign prob_sel[half*HALF_HEADS+:HALF_HEADS] = prob_sel_q[half+1]
+        ? prob_out[half*HALF_HEADS+:HALF_HEADS] : prob_in[half*HALF_HEADS+:HALF_HEADS];
+  end
+
   always_comb begin
     prob_o = '0;
-    prob_o.kind = prob_side_out.kind;
-    prob_o.job = prob_side_out.job;
-    prob_o.pass = prob_side_out.pass;
-    prob_o.status = prob_side_out.status;
-    prob_o.stg = prob_side_out.stg;
-    prob_o.fmt = prob_side_out.fmt;
-    prob_o.row = prob_side_out.row;
-    prob_o.skip = prob_side_out.skip;
-    prob_o.slot_last = prob_side_out.slot_last;
-    prob_o.heads = prob_side_out.heads;
-    prob_o.rescale = prob_side_out.rescale;
-    prob_o.prob = prob_out;
+    prob_o.kind = prob_side_sel.kind;
+    prob_o.job = prob_side_sel.job;
+    prob_o.pass = prob_side_sel.pass;
+    prob_o.status = prob_side_sel.status;
+    prob_o.stg = prob_side_sel.stg;
+    prob_o.fmt = prob_side_sel.fmt;
+    prob_o.row = prob_side_sel.row;
+    prob_o.skip = prob_side_sel.skip;
+    prob_o.slot_last = prob_side_sel.slot_last;
+    prob_o.heads = prob_side_sel.heads;
+    prob_o.rescale = prob_side_sel.rescale;
+    prob_o.prob = prob_sel;
   end
 
   assign prob_pop = prob_valid_o && prob_ready_i;
@@ -349,9 +388,17 @@ module arn_smx #(
   // Queue partials
   part_side_t part_side_in;
   part_side_t part_side_out;
+  part_side_t part_side_sel;
   logic [HEADS-1:0][31:0] part_sum_in;
   logic [HEADS-1:0][31:0] part_sum_out;
+  logic [HEADS-1:0][31:0] part_sum_sel;
   logic part_push;
+  logic part_queue_push;
+  logic part_queue_valid;
+  logic part_held_q;
+  (* keep *) logic [1:0] part_sel_q;
+  logic part_held_d;
+  logic [PART_CNT_W-1:0] part_count;
   logic part_side_ready;
   logic part_data_ready;
   logic part_data_valid;
@@ -361,6 +408,19 @@ module arn_smx #(
   assign part_push = chain_valid_q[PART_STAGE-1]
       && (chain_meta_q[PART_STAGE-1].kind == TK_END
       || (part_token && chain_meta_q[PART_STAGE-1].slot_last));
+  assign part_queue_push = part_push && (part_held_q || !part_ready_i);
+  assign part_held_d = (part_count > PART_CNT_W'(1)) || (part_count == PART_CNT_W'(1) && !part_ready_i)
+      || part_queue_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_held_q <= 1'b0;
+      part_sel_q  <= '0;
+    end else begin
+      part_held_q <= part_held_d;
+      part_sel_q  <= {2{part_held_d}};
+    end
+  end
 
   always_comb begin
     part_side_in.kind = chain_meta_q[PART_STAGE-1].kind;
@@ -378,13 +438,13 @@ module arn_smx #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (part_push),
+      .in_valid_i (part_queue_push),
       .in_ready_o (part_side_ready),
       .in_data_i  (part_side_in),
-      .out_valid_o(part_valid_o),
+      .out_valid_o(part_queue_valid),
       .out_ready_i(part_ready_i),
       .out_data_o (part_side_out),
-      .count_o    ()
+      .count_o    (part_count)
   );
 
   arn_fifo #(
@@ -394,7 +454,7 @@ module arn_smx #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (part_push),
+      .in_valid_i (part_queue_push),
       .in_ready_o (part_data_ready),
       .in_data_i  (part_sum_in),
       .out_valid_o(part_data_valid),
@@ -403,14 +463,18 @@ module arn_smx #(
       .count_o    ()
   );
 
+  assign part_valid_o  = part_held_q || part_push;
+  assign part_side_sel = part_sel_q[0] ? part_side_out : part_side_in;
+  assign part_sum_sel  = part_sel_q[1] ? part_sum_out : part_sum_in;
+
   always_comb begin
     part_o = '0;
-    part_o.kind = part_side_out.kind;
-    part_o.job = part_side_out.job;
-    part_o.pass = part_side_out.pass;
-    part_o.status = part_side_out.status;
-    part_o.max = part_side_out.max;
-    part_o.sum = part_sum_out;
+    part_o.kind = part_side_sel.kind;
+    part_o.job = part_side_sel.job;
+    part_o.pass = part_side_sel.pass;
+    part_o.status = part_side_sel.status;
+    part_o.max = part_side_sel.max;
+    part_o.sum = part_sum_sel;
   end
 
   assign part_pop = part_valid_o && part_ready_i;
@@ -418,13 +482,20 @@ module arn_smx #(
 `ifndef SYNTHESIS
   a_prob_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prob_push |-> prob_side_ready && prob_data_ready);
+      prob_queue_push |-> prob_side_ready && prob_data_ready);
   a_part_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      part_push |-> part_side_ready && part_data_ready);
+      part_queue_push |-> part_side_ready && part_data_ready);
   a_queues_lockstep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prob_valid_o == prob_data_valid && part_valid_o == part_data_valid);
+      prob_queue_valid == prob_data_valid && part_queue_valid == part_data_valid);
+  // The heads give zero probability and rescale for beats other than tokens
+  a_only_tokens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prob_push && prob_meta.kind != TK_TOKEN |-> prob == '0 && rescale == '0);
+  a_held_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prob_held_q == prob_queue_valid && part_held_q == part_queue_valid);
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prob_credit_q <= CREDIT_W'(PROB_DEPTH) && part_credit_q <= CREDIT_W'(PART_DEPTH));

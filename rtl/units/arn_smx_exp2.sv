@@ -1,22 +1,29 @@
 // exp2 by table and polynomial
 
-module arn_smx_exp2 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        in_valid_i,
-    // 2^(frac - shift), frac with 30 fraction bits
-    input  logic [ 7:0] shift_i,
-    input  logic [29:0] frac_i,
-    input  logic        zero_i,
-    input  logic        nan_i,
-    output logic        out_valid_o,
-    output logic [31:0] prob_o,
-    // The same value with 30 fraction bits
-    output logic [30:0] prob_fix_o
+module arn_smx_exp2 #(
+    parameter int unsigned SCALED_W = 34
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      in_valid_i,
+    // 2^(frac - shift), frac with 30 fraction bits. The bits below the top
+    // eight come scaled by ln 2, in two halves of the constant, each as two
+    // carry-save rows. The shift and the flags come a cycle after the
+    // fraction.
+    input  logic [ 7:0]               index_i,
+    input  logic [ 1:0][SCALED_W-1:0] low_rows_i,
+    input  logic [ 1:0][SCALED_W-1:0] high_rows_i,
+    input  logic [ 7:0]               shift_i,
+    input  logic                      zero_i,
+    input  logic                      nan_i,
+    // The probability seven cycles after the fraction, and the same value
+    // with 30 fraction bits
+    output logic                      out_valid_o,
+    output logic [31:0]               prob_o,
+    output logic [30:0]               prob_fix_o
 );
 
   localparam int unsigned STAGES = 7;
-  localparam logic [23:0] LN2 = 24'hB1_7218;
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
   localparam logic [7:0] SHIFT_MAX = 8'd126;
   // The table value has 27 fraction bits
@@ -36,33 +43,34 @@ module arn_smx_exp2 (
   assign out_valid_o = valid_q[STAGES-1];
 
   // Carry the shift and flags beside the data
-  logic [STAGES-3:0][7:0] shift_q;
-  logic [STAGES-3:0] zero_q;
-  logic [STAGES-3:0] nan_q;
+  localparam int unsigned SIDE_STAGES = 4;
+  logic [SIDE_STAGES-1:0][7:0] shift_q;
+  logic [SIDE_STAGES-1:0] zero_q;
+  logic [SIDE_STAGES-1:0] nan_q;
 
   always_ff @(posedge clk_i) begin
-    shift_q <= {shift_q[STAGES-4:0], shift_i};
-    zero_q  <= {zero_q[STAGES-4:0], zero_i || (shift_i > SHIFT_MAX)};
-    nan_q   <= {nan_q[STAGES-4:0], nan_i};
+    shift_q <= {shift_q[SIDE_STAGES-2:0], shift_i};
+    zero_q  <= {zero_q[SIDE_STAGES-2:0], zero_i || (shift_i > SHIFT_MAX)};
+    nan_q   <= {nan_q[SIDE_STAGES-2:0], nan_i};
   end
 
-  // Look up the top eight bits and scale the rest by ln 2, in two halves
+  // Look up the top eight bits and add the rows of the scaled rest
   logic [OP_W-1:0] table_value;
 
   arn_smx_exp2_rom u_rom (
-      .index_i(frac_i[29:22]),
+      .index_i(index_i),
       .value_o(table_value)
   );
 
   logic [OP_W-1:0] e1_table_q;
-  logic [33:0] e1_low_q;
-  logic [33:0] e1_high_q;
+  logic [SCALED_W-1:0] e1_low_q;
+  logic [SCALED_W-1:0] e1_high_q;
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       e1_table_q <= table_value;
-      e1_low_q   <= 34'(frac_i[21:0]) * 34'(LN2[11:0]);
-      e1_high_q  <= 34'(frac_i[21:0]) * 34'(LN2[23:12]);
+      e1_low_q   <= low_rows_i[0] + low_rows_i[1];
+      e1_high_q  <= high_rows_i[0] + high_rows_i[1];
     end
   end
 
@@ -90,7 +98,6 @@ module arn_smx_exp2 (
   // Evaluate d = u + u^2/2 with 27 fraction bits, so that 2^r = 1 + d
   localparam int unsigned D_W = 19;
   localparam int unsigned T_TOP_W = 20;
-  localparam int unsigned D_LOW_W = D_W / 2;
   logic [D_W-1:0] delta;
 
   assign delta = D_W'((41'(e2_u_q) + 41'(e2_square_q >> 5)) >> 13);
@@ -105,98 +112,190 @@ module arn_smx_exp2 (
     end
   end
 
-  // Multiply the top of the table value by d in two halves
+  // Multiply the top of the table value by d, reduced to two carry-save rows
   localparam int unsigned PART_W = T_TOP_W + D_W;
-  logic [OP_W-1:0] e4_table_q;
-  logic [PART_W-1:0] e4_low_q;
-  logic [PART_W-1:0] e4_high_q;
-  logic [T_TOP_W-1:0] table_top;
+  localparam int unsigned CSA_ROWS = 2;
+  localparam int unsigned CSA_LEVELS = 6;
 
-  assign table_top = e3_table_q[OP_W-1-:T_TOP_W];
+  function automatic int unsigned rows_after(int unsigned levels);
+    int unsigned rows;
+    rows = D_W;
+    for (int unsigned l = 0; l < levels; l++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  logic [T_TOP_W-1:0] table_top;
+  logic [D_W-1:0][PART_W-1:0] pp_rows;
+
+  always_comb begin
+    table_top = e3_table_q[OP_W-1-:T_TOP_W];
+    for (int j = 0; j < D_W; j++) begin
+      pp_rows[j] = e3_delta_q[j] ? (PART_W'(table_top) << j) : '0;
+    end
+  end
+
+  // Carries never leave the top bit, because the rows add up to the product
+  for (genvar l = 0; l < CSA_LEVELS; l++) begin : g_csa
+    localparam int unsigned N_IN = rows_after(l);
+    localparam int unsigned GROUPS = N_IN / 3;
+    localparam int unsigned REST = N_IN % 3;
+    localparam int unsigned N_OUT = 2 * GROUPS + REST;
+    logic [ N_IN-1:0][PART_W-1:0] in_rows;
+    logic [N_OUT-1:0][PART_W-1:0] out_rows;
+
+    if (l == 0) begin : g_first
+      assign in_rows = pp_rows;
+    end else begin : g_next
+      assign in_rows = g_csa[l-1].out_rows;
+    end
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [PART_W-1:0] a;
+      logic [PART_W-1:0] b;
+      logic [PART_W-1:0] c;
+      assign a = in_rows[3*g];
+      assign b = in_rows[3*g+1];
+      assign c = in_rows[3*g+2];
+      assign out_rows[2*g] = a ^ b ^ c;
+      assign out_rows[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+
+    for (genvar r = 0; r < REST; r++) begin : g_rest
+      assign out_rows[2*GROUPS+r] = in_rows[3*GROUPS+r];
+    end
+  end
+
+  if (rows_after(CSA_LEVELS) != CSA_ROWS) begin : g_bad_levels
+    $error("arn_smx_exp2: %0d rows after %0d levels", rows_after(CSA_LEVELS), CSA_LEVELS);
+  end
+
+  logic [OP_W-1:0] e4_table_q;
+  logic [CSA_ROWS-1:0][PART_W-1:0] e4_rows_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       e4_table_q <= e3_table_q;
-      e4_low_q   <= PART_W'(table_top) * PART_W'(e3_delta_q[D_LOW_W-1:0]);
-      e4_high_q  <= PART_W'(table_top) * PART_W'(e3_delta_q[D_W-1:D_LOW_W]);
+      e4_rows_q  <= g_csa[CSA_LEVELS-1].out_rows;
     end
   end
 
-  // Add table, low half and high half on a grid of 54 fraction bits
+  // Add table and product on a grid of 54 fraction bits. Below the table
+  // only the product rows add, so their low parts are added first and the
+  // rest is reduced to two rows beside them.
   localparam int unsigned TOP_SHIFT = OP_W - T_TOP_W;
-  logic [PROD_W-1:0] e5_prod_q;
+  localparam int unsigned TABLE_SHIFT = 27;
+  localparam int unsigned LOW_W = TABLE_SHIFT - TOP_SHIFT;
+  localparam int unsigned HIGH_W = PROD_W - TABLE_SHIFT;
+  logic [HIGH_W-1:0] high_a;
+  logic [HIGH_W-1:0] high_b;
+  logic [HIGH_W-1:0] high_c;
+  logic [LOW_W:0] e5_low_q;
+  logic [HIGH_W-1:0] e5_sum_q;
+  logic [HIGH_W-1:0] e5_carry_q;
+
+  always_comb begin
+    high_a = HIGH_W'(e4_table_q);
+    high_b = HIGH_W'(e4_rows_q[0] >> LOW_W);
+    high_c = HIGH_W'(e4_rows_q[1] >> LOW_W);
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      e5_prod_q <= (PROD_W'(e4_table_q) << 27) + (PROD_W'(e4_low_q) << TOP_SHIFT)
-          + (PROD_W'(e4_high_q) << (TOP_SHIFT + D_LOW_W));
+      e5_low_q   <= (LOW_W + 1)'(e4_rows_q[0][LOW_W-1:0]) + (LOW_W + 1)'(e4_rows_q[1][LOW_W-1:0]);
+      e5_sum_q   <= high_a ^ high_b ^ high_c;
+      e5_carry_q <= ((high_a & high_b) | (high_a & high_c) | (high_b & high_c)) << 1;
     end
   end
 
-  // Round to FP32, the result is always normal here
+  // Add the high parts, normalize and gather the rounding bits. The result
+  // is always normal here.
+  logic [PROD_W-1:0] prod;
   logic [23:0] sig;
   logic guard;
   logic sticky;
-  logic [24:0] sig_rounded;
   logic [7:0] exponent;
-  logic [31:0] rounded;
   logic [7:0] e5_shift;
 
-  assign e5_shift = shift_q[4];
+  assign e5_shift = shift_q[SIDE_STAGES-1];
 
   always_comb begin
-    if (e5_prod_q[PROD_W-1]) begin
-      sig = e5_prod_q[PROD_W-1-:24];
-      guard = e5_prod_q[PROD_W-25];
-      sticky = |e5_prod_q[PROD_W-26:0];
+    prod = {e5_sum_q + e5_carry_q + HIGH_W'(e5_low_q[LOW_W]), e5_low_q[LOW_W-1:0], TOP_SHIFT'(0)};
+    if (prod[PROD_W-1]) begin
+      sig = prod[PROD_W-1-:24];
+      guard = prod[PROD_W-25];
+      sticky = |prod[PROD_W-26:0];
       exponent = 8'd128 - e5_shift;
     end else begin
-      sig = e5_prod_q[PROD_W-2-:24];
-      guard = e5_prod_q[PROD_W-26];
-      sticky = |e5_prod_q[PROD_W-27:0];
+      sig = prod[PROD_W-2-:24];
+      guard = prod[PROD_W-26];
+      sticky = |prod[PROD_W-27:0];
       exponent = 8'd127 - e5_shift;
-    end
-    sig_rounded = {1'b0, sig} + 25'(guard && (sticky || sig[0]));
-    if (zero_q[4]) begin
-      rounded = '0;
-    end else if (sig_rounded[24]) begin
-      rounded = {1'b0, exponent + 8'd1, 23'b0};
-    end else begin
-      rounded = {1'b0, exponent, sig_rounded[22:0]};
     end
   end
 
-  logic [31:0] e6_prob_q;
+  // The shift to fixed point is taken here for both exponents that rounding
+  // can give
+  localparam int unsigned FIX_MAX = 30;
+  logic [23:0] e6_sig_q;
+  logic e6_up_q;
+  logic [7:0] e6_exp_q;
+  logic [7:0] e6_fix_shift_q;
+  logic e6_zero_q;
+  logic e6_nan_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
-      e6_prob_q <= nan_q[4] ? QNAN : rounded;
+      e6_sig_q       <= sig;
+      e6_up_q        <= guard && (sticky || sig[0]);
+      e6_exp_q       <= exponent;
+      e6_fix_shift_q <= 8'd127 - exponent;
+      e6_zero_q      <= zero_q[SIDE_STAGES-1];
+      e6_nan_q       <= nan_q[SIDE_STAGES-1];
     end
   end
 
-  // Convert to fixed point for the slot sums
-  logic [7:0] fix_shift;
+  // Round to FP32 and convert to fixed point for the slot sums
+  logic [24:0] sig_rounded;
+  logic [31:0] rounded;
+  logic [ 7:0] fix_shift;
+  logic [30:0] fix;
 
-  assign fix_shift = 8'd127 - e6_prob_q[30:23];
+  always_comb begin
+    sig_rounded = {1'b0, e6_sig_q} + 25'(e6_up_q);
+    fix_shift   = sig_rounded[24] ? e6_fix_shift_q - 8'd1 : e6_fix_shift_q;
+    if (e6_zero_q) begin
+      rounded = '0;
+    end else if (sig_rounded[24]) begin
+      rounded = {1'b0, e6_exp_q + 8'd1, 23'b0};
+    end else begin
+      rounded = {1'b0, e6_exp_q, sig_rounded[22:0]};
+    end
+    if (e6_zero_q || e6_nan_q || fix_shift > 8'(FIX_MAX)) begin
+      fix = '0;
+    end else begin
+      fix = {1'b1, rounded[22:0], 7'b0} >> fix_shift;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      prob_o <= e6_prob_q;
-      if (e6_prob_q[30:23] == 8'h00 || e6_prob_q[30:23] == 8'hFF || fix_shift > 8'd30) begin
-        prob_fix_o <= '0;
-      end else begin
-        prob_fix_o <= {1'b1, e6_prob_q[22:0], 7'b0} >> fix_shift;
-      end
+      prob_o     <= e6_nan_q ? QNAN : rounded;
+      prob_fix_o <= fix;
     end
   end
 
 `ifndef SYNTHESIS
   a_normalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[4] && !zero_q[4] |-> sig_rounded[24] || sig_rounded[23]);
+      valid_q[5] && !e6_zero_q |-> sig_rounded[24] || sig_rounded[23]);
   a_prob_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[5] && e6_prob_q != QNAN |-> e6_prob_q <= 32'h3F80_0000);
+      valid_q[6] && prob_o != QNAN |-> prob_o <= 32'h3F80_0000);
+  a_fix_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[6] && prob_fix_o != '0 |-> prob_fix_o == ({1'b1, prob_o[22:0], 7'b0} >> (8'd127 - prob_o[30:23])));
 `endif
 
 endmodule

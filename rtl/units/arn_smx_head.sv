@@ -28,6 +28,10 @@ module arn_smx_head (
   localparam int unsigned FLAG_STAGES = 10;
   localparam logic signed [15:0] MAX_NONE = 16'sh8000;
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
+  localparam logic [23:0] LN2 = 24'hB1_7218;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned REST_W = FRAC_W - INDEX_W;
+  localparam int unsigned SCALED_W = 34;
 
   // Carry beat flags
   logic [STAGES-1:0] valid_q;
@@ -126,38 +130,44 @@ module arn_smx_head (
     end
   end
 
+  // Scale the fraction below the table index by one half of ln 2, reduced
+  // to two carry-save rows that exp2 adds
+  function automatic logic [1:0][SCALED_W-1:0] scale_rows(logic [REST_W-1:0] rest,
+                                                          logic [11:0] factor);
+    logic [SCALED_W-1:0] sum;
+    logic [SCALED_W-1:0] carry;
+    logic [SCALED_W-1:0] row;
+    logic [SCALED_W-1:0] next_sum;
+    sum   = '0;
+    carry = '0;
+    for (int k = 0; k < $bits(factor); k++) begin
+      if (factor[k]) begin
+        row      = SCALED_W'(rest) << k;
+        next_sum = sum ^ carry ^ row;
+        carry    = ((sum & carry) | (sum & row) | (carry & row)) << 1;
+        sum      = next_sum;
+      end
+    end
+    return {carry, sum};
+  endfunction
+
   // Track the running maximum of the pass
   logic signed [15:0] max_q;
   logic has_max_q;
   logic signed [15:0] max_new;
   logic has_new;
-  logic [7:0] rise;
-  logic signed [16:0] rise_full;
   logic update;
-  logic signed [INT_W:0] y_int;
-  logic [7:0] shift;
+  logic rises;
+  logic at_max;
 
+  // A fraction is dropped where the floor reaches the new maximum, which only
+  // happens above the clamp. Both outcomes are compared beside the update.
   always_comb begin
-    update = valid_q[1] && kind_q[1] == TK_TOKEN && live_q[1] && !f2_nan_q;
-    max_new = max_q;
-    has_new = has_max_q;
-    rise = '0;
-    rise_full = 17'(f2_ceil_q) - 17'(max_q);
-    if (update && !has_max_q) begin
-      max_new = f2_ceil_q;
-      has_new = 1'b1;
-    end else if (update && f2_ceil_q > max_q) begin
-      max_new = f2_ceil_q;
-      rise = (rise_full > 17'sd255) ? 8'd255 : 8'(rise_full);
-    end
-    y_int = (INT_W + 1)'(f2_floor_q) - (INT_W + 1)'(max_new);
-    if (y_int >= 0) begin
-      shift = '0;
-    end else if (y_int < -19'sd255) begin
-      shift = 8'd255;
-    end else begin
-      shift = 8'(-y_int);
-    end
+    update  = valid_q[1] && kind_q[1] == TK_TOKEN && live_q[1] && !f2_nan_q;
+    rises   = update && (!has_max_q || f2_ceil_q > max_q);
+    max_new = rises ? f2_ceil_q : max_q;
+    has_new = rises || has_max_q;
+    at_max  = rises ? (f2_floor_q >= INT_W'(f2_ceil_q)) : (f2_floor_q >= INT_W'(max_q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,23 +183,74 @@ module arn_smx_head (
     end
   end
 
-  logic [7:0] mx_shift_q;
-  logic [FRAC_W-1:0] mx_frac_q;
+  // The distance to the maximum and the rise are taken a cycle later, off
+  // the loop that updates the maximum
+  logic signed [INT_W-1:0] mx_floor_q;
+  logic [INDEX_W-1:0] mx_index_q;
+  logic [1:0][SCALED_W-1:0] mx_low_rows_q;
+  logic [1:0][SCALED_W-1:0] mx_high_rows_q;
   logic mx_zero_q;
   logic mx_nan_q;
-  logic [7:0] mx_rise_q;
+  logic signed [15:0] mx_prev_q;
+  logic mx_prev_has_q;
   logic signed [15:0] mx_max_q;
   logic mx_has_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      mx_shift_q <= shift;
-      mx_frac_q  <= (y_int >= 0) ? '0 : f2_frac_q;
-      mx_zero_q  <= !(kind_q[1] == TK_TOKEN && live_q[1]);
-      mx_nan_q   <= f2_nan_q && kind_q[1] == TK_TOKEN && live_q[1];
-      mx_rise_q  <= rise;
-      mx_max_q   <= max_new;
-      mx_has_q   <= has_new;
+      mx_floor_q     <= f2_floor_q;
+      mx_index_q     <= at_max ? '0 : f2_frac_q[FRAC_W-1-:INDEX_W];
+      mx_low_rows_q  <= at_max ? '0 : scale_rows(f2_frac_q[REST_W-1:0], LN2[11:0]);
+      mx_high_rows_q <= at_max ? '0 : scale_rows(f2_frac_q[REST_W-1:0], LN2[23:12]);
+      mx_zero_q      <= !(kind_q[1] == TK_TOKEN && live_q[1]);
+      mx_nan_q       <= f2_nan_q && kind_q[1] == TK_TOKEN && live_q[1];
+      mx_prev_q      <= max_q;
+      mx_prev_has_q  <= has_max_q && kind_q[1] != TK_JOB_START;
+      mx_max_q       <= max_new;
+      mx_has_q       <= has_new;
+    end
+  end
+
+  logic signed [16:0] rise_full;
+  logic [7:0] rise;
+  logic signed [INT_W:0] y_int;
+  logic [7:0] shift;
+
+  always_comb begin
+    rise_full = 17'(mx_max_q) - 17'(mx_prev_q);
+    if (!mx_prev_has_q) begin
+      rise = '0;
+    end else if (rise_full > 17'sd255) begin
+      rise = 8'd255;
+    end else begin
+      rise = 8'(rise_full);
+    end
+    y_int = (INT_W + 1)'(mx_floor_q) - (INT_W + 1)'(mx_max_q);
+    if (y_int >= 0) begin
+      shift = '0;
+    end else if (y_int < -19'sd255) begin
+      shift = 8'd255;
+    end else begin
+      shift = 8'(-y_int);
+    end
+  end
+
+  // These reach exp2 a cycle after the fraction
+  logic [7:0] sh_shift_q;
+  logic sh_zero_q;
+  logic sh_nan_q;
+  logic [7:0] sh_rise_q;
+  logic signed [15:0] sh_max_q;
+  logic sh_has_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      sh_shift_q <= shift;
+      sh_zero_q  <= mx_zero_q;
+      sh_nan_q   <= mx_nan_q;
+      sh_rise_q  <= rise;
+      sh_max_q   <= mx_max_q;
+      sh_has_q   <= mx_has_q;
     end
   end
 
@@ -198,31 +259,35 @@ module arn_smx_head (
   logic [31:0] prob;
   logic [30:0] prob_fix;
 
-  arn_smx_exp2 u_exp2 (
+  arn_smx_exp2 #(
+      .SCALED_W(SCALED_W)
+  ) u_exp2 (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (valid_q[2]),
-      .shift_i    (mx_shift_q),
-      .frac_i     (mx_frac_q),
-      .zero_i     (mx_zero_q),
-      .nan_i      (mx_nan_q),
+      .index_i    (mx_index_q),
+      .low_rows_i (mx_low_rows_q),
+      .high_rows_i(mx_high_rows_q),
+      .shift_i    (sh_shift_q),
+      .zero_i     (sh_zero_q),
+      .nan_i      (sh_nan_q),
       .out_valid_o(exp_valid),
       .prob_o     (prob),
       .prob_fix_o (prob_fix)
   );
 
   // Carry rescale, maximum and NaN beside the exp2 stages
-  localparam int unsigned EXP_STAGES = 7;
+  localparam int unsigned EXP_STAGES = 6;
   logic [EXP_STAGES-1:0][7:0] rise_d_q;
   logic [EXP_STAGES-1:0][15:0] max_d_q;
   logic [EXP_STAGES-1:0] has_d_q;
   logic [EXP_STAGES-1:0] nan_d_q;
 
   always_ff @(posedge clk_i) begin
-    rise_d_q <= {rise_d_q[EXP_STAGES-2:0], mx_rise_q};
-    max_d_q  <= {max_d_q[EXP_STAGES-2:0], mx_max_q};
-    has_d_q  <= {has_d_q[EXP_STAGES-2:0], mx_has_q};
-    nan_d_q  <= {nan_d_q[EXP_STAGES-2:0], mx_nan_q};
+    rise_d_q <= {rise_d_q[EXP_STAGES-2:0], sh_rise_q};
+    max_d_q  <= {max_d_q[EXP_STAGES-2:0], sh_max_q};
+    has_d_q  <= {has_d_q[EXP_STAGES-2:0], sh_has_q};
+    nan_d_q  <= {nan_d_q[EXP_STAGES-2:0], sh_nan_q};
   end
 
   assign prob_o = prob;
@@ -290,13 +355,26 @@ module arn_smx_head (
     end
   end
 
+  // Add the halves, the upper one for both carries it can take
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  logic [LOW_W:0] total_low;
+  logic [HIGH_W-1:0] total_high;
+  logic [HIGH_W-1:0] total_high_up;
+
+  always_comb begin
+    total_low = (LOW_W + 1)'(s1_sum_q[LOW_W-1:0]) + (LOW_W + 1)'(s1_carry_q[LOW_W-1:0]);
+    total_high = s1_sum_q[SUM_W-1:LOW_W] + s1_carry_q[SUM_W-1:LOW_W];
+    total_high_up = s1_sum_q[SUM_W-1:LOW_W] + s1_carry_q[SUM_W-1:LOW_W] + HIGH_W'(1);
+  end
+
   logic [SUM_W-1:0] s2_total_q;
   logic s2_nan_q;
   logic [15:0] s2_max_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[10]) begin
-      s2_total_q <= s1_sum_q + s1_carry_q;
+      s2_total_q <= {total_low[LOW_W] ? total_high_up : total_high, total_low[LOW_W-1:0]};
       s2_nan_q   <= s1_nan_q;
       s2_max_q   <= s1_max_q;
     end
