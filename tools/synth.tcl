@@ -1,0 +1,40 @@
+# Synthesis of one module
+
+# Take top, output folder and constraints, then the sources
+lassign $argv top out_dir sdc_file
+set sources [lrange $argv 3 end]
+
+puts "synth: $top, [llength $sources] sources, results in $out_dir"
+file mkdir $out_dir
+set_thread_count $::env(SYN_THREADS)
+
+# Read cell libraries first, so their time unit holds, and macros last.
+# The library lists and settings come from the environment (SYN_*).
+foreach lib $::env(SYN_CELL_LIBS) {
+  read_liberty $lib
+}
+foreach lib $::env(SYN_MACRO_LIBS) {
+  read_liberty $lib
+}
+foreach pattern $::env(SYN_DONT_USE) {
+  set_dont_use -quiet $pattern
+}
+
+# Keep every register in its own polarity, as equivalence checking needs
+set_design_rules -same_polarity
+set_memory_limit $::env(SYN_MEMORY_MAX_BITS)
+read_rtl -top $top -ignore_assertions $sources
+set_reset_inputs rst_ni
+read_sdc $sdc_file
+
+puts "synth: building $top"
+synthesize -effort $::env(SYN_EFFORT)
+
+# Write the netlist and the reports
+write_netlist $out_dir/netlist.v
+report_results > $out_dir/results.txt
+report_estimate > $out_dir/estimate.txt
+report_checks -path_count 1 > $out_dir/worst_path.txt
+report_checks -path_count 1 -from [all_registers] -to [all_registers] > $out_dir/worst_register_path.txt
+report_cell_usage > $out_dir/cells.txt
+puts "synth: $top done"
