@@ -5,6 +5,7 @@ BUILD ?= build
 SEED ?= 1
 
 include tools/flow.mk
+include tools/synth.mk
 
 RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
@@ -23,7 +24,7 @@ SUITE_unit_qk_smx_PYPATH = $(CURDIR)/dv/unit/qk_smx:$(CURDIR)/dv
 SUITE_unit_qk_smx_SRC = -F $(CURDIR)/dv/unit/qk_smx/files.f
 
 SUITE_top_TOP = arn_tb_top
-SUITE_top_MODULES = test_main
+SUITE_top_MODULES = test_main,test_review
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 

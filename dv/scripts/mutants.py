@@ -56,6 +56,9 @@ TOP_TEST = "top:smoke"
 TOP_SMOKE = ("test_single_job_t0|test_page_boundaries|test_head_counts_adjacent|"
              "test_error_statuses|test_page_read_error|test_commit_between_jobs")
 
+# Watchdog scale for mutant runs; the baseline run shows the unmutated design passes with it
+WATCHDOG_SCALE = "0.2"
+
 # Shared floating-point helpers belong to the score array
 UNIT_ALIASES = {"fp": "qk"}
 
@@ -151,6 +154,8 @@ def run_one(row, build):
             shutil.copytree(src, work / item, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy(src, work / item)
+    if row["id"] == "baseline":
+        return run_test(row, work)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     # Follow the line if edits above it moved it
@@ -161,8 +166,13 @@ def run_one(row, build):
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return run_test(row, work)
+
+
+def run_test(row, work):
     suite, _, subset = row["test"].partition(":")
     env = dict(os.environ)
+    env["ARN_WATCHDOG_SCALE"] = WATCHDOG_SCALE
     if subset == "smoke":
         env["COCOTB_TEST_FILTER"] = TOP_SMOKE
     proc = subprocess.run(["make", "-s", "-C", str(work), f"sim-{suite}", "BUILD=build"],
@@ -197,6 +207,19 @@ def run(args):
             if line.strip() and not line.startswith("#"):
                 mid, _, reason = line.partition(" ")
                 waived[mid] = reason
+    # The unmutated tree must pass every test that the mutants run against
+    tests = sorted({r["test"] for r in todo})
+    baselines = [{"id": "baseline", "unit": "-", "file": "-", "line": "0", "operator": "none",
+                  "test": t, "old": "", "new": ""} for t in tests]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        base = list(pool.map(lambda r: run_one(dict(r, id="baseline"), build / f"base_{tests.index(r['test'])}"),
+                             baselines))
+    for row, result in base:
+        print(f"baseline {row['test']}: {'passes' if result == 'survived' else result}")
+        if result != "survived":
+            print("mutants: the unmutated design fails a mutant test, so no mutant result counts")
+            print("0 passed, 1 failed")
+            return 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, build), todo))
     killed = survived = 0

@@ -51,6 +51,7 @@ CTRL_ENABLE = 1 << 0
 CTRL_POOL_INIT = 1 << 1
 STATUS_POOL_READY = 1 << 0
 STATUS_INIT_BUSY = 1 << 1
+STATUS_COMMIT_BUSY = 1 << 2
 STATUS_IDLE = 1 << 3
 
 # Memory layout of the testbench
@@ -132,6 +133,7 @@ class Host:
         self.done = []
         self.accuracy = numerics.Accuracy()
         self.errors_seen = 0
+        self.confirmed = {}
 
     # Register access
     async def write_reg(self, address, value):
@@ -219,6 +221,24 @@ class Host:
         await self.expect_reg(base + 0x0, value, f"LAYER_CFG of layer {layer} read back")
         await self.expect_reg(base + 0x8, numerics.fp32_bits(config.sm_scale), f"LAYER_SM_SCALE of layer {layer} read back")
 
+    async def write_scale(self, layer, kv_head, k_scale, v_scale):
+        """Write one scale entry into the shadow bank and read it back."""
+        self.model.write_scale(layer, kv_head, k_scale, v_scale)
+        address = REG_SCALE_BASE + 8 * (layer * 16 + kv_head)
+        await self.write_reg(address, numerics.fp32_bits(k_scale))
+        await self.write_reg(address + 4, numerics.fp32_bits(v_scale))
+        await self.expect_reg(address, numerics.fp32_bits(k_scale), f"K_SCALE of ({layer}, {kv_head}) read back")
+        await self.expect_reg(address + 4, numerics.fp32_bits(v_scale), f"V_SCALE of ({layer}, {kv_head}) read back")
+
+    async def wait_commit_idle(self, limit=200):
+        """Wait until the shadow refresh after a flip is done, so shadow writes are taken."""
+        for _ in range(limit):
+            status = await self.read_reg(REG_STATUS)
+            if not status & STATUS_COMMIT_BUSY:
+                return
+            await ClockCycles(self.env.dut.clk_i, 10)
+        raise AssertionError(f"COMMIT_BUSY still set, STATUS 0x{status:x}")
+
     async def setup_ring(self, ring, weight=1):
         sq = SQ_AREA + ring * RING_AREA_STRIDE
         cq = CQ_AREA + ring * RING_AREA_STRIDE
@@ -281,6 +301,19 @@ class Host:
         tag = self.tag()
         expected.tag = tag
         return self.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected)
+
+    def post_rejected_commit(self, ring=0):
+        """Post a COMMIT whose shadow check must fail: no flip, and the model is left as it is."""
+        tag = self.tag()
+        expected = Expected(engine.ST_CONFIG_INVALID, engine.OP_COMMIT, epoch=self.model.epoch, tag=tag)
+        return self.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected, {"kind": "rejected commit"})
+
+    def post_control(self, opcode, seq, ring=0, arg=0, base=0, kind="control"):
+        """Post a control command whose outcome the test decides after its record arrives."""
+        tag = self.tag()
+        placeholder = Expected(engine.ST_OK, opcode, seq=seq, arg=arg, tag=tag)
+        job = {"kind": kind, "seq": seq, "length": arg}
+        return self.post(ring, descriptor(opcode, tag=tag, seq=seq, arg=arg, addrs=(base, 0, 0, 0)), placeholder, job)
 
     async def commit(self, ring=0):
         submission = self.post_commit(ring)
@@ -348,6 +381,9 @@ class Host:
         }
         if expected.status == engine.ST_OK:
             job["reference"], job["max_v"] = self.model.job_output(seq, layer, kv_head, pos, queries)
+            # Note the tail page while it is known, for a check made after the sequence has closed
+            if pos % engine.TOKENS_PER_PAGE:
+                job["page"] = self.model.sequences[seq].tables[(layer, kv_head)].pages[pos // engine.TOKENS_PER_PAGE]
         desc = descriptor(
             engine.OP_JOB,
             tag=tag,
@@ -503,8 +539,36 @@ class Host:
                 f"writes to it: {writes or 'none'}; still waiting for B: {pending or 'none'}"
             )
         assert lpage_low == lpage & 0x3FFF, f"seq {seq} table {key} entry {lpage} names logical page {lpage_low}"
+        self.swap_prediction(seq, key, lpage, page)
         self.model.bind_page(seq, key, lpage, page)
+        self.confirmed[(seq, key, lpage)] = page
         return page
+
+    def swap_prediction(self, seq, key, lpage, page):
+        """Give the engine's page to this entry when another table only holds it by prediction.
+
+        Allocations of jobs on different rings may be served in either order, so
+        two predicted IDs can come back swapped. The other entry takes this
+        entry's prediction and must match the engine when it is checked in turn.
+        """
+        table = self.model.sequences[seq].tables[key]
+        predicted = table.pages[lpage]
+        if predicted == page:
+            return
+        for other_seq, sequence in self.model.sequences.items():
+            for other_key, other_table in sequence.tables.items():
+                for other_lpage, other_page in other_table.pages.items():
+                    if other_page != page or (other_seq, other_key, other_lpage) == (seq, key, lpage):
+                        continue
+                    if self.confirmed.get((other_seq, other_key, other_lpage)) == page:
+                        return
+                    other_table.pages[other_lpage] = predicted
+                    table.pages[lpage] = page
+                    self.log.info(
+                        "page %d went to seq %d table %s page %d ahead of seq %d table %s page %d; predictions swapped",
+                        page, seq, key, lpage, other_seq, other_key, other_lpage,
+                    )
+                    return
 
     def read_back_tables(self, seq, length, history=None):
         """Learn the pages OPEN mapped, then write the prompt's K and V into them.
@@ -561,12 +625,19 @@ class Host:
         key = (job["layer"], job["kv_head"])
         pos = job["pos"]
         lpage = pos // engine.TOKENS_PER_PAGE
-        page = self.bind_entry(job["seq"], key, lpage)
+        sequence = self.model.sequences.get(job["seq"])
+        if sequence is not None and sequence.open:
+            page = self.bind_entry(job["seq"], key, lpage)
+        else:
+            page = job.get("page")
+            assert page is not None, f"{name}: sequence closed before the check and the tail page is not known"
         row = pos % engine.TOKENS_PER_PAGE
         k_row = self.page_address(page) + row * ROW_BYTES
         v_row = self.page_address(page) + (32 + row) * ROW_BYTES
         assert self.memory.read(k_row, ROW_BYTES) == numerics.bf16_bytes(job["key"]), f"{name}: K row not appended"
         assert self.memory.read(v_row, ROW_BYTES) == numerics.bf16_bytes(job["value"]), f"{name}: V row not appended"
+        # A job held behind a control command cannot read before that command's record
+        window_start = max(submission.doorbell_cycle, job.get("not_before", 0))
         for row_address, what in ((k_row, "K"), (v_row, "V")):
             b_cycle = None
             for port, low, high, aw_cycle, _, b_done, resp in self.memory.writes:
@@ -574,7 +645,7 @@ class Host:
                     b_cycle = b_done
             assert b_cycle is not None, f"{name}: no {what} append write seen"
             for ar_cycle, port, low, high in self.memory.ar_log:
-                if submission.doorbell_cycle <= ar_cycle < b_cycle and low < row_address + ROW_BYTES and row_address < high:
+                if window_start <= ar_cycle < b_cycle and low < row_address + ROW_BYTES and row_address < high:
                     raise AssertionError(
                         f"{name}: {port} read 0x{low:x}-0x{high:x} at cycle {ar_cycle} covers the {what} row "
                         f"of token {pos} before its B at cycle {b_cycle}"

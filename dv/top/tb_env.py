@@ -1,6 +1,7 @@
 """Clock, reset, memories and monitors around arn_tb_top."""
 
 import heapq
+import os
 import logging
 import random
 import warnings
@@ -55,10 +56,13 @@ class Latency:
 
 
 class PortSettings:
-    def __init__(self, rng, read_latency=(20, 20), write_latency=(20, 20), pause=0.0):
+    """Latency and pauses of one port; interleave mixes R beats of different bursts."""
+
+    def __init__(self, rng, read_latency=(20, 20), write_latency=(20, 20), pause=0.0, interleave=False):
         self.read_latency = Latency(rng, *read_latency)
         self.write_latency = Latency(rng, *write_latency)
         self.pause = pause
+        self.interleave = interleave
 
 
 class Scoreboard:
@@ -147,6 +151,8 @@ class TimedRamRead(AxiRamRead):
         self.last_due = {}
         self.wake = Event()
         self.sender = None
+        self.interleaved_beats = 0
+        self.bursts_sent = 0
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory.data)
         self.log.setLevel(logging.WARNING)
         stamp_handshakes(self.ar_channel)
@@ -203,7 +209,70 @@ class TimedRamRead(AxiRamRead):
             heapq.heappush(self.pending, (due, self.order, arid, data, resp, beats))
             self.wake.set()
 
+    async def _wait_due(self):
+        """Sleep until a new burst arrives or the earliest pending one is due."""
+        if not self.pending:
+            self.wake.clear()
+            await self.wake.wait()
+            return
+        wait = self.pending[0][0] - cycle()
+        if wait > 0:
+            self.wake.clear()
+            await First(ClockCycles(self.clock, wait), self.wake.wait())
+
+    async def _send_interleaved(self):
+        """Return one beat at a time, round robin over every burst that is due.
+
+        Bursts of one ARID stay in order and never interleave with each other.
+        The R queue holds one beat, so each beat is chosen in the cycle before
+        it is driven and a burst that falls due joins the rotation at once.
+        """
+        self.r_channel.queue_occupancy_limit = 1
+        active = []
+        turn = 0
+        previous = None
+        while True:
+            now = cycle()
+            busy = {burst["arid"] for burst in active}
+            held = []
+            while self.pending and self.pending[0][0] <= now:
+                item = heapq.heappop(self.pending)
+                _, _, arid, data, resp, beats = item
+                if arid in busy:
+                    held.append(item)
+                    continue
+                busy.add(arid)
+                active.append({"arid": arid, "data": data, "resp": resp, "beats": beats, "beat": 0})
+            for item in held:
+                heapq.heappush(self.pending, item)
+            if not active:
+                await self._wait_due()
+                continue
+
+            # Take the next burst in rotation and send one of its beats
+            turn %= len(active)
+            burst = active[turn]
+            if previous is not None and previous is not burst and previous["beat"] < previous["beats"]:
+                self.interleaved_beats += 1
+            beat = burst["beat"]
+            r = self.r_channel._transaction_obj()
+            r.rid = burst["arid"]
+            r.rdata = int.from_bytes(burst["data"][beat * self.lanes : (beat + 1) * self.lanes], "little")
+            r.rresp = burst["resp"]
+            r.rlast = int(beat == burst["beats"] - 1)
+            await self.r_channel.send(r)
+            burst["beat"] += 1
+            previous = burst
+            if burst["beat"] == burst["beats"]:
+                active.pop(turn)
+                self.bursts_sent += 1
+            else:
+                turn += 1
+
     async def _send_data(self):
+        if self.settings.interleave:
+            await self._send_interleaved()
+            return
         while True:
             if not self.pending:
                 self.wake.clear()
@@ -439,6 +508,8 @@ class Env:
 
     async def run(self, body, cycles, name):
         """Run a test body under the cycle watchdog."""
+        # Mutant runs tighten every watchdog; the unmutated design passes with it
+        cycles = max(2000, int(cycles * float(os.environ.get("ARN_WATCHDOG_SCALE", "1"))))
         try:
             await with_timeout(cocotb.start_soon(body), cycles * CLOCK_PS, "ps")
         except SimTimeoutError:
