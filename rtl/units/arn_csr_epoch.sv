@@ -59,6 +59,13 @@ module arn_csr_epoch (
   localparam int unsigned HEADS = 1 << KVH_W;
   localparam int unsigned SCALE_W = LAYER_W + KVH_W;
   localparam int unsigned SCALES = 1 << SCALE_W;
+
+  // Heads below a layer's KV head count
+  function automatic logic [HEADS-1:0] head_mask(input logic [4:0] kv_heads);
+    logic [HEADS:0] ones;
+    ones = (HEADS + 1)'(1) << kv_heads;
+    return HEADS'(ones - 1'b1);
+  endfunction
   localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
   localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
 
@@ -238,7 +245,10 @@ module arn_csr_epoch (
         if ((shadow_cfg[l].kind == KIND_LOCAL) && (20'(ring_need) > table_entries))
           shadow_bad = 1'b1;
         if (layer_shape(bank0_q[l]) != layer_shape(bank1_q[l])) shape_diff = 1'b1;
-        if ((shadow_cfg[l].fmt == FMT_FP8) && (scale_diff_q[l] != '0)) shape_diff = 1'b1;
+        if ((shadow_cfg[l].fmt == FMT_FP8) && ((scale_diff_q[l] & head_mask(
+                shadow_cfg[l].kv_heads
+            )) != '0))
+          shape_diff = 1'b1;
       end
     end
   end
