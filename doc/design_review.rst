@@ -10,7 +10,8 @@ interface specification. A second review of the plan settled five more cases
 (S1 to S5), which the interface specification states as rules.
 
 The last column names the test or run that covers each finding. Tests named there
-are in ``dv/top/test_main.py`` and run with ``make test``. Their current results are
+are in ``dv/top/test_main.py`` and ``dv/top/test_review.py`` and run with
+``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
 for.
@@ -117,8 +118,10 @@ First review
        times over.
      - Data error
      - FP8 subnormals are decoded exactly and BF16 subnormals are kept.
-     - Not written yet. The FP8 accuracy test waits for FP8. The score unit's own
-       testbench with subnormal operands is not written yet
+     - BF16 subnormal V and a late page whose scores exceed the running maximum
+       by about 2^7: ``test_numerics_corners``. Subnormal and FP8-decoded operands
+       in the score unit: the ``unit_qk_smx`` suite. The FP8 accuracy test at the
+       top level waits for FP8
    * - R11
      - A commit with nothing in flight copies about 68 Kbit of shadow before the
        flip, which delays the acknowledgement about 1,100 cycles against 256. The
@@ -135,8 +138,11 @@ First review
      - Timing closure fails
      - The loop either shifts or adds in a cycle, never both, and the value array
        stalls one token per shift.
-     - Not run yet. Needs synthesis and timing of the full design at 400 MHz, and
-       a top-level test that forces many rescales
+     - ``make synth`` of the whole top at the slow corner met 400 MHz by the
+       synthesis estimate, with the value array's product stage as the worst
+       path. It ran once, before the last pipelining of the score and softmax
+       paths. No layout of the value array has been run. A top-level test that
+       forces many rescales is not written yet
 
 Second review
 =============
@@ -158,7 +164,8 @@ Second review
      - ``K_SCALE`` and ``V_SCALE`` may change only while no sequence is open, else
        the commit completes with ``ST_CONFIG_INVALID``. The softmax scale may
        change at any time.
-     - Not written yet. Waits for FP8
+     - ``test_s1_scale_commit`` (an FP8 layer in the table, a sequence open, no
+       FP8 job, which waits for FP8)
    * - S2
      - The interconnect interleaves the R beats of two bursts with different ARIDs,
        as AXI allows. A landing path that expects each burst whole puts a beat of
@@ -166,8 +173,8 @@ Second review
      - Data corruption
      - Read data may interleave between IDs on every manager. The engine
        assembles each landing word by burst tag.
-     - Not written yet. Needs a memory model that interleaves R beats of
-       different IDs
+     - ``test_s2_interleaved_read_beats`` (KV ports) and
+       ``test_s2_interleaved_sys_beats`` (all three managers)
    * - S3
      - Sequence 5 has a job in flight. FORK of 5 on ring 0 passes its checks and
        waits for the drain, and CLOSE of 5 on ring 1 does the same, because the
@@ -178,7 +185,8 @@ Second review
      - A control command is held at its ring head, setting no flag, while its
        sequence (parent or child for FORK) has another control command in
        progress. It checks the sequence's state again before it starts.
-     - Not written yet. The CLOSE case can run on this release
+     - ``test_s3_two_closes`` and ``test_s3_two_opens`` cover the hold for two
+       commands of one sequence. The FORK case waits for FORK
    * - S4
      - A commit grows a window from ``R`` = 9 to 17 while an OPEN on another ring
        has reserved 9 pages per local table but has not completed. The grow counts

@@ -1332,9 +1332,12 @@ The check fails in these cases.
 * A BF16 layer exists while ``PAGE_16K`` is clear.
 * A local table would not fit in its block table, because 3 + ``R`` exceeds
   2^(``BT_TABLE_LOG2`` - 2).
-* A sequence is open and ``NUM_LAYERS``, or a layer's ``KIND``, ``FMT``, ``SINKS``,
-  ``KV_HEADS``, ``K_SCALE`` or ``V_SCALE``, would change. A sequence counts as open
-  from the dispatch of its OPEN or FORK until its CLOSE or ABORT completes.
+* A sequence is open and ``NUM_LAYERS``, or the ``KIND``, ``FMT``, ``SINKS`` or
+  ``KV_HEADS`` of a layer below ``NUM_LAYERS``, would change, or the ``K_SCALE`` or
+  ``V_SCALE`` of a head below ``KV_HEADS`` of such a layer in FP8 would change.
+  Scales of BF16 layers, of heads at or above ``KV_HEADS`` and of layers at or
+  above ``NUM_LAYERS`` do not count. A sequence counts as open from the dispatch
+  of its OPEN or FORK until its CLOSE or ABORT completes.
 
 The softmax scale may change at any time. ``K_SCALE`` and ``V_SCALE`` of FP8
 layers may change only while no sequence is open, because the stored pages were

@@ -166,7 +166,14 @@ class EngineModel:
         changed_shape = shape(self.shadow, self.shadow_num_layers) != shape(
             self.layers, self.num_layers
         )
-        if changed_shape and self.any_open():
+        # FP8 scales of heads in use stay fixed while a sequence is open
+        changed_scales = any(
+            self.shadow_scales.get((layer, head)) != self.scales.get((layer, head))
+            for layer in range(self.shadow_num_layers)
+            if self.shadow[layer].fmt == 1
+            for head in range(self.shadow[layer].kv_heads)
+        )
+        if (changed_shape or changed_scales) and self.any_open():
             return Expected(ST_CONFIG_INVALID, OP_COMMIT, epoch=self.epoch)
         self.layers = dict(self.shadow)
         self.num_layers = self.shadow_num_layers

@@ -305,7 +305,9 @@ class Host:
     def post_rejected_commit(self, ring=0):
         """Post a COMMIT whose shadow check must fail: no flip, and the model is left as it is."""
         tag = self.tag()
-        expected = Expected(engine.ST_CONFIG_INVALID, engine.OP_COMMIT, epoch=self.model.epoch, tag=tag)
+        expected = self.model.commit()
+        assert expected.status == engine.ST_CONFIG_INVALID, "the reference model takes a COMMIT the test expects refused"
+        expected.tag = tag
         return self.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected, {"kind": "rejected commit"})
 
     def post_control(self, opcode, seq, ring=0, arg=0, base=0, kind="control"):
