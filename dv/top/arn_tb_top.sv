@@ -131,23 +131,12 @@ module arn_tb_top (
     output logic irq_error
 );
 
-  // Hold the engine in reset until the testbench has applied reset once, so
-  // that a random start state is cleared before any assertion is checked
-  logic reset_seen;
-  logic dut_rst_n;
-
-  initial reset_seen = 1'b0;
-
-  always @(negedge rst_ni) reset_seen <= 1'b1;
-
-  assign dut_rst_n = rst_ni && reset_seen;
-
   // Engine with reduced pools
   arn_top #(
       .CFG(arn_pkg::CFG_SIM)
   ) u_top (
       .clk_i(clk_i),
-      .rst_ni(dut_rst_n),
+      .rst_ni(rst_ni),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awprot(s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
