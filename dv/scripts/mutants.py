@@ -53,7 +53,7 @@ UNIT_TESTS = {
 TOP_TEST = "top:smoke"
 
 # Short top-level set that mutants of units without a testbench of their own run against
-TOP_SMOKE = ("test_single_job_t0|test_page_boundaries|test_head_counts_adjacent|"
+TOP_SMOKE = ("test_reset_values|test_single_job_t0|test_page_boundaries|test_head_counts_adjacent|"
              "test_error_statuses|test_page_read_error|test_commit_between_jobs")
 
 # Watchdog scale for mutant runs; the baseline run shows the unmutated design passes with it
@@ -105,13 +105,14 @@ def shuf(items, count, seed):
 
 def draw(args):
     files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl" / "units").glob("arn_*.sv"))
-    pool = candidates(files)
+    rows = read_table()
+    drawn = {(r["file"], r["old"]) for r in rows} | {(r["file"], r["old"]) for r in read_removed()}
+    pool = [c for c in candidates(files) if (c[0], c[3].strip()) not in drawn]
     control = [c for c in pool if c[2] == "control"]
     data = [c for c in pool if c[2] == "data"]
     picked = shuf(control, args.count // 2, args.seed + "c") + \
         shuf(data, args.count - args.count // 2, args.seed + "d")
-    rows = read_table()
-    next_id = max((int(r["id"]) for r in rows), default=0) + 1
+    next_id = max((int(r["id"]) for r in rows + read_removed()), default=0) + 1
     for index, (path, number, kind, line) in enumerate(picked):
         usable = [(n, p, r) for n, p, r in OPERATORS if re.search(p, line.split("//")[0])]
         name, pattern, repl = usable[(next_id + index) % len(usable)]
@@ -125,6 +126,18 @@ def draw(args):
         })
     write_table(rows)
     print(f"mutants: {len(picked)} drawn, table has {len(rows)} rows")
+
+
+REMOVED = ROOT / "dv" / "mutants_removed.tsv"
+PROOFS = ROOT / "dv" / "mutant_proofs"
+
+
+def read_removed():
+    """Rows taken out of the table because they do not build, with the reason."""
+    if not REMOVED.exists():
+        return []
+    with REMOVED.open() as handle:
+        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
 
 
 def read_table():
@@ -166,7 +179,38 @@ def run_one(row, build):
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return run_test(row, work)
+    if not builds(work):
+        return row, "build error"
+    row, result = run_test(row, work)
+    if result == "survived" and (PROOFS / f"m{row['id']}.eqy").exists():
+        result = prove(row, work)
+    return row, result
+
+
+def prove(row, work):
+    """Prove a surviving mutant equivalent to the original with eqy."""
+    config = (PROOFS / f"m{row['id']}.eqy").read_text()
+    config = config.replace("{rtl}", str(ROOT / "rtl")).replace("{gold}", str(ROOT / row["file"]))
+    config = config.replace("{gate}", str((work / row["file"]).resolve()))
+    folder = work / "proof"
+    folder.mkdir()
+    (folder / "proof.eqy").write_text(config)
+    try:
+        proc = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, capture_output=True, text=True,
+                              timeout=900)
+    except subprocess.TimeoutExpired:
+        return "survived (proof timed out)"
+    if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
+        return "equivalent (proved)"
+    return "survived (proof failed)"
+
+
+def builds(work):
+    """A mutant counts only if the mutated design still passes the lint parser."""
+    rtl = work / "rtl"
+    files = [str(rtl / l) for listing in ("macros.f", "arn.f") for l in (rtl / listing).read_text().split()]
+    proc = subprocess.run(["slang", "--top", "arn_top", *files], capture_output=True, text=True)
+    return proc.returncode == 0
 
 
 def run_test(row, work):
@@ -228,7 +272,7 @@ def run(args):
         if result == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
             killed += 1
-        elif result == "killed":
+        elif result in ("killed", "equivalent (proved)"):
             killed += 1
         else:
             survived += 1

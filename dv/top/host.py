@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from cocotb.triggers import ClockCycles
 
+import cover
 from model import engine, numerics
 from model.engine import Expected
 from tb_env import cycle, ROW_BYTES
@@ -520,6 +521,7 @@ class Host:
                     assert table == bytes(len(table)), f"{name}: table ({layer}, {kv_head}) not cleared by CLOSE"
         if kind == "job":
             self.check_job(submission)
+        cover.sample(record, submission.job)
 
     def read_entry(self, seq, key, lpage):
         address = self.table_address(seq, *key) + 4 * lpage
@@ -667,3 +669,17 @@ class Host:
             return
         want = out_bytes if expect_written else 0
         assert written == want, f"{name}: {written} output bytes written, expected {want}"
+
+
+async def finish(env, host, rings=(0,)):
+    """End-of-test checks: idle engine, pool counters, conservation, accuracy, scoreboard."""
+    await host.check_idle(rings)
+    await host.check_pools("at the end")
+    mapped = host.model.mapped_pages()
+    assert len(mapped) + host.model.global_free == host.global_size, "global pages lost or duplicated in the model"
+    if host.accuracy.count:
+        env.log.info(host.accuracy.summary())
+        host.accuracy.check()
+    env.scoreboard.check()
+    cover.report(env.log)
+

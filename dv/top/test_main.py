@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, Combine, FallingEdge, RisingEdge
 
 import host as host_module
-from host import Host, ring_reg
+from host import Host, finish, ring_reg
 from model import engine, numerics
 from model.engine import LayerConfig
 from tb_env import Env, PortSettings, cycle
@@ -41,17 +41,6 @@ async def close_sequence(host, seq, ring=0):
     host.post_close(seq, ring)
     await host.doorbell(ring)
     await host.collect(ring, 1)
-
-
-async def finish(env, host, rings=(0,)):
-    await host.check_idle(rings)
-    await host.check_pools("at the end")
-    mapped = host.model.mapped_pages()
-    assert len(mapped) + host.model.global_free == host.global_size, "global pages lost or duplicated in the model"
-    if host.accuracy.count:
-        env.log.info(host.accuracy.summary())
-        host.accuracy.check()
-    env.scoreboard.check()
 
 
 @cocotb.test()

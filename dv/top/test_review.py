@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, gather
 
 import host as host_module
-from host import Host
+from host import Host, finish
 from model import engine
 from model.engine import Expected, LayerConfig
 from tb_env import Env, PortSettings, cycle
@@ -40,17 +40,6 @@ async def run_jobs(host, jobs, ring=0):
         host.post_job(seq, pos, heads=heads, layer=layer, ring=ring)
     await host.doorbell(ring)
     await host.collect(ring, len(jobs))
-
-
-async def finish(env, host, rings=(0,)):
-    await host.check_idle(rings)
-    await host.check_pools("at the end")
-    mapped = host.model.mapped_pages()
-    assert len(mapped) + host.model.global_free == host.global_size, "global pages lost or duplicated in the model"
-    if host.accuracy.count:
-        env.log.info(host.accuracy.summary())
-        host.accuracy.check()
-    env.scoreboard.check()
 
 
 async def collect_rings(host, counts):
