@@ -1,14 +1,14 @@
 # Equivalence of mutant 31 (the reset value of the read-half flag, which every read sets before use)
 
 [gold]
-read_slang -DSYNTHESIS {rtl}/pkg/arn_pkg.sv {rtl}/common/arn_fifo.sv {rtl}/common/arn_skid.sv {rtl}/common/arn_rr_arb.sv {rtl}/common/arn_ram_sp.sv {rtl}/common/arn_ram_1r1w.sv {rtl}/macros/fakeram7_256x256.sv {rtl}/macros/fakeram7_2048x39.sv {rtl}/macros/fakeram7_256x34.sv {rtl}/macros/fakeregfile_128x64.sv {rtl}/units/arn_csr_epoch.sv {gold} --top arn_csr
+read_slang -DSYNTHESIS {proofs}/macro_stubs.sv {rtl}/pkg/arn_pkg.sv {rtl}/common/arn_fifo.sv {rtl}/common/arn_skid.sv {rtl}/common/arn_rr_arb.sv {rtl}/common/arn_ram_sp.sv {rtl}/common/arn_ram_1r1w.sv {rtl}/units/arn_csr_epoch.sv {gold} --top arn_csr
 prep -flatten -top arn_csr
 memory_map
 opt -full
 opt_clean -purge
 
 [gate]
-read_slang -DSYNTHESIS {rtl}/pkg/arn_pkg.sv {rtl}/common/arn_fifo.sv {rtl}/common/arn_skid.sv {rtl}/common/arn_rr_arb.sv {rtl}/common/arn_ram_sp.sv {rtl}/common/arn_ram_1r1w.sv {rtl}/macros/fakeram7_256x256.sv {rtl}/macros/fakeram7_2048x39.sv {rtl}/macros/fakeram7_256x34.sv {rtl}/macros/fakeregfile_128x64.sv {rtl}/units/arn_csr_epoch.sv {gate} --top arn_csr
+read_slang -DSYNTHESIS {proofs}/macro_stubs.sv {rtl}/pkg/arn_pkg.sv {rtl}/common/arn_fifo.sv {rtl}/common/arn_skid.sv {rtl}/common/arn_rr_arb.sv {rtl}/common/arn_ram_sp.sv {rtl}/common/arn_ram_1r1w.sv {rtl}/units/arn_csr_epoch.sv {gate} --top arn_csr
 prep -flatten -top arn_csr
 memory_map
 opt -full

@@ -191,6 +191,7 @@ def prove(row, work):
     """Prove a surviving mutant equivalent to the original with eqy."""
     config = (PROOFS / f"m{row['id']}.eqy").read_text()
     config = config.replace("{rtl}", str(ROOT / "rtl")).replace("{gold}", str(ROOT / row["file"]))
+    config = config.replace("{proofs}", str(PROOFS))
     config = config.replace("{gate}", str((work / row["file"]).resolve()))
     folder = work / "proof"
     folder.mkdir()
