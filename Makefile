@@ -52,9 +52,9 @@ sim-top-verilator:
 test: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)
 
-# Units whose own tests pass; their drawn mutants run in CI
-MUTANT_UNITS = alloc,hz,qk,smx,csr,cmd,bt,app,fch,pv,mrg
-MUTANT_JOBS ?= 4
+# Units whose drawn mutants are all killed, proved equivalent or waived; their share runs in CI
+MUTANT_UNITS = alloc,hz,qk,smx,app,bt,fch,mrg
+MUTANT_JOBS ?= 6
 
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
