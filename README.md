@@ -69,8 +69,9 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
   512-entry translation cache, the append of the new token with the read gate,
   page reads on both KV ports with interleaved read beats, and in-order handoff to
   the compute pipeline
-- Error statuses for every case of the error table that this release can reach,
-  faulted sequences, the error log and the interrupts
+- Error statuses, faulted sequences, the error log and the interrupts, as the
+  error tests exercise them (read and write error responses, a sequence that is
+  not open, invalid block-table entries, bad parameters, RETRY)
 
 ### Specified, not yet built
 
@@ -135,7 +136,8 @@ before the last pipelining of the score and softmax paths, and met 400 MHz by th
 synthesis estimate with 40 ps to spare (2,954,389 cells). That estimate is not a
 sign-off figure. `make pnr PNR_UNIT=hz` and `PNR_UNIT=alloc` reached a routed
 layout with no router DRC violation and positive setup and hold slack at both
-corners. No other unit has been laid out, and no netlist has been checked for
+corners (alloc with six max-slew violations of at most 11.6 ps, which the check
+reports but does not fail on). No other unit has been laid out, and no netlist has been checked for
 equivalence yet.
 
 ## Running
