@@ -126,9 +126,11 @@ rows did not build and were moved to `dv/mutants_removed.tsv`, and two more
 were drawn in their place.
 
 Line and branch coverage of the RTL, from the top-level tests on Verilator
-(`make sim-top-verilator`, `test_main` only, run on this release before the last
-pipelining of the score and softmax paths): 91.9% of the line points and 94.0%
-of the branch points in `rtl/units` and `rtl/common`. Coverage is not yet a CI
+(`make sim-top-verilator`, `test_main` only, zero start): 91.6% of the line
+points and 94.0% of the branch points in `rtl/units` and `rtl/common`. In that
+run 24 of 26 tests passed: `test_latency_cold` failed as on the simulator, and
+`test_reset_values` hung under a change to the testbench wrapper that has since
+been taken back. Coverage is not yet a CI
 gate, and no exclusion has been written.
 
 `make synth` synthesizes the whole top at the ASAP7 slow corner. It ran once,
