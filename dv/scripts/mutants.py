@@ -198,7 +198,7 @@ def prove(row, work):
     (folder / "proof.eqy").write_text(config)
     try:
         proc = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, capture_output=True, text=True,
-                              timeout=900)
+                              timeout=2400)
     except subprocess.TimeoutExpired:
         return "survived (proof timed out)"
     if proc.returncode == 0 and "DONE (PASS" in proc.stdout:

@@ -116,11 +116,11 @@ gated.
 
 `make mutants` runs the drawn mutants of `dv/mutants.tsv` (deliberate test bugs,
 each applied to a copy of the tree) for the units listed in the Makefile's
-`MUTANT_UNITS`. Of the 30 rows, the 25 of `arn_alloc`, `arn_app`, `arn_bt`,
-`arn_mrg` and `arn_qk` run in CI: 20 are killed by their tests, three survive
-and are proved equivalent by eqy (`dv/mutant_proofs/`), and two survive and are
-waived with their reasons (`dv/mutant_waivers.txt`). The rows of `arn_csr`,
-`arn_cmd` and `arn_pv` are held out of CI because one mutant of each survives
+`MUTANT_UNITS`. Of the 30 rows, the 27 of `arn_alloc`, `arn_app`, `arn_bt`,
+`arn_cmd`, `arn_mrg` and `arn_qk` run in CI: 21 are killed by their tests, four
+survive and are proved equivalent by eqy (`dv/mutant_proofs/`), and two survive
+and are waived with their reasons (`dv/mutant_waivers.txt`). The rows of
+`arn_csr` and `arn_pv` are held out of CI because one mutant of each survives
 (see Known issues). `arn_hz`, `arn_fch` and `arn_smx` drew no row. Two drawn
 rows did not build and were moved to `dv/mutants_removed.tsv`, and two more
 were drawn in their place.
@@ -194,9 +194,9 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
 
 Mutants held out of CI:
 
-- Mutant 31 (`arn_csr`, the reset value of the read-half flag) and mutant 32
-  (`arn_cmd`, an extra turn of a per-ring loop) survive their tests and look
-  equivalent, but their equivalence proofs did not finish in the time given.
+- Mutant 31 (`arn_csr`, the reset value of the read-half flag) survives its
+  tests and looks equivalent, because every read sets the flag before it is
+  used, but its equivalence proof did not finish in the time given.
 - Mutant 16 (`arn_pv`, the FP8 hidden bit) survives because no top-level test
   can run an FP8 job until FP8 appends are built.
 
