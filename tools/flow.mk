@@ -24,3 +24,12 @@ endef
 # Elaboration check of the whole design
 ELAB_CMD = gatesyn lint --top arn_top --rules chip --no-latches \
 	$(foreach m,$(MACRO_MODELS),--ours $(m)) $(addprefix rtl/,$(shell cat rtl/arn.f))
+
+# The flow tools that CI needs on the machine
+FLOW_TOOLS = poppy gatesyn
+
+check-flow-tools:
+	@for tool in $(FLOW_TOOLS); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool $$tool"; exit 1; }; \
+	done
+	@echo "flow tools present: $(FLOW_TOOLS)"
