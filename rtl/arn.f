@@ -28,9 +28,9 @@ units/arn_fch_store.sv
 units/arn_fch_port.sv
 units/arn_fch.sv
 units/arn_fp_round.sv
+units/arn_fp_csa.sv
 units/arn_fp_mul.sv
 units/arn_qk_fp8.sv
-units/arn_qk_csa.sv
 units/arn_qk_dot.sv
 units/arn_qk.sv
 units/arn_smx_exp2_rom.sv

@@ -21,15 +21,6 @@ module arn_fp_mul (
   localparam int unsigned CSA_ROWS = 2;
   localparam int unsigned CSA_LEVELS = 7;
 
-  function automatic int unsigned rows_after(int unsigned levels);
-    int unsigned rows;
-    rows = SIG_W;
-    for (int unsigned l = 0; l < levels; l++) begin
-      rows = 2 * (rows / 3) + rows % 3;
-    end
-    return rows;
-  endfunction
-
   logic p1_valid_q;
   logic [CSA_ROWS-1:0][PROD_W-1:0] p1_rows_q;
   logic signed [11:0] p1_exp_q;
@@ -66,39 +57,17 @@ module arn_fp_mul (
   end
 
   // Carries never leave the top bit, because the rows add up to the product
-  for (genvar l = 0; l < CSA_LEVELS; l++) begin : g_csa
-    localparam int unsigned N_IN = rows_after(l);
-    localparam int unsigned GROUPS = N_IN / 3;
-    localparam int unsigned REST = N_IN % 3;
-    localparam int unsigned N_OUT = 2 * GROUPS + REST;
-    logic [ N_IN-1:0][PROD_W-1:0] in_rows;
-    logic [N_OUT-1:0][PROD_W-1:0] out_rows;
+  logic [CSA_ROWS-1:0][PROD_W-1:0] csa_rows;
 
-    if (l == 0) begin : g_first
-      assign in_rows = pp_rows;
-    end else begin : g_next
-      assign in_rows = g_csa[l-1].out_rows;
-    end
-
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      logic [PROD_W-1:0] a;
-      logic [PROD_W-1:0] b;
-      logic [PROD_W-1:0] c;
-      assign a = in_rows[3*g];
-      assign b = in_rows[3*g+1];
-      assign c = in_rows[3*g+2];
-      assign out_rows[2*g] = a ^ b ^ c;
-      assign out_rows[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
-    end
-
-    for (genvar r = 0; r < REST; r++) begin : g_rest
-      assign out_rows[2*GROUPS+r] = in_rows[3*GROUPS+r];
-    end
-  end
-
-  if (rows_after(CSA_LEVELS) != CSA_ROWS) begin : g_bad_levels
-    $error("arn_fp_mul: %0d rows after %0d levels", rows_after(CSA_LEVELS), CSA_LEVELS);
-  end
+  arn_fp_csa #(
+      .N     (SIG_W),
+      .W     (PROD_W),
+      .LEVELS(CSA_LEVELS),
+      .OUT   (CSA_ROWS)
+  ) u_csa (
+      .rows_i(pp_rows),
+      .rows_o(csa_rows)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,7 +79,7 @@ module arn_fp_mul (
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      p1_rows_q <= g_csa[CSA_LEVELS-1].out_rows;
+      p1_rows_q <= csa_rows;
       p1_exp_q  <= 12'(a_exp == 8'h00 ? 8'd1 : a_exp) + 12'(b_exp == 8'h00 ? 8'd1 : b_exp);
       p1_sign_q <= a_i[31] ^ b_i[31];
       p1_nan_q  <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);

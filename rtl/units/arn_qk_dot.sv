@@ -214,7 +214,7 @@ module arn_qk_dot #(
     t1_in[DIM] = SUM_W'(a_neg_q);
   end
 
-  arn_qk_csa #(
+  arn_fp_csa #(
       .N     (DIM + 1),
       .W     (SUM_W),
       .LEVELS(T1_LEVELS),
@@ -245,7 +245,7 @@ module arn_qk_dot #(
   logic [EXP_W-1:0] l1_max_q;
   logic l1_nan_q;
 
-  arn_qk_csa #(
+  arn_fp_csa #(
       .N     (T1_ROWS),
       .W     (SUM_W),
       .LEVELS(2),

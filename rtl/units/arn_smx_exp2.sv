@@ -117,15 +117,6 @@ module arn_smx_exp2 #(
   localparam int unsigned CSA_ROWS = 2;
   localparam int unsigned CSA_LEVELS = 6;
 
-  function automatic int unsigned rows_after(int unsigned levels);
-    int unsigned rows;
-    rows = D_W;
-    for (int unsigned l = 0; l < levels; l++) begin
-      rows = 2 * (rows / 3) + rows % 3;
-    end
-    return rows;
-  endfunction
-
   logic [T_TOP_W-1:0] table_top;
   logic [D_W-1:0][PART_W-1:0] pp_rows;
 
@@ -137,39 +128,17 @@ module arn_smx_exp2 #(
   end
 
   // Carries never leave the top bit, because the rows add up to the product
-  for (genvar l = 0; l < CSA_LEVELS; l++) begin : g_csa
-    localparam int unsigned N_IN = rows_after(l);
-    localparam int unsigned GROUPS = N_IN / 3;
-    localparam int unsigned REST = N_IN % 3;
-    localparam int unsigned N_OUT = 2 * GROUPS + REST;
-    logic [ N_IN-1:0][PART_W-1:0] in_rows;
-    logic [N_OUT-1:0][PART_W-1:0] out_rows;
+  logic [CSA_ROWS-1:0][PART_W-1:0] csa_rows;
 
-    if (l == 0) begin : g_first
-      assign in_rows = pp_rows;
-    end else begin : g_next
-      assign in_rows = g_csa[l-1].out_rows;
-    end
-
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      logic [PART_W-1:0] a;
-      logic [PART_W-1:0] b;
-      logic [PART_W-1:0] c;
-      assign a = in_rows[3*g];
-      assign b = in_rows[3*g+1];
-      assign c = in_rows[3*g+2];
-      assign out_rows[2*g] = a ^ b ^ c;
-      assign out_rows[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
-    end
-
-    for (genvar r = 0; r < REST; r++) begin : g_rest
-      assign out_rows[2*GROUPS+r] = in_rows[3*GROUPS+r];
-    end
-  end
-
-  if (rows_after(CSA_LEVELS) != CSA_ROWS) begin : g_bad_levels
-    $error("arn_smx_exp2: %0d rows after %0d levels", rows_after(CSA_LEVELS), CSA_LEVELS);
-  end
+  arn_fp_csa #(
+      .N     (D_W),
+      .W     (PART_W),
+      .LEVELS(CSA_LEVELS),
+      .OUT   (CSA_ROWS)
+  ) u_csa (
+      .rows_i(pp_rows),
+      .rows_o(csa_rows)
+  );
 
   logic [OP_W-1:0] e4_table_q;
   logic [CSA_ROWS-1:0][PART_W-1:0] e4_rows_q;
@@ -177,7 +146,7 @@ module arn_smx_exp2 #(
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       e4_table_q <= e3_table_q;
-      e4_rows_q  <= g_csa[CSA_LEVELS-1].out_rows;
+      e4_rows_q  <= csa_rows;
     end
   end
 

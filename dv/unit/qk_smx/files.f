@@ -7,9 +7,9 @@
 ../../../rtl/common/arn_skid.sv
 ../../../rtl/common/arn_ram_1r1w.sv
 ../../../rtl/units/arn_fp_round.sv
+../../../rtl/units/arn_fp_csa.sv
 ../../../rtl/units/arn_fp_mul.sv
 ../../../rtl/units/arn_qk_fp8.sv
-../../../rtl/units/arn_qk_csa.sv
 ../../../rtl/units/arn_qk_dot.sv
 ../../../rtl/units/arn_qk.sv
 ../../../rtl/units/arn_smx_exp2_rom.sv

@@ -1,6 +1,6 @@
 // Carry-save row reduction
 
-module arn_qk_csa #(
+module arn_fp_csa #(
     parameter int unsigned N = 128,
     parameter int unsigned W = 40,
     parameter int unsigned LEVELS = 7,
@@ -57,7 +57,7 @@ module arn_qk_csa #(
 
   // Check the row count chosen by the parent
   if (rows_after(LEVELS) != OUT) begin : g_bad_out
-    $error("arn_qk_csa: %0d rows after %0d levels, not %0d", rows_after(LEVELS), LEVELS, OUT);
+    $error("arn_fp_csa: %0d rows after %0d levels, not %0d", rows_after(LEVELS), LEVELS, OUT);
   end
 
 endmodule
