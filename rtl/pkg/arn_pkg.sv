@@ -305,6 +305,15 @@ package arn_pkg;
     snap_t snap;
   } snap_rsp_t;
 
+  // Pages a sequence needs in the active configuration, summed over its layers
+  typedef struct packed {
+    logic valid;
+    logic [RES_W-1:0] ring_pages;
+    logic [RES_W-1:0] global_heads;
+    logic [RES_W-1:0] sink_heads;
+    logic [RES_W-1:0] sink2_heads;
+  } seq_need_t;
+
   // Commit handshake
   typedef struct packed {
     logic [RING_W-1:0] ring;
@@ -396,6 +405,8 @@ package arn_pkg;
     logic [1:0] count;
     logic [PAGE_ID_W-1:0] page;
     logic [RES_W-1:0] amount;
+    logic from_hold;
+    logic [RES_W-1:0] hold_amount;
   } alloc_req_t;
 
   typedef struct packed {
@@ -431,6 +442,15 @@ package arn_pkg;
     logic [JOB_W-1:0] job;
     logic [STATUS_W-1:0] status;
   } app_sts_t;
+
+  // Block-table outcome of a job, once its entry writes are answered
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic [STATUS_W-1:0] status;
+    logic [31:0] pages_read;
+    logic [15:0] pages_new;
+    logic [15:0] pages_freed;
+  } bt_sts_t;
 
   // Copy-on-write reads through fch's arbiter
   typedef struct packed {
@@ -571,6 +591,7 @@ package arn_pkg;
     logic [SEQ_W-1:0] seq;
     logic [7:0] opcode;
     logic [STATUS_W-1:0] status;
+    logic rec_err;
   } cpl_done_t;
 
   // Sys client channels; the multiplexer adds IDs, size is always 16 B, bursts are INCR
