@@ -1003,7 +1003,9 @@ While a sequence is open only the engine writes its block tables, and you must n
 write them. You may read them, for example to find the pages that OPEN mapped so
 that you can fill them with KV data. Before OPEN, every entry of every table of
 the sequence must be 0. The engine leaves every entry 0 again when the sequence
-closes.
+closes. It keeps no copy of an entry across a CLOSE and the next OPEN of the same
+sequence, so what you write into the tables while the sequence is closed is read
+afresh.
 
 
 Normal operation
@@ -1127,9 +1129,16 @@ reads only the pages that hold attended keys, and only their live rows.
 A local job needs a new page when its token is the first of a page in its store.
 That is a sink page when ``t`` < ``S`` and ``t`` mod 32 = 0, and a ring page when
 ``t`` >= ``S`` and either ``t`` mod 32 = 0 or ``t`` = ``S``. A new ring page for
-logical page ``p`` goes to entry 3 + (``p`` mod ``R``). If that entry maps page
-``p`` - ``R``, whose tokens have all left the window, the engine releases that page
-before it takes the new one.
+logical page ``p`` goes to entry 3 + (``p`` mod ``R``). If that entry maps another
+logical page, the engine releases that page before it takes the new one. When the
+jobs of the table run in order that page is ``p`` - ``R``, whose tokens have all
+left the window. The job then writes the entry and sets ``NEWEST`` in the header to
+``p`` mod ``R``.
+
+A sink or window page whose entry is invalid, or whose ``LPAGE`` differs from the
+low 14 bits of its logical page, is left out of the job's page list and its keys
+are not attended. Only the page of position ``t``, when it is not new, must be
+mapped, and a job whose page of ``t`` is missing completes with ``ST_BT_INVALID``.
 
 Accuracy
 --------
@@ -1209,6 +1218,15 @@ faulted and shared flags are cleared.
 
 For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
 where ``R`` is the current one.
+
+CLOSE reads a local table from the header on, and clears every valid entry of
+entries 0 to 2 + max(``RING_LEN``, ``R``), where ``RING_LEN`` counts only when the
+header is valid. It reads a global table up to its first invalid entry. A read
+error on an entry does not stop the walk. The entry that could not be read is left
+as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
+walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
+``pages_freed`` counts the references that were removed. You must clear the entries
+that could not be read before you open the sequence again.
 
 ABORT
 -----
@@ -1588,6 +1606,10 @@ Errors
    * - Shadow write during ``COMMIT_BUSY``
      - none
      - The write is dropped
+
+A write error on a block-table entry that a job writes (its new entry, or the
+header when it maps a ring page) is reported in that job's record as
+``ST_WRITE_ERR``, unless the job has already failed otherwise.
 
 A sequence becomes faulted on any read or write error of one of its jobs. The
 record does not say which access failed, and a failed new K or V read or a failed
