@@ -196,8 +196,10 @@ class EngineModel:
         if current is not None and current.open:
             expected.status = ST_SEQ_STATE
             return expected
-        for layer in range(self.num_layers):
-            assert self.layers[layer].kind == 0, "model covers global layers only"
+        if any(self.layers[layer].kind == 1 for layer in range(self.num_layers)):
+            from model import local
+
+            return local.open_sequence(self, seq, base, length)
         pages_each = -(-length // TOKENS_PER_PAGE)
         if pages_each > self.table_entries and self.num_layers:
             expected.status = ST_BAD_PARAM
@@ -227,8 +229,8 @@ class EngineModel:
         predicted = table.pages[lpage]
         if predicted == page:
             return
-        assert self.global_pool.owns(page), f"page {page} is outside the global pool"
-        pool = self.global_pool
+        pool = self.global_pool if self.global_pool.owns(predicted) else self.local_pool
+        assert pool.owns(page), f"page {page} is outside the pool of predicted page {predicted}"
         del pool.count[predicted]
         pool.take(page)
         pool.stack.append(predicted)
@@ -239,6 +241,7 @@ class EngineModel:
         for sequence in self.sequences.values():
             for table in sequence.tables.values():
                 pages.extend(table.pages.values())
+                pages.extend(getattr(table, "sinks", {}).values())
         return pages
 
     def close(self, seq):
@@ -247,6 +250,10 @@ class EngineModel:
         if sequence is None or not sequence.open:
             expected.status = ST_SEQ_STATE
             return expected
+        if hasattr(sequence, "reserved"):
+            from model import local
+
+            return local.close_sequence(self, seq)
         removed = 0
         for table in sequence.tables.values():
             for page in table.pages.values():
@@ -271,6 +278,10 @@ class EngineModel:
             return ST_SEQ_NOT_OPEN, False
         if sequence.faulted:
             return ST_SEQ_FAULTED, False
+        if self.layers[layer].kind == 1:
+            from model import local
+
+            return local.job_status(self, sequence, layer, kv_head, pos)
         new_page = pos % TOKENS_PER_PAGE == 0
         if new_page and self.global_pool.free == 0:
             return ST_RETRY, False
@@ -288,6 +299,11 @@ class EngineModel:
         expected = Expected(status, OP_JOB, seq=seq, arg=pos, epoch=self.epoch, tag=tag)
         if status != ST_OK:
             return expected
+        if self.layers[layer].kind == 1:
+            from model import local
+
+            sequence = self.sequences[seq]
+            return local.run_job(self, sequence, layer, kv_head, pos, heads, expected, key_row, value_row)
         table = self.sequences[seq].tables[(layer, kv_head)]
         passes = 2 if heads > PASS_HEADS else 1
         expected.pages_read = (pos // TOKENS_PER_PAGE + 1) * passes
@@ -308,7 +324,11 @@ class EngineModel:
         table = sequence.tables[(layer, kv_head)]
         table.keys.pop(pos, None)
         table.values.pop(pos, None)
-        if pos % TOKENS_PER_PAGE == 0:
+        if self.layers[layer].kind == 1:
+            from model import local
+
+            local.unrun_job(self, sequence, layer, kv_head, pos)
+        elif pos % TOKENS_PER_PAGE == 0:
             page = table.pages.pop(pos // TOKENS_PER_PAGE)
             self.global_pool.decref(page)
         sequence.faulted = True
@@ -322,6 +342,10 @@ class EngineModel:
     def job_output(self, seq, layer, kv_head, pos, queries):
         """Expected output [heads][128] in float64 and the largest |V| attended."""
         table = self.sequences[seq].tables[(layer, kv_head)]
+        if self.layers[layer].kind == 1:
+            from model import local
+
+            return local.output(self, layer, kv_head, table, pos, queries)
         missing = [i for i in range(pos + 1) if i not in table.keys]
         assert not missing, f"model has no K/V for tokens {missing[:8]}"
         keys = np.stack([table.keys[i] for i in range(pos + 1)])
