@@ -7,6 +7,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 import cover
+import local_host
 from model import engine, numerics
 from model.engine import Expected
 from tb_env import cycle, ROW_BYTES
@@ -385,7 +386,9 @@ class Host:
         if expected.status == engine.ST_OK:
             job["reference"], job["max_v"] = self.model.job_output(seq, layer, kv_head, pos, queries)
             # Note the tail page while it is known, for a check made after the sequence has closed
-            if pos % engine.TOKENS_PER_PAGE:
+            if self.model.layers[layer].kind == 1:
+                local_host.note_job(self, job)
+            elif pos % engine.TOKENS_PER_PAGE:
                 job["page"] = self.model.sequences[seq].tables[(layer, kv_head)].pages[pos // engine.TOKENS_PER_PAGE]
         desc = descriptor(
             engine.OP_JOB,
@@ -507,7 +510,7 @@ class Host:
                 want = 1 << 31 | submission.ring << 24 | (record.seq & 0xFF) << 16 | record.opcode << 8 | record.status
                 assert log0 == want, f"{name}: ERR_LOG0 0x{log0:08x}, expected 0x{want:08x}"
                 assert log1 == submission.tag, f"{name}: ERR_LOG1 0x{log1:x}, expected the tag 0x{submission.tag:x}"
-        if expected.opcode not in (engine.OP_JOB, engine.OP_OPEN, engine.OP_CLOSE):
+        if expected.opcode not in (engine.OP_JOB, engine.OP_OPEN, engine.OP_CLOSE, engine.OP_ABORT):
             counts = (record.pages_read, record.pages_new, record.pages_freed)
             assert counts == (0, 0, 0), f"{name}: page counts {counts} on a record that carries none"
         kind = submission.job.get("kind")
@@ -582,6 +585,9 @@ class Host:
         sequence = self.model.sequences[seq]
         pages_each = -(-length // engine.TOKENS_PER_PAGE)
         for key in sequence.tables:
+            if hasattr(sequence.tables[key], "sinks"):
+                local_host.read_back_table(self, seq, key, length, history)
+                continue
             for lpage in range(pages_each):
                 self.bind_entry(seq, key, lpage)
             entry = self.read_entry(seq, key, pages_each)
@@ -630,7 +636,11 @@ class Host:
         pos = job["pos"]
         lpage = pos // engine.TOKENS_PER_PAGE
         sequence = self.model.sequences.get(job["seq"])
-        if sequence is not None and sequence.open:
+        if job.get("local"):
+            page = local_host.job_page(self, job)
+            if page is None:
+                return
+        elif sequence is not None and sequence.open:
             page = self.bind_entry(job["seq"], key, lpage)
         else:
             page = job.get("page")
@@ -676,7 +686,9 @@ async def finish(env, host, rings=(0,)):
     await host.check_idle(rings)
     await host.check_pools("at the end")
     mapped = host.model.mapped_pages()
-    assert len(mapped) + host.model.global_free == host.global_size, "global pages lost or duplicated in the model"
+    in_global = [page for page in mapped if host.model.global_pool.owns(page)]
+    assert len(in_global) + host.model.global_free == host.global_size, "global pages lost or duplicated in the model"
+    assert len(mapped) - len(in_global) + host.model.local_free == host.local_size, "local pages lost or duplicated in the model"
     if host.accuracy.count:
         env.log.info(host.accuracy.summary())
         host.accuracy.check()
