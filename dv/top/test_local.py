@@ -1,0 +1,557 @@
+"""Top-level tests of local layers, reservations, ABORT and the ring halt."""
+
+import random
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge, gather
+
+import host as host_module
+import local_host
+from host import Host, finish, ring_reg
+from model import engine, local
+from model.engine import Expected, LayerConfig
+from page_monitor import PageMonitor
+from tb_env import Env, PortSettings, cycle
+
+SM_SCALE = 1.0 / np.sqrt(128.0)
+GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
+
+
+def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE):
+    return LayerConfig(kind=1, fmt=0, kv_heads=kv_heads, sinks=sinks, window=window, sm_scale=sm_scale)
+
+
+def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause=(0.0, 0.0)):
+    rng = random.Random(seed)
+    sys_settings = PortSettings(rng, sys[0], sys[1], pause[0])
+    kv_settings = PortSettings(rng, kv[0], kv[1], pause[1])
+    return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
+
+
+async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,)):
+    await env.reset()
+    host = Host(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed)
+    await host.configure(layers)
+    for ring in rings:
+        if ring:
+            await host.setup_ring(ring)
+    env.log.info(
+        "configured %d layers, pools %d global and %d local, reservation %d pages per sequence",
+        len(layers), global_size, local_size, local.reservation(host.model),
+    )
+    return host
+
+
+async def open_sequence(host, seq, length, ring=0):
+    submission = host.post_open(seq, length, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+    return submission
+
+
+async def close_sequence(host, seq, ring=0):
+    submission = host.post_close(seq, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+    return submission
+
+
+async def run_jobs(host, jobs, ring=0):
+    for seq, pos, heads, layer, kv_head in jobs:
+        host.post_job(seq, pos, heads=heads, layer=layer, kv_head=kv_head, ring=ring)
+    await host.doorbell(ring)
+    return await host.collect(ring, len(jobs))
+
+
+def local_tables(host, seq):
+    sequence = host.model.sequences[seq]
+    return [key for key, table in sequence.tables.items() if hasattr(table, "sinks")]
+
+
+async def check_tables(host, seqs, what):
+    for seq in seqs:
+        for key in local_tables(host, seq):
+            local_host.check_table(host, seq, key, what)
+    await host.check_pools(what)
+
+
+async def wait_for_kv_read(env, since, limit=5_000):
+    for _ in range(limit // 10):
+        if any(ar_cycle >= since and port.startswith("kv") for ar_cycle, port, _, _ in env.memory.ar_log):
+            return cycle()
+        await ClockCycles(env.dut.clk_i, 10)
+    raise AssertionError(f"no KV read within {limit} cycles of cycle {since}")
+
+
+def steps(seq, first, last, tables, heads=lambda pos: 1 + pos % 8):
+    return [(seq, pos, heads(pos), layer, kv_head) for pos in range(first, last) for layer, kv_head in tables]
+
+
+@cocotb.test()
+async def test_local_model_examples(dut):
+    """The model's key ranges and page lists against the worked examples of the specification."""
+    for sinks, window, pos, keys, pages in local.example_keys():
+        got = local.attended_keys(pos, sinks, window)
+        assert got == keys, f"S={sinks} W={window} t={pos}: model attends {got[:6]}..., specification {keys[:6]}..."
+        table = local.LocalTable(ring_len=local.ring_length(window), sink_count=sinks, window=window)
+        for lpage in range(64):
+            table.sinks[lpage] = lpage
+        for lpage in range(64):
+            table.pages[lpage] = lpage
+        sink_pages, ring_pages = local.pages_attended(table, pos)
+        listed = [("sink", p) for p in sink_pages] + [("ring", p) for p in ring_pages]
+        assert listed == pages, f"S={sinks} W={window} t={pos}: model reads {listed}, specification {pages}"
+        dut._log.info("S=%d W=%d t=%d: %d keys on %d pages, as specified", sinks, window, pos, len(keys), len(pages))
+
+    # Ring lengths and reservations at the window limits
+    assert [local.ring_length(w) for w in (1, 32, 33, 1024, 32768)] == [2, 2, 3, 33, 1025]
+    model = engine.EngineModel(64, 1024, table_entries=2048)
+    model.write_layer(0, local_layer(4, 32768))
+    model.write_layer(1, local_layer(0, 1024, kv_heads=3))
+    model.write_num_layers(2)
+    model.commit()
+    assert local.reservation(model) == 1025 + 3 * 33
+    refused = model.open(1, 0, 0)
+    assert refused.status == engine.ST_RETRY and model.local_committed == 0, "an OPEN past the committed limit was taken"
+
+
+@cocotb.test()
+async def test_local_positions(dut):
+    """Decode from t = 0 in local layers with S = 4, 0, 32 and 64: below S, inside S + W and past it."""
+    env = make_env(dut, 41)
+    layers = [local_layer(4, 32), local_layer(0, 64), local_layer(32, 32), local_layer(64, 1024), GLOBAL_LAYER]
+
+    async def body():
+        host = await start(env, 41, layers, global_size=64, local_size=128)
+        monitor = PageMonitor(env, host)
+        await open_sequence(host, 1, 0)
+        await check_tables(host, [1], "after OPEN")
+        tables = [(layer, 0) for layer in range(len(layers))]
+        for first in range(0, 72, 8):
+            env.log.info("positions %d to %d in all five layers", first, first + 7)
+            await run_jobs(host, steps(1, first, first + 8, tables, heads=lambda pos: 1 + pos % 12))
+            await check_tables(host, [1], f"after t={first + 7}")
+            monitor.absorb()
+        await close_sequence(host, 1)
+        monitor.check()
+        await finish(env, host)
+
+    await env.run(body(), 400_000, "test_local_positions")
+
+
+@cocotb.test()
+async def test_local_long_history(dut):
+    """OPEN with long histories: window starts on and off a page boundary, W = 1,024, slides in both rings."""
+    env = make_env(dut, 42)
+    layers = [local_layer(0, 64), local_layer(4, 1024), GLOBAL_LAYER]
+
+    async def body():
+        host = await start(env, 42, layers, global_size=128, local_size=160)
+        monitor = PageMonitor(env, host)
+        tables = [(0, 0), (1, 0), (2, 0)]
+
+        # Window of 64 from a page boundary (t = 95) and from mid-page (t = 100)
+        await open_sequence(host, 2, 95)
+        await check_tables(host, [2], "after OPEN of 95 tokens")
+        await run_jobs(host, steps(2, 95, 101, tables, heads=lambda pos: 8))
+        await check_tables(host, [2], "after t=100")
+
+        # The specification's example of W = 1,024, then a slide in both rings at t = 1,152
+        await open_sequence(host, 3, 1100)
+        await run_jobs(host, steps(3, 1100, 1102, tables[:2], heads=lambda pos: 4))
+        await close_sequence(host, 3)
+        await open_sequence(host, 4, 1150)
+        await check_tables(host, [4], "after OPEN of 1150 tokens")
+        slide = await run_jobs(host, steps(4, 1150, 1154, tables[:2], heads=lambda pos: 16))
+        freed = [s.record.pages_freed for s in slide if s.job["pos"] == 1152]
+        assert freed == [1, 1], f"jobs at t=1152 released {freed} ring pages, expected one in each table"
+        await check_tables(host, [2, 4], "after the slide")
+        monitor.absorb()
+        for seq in (2, 4):
+            await close_sequence(host, seq)
+        monitor.check()
+        await finish(env, host)
+
+    await env.run(body(), 400_000, "test_local_long_history")
+
+
+@cocotb.test()
+async def test_local_window_limits(dut):
+    """A reservation that fills the committed limit exactly, and W = 32,768, which the simulation pool cannot hold."""
+    env = make_env(dut, 43)
+    wide = local_layer(4, 32 * 959)
+
+    async def body():
+        host = await start(env, 43, [wide], global_size=64, local_size=1024, bt_log2=13)
+        capacity = 1024 - local.HZ_ENTRIES
+        assert local.reservation(host.model) == capacity
+
+        # One sequence takes every committable page, a second is refused
+        await open_sequence(host, 5, 2000)
+        await host.check_pools("after an OPEN that commits the whole pool")
+        refused = await open_sequence(host, 6, 0)
+        assert refused.record.status == engine.ST_RETRY
+        await host.check_pools("after the refused OPEN")
+        await check_tables(host, [5], "after OPEN of 2000 tokens")
+        await run_jobs(host, steps(5, 2000, 2002, [(0, 0)], heads=lambda pos: 8))
+        await close_sequence(host, 5)
+
+        # W = 32,768 commits, but its reservation of 1,025 pages never fits
+        await host.wait_commit_idle()
+        await host.write_layer(0, local_layer(4, 32768))
+        await host.commit()
+        refused = await open_sequence(host, 7, 100)
+        assert refused.record.status == engine.ST_RETRY
+        await host.check_pools("after OPEN with W = 32,768")
+        assert host.memory.read(host.bt_base(7), 1 << host.bt_log2) == bytes(1 << host.bt_log2), "refused OPEN wrote its table"
+        await run_jobs(host, [(7, 100, 1, 0, 0)])
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_local_window_limits")
+
+
+@cocotb.test()
+async def test_local_reservation_retry(dut):
+    """ST_RETRY when the reservation or the global pool is short, with nothing changed, then success after CLOSE."""
+    env = make_env(dut, 44)
+    layers = [local_layer(4, 64, kv_heads=2), GLOBAL_LAYER]
+
+    async def body():
+        host = await start(env, 44, layers, global_size=16, local_size=local.HZ_ENTRIES + 6, rings=(0, 1))
+        await open_sequence(host, 10, 40)
+        await host.check_pools("after the first OPEN")
+
+        # The reservation is full: OPEN on ring 1 retries and changes nothing
+        refused = await open_sequence(host, 11, 0, ring=1)
+        assert refused.record.status == engine.ST_RETRY
+        await host.check_pools("after the refused OPEN")
+        blank = bytes(host_module.BT_SEQ_STRIDE)
+        assert host.memory.read(host.bt_base(11), len(blank)) == blank, "the refused OPEN wrote a table"
+        await run_jobs(host, [(11, 0, 1, 0, 0)], ring=1)
+
+        # Ring pages of the open sequence slide without ever waiting for a page
+        for first in range(40, 100, 12):
+            await run_jobs(host, steps(10, first, first + 12, [(0, 0), (0, 1)], heads=lambda pos: 2))
+        await check_tables(host, [10], "after the slide")
+
+        # Close and retry on ring 1
+        await close_sequence(host, 10)
+        opened = await open_sequence(host, 11, 33, ring=1)
+        assert opened.record.status == engine.ST_OK
+        await run_jobs(host, [(11, 33, 3, 0, 1), (11, 33, 3, 1, 0)], ring=1)
+
+        # The global pool is short for a long history: RETRY without taking the reservation
+        host.post_close(11, ring=1)
+        await host.doorbell(1)
+        await host.collect(1, 1)
+        refused = await open_sequence(host, 12, 500)
+        assert refused.record.status == engine.ST_RETRY
+        await host.check_pools("after OPEN short of global pages")
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_local_reservation_retry")
+
+
+@cocotb.test()
+async def test_local_four_rings(dut):
+    """Local and global sequences interleaved on all four rings, with pauses on every channel."""
+    env = make_env(dut, 45, sys=((30, 120), (30, 120)), kv=((30, 120), (30, 120)), pause=(0.1, 0.1))
+    layers = [local_layer(4, 32), GLOBAL_LAYER, local_layer(0, 64, kv_heads=2)]
+
+    async def body():
+        host = await start(env, 45, layers, global_size=96, local_size=128, rings=(0, 1, 2, 3))
+        monitor = PageMonitor(env, host)
+        lengths = {20: 0, 21: 30, 22: 63, 23: 64, 24: 95, 25: 5, 26: 128, 27: 33}
+        for seq, length in lengths.items():
+            await open_sequence(host, seq, length, ring=seq % 4)
+        await check_tables(host, list(lengths), "after the OPENs")
+        tables = [(0, 0), (1, 0), (2, 0), (2, 1)]
+        for batch in range(3):
+            counts = {}
+            for seq, length in lengths.items():
+                ring = seq % 4
+                first = length + 3 * batch
+                for job in steps(seq, first, first + 3, tables, heads=lambda pos: 1 + (pos * 5) % 16):
+                    host.post_job(job[0], job[1], heads=job[2], layer=job[3], kv_head=job[4], ring=ring)
+                    counts[ring] = counts.get(ring, 0) + 1
+            for ring in counts:
+                await host.doorbell(ring)
+            await gather(*(host.collect(ring, count) for ring, count in counts.items()))
+            await check_tables(host, list(lengths), f"after batch {batch}")
+            monitor.absorb()
+        for seq in lengths:
+            await close_sequence(host, seq, ring=seq % 4)
+        monitor.check()
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 500_000, "test_local_four_rings")
+
+
+@cocotb.test()
+async def test_local_slide_reuse(dut):
+    """Windows sliding under traffic on a small local pool, slow reads; no page reused while a read is in flight."""
+    env = make_env(dut, 46, sys=((40, 120), (40, 120)), kv=((100, 400), (40, 120)))
+    layers = [local_layer(0, 32, kv_heads=2), local_layer(4, 40)]
+
+    async def body():
+        host = await start(env, 46, layers, global_size=32, local_size=local.HZ_ENTRIES + 28, rings=(0, 1))
+        monitor = PageMonitor(env, host)
+        seqs = {30: 0, 31: 1, 32: 0, 33: 1}
+        for seq in seqs:
+            await open_sequence(host, seq, 58)
+        tables = [(0, 0), (0, 1), (1, 0)]
+        for first in range(58, 102, 4):
+            counts = {}
+            for seq, ring in seqs.items():
+                for job in steps(seq, first, first + 4, tables, heads=lambda pos: 1 + pos % 9):
+                    host.post_job(job[0], job[1], heads=job[2], layer=job[3], kv_head=job[4], ring=ring)
+                    counts[ring] = counts.get(ring, 0) + 1
+            for ring in counts:
+                await host.doorbell(ring)
+            await gather(*(host.collect(ring, count) for ring, count in counts.items()))
+            await check_tables(host, list(seqs), f"after t={first + 3}")
+            monitor.absorb()
+        for seq in seqs:
+            await close_sequence(host, seq)
+        checked = monitor.check()
+        assert checked > 0, "the page monitor saw no read"
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 600_000, "test_local_slide_reuse")
+
+
+def abort_outcome(submissions, closer):
+    """Jobs in flight finish before the close, later ones end ABORTED or find the sequence closed."""
+    for submission in submissions:
+        status = submission.record.status
+        name = f"job t={submission.job['pos']} on ring {submission.ring}"
+        assert status in (engine.ST_OK, engine.ST_ABORTED, engine.ST_SEQ_NOT_OPEN), (
+            f"{name}: status {engine.status_name(status)}"
+        )
+        if status == engine.ST_SEQ_NOT_OPEN:
+            assert submission.record_cycle > closer.record_cycle, f"{name}: ST_SEQ_NOT_OPEN before the close completed"
+        elif status == engine.ST_OK:
+            assert submission.record_cycle < closer.record_cycle, (
+                f"{name}: {engine.status_name(status)} at cycle {submission.record_cycle}, after the close at {closer.record_cycle}"
+            )
+
+
+async def check_closed(host, seq, closer, upper, jobs):
+    """The close removed the references of the tables, with or without the pages of the jobs in flight."""
+    record = closer.record
+    assert record.status == engine.ST_OK, f"close of seq {seq} ended {engine.status_name(record.status)}"
+    low = upper - sum(job.expected.pages_new or 0 for job in jobs)
+    high = upper + sum(job.expected.pages_freed or 0 for job in jobs)
+    assert low <= record.pages_freed <= high, (
+        f"close of seq {seq} removed {record.pages_freed} references, expected {low} to {high}"
+    )
+    blank = bytes(1 << host.bt_log2)
+    for layer in range(host.model.num_layers):
+        for kv_head in range(host.model.layers[layer].kv_heads):
+            table = host.memory.read(host.table_address(seq, layer, kv_head), len(blank))
+            assert table == blank, f"table ({layer}, {kv_head}) of seq {seq} not cleared"
+
+
+@cocotb.test()
+async def test_abort_in_flight(dut):
+    """ABORT while jobs of the sequence read pages; another sequence runs on beside it."""
+    env = make_env(dut, 47, sys=((40, 120), (40, 120)), kv=((150, 300), (40, 120)))
+    layers = [local_layer(4, 64), GLOBAL_LAYER]
+
+    async def body():
+        host = await start(env, 47, layers, global_size=64, local_size=128, rings=(0, 1))
+        await open_sequence(host, 40, 200)
+        await open_sequence(host, 41, 100)
+        await check_tables(host, [40, 41], "after the OPENs")
+
+        # Jobs of seq 40 with reads in flight, then ABORT behind them on the same ring
+        jobs = [host.post_job(40, pos, heads=16, layer=layer) for pos in range(200, 204) for layer in (0, 1)]
+        start_cycle = await host.doorbell(0)
+        beside = [host.post_job(41, pos, heads=4, layer=layer, ring=1) for pos in range(100, 103) for layer in (0, 1)]
+        await host.doorbell(1)
+        await wait_for_kv_read(env, start_cycle)
+        upper = len(host.model.mapped_pages())
+        abort = local_host.post_abort(host, 40)
+        upper -= len(host.model.mapped_pages())
+        await host.doorbell(0)
+        taken = await gather(host.collect(0, len(jobs) + 1, check=False), host.collect(1, len(beside)))
+        ended = {s.record.status for s in jobs}
+        env.log.info("jobs in flight at the ABORT ended with %s", sorted(engine.status_name(s) for s in ended))
+        abort_outcome(jobs, abort)
+        await check_closed(host, 40, abort, upper, jobs)
+        assert abort.record.opcode == engine.OP_ABORT and abort.record.epoch == host.model.epoch
+        assert taken[0][-1] is abort, "the ABORT record came before a record of its jobs"
+        await host.check_pools("after the ABORT")
+
+        await close_sequence(host, 41, ring=1)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_abort_in_flight")
+
+
+@cocotb.test()
+async def test_r6_abort_races_close(dut):
+    """ABORT on ring 1 and CLOSE on ring 2 while ring 0 streams jobs of the same sequence; pages conserved."""
+    env = make_env(dut, 48, sys=((40, 120), (40, 120)), kv=((100, 300), (40, 120)))
+    layers = [local_layer(4, 32), GLOBAL_LAYER]
+
+    async def body():
+        host = await start(env, 48, layers, global_size=64, local_size=128, rings=(0, 1, 2))
+        await open_sequence(host, 50, 60)
+        await open_sequence(host, 51, 20)
+        jobs = [host.post_job(50, pos, heads=8, layer=layer) for pos in range(60, 70) for layer in (0, 1)]
+        start_cycle = await host.doorbell(0)
+        await wait_for_kv_read(env, start_cycle)
+
+        # Both commands race; the model keeps every job's page until the close
+        upper = len(host.model.mapped_pages())
+        abort = host.post_control(engine.OP_ABORT, 50, ring=1, kind="abort")
+        close = host.post_control(engine.OP_CLOSE, 50, ring=2, kind="close")
+        closed = host.model.close(50)
+        upper -= len(host.model.mapped_pages())
+        other = host.post_job(51, 20, heads=2, ring=1)
+        await host.doorbell(1)
+        await host.doorbell(2)
+        await gather(host.collect(0, len(jobs), check=False), host.collect(1, 2, check=False), host.collect(2, 1, check=False))
+
+        statuses = sorted((abort.record.status, close.record.status))
+        assert statuses == [engine.ST_OK, engine.ST_SEQ_STATE], f"ABORT and CLOSE ended {statuses}"
+        winner, loser = (abort, close) if abort.record.status == engine.ST_OK else (close, abort)
+        env.log.info("%s on ring %d closed seq 50", "ABORT" if winner is abort else "CLOSE", winner.ring)
+        assert loser.record_cycle > winner.record_cycle, "the refused command completed first"
+        assert (loser.record.pages_read, loser.record.pages_new, loser.record.pages_freed) == (0, 0, 0)
+        abort_outcome(jobs, winner)
+        await check_closed(host, 50, winner, upper, jobs)
+        assert closed.pages_freed == upper
+        host.outstanding.pop(other.tag, None)
+        other.job["not_before"] = abort.record_cycle
+        await host.check(other)
+        await host.check_pools("after the race")
+        await close_sequence(host, 51)
+        await finish(env, host, rings=(0, 1, 2))
+
+    await env.run(body(), 300_000, "test_r6_abort_races_close")
+
+
+@cocotb.test()
+async def test_ring_halt_record_write_error(dut):
+    """A record write error halts its ring and logs it; the other ring runs on; RING_CTRL.RESET restarts it."""
+    env = make_env(dut, 49)
+    layers = [local_layer(4, 32), GLOBAL_LAYER]
+
+    async def body():
+        host = await start(env, 49, layers, rings=(0, 1))
+        await open_sequence(host, 60, 40)
+        await host.write_reg(host_module.REG_ERR_STATUS, 0xFFFFFFFF)
+        await host.write_reg(host_module.REG_ERR_LOG0, 0)
+
+        # Ring 1's first record slot answers SLVERR
+        slot = host_module.CQ_AREA + host_module.RING_AREA_STRIDE
+        host.memory.write_errors.append((slot, slot + host_module.REC_BYTES))
+        failed = host.post_raw(engine.OP_NOP, ring=1)
+        await host.doorbell(1)
+        jobs = [host.post_job(60, pos, heads=2, layer=layer) for pos in range(40, 44) for layer in (0, 1)]
+        await host.doorbell(0)
+        for _ in range(200):
+            status = await host.read_reg(ring_reg(1, host_module.RING_STATUS))
+            if status & 1:
+                break
+            await ClockCycles(dut.clk_i, 20)
+        else:
+            raise AssertionError(f"ring 1 did not halt, RING_STATUS 0x{status:x}")
+        env.log.info("ring 1 halted at cycle %d, RING_STATUS 0x%x", cycle(), status)
+        assert status >> 8 & 0xFF == engine.ST_WRITE_ERR, f"HALT_CODE {status >> 8 & 0xFF}, expected ST_WRITE_ERR"
+        errors = await host.read_reg(host_module.REG_ERR_STATUS)
+        assert errors >> 16 & 1, f"ERR_STATUS 0x{errors:x} lacks the ring-halt bit"
+        await ClockCycles(dut.clk_i, 2)
+        assert int(dut.irq_error.value) == 1, "irq_error low after a ring halt"
+        log0 = await host.read_reg(host_module.REG_ERR_LOG0)
+        log1 = await host.read_reg(host_module.REG_ERR_LOG1)
+        want = 1 << 31 | 1 << 24 | engine.ST_WRITE_ERR
+        assert log0 == want, f"ERR_LOG0 0x{log0:08x}, expected 0x{want:08x}"
+        assert log1 == 0, f"ERR_LOG1 {log1}, expected record index 0"
+
+        # A halted ring reads no more descriptors while ring 0 completes its jobs
+        late = host.post_raw(engine.OP_NOP, ring=1)
+        await host.doorbell(1)
+        await host.collect(0, len(jobs))
+        await host.expect_reg(ring_reg(1, host_module.RING_SQ_HEAD), 1, "SQ_HEAD of the halted ring")
+
+        # Restart ring 1
+        host.memory.write_errors.clear()
+        for submission in (failed, late):
+            host.outstanding.pop(submission.tag)
+        await host.write_reg(ring_reg(1, host_module.RING_CTRL), 0)
+        for _ in range(100):
+            if (await host.read_reg(host_module.REG_STATUS)) & host_module.STATUS_IDLE:
+                break
+            await ClockCycles(dut.clk_i, 10)
+        await host.setup_ring(1)
+        await host.expect_reg(ring_reg(1, host_module.RING_STATUS), 0, "RING_STATUS after RING_CTRL.RESET")
+        for offset in (host_module.RING_SQ_HEAD, host_module.RING_CQ_TAIL):
+            await host.expect_reg(ring_reg(1, offset), 0, f"ring 1 register 0x{offset:x} after RING_CTRL.RESET")
+        await host.write_reg(host_module.REG_ERR_STATUS, 0xFFFFFFFF)
+        host.post_raw(engine.OP_NOP, ring=1)
+        await host.doorbell(1)
+        await host.collect(1, 1)
+        await run_jobs(host, [(60, 44, 3, 0, 0), (60, 44, 3, 1, 0)], ring=1)
+        await close_sequence(host, 60)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 200_000, "test_ring_halt_record_write_error")
+
+
+async def measure_local_latency(dut, seed, warm):
+    """A local job with one sink page and 128 window tokens at 200-cycle memory latency."""
+    env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
+    latency = {}
+
+    async def body():
+        host = await start(env, seed, [local_layer(4, 128)])
+        await open_sequence(host, 70, 160)
+        if warm:
+            await run_jobs(host, [(70, 160, 8, 0, 0)])
+        pos = 161 if warm else 160
+        submission = host.post_job(70, pos, heads=8)
+        assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
+        accepted = {}
+
+        async def watch_doorbell():
+            while True:
+                await RisingEdge(dut.clk_i)
+                if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                    accepted["aw"] = cycle()
+                if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                    accepted["w"] = cycle()
+                if "aw" in accepted and "w" in accepted:
+                    return
+
+        watcher = cocotb.start_soon(watch_doorbell())
+        await host.doorbell()
+        await watcher
+        begin = max(accepted["aw"], accepted["w"])
+        await host.collect(0, 1)
+        latency["record"] = submission.record_cycle - begin
+        latency["irq"] = submission.irq_cycle - begin
+        await close_sequence(host, 70)
+        await finish(env, host)
+
+    await env.run(body(), 100_000, "local latency measurement")
+    return env, latency
+
+
+@cocotb.test()
+async def test_local_latency_warm(dut):
+    """Local BF16 job at t = 161 (S = 4, W = 128) right after a job of the same table."""
+    env, latency = await measure_local_latency(dut, 50, True)
+    env.log.info("LATENCY warm local BF16 t=161 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"warm local job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_local_latency_cold(dut):
+    """Local BF16 job at t = 160 (S = 4, W = 128) as the first job after OPEN."""
+    env, latency = await measure_local_latency(dut, 51, False)
+    env.log.info("LATENCY cold local BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"cold local job latency {latency['record']} cycles exceeds 1500"
