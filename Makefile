@@ -11,7 +11,7 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = unit_alloc_hz unit_qk_smx top
+SUITES = unit_alloc_hz unit_qk_smx top top_local
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -27,6 +27,11 @@ SUITE_top_TOP = arn_tb_top
 SUITE_top_MODULES = test_main,test_review
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
+
+SUITE_top_local_TOP = arn_tb_top
+SUITE_top_local_MODULES = test_local
+SUITE_top_local_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
+SUITE_top_local_SRC = $(SUITE_top_SRC)
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator $(addprefix sim-,$(SUITES))
 
