@@ -247,7 +247,7 @@ def run_job(model, sequence, layer, kv_head, pos, heads, expected, key_row, valu
         table.sinks[lpage] = model.global_pool.alloc(1)[0]
     elif kind == "ring":
         previous = table.ring_slot(lpage)
-        if previous is not None and previous == lpage - table.ring_len:
+        if previous is not None:
             release(model, table.pages.pop(previous))
             freed = 1
         page = model.local_pool.alloc(1)
