@@ -1200,7 +1200,11 @@ only this entry references:
 
 If the pools cannot supply every page, or the reservation does not fit, OPEN
 completes with ``ST_RETRY`` and leaves no page mapped, no reservation taken and the
-sequence closed. ``pages_new`` is the number of pages mapped. The first job of the
+sequence closed. The check is made once, before any page is taken, against the
+global pages the OPEN maps (every global-table page and every sink page) and its
+``RES``. A global table too small for ``n`` is found before that check, so such an
+OPEN completes with ``ST_BAD_PARAM`` and changes nothing. ``pages_new`` is the
+number of pages mapped. The first job of the
 sequence is then at ``t`` = ``n``.
 
 CLOSE
@@ -1231,15 +1235,18 @@ that could not be read before you open the sequence again.
 ABORT
 -----
 
-.. note:: The cancelling of jobs in flight is specified but not yet built. In this
-   release ABORT waits for them and then closes the sequence as CLOSE does.
-
 ABORT is CLOSE that also cancels. Jobs of the sequence that are in flight when it
 is dispatched skip their output writes where they can and complete with
 ``ST_ABORTED``. A job that was already writing its output may complete with its own
 status, and its output buffer may be partly written, so you must treat the output of
 every job in flight at the ABORT as undefined. ABORT then closes the sequence as
 CLOSE does.
+
+A cancelled job still appends its token, and maps and releases pages as it would
+have, so its record's ``pages_new`` and ``pages_freed`` count as for ``ST_OK``. Its
+``pages_read`` is any value from 0 to the full count. ``ST_ABORTED`` replaces any
+error that the job met before its output was skipped, and such a job does not
+fault the sequence.
 
 FORK
 ----
@@ -1510,10 +1517,11 @@ resource, or states that the order is free.
        with ``ST_SEQ_NOT_OPEN`` until the FORK record is written
    * - Jobs and OPEN of their sequence on another ring
      - A job admitted before the OPEN completes gets ``ST_SEQ_NOT_OPEN``
-   * - An OPEN that runs short of pages and other requests
-     - The OPEN may take pages before it finds the pool short and returns them.
-       Meanwhile an allocation of another ring can find the pool short and
-       complete with ``ST_RETRY``, and the free counts can dip
+   * - An OPEN and allocations of other rings
+     - The OPEN checks its reservation and the global pages it maps in one step,
+       before it takes any page. From that step on those global pages are held
+       for it, and an allocation of another ring that finds only held pages left
+       completes with ``ST_RETRY``. An OPEN that does not fit changes nothing
    * - Two control commands for one sequence
      - The second is held at its ring head, sets no flag, and checks the state
        again when the first completes. Of two OPENs, exactly one succeeds
@@ -1643,8 +1651,11 @@ OPEN or FORK that fails this way leaves its new sequence open and faulted, so yo
 must close it. A CLOSE or ABORT that fails this way still closes the sequence, and
 pages that it could not release stay allocated until the next ``POOL_INIT``.
 
-A descriptor whose read failed is not counted in ``SQ_HEAD``. A halted ring reads
-no more descriptors. Descriptors it had already dispatched complete, and their
+A descriptor whose read failed is not counted in ``SQ_HEAD``. A record whose write
+failed is counted in ``CQ_TAIL`` like any other, and its slot holds undefined data.
+The command or job it reports has completed, and the failed record write does not
+fault its sequence. A halted ring reads no more descriptors. Descriptors it had
+already dispatched complete, and their
 records are written and counted in ``CQ_TAIL``. To restart a
 halted ring, clear ``RING_CTRL.ENABLE``, wait until the ring owes no record, write
 ``RING_CTRL.RESET``, program the ring again and set ``ENABLE``.
@@ -1776,9 +1787,10 @@ appends. The following are specified above but not yet built.
 * POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
 * Window resize, ring remap and the background walker.
 * Merging of page partials in arrival order. Pages are merged in page-list order.
-* ABORT's cancelling of jobs in flight. ABORT waits for them and closes the
-  sequence as CLOSE does.
-* The ring halt on a completion-record write error.
+
+A COMMIT that changes ``WINDOW`` of a local layer below ``NUM_LAYERS`` while any
+sequence is open completes with ``ST_CONFIG_INVALID`` and changes nothing, until
+window resize is built.
 
 Where the RTL of this release differs from this specification in a feature that it
 builds, the difference is listed in the known-issues list of the repository.

@@ -405,6 +405,8 @@ package arn_pkg;
     logic [1:0] count;
     logic [PAGE_ID_W-1:0] page;
     logic [RES_W-1:0] amount;
+    logic from_hold;
+    logic [RES_W-1:0] hold_amount;
   } alloc_req_t;
 
   typedef struct packed {
@@ -589,6 +591,7 @@ package arn_pkg;
     logic [SEQ_W-1:0] seq;
     logic [7:0] opcode;
     logic [STATUS_W-1:0] status;
+    logic rec_err;
   } cpl_done_t;
 
   // Sys client channels; the multiplexer adds IDs, size is always 16 B, bursts are INCR

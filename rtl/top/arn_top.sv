@@ -447,6 +447,8 @@ module arn_top #(
   pv_rd_req_t pv_rd_req;
   pv_rd_rsp_t pv_rd_rsp;
   logic bank_release;
+  seq_need_t seq_need;
+  logic [(1 << JOB_W)-1:0] job_cancel;
 
   arn_csr #(
       .CFG(CFG)
@@ -477,6 +479,7 @@ module arn_top #(
       .commit_rsp_valid_o(commit_rsp_valid),
       .commit_rsp_o      (commit_rsp),
       .epoch_o           (epoch),
+      .seq_need_o        (seq_need),
       .err_evt_valid_i   (err_evt_valid),
       .err_evt_i         (err_evt),
       .irq_error_o       (irq_error)
@@ -505,6 +508,7 @@ module arn_top #(
       .commit_rsp_valid_i(commit_rsp_valid),
       .commit_rsp_i      (commit_rsp),
       .epoch_i           (epoch),
+      .seq_need_i        (seq_need),
       .alloc_req_valid_o (cmd_alloc_req_valid),
       .alloc_req_ready_i (cmd_alloc_req_ready),
       .alloc_req_o       (cmd_alloc_req),
@@ -530,6 +534,7 @@ module arn_top #(
       .ctrl_done_i       (ctrl_done),
       .cpl_done_valid_i  (cpl_done_valid),
       .cpl_done_i        (cpl_done),
+      .cancel_o          (job_cancel),
       .hz_job_start_o    (hz_job_start),
       .hz_job_epoch_o    (hz_job_start_epoch),
       .hz_epoch_busy_i   (hz_epoch_busy),
@@ -779,6 +784,7 @@ module arn_top #(
       .pv_rd_rsp_i     (pv_rd_rsp),
       .bank_release_o  (bank_release),
       .app_sts_valid_i (app_sts_valid),
+      .cancel_i        (job_cancel),
       .app_sts_ready_o (app_sts_ready),
       .app_sts_i       (app_sts),
       .sys_wr_req_o    (sys_wr_req[SYS_WR_MRG]),

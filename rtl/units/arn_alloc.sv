@@ -228,47 +228,67 @@ module arn_alloc #(
   logic [FREE_CNT_W-1:0] free_count;
 
   logic sel_pool;
+  logic [TOTAL_W-1:0] held_q;
+  logic [TOTAL_W-1:0] sel_free;
+  logic alloc_ok;
 
   assign sel = req[grant_idx];
   assign sel_pool = sel.pool;
+
+  // Global pages held for an OPEN are not free to anyone else
+  assign sel_free = ((sel_pool == POOL_GLOBAL) && !sel.from_hold) ?
+      stack_total[POOL_GLOBAL] - held_q : stack_total[sel_pool];
   assign is_alloc = (sel.op == AL_ALLOC);
   assign is_count_op = (sel.op == AL_DECREF) || (sel.op == AL_RELEASE_SHARED) ||
       (sel.op == AL_INCREF);
   assign in_range = (32'(sel.page) < 32'(space_q));
   assign sel_word = word_t'(sel.page >> 2);
   assign need = 3'(sel.count);
-  assign alloc_fail = (sel.count == '0) || (stack_total[sel_pool] < TOTAL_W'(need));
+  assign alloc_fail = (sel.count == '0) || (sel_free < TOTAL_W'(need));
   assign alloc_wait = !alloc_fail && (stack_avail[sel_pool] < 4'(need));
   assign count_go = ready_q && is_count_op && in_range;
   assign free_room = (32'(free_count) + 2) <= FREE_DEPTH;
   assign stall = (ready_q && is_alloc && alloc_wait) || (count_go && !hit && flush_forced);
   assign s1_fire = (eligible != '0) && !init_active && free_room && !stall;
 
-  // Account local reservations
+  // Account local reservations and global holds
+  // A reservation takes the local amount and holds the global pages of an OPEN in one step, so
+  // an OPEN that cannot be served in full changes nothing.
   logic [TOTAL_W-1:0] committed_q;
   logic [AMOUNT_W-1:0] reserve_sum;
+  logic [AMOUNT_W-1:0] hold_sum;
   logic reserve_ok;
   logic unreserve_ok;
+  logic hold_take;
 
-  assign reserve_sum  = AMOUNT_W'(committed_q) + AMOUNT_W'(sel.amount);
-  assign reserve_ok   = ready_q && (reserve_sum <= AMOUNT_W'(limit_q));
-  assign unreserve_ok = ready_q && (AMOUNT_W'(sel.amount) <= AMOUNT_W'(committed_q));
+  assign reserve_sum = AMOUNT_W'(committed_q) + AMOUNT_W'(sel.amount);
+  assign hold_sum = AMOUNT_W'(held_q) + AMOUNT_W'(sel.hold_amount);
+  assign reserve_ok = ready_q && (reserve_sum <= AMOUNT_W'(limit_q)) &&
+      (hold_sum <= AMOUNT_W'(stack_total[POOL_GLOBAL]));
+  assign unreserve_ok = ready_q && (AMOUNT_W'(sel.amount) <= AMOUNT_W'(committed_q)) &&
+      (AMOUNT_W'(sel.hold_amount) <= AMOUNT_W'(held_q));
+  assign hold_take = s1_fire && alloc_ok && sel.from_hold && (sel_pool == POOL_GLOBAL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
+      held_q <= '0;
     end else if (init_start) begin
       committed_q <= '0;
+      held_q <= '0;
     end else if (s1_fire && sel.op == AL_RESERVE && reserve_ok) begin
       committed_q <= TOTAL_W'(reserve_sum);
+      held_q <= TOTAL_W'(hold_sum);
     end else if (s1_fire && sel.op == AL_UNRESERVE && unreserve_ok) begin
       committed_q <= committed_q - TOTAL_W'(sel.amount);
+      held_q <= held_q - TOTAL_W'(sel.hold_amount);
+    end else if (hold_take) begin
+      held_q <= (held_q > TOTAL_W'(need)) ? held_q - TOTAL_W'(need) : '0;
     end
   end
 
   // Pop the pages of an allocation. A free page always holds count 0, because only a
   // decrement at 0 frees it and initialization clears every count, so nothing is written here.
-  logic alloc_ok;
   alloc_rsp_t s1_rsp;
 
   assign alloc_ok = ready_q && is_alloc && !alloc_fail;
@@ -565,6 +585,11 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_push_in |-> free_in_ready);
   a_committed_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> committed_q <= limit_q);
+  a_held_within_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_q |-> held_q <= stack_total[POOL_GLOBAL]);
+  a_hold_take_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_take |-> held_q >= TOTAL_W'(need));
   a_push_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_push_valid_i && free_push_ready_o |-> 32'(free_push_i.page) < 32'(space_q));

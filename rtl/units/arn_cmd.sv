@@ -28,6 +28,7 @@ module arn_cmd #(
     input  logic                                        commit_rsp_valid_i,
     input  arn_pkg::commit_rsp_t                        commit_rsp_i,
     input  logic                 [arn_pkg::EPOCH_W-1:0] epoch_i,
+    input  arn_pkg::seq_need_t                          seq_need_i,
     // Admission pages
     output logic                                        alloc_req_valid_o,
     input  logic                                        alloc_req_ready_i,
@@ -57,6 +58,8 @@ module arn_cmd #(
     input  arn_pkg::ctrl_done_t                         ctrl_done_i,
     input  logic                                        cpl_done_valid_i,
     input  arn_pkg::cpl_done_t                          cpl_done_i,
+    // Jobs of an aborted sequence still in flight, by job slot
+    output logic                 [(1<<arn_pkg::JOB_W)-1:0] cancel_o,
     // Epoch tracking
     output logic                                        hz_job_start_o,
     output logic                                        hz_job_epoch_o,
@@ -75,6 +78,9 @@ module arn_cmd #(
   localparam int unsigned EPOCH_GUARD = 3;
   localparam int unsigned MAX_HEADS = 16;
   localparam int unsigned REC_CNT_W = 13;
+  localparam int unsigned OPEN_PAGES_W = 19;
+  localparam int unsigned OPEN_PROD_W = 30;
+  localparam int unsigned GLOBAL_HEADS_W = 11;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -93,7 +99,14 @@ module arn_cmd #(
     S_FLIP,
     S_CTRL,
     S_CLOSE_SEND,
-    S_ACK
+    S_ACK,
+    S_OPEN_NEED,
+    S_OPEN_MUL,
+    S_OPEN_SUM,
+    S_RES_REQ,
+    S_RES_RSP,
+    S_UNRES_REQ,
+    S_UNRES_RSP
   } state_e;
 
   // What a ring waits for while its control command holds it
@@ -123,6 +136,8 @@ module arn_cmd #(
     logic [EPOCH_W-1:0] epoch;
     logic [STATUS_W-1:0] status;
     act_e act;
+    logic [RES_W-1:0] reserved;
+    logic [RES_W-1:0] held;
   } park_info_t;
 
   function automatic logic is_control(input logic [7:0] opcode);
@@ -246,6 +261,10 @@ module arn_cmd #(
   logic [RINGS-1:0][SEQ_W-1:0] head_seq;
   logic [RINGS-1:0] head_busy;
   logic [ADDR_W-1:0] base_rdata;
+  logic [RES_W-1:0] res_rdata;
+  logic [RES_W-1:0] reserve_q;
+  logic [RES_W-1:0] hold_q;
+  logic abort_park;
   logic job_done;
   logic [RINGS-1:0][SEQ_W-1:0] drain_seq;
   logic [RINGS-1:0] drained;
@@ -284,8 +303,11 @@ module arn_cmd #(
       .base_rdata_o   (base_rdata),
       .base_we_i      (open_send),
       .base_wdata_i   (cur_q.addr0[ADDR_W-1:0]),
+      .res_rdata_o    (res_rdata),
+      .res_wdata_i    (reserve_q),
       .open_start_i   (open_send),
       .close_start_i  (close_park),
+      .abort_start_i  (abort_park),
       .dispatch_i     (dispatch),
       .fin_open_i     (fin_valid && (park_info_q[fin_ring].act == ACT_OPEN)),
       .fin_close_i    (fin_valid && (park_info_q[fin_ring].act == ACT_CLOSE)),
@@ -300,7 +322,8 @@ module arn_cmd #(
       .any_open_o     (any_open),
       .slot_free_any_o(slot_free_any),
       .slot_free_idx_o(slot_free_idx),
-      .slots_idle_o   (slots_idle)
+      .slots_idle_o   (slots_idle),
+      .cancel_o       (cancel_o)
   );
 
   arn_cmd_ring #(
@@ -313,6 +336,7 @@ module arn_cmd #(
       .take_ring_i      (adm_ring),
       .cpl_valid_i      (cpl_done_valid_i),
       .cpl_ring_i       (cpl_done_i.ring),
+      .cpl_rec_err_i    (cpl_done_i.rec_err),
       .fetch_err_valid_i(fetch_err_valid),
       .fetch_err_ring_i (fetch_err_ring),
       .fetch_err_index_i(fetch_err_index),
@@ -424,6 +448,19 @@ module arn_cmd #(
   logic bad_param;
   logic beyond_table;
   logic [4:0] entries_log2;
+  seq_need_t need_q;
+  logic [OPEN_PAGES_W-1:0] open_pages_q;
+  logic [OPEN_PROD_W-1:0] open_prod_q;
+  logic [27:0] open_pages;
+  logic open_too_long;
+  logic [OPEN_PROD_W+1:0] open_hold;
+  logic need_page;
+  logic [RES_W-1:0] release_amount_q;
+  logic [RES_W-1:0] release_hold_q;
+  logic ctrl_release;
+  logic ctrl_keeps_open;
+  logic [RES_W-1:0] ctrl_release_amount;
+  logic [RES_W-1:0] ctrl_release_hold;
 
   // A global job's page must fall inside its block table
   assign entries_log2 = (glb_cfg_i.bt_table_log2 < 5'd2) ? 5'd0 : glb_cfg_i.bt_table_log2 - 5'd2;
@@ -434,6 +471,28 @@ module arn_cmd #(
       (cur_q.kv_head >= 8'(1 << KVH_W)) || !snap_q.layer_ok || !snap_q.head_ok ||
       (cur_q.num_heads == 8'd0) || (cur_q.num_heads > 8'(MAX_HEADS)) ||
       (cur_q.arg > 32'(MAX_POS)) || beyond_table;
+
+  // Pages an OPEN maps: ceil(n/32) in every global table, and the sink pages of local tables.
+  // A global table too short for n is a bad parameter, found before anything is reserved.
+  assign open_pages = 28'(cur_q.arg >> 5) + 28'(cur_q.arg[4:0] != '0);
+  assign open_too_long = (seq_need_i.global_heads != '0) &&
+      (33'(open_pages) > (33'(1) << entries_log2));
+  assign open_hold = (OPEN_PROD_W + 2)'(open_prod_q) +
+      ((cur_q.arg != '0) ? (OPEN_PROD_W + 2)'(need_q.sink_heads) : '0) +
+      ((cur_q.arg > 32'd32) ? (OPEN_PROD_W + 2)'(need_q.sink2_heads) : '0);
+
+  // A global job takes its tail page at the first token of a page, a local job only its sink page
+  assign need_page = (cur_q.arg[4:0] == 5'd0) &&
+      ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
+
+  // Give back the reservation when CLOSE is done, or when OPEN leaves its sequence closed
+  assign ctrl_keeps_open = (ctrl.status == ST_OK) || (ctrl.status == ST_READ_ERR) ||
+      (ctrl.status == ST_WRITE_ERR);
+  assign ctrl_release_amount = park_info_q[ctrl.ring].reserved;
+  assign ctrl_release_hold = (park_q[ctrl.ring] == P_OPEN) ? park_info_q[ctrl.ring].held : '0;
+  assign ctrl_release = ((park_q[ctrl.ring] == P_CLOSE) ||
+                         ((park_q[ctrl.ring] == P_OPEN) && !ctrl_keeps_open)) &&
+      ((ctrl_release_amount != '0) || (ctrl_release_hold != '0));
 
   // The first check that fails decides the record
   always_comb begin
@@ -459,6 +518,7 @@ module arn_cmd #(
   assign close_park = (state_q == S_DECODE) && ((cur_q.opcode == OP_CLOSE) ||
                                                 (cur_q.opcode == OP_ABORT)) &&
       seq_in_range && seq_open && !seq_closing && !seq_opening;
+  assign abort_park = close_park && (cur_q.opcode == OP_ABORT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -472,12 +532,21 @@ module arn_cmd #(
       status_q <= ST_OK;
       adm_q <= '0;
       new_epoch_q <= '0;
+      need_q <= '0;
+      open_pages_q <= '0;
+      open_prod_q <= '0;
+      reserve_q <= '0;
+      hold_q <= '0;
+      release_amount_q <= '0;
+      release_hold_q <= '0;
     end else begin
       unique case (state_q)
         S_IDLE: begin
           if (ctrl_valid) begin
-            state_q <= S_CTRL;
+            state_q <= ctrl_release ? S_UNRES_REQ : S_CTRL;
             cur_ring_q <= ctrl.ring;
+            release_amount_q <= ctrl_release_amount;
+            release_hold_q <= ctrl_release_hold;
           end else if (close_ready != '0) begin
             state_q <= S_CLOSE_SEND;
             cur_ring_q <= close_ring;
@@ -507,7 +576,7 @@ module arn_cmd #(
                 status_q <= ST_SEQ_STATE;
                 state_q  <= S_REC;
               end else begin
-                state_q <= S_OPEN;
+                state_q <= S_OPEN_NEED;
               end
             end
             OP_CLOSE, OP_ABORT: begin
@@ -553,7 +622,7 @@ module arn_cmd #(
         // Wait for a job slot, then ask for the tail page of a new logical page
         S_WAIT_RES: begin
           if (slot_free_any) begin
-            state_q <= (cur_q.arg[4:0] == 5'd0) ? S_ALLOC_REQ : S_DISPATCH;
+            state_q <= need_page ? S_ALLOC_REQ : S_DISPATCH;
           end
         end
 
@@ -564,8 +633,13 @@ module arn_cmd #(
         S_ALLOC_RSP: begin
           if (alloc_rsp_valid_i) begin
             if (alloc_rsp_i.ok) begin
-              adm_q.tail_valid <= 1'b1;
-              adm_q.tail <= alloc_rsp_i.pages[0];
+              if (snap_q.snap.kind == KIND_LOCAL) begin
+                adm_q.sink_valid <= 1'b1;
+                adm_q.sink <= alloc_rsp_i.pages[0];
+              end else begin
+                adm_q.tail_valid <= 1'b1;
+                adm_q.tail <= alloc_rsp_i.pages[0];
+              end
               state_q <= S_DISPATCH;
             end else begin
               status_q <= ST_RETRY;
@@ -582,8 +656,59 @@ module arn_cmd #(
           if (rec_send) state_q <= S_IDLE;
         end
 
+        // Size the OPEN under the active bank once its sums are settled
+        S_OPEN_NEED: begin
+          if (seq_need_i.valid) begin
+            need_q <= seq_need_i;
+            open_pages_q <= ((open_pages >> OPEN_PAGES_W) != '0) ? '1 : OPEN_PAGES_W'(open_pages);
+            if (open_too_long) begin
+              status_q <= ST_BAD_PARAM;
+              state_q  <= S_REC;
+            end else begin
+              state_q <= S_OPEN_MUL;
+            end
+          end
+        end
+
+        S_OPEN_MUL: begin
+          open_prod_q <= OPEN_PROD_W'(need_q.global_heads[GLOBAL_HEADS_W-1:0]) *
+              OPEN_PROD_W'(open_pages_q);
+          state_q <= S_OPEN_SUM;
+        end
+
+        S_OPEN_SUM: begin
+          reserve_q <= need_q.ring_pages;
+          hold_q <= ((open_hold >> RES_W) != '0) ? '1 : RES_W'(open_hold);
+          state_q <= S_RES_REQ;
+        end
+
+        // Reserve the local pages and hold the global ones in one step
+        S_RES_REQ: begin
+          if ((reserve_q == '0) && (hold_q == '0)) state_q <= S_OPEN;
+          else if (alloc_req_ready_i) state_q <= S_RES_RSP;
+        end
+
+        S_RES_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            if (alloc_rsp_i.ok) begin
+              state_q <= S_OPEN;
+            end else begin
+              status_q <= ST_RETRY;
+              state_q  <= S_REC;
+            end
+          end
+        end
+
         S_OPEN: begin
           if (open_send) state_q <= S_IDLE;
+        end
+
+        S_UNRES_REQ: begin
+          if (alloc_req_ready_i) state_q <= S_UNRES_RSP;
+        end
+
+        S_UNRES_RSP: begin
+          if (alloc_rsp_valid_i) state_q <= S_CTRL;
         end
 
         S_COMMIT_REQ: begin
@@ -632,14 +757,32 @@ module arn_cmd #(
   assign commit_req_o.opcode = cur_q.opcode;
   assign commit_req_o.arg = cur_q.arg;
   assign commit_req_o.any_open = any_open;
-  assign alloc_req_valid_o = (state_q == S_ALLOC_REQ);
-  assign alloc_rsp_ready_o = (state_q == S_ALLOC_RSP);
+  assign alloc_req_valid_o = (state_q == S_ALLOC_REQ) || (state_q == S_UNRES_REQ) ||
+      ((state_q == S_RES_REQ) && ((reserve_q != '0) || (hold_q != '0)));
+  assign alloc_rsp_ready_o = (state_q == S_ALLOC_RSP) || (state_q == S_RES_RSP) ||
+      (state_q == S_UNRES_RSP);
 
   always_comb begin
     alloc_req_o = '0;
-    alloc_req_o.op = AL_ALLOC;
     alloc_req_o.pool = POOL_GLOBAL;
-    alloc_req_o.count = 2'd1;
+    unique case (state_q)
+      S_RES_REQ: begin
+        alloc_req_o.op = AL_RESERVE;
+        alloc_req_o.pool = POOL_LOCAL;
+        alloc_req_o.amount = reserve_q;
+        alloc_req_o.hold_amount = hold_q;
+      end
+      S_UNRES_REQ: begin
+        alloc_req_o.op = AL_UNRESERVE;
+        alloc_req_o.pool = POOL_LOCAL;
+        alloc_req_o.amount = release_amount_q;
+        alloc_req_o.hold_amount = release_hold_q;
+      end
+      default: begin
+        alloc_req_o.op = AL_ALLOC;
+        alloc_req_o.count = 2'd1;
+      end
+    endcase
   end
 
   // Job header
@@ -790,6 +933,8 @@ module arn_cmd #(
         park_info_q[cur_ring_q].epoch <= flip_send ? new_epoch_q : epoch_i;
         park_info_q[cur_ring_q].status <= status_q;
         park_info_q[cur_ring_q].act <= (cur_q.opcode == OP_COMMIT) ? ACT_COMMIT : ACT_NONE;
+        park_info_q[cur_ring_q].reserved <= close_park ? res_rdata : reserve_q;
+        park_info_q[cur_ring_q].held <= close_park ? '0 : hold_q;
       end
       if (open_send) park_q[cur_ring_q] <= P_OPEN;
       if (close_park) park_q[cur_ring_q] <= P_DRAIN;
@@ -846,7 +991,8 @@ module arn_cmd #(
   assign unused_fields = ^{glb_cfg_i.kv_base, glb_cfg_i.page_16k, glb_cfg_i.num_layers,
                            glb_cfg_i.local_size, glb_cfg_i.global_size, alloc_rsp_i.released,
                            ctrl.seq, ctrl.opcode, cur_q.reserved, cur_q.seq2, seq_opening,
-                           cpl_done_i.opcode};
+                           cpl_done_i.opcode, need_q.valid,
+                           need_q.global_heads[RES_W-1:GLOBAL_HEADS_W]};
 
   assign hz_job_start_o = hz_start_q;
   assign hz_job_epoch_o = hz_epoch_q;
@@ -878,7 +1024,14 @@ module arn_cmd #(
       commit_rsp_valid_i |-> state_q == S_COMMIT_RSP);
   a_alloc_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_rsp_valid_i |-> (state_q == S_ALLOC_RSP) || (state_q == S_ALLOC_REQ));
+      alloc_rsp_valid_i |-> (state_q == S_ALLOC_RSP) || (state_q == S_ALLOC_REQ) ||
+      (state_q == S_RES_RSP) || (state_q == S_RES_REQ) || (state_q == S_UNRES_RSP) ||
+      (state_q == S_UNRES_REQ));
+  a_release_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == S_UNRES_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);
+  a_open_sized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_send |-> need_q.valid);
   a_ctrl_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_valid && (state_q == S_CTRL) |->

@@ -1,7 +1,8 @@
 // Sequence context table and job slots
 
 module arn_cmd_ctx #(
-    parameter int unsigned RINGS = 4
+    parameter int unsigned RINGS = 4,
+    localparam int unsigned SLOTS = 1 << arn_pkg::JOB_W
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -21,9 +22,13 @@ module arn_cmd_ctx #(
     output logic [  arn_pkg::ADDR_W-1:0]                     base_rdata_o,
     input  logic                                             base_we_i,
     input  logic [  arn_pkg::ADDR_W-1:0]                     base_wdata_i,
+    // Local pages reserved at OPEN, read and written beside the base
+    output logic [   arn_pkg::RES_W-1:0]                     res_rdata_o,
+    input  logic [   arn_pkg::RES_W-1:0]                     res_wdata_i,
     // State changes of the sequence under admission
     input  logic                                             open_start_i,
     input  logic                                             close_start_i,
+    input  logic                                             abort_start_i,
     input  logic                                             dispatch_i,
     // Control commands whose records have been written
     input  logic                                             fin_open_i,
@@ -42,13 +47,14 @@ module arn_cmd_ctx #(
     output logic                                             any_open_o,
     output logic                                             slot_free_any_o,
     output logic [   arn_pkg::JOB_W-1:0]                     slot_free_idx_o,
-    output logic                                             slots_idle_o
+    output logic                                             slots_idle_o,
+    // Job slots cancelled by ABORT until their records are written
+    output logic [            SLOTS-1:0]                     cancel_o
 );
 
   import arn_pkg::*;
 
   localparam int unsigned SEQS = 1 << SEQ_W;
-  localparam int unsigned SLOTS = 1 << JOB_W;
   localparam int unsigned INFLIGHT_W = JOB_W + 1;
   localparam int unsigned OPEN_CNT_W = SEQ_W + 1;
 
@@ -91,6 +97,19 @@ module arn_cmd_ctx #(
       .re_i   (base_re_i),
       .raddr_i(base_raddr_i),
       .rdata_o(base_rdata_o)
+  );
+
+  arn_ram_1r1w #(
+      .WORDS(SEQS),
+      .WIDTH(RES_W)
+  ) u_reserved (
+      .clk_i  (clk_i),
+      .we_i   (base_we_i),
+      .waddr_i(seq_i),
+      .wdata_i(res_wdata_i),
+      .re_i   (base_re_i),
+      .raddr_i(base_raddr_i),
+      .rdata_o(res_rdata_o)
   );
 
   // Track flags. A sequence counts as open from its OPEN until its CLOSE record is written.
@@ -163,6 +182,28 @@ module arn_cmd_ctx #(
 
   assign slots_idle_o = (slot_used_q == '0);
 
+  // Mark the slots of an aborted sequence
+  logic [SLOTS-1:0][SEQ_W-1:0] slot_seq_q;
+  logic [SLOTS-1:0] cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_seq_q <= '0;
+      cancel_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (dispatch_i && (slot_free_idx_o == JOB_W'(s))) slot_seq_q[s] <= seq_i;
+        if (job_done_i && (done_slot_i == JOB_W'(s))) begin
+          cancel_q[s] <= 1'b0;
+        end else if (abort_start_i && slot_used_q[s] && (slot_seq_q[s] == seq_i)) begin
+          cancel_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign cancel_o = cancel_q;
+
 `ifndef SYNTHESIS
   a_no_double_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_done_i |-> slot_used_q[done_slot_i]);
@@ -190,6 +231,10 @@ module arn_cmd_ctx #(
       fin_close_i |-> closing_q[fin_seq_i] && (inflight_q[fin_seq_i] == '0));
   a_one_fin :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fin_open_i && fin_close_i));
+  a_cancel_only_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cancel_q & ~slot_used_q) == '0);
+  a_abort_is_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_start_i |-> close_start_i);
   a_open_count_never_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((fin_open_i && !fin_ok && !fin_err) || fin_close_i) |-> open_count_q != '0);

@@ -12,6 +12,7 @@ module arn_cmd_ring #(
     // A record of the ring is written
     input  logic                                                                  cpl_valid_i,
     input  logic               [    arn_pkg::RING_W-1:0]                          cpl_ring_i,
+    input  logic                                                                  cpl_rec_err_i,
     // Descriptor read errors
     input  logic                                                                  fetch_err_valid_i,
     input  logic               [    arn_pkg::RING_W-1:0]                          fetch_err_ring_i,
@@ -100,6 +101,10 @@ module arn_cmd_ring #(
           halted_q[r] <= 1'b1;
           halt_code_q[r] <= ST_READ_ERR;
         end
+        if (done && cpl_rec_err_i && !halted_q[r]) begin
+          halted_q[r] <= 1'b1;
+          halt_code_q[r] <= ST_WRITE_ERR;
+        end
         if (ring_cfg_i[r].reset_req) begin
           take_index_q[r] <= '0;
           cq_tail_q[r] <= '0;
@@ -111,13 +116,24 @@ module arn_cmd_ring #(
     end
   end
 
-  // Report the halt once
+  // Report each halt once. A record write error that meets a descriptor read error waits a cycle
+  // in its own register, and a ring already halted by a record error reports no second one.
+  logic rec_halt;
+  logic rec_pend_q;
+  logic [RING_W-1:0] rec_pend_ring_q;
+  logic [RING_IDX_W-1:0] rec_pend_index_q;
+
+  assign rec_halt = cpl_valid_i && cpl_rec_err_i && !halted_q[cpl_ring_i];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q <= '0;
+      rec_pend_q <= 1'b0;
+      rec_pend_ring_q <= '0;
+      rec_pend_index_q <= '0;
     end else begin
-      err_valid_q <= fetch_err_valid_i;
+      err_valid_q <= fetch_err_valid_i || rec_pend_q || rec_halt;
       if (fetch_err_valid_i) begin
         err_q.bit_index <= 5'(ERR_BIT_RING_HALT);
         err_q.code <= ST_READ_ERR;
@@ -125,6 +141,27 @@ module arn_cmd_ring #(
         err_q.seq <= '0;
         err_q.opcode <= '0;
         err_q.info <= 32'(fetch_err_index_i);
+      end else if (rec_pend_q) begin
+        err_q.bit_index <= 5'(ERR_BIT_RING_HALT);
+        err_q.code <= ST_WRITE_ERR;
+        err_q.ring <= rec_pend_ring_q;
+        err_q.seq <= '0;
+        err_q.opcode <= '0;
+        err_q.info <= 32'(rec_pend_index_q);
+      end else if (rec_halt) begin
+        err_q.bit_index <= 5'(ERR_BIT_RING_HALT);
+        err_q.code <= ST_WRITE_ERR;
+        err_q.ring <= cpl_ring_i;
+        err_q.seq <= '0;
+        err_q.opcode <= '0;
+        err_q.info <= 32'(cq_tail_q[cpl_ring_i]);
+      end
+      if (rec_halt && (fetch_err_valid_i || rec_pend_q)) begin
+        rec_pend_q <= 1'b1;
+        rec_pend_ring_q <= cpl_ring_i;
+        rec_pend_index_q <= cq_tail_q[cpl_ring_i];
+      end else if (!fetch_err_valid_i) begin
+        rec_pend_q <= 1'b0;
       end
     end
   end
@@ -156,6 +193,9 @@ module arn_cmd_ring #(
   end
 
 `ifndef SYNTHESIS
+  a_halt_reported_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_halt && fetch_err_valid_i |-> !rec_pend_q);
   a_credit_never_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cpl_valid_i |-> reserved_q[cpl_ring_i] != '0);

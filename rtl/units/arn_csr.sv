@@ -36,6 +36,7 @@ module arn_csr #(
     output logic                                        commit_rsp_valid_o,
     output arn_pkg::commit_rsp_t                        commit_rsp_o,
     output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o,
+    output arn_pkg::seq_need_t                          seq_need_o,
     // Errors
     input  logic                 [                 1:0] err_evt_valid_i,
     input  arn_pkg::err_evt_t    [                 1:0] err_evt_i,
@@ -496,7 +497,8 @@ module arn_csr #(
       .commit_req_i       (commit_req_i),
       .commit_rsp_valid_o (commit_rsp_valid_o),
       .commit_rsp_o       (commit_rsp_o),
-      .epoch_o            (epoch_o)
+      .epoch_o            (epoch_o),
+      .seq_need_o         (seq_need_o)
   );
 
   // Errors

@@ -30,6 +30,8 @@ module arn_mrg #(
     output logic                      bank_release_o,
     // Append outcome
     input  logic                      app_sts_valid_i,
+    // Job slots cancelled by ABORT
+    input  logic [(1<<arn_pkg::JOB_W)-1:0] cancel_i,
     output logic                      app_sts_ready_o,
     input  arn_pkg::app_sts_t         app_sts_i,
     // Output and record writes
@@ -384,7 +386,8 @@ module arn_mrg #(
   assign bank_ready_o = run_q && (out_state_q == OUT_WAIT) && (job_count_q != '0) &&
       set_ready_q[set_rd_q] && (!two_pass_first || set_ready_q[!set_rd_q]) && app_valid;
   assign pass_go = (job_status_q == ST_OK) && (pass_status == ST_OK) &&
-      (app_head.status == ST_OK) && (!two_pass_first || (set_status_q[!set_rd_q] == ST_OK));
+      (app_head.status == ST_OK) && (!two_pass_first || (set_status_q[!set_rd_q] == ST_OK)) &&
+      !cancel_i[out_job.slot];
   assign bank_take = bank_valid_i && bank_ready_o;
 
   // Read while the beat FIFO has room for everything in flight
@@ -432,6 +435,8 @@ module arn_mrg #(
             rd_head_q <= '0;
             rd_group_q <= '0;
             job_status_q <= first_error(job_status_q, pass_status);
+            // Abort: write nothing more for a cancelled job and report it aborted
+            if (cancel_i[out_job.slot]) job_status_q <= ST_ABORTED;
             // Write nothing for a pass whose job has failed so far
             pass_ok_q <= pass_go;
             if (pass_go) begin
@@ -557,7 +562,8 @@ module arn_mrg #(
     cpl_in.pos = out_job.pos;
     cpl_in.epoch = out_job.epoch;
     cpl_in.two_pass = out_job.num_heads > HEADS_W'(HEADS);
-    cpl_in.status = first_error(job_status_q, app_head.status);
+    cpl_in.status = (job_status_q == ST_ABORTED) ? ST_ABORTED :
+        first_error(job_status_q, app_head.status);
   end
 
   arn_mrg_rec #(

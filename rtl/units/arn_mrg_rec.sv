@@ -199,7 +199,8 @@ module arn_mrg_rec #(
   err_evt_t err_q;
   logic [STATUS_W-1:0] final_status;
 
-  assign final_status = rec_err_i ? ST_WRITE_ERR : rec_done_info_i.status;
+  // A failed record write halts its ring in cmd and leaves the record's own status alone
+  assign final_status = rec_done_info_i.status;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,6 +223,7 @@ module arn_mrg_rec #(
         done_q.seq <= rec_done_info_i.seq;
         done_q.opcode <= rec_done_info_i.opcode;
         done_q.status <= final_status;
+        done_q.rec_err <= rec_err_i;
         err_q.bit_index <= 5'(final_status);
         err_q.code <= final_status;
         err_q.ring <= rec_done_info_i.ring;

@@ -31,12 +31,14 @@ COUNT_OPS = (AL_DECREF, AL_RELEASE_SHARED, AL_INCREF)
 class Request:
     """One allocator request and, once answered, its response."""
 
-    def __init__(self, op, pool=POOL_GLOBAL, count=1, page=0, amount=0):
+    def __init__(self, op, pool=POOL_GLOBAL, count=1, page=0, amount=0, from_hold=0, hold=0):
         self.op = op
         self.pool = pool
         self.count = count
         self.page = page
         self.amount = amount
+        self.from_hold = from_hold
+        self.hold = hold
         self.expect = None
         self.push_mark = None
         self.accepted = None
@@ -46,7 +48,8 @@ class Request:
     def __repr__(self):
         return (
             f"Request(op={self.op}, pool={self.pool}, count={self.count}, "
-            f"page={self.page}, amount={self.amount})"
+            f"page={self.page}, amount={self.amount}, from_hold={self.from_hold}, "
+            f"hold={self.hold})"
         )
 
 
@@ -125,11 +128,15 @@ class Env:
             "cmd_req_count_i",
             "cmd_req_page_i",
             "cmd_req_amount_i",
+            "cmd_req_from_hold_i",
+            "cmd_req_hold_amount_i",
             "bt_req_op_i",
             "bt_req_pool_i",
             "bt_req_count_i",
             "bt_req_page_i",
             "bt_req_amount_i",
+            "bt_req_from_hold_i",
+            "bt_req_hold_amount_i",
             "reg_page_i",
             "fch_ret_page_i",
             "app_ret_page_i",
@@ -279,6 +286,8 @@ class Env:
                 client.sig("req_count_i").value = req.count
                 client.sig("req_page_i").value = req.page
                 client.sig("req_amount_i").value = req.amount
+                client.sig("req_from_hold_i").value = req.from_hold
+                client.sig("req_hold_amount_i").value = req.hold
             client.sig("rsp_ready_i").value = 1 if self.rng.random() < client.ready_prob else 0
 
         if self.reg_current is None and self.reg_queue:
@@ -400,13 +409,14 @@ class Env:
         req.accepted = self.cycle
         if req.op == AL_ALLOC:
             req.push_mark = len(self.pushes[req.pool])
+            req.held_at_accept = pools.held
         elif req.op in COUNT_OPS:
             ok, released, _ = pools.count_op(req.op, req.page)
             req.expect = (ok, released, [0, 0, 0])
         elif req.op == AL_RESERVE:
-            req.expect = (pools.reserve(req.amount), 0, [0, 0, 0])
+            req.expect = (pools.reserve(req.amount, req.hold), 0, [0, 0, 0])
         elif req.op == AL_UNRESERVE:
-            req.expect = (pools.unreserve(req.amount), 0, [0, 0, 0])
+            req.expect = (pools.unreserve(req.amount, req.hold), 0, [0, 0, 0])
         else:
             req.expect = (0, 0, [0, 0, 0])
         client.pending.append(req)
@@ -436,15 +446,19 @@ class Env:
             return
         recent = self.pushes[req.pool][req.push_mark:]
         stack = pools.stacks[req.pool]
+        # Pages held for an OPEN are free only to allocations that draw on the hold
+        held = pools.held if req.pool == POOL_GLOBAL and not req.from_hold else 0
         for late in range(len(recent) + 1):
             excluded = set(recent[len(recent) - late :])
             seen = [p for p in stack if p not in excluded]
-            if ok and len(seen) >= req.count:
+            if ok and len(seen) - held >= req.count:
                 expect = [seen[-1 - i] for i in range(req.count)]
                 if pages[: req.count] == expect and all(p == 0 for p in pages[req.count :]):
                     pools.take(req.pool, expect)
+                    if req.from_hold and req.pool == POOL_GLOBAL:
+                        pools.draw_hold(req.count)
                     return
-            if not ok and len(seen) < req.count:
+            if not ok and len(seen) - held < req.count:
                 if pages != [0, 0, 0]:
                     self.fail(f"{req}: refused allocation carries pages {pages}")
                 return

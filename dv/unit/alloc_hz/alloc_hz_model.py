@@ -30,6 +30,7 @@ class PoolModel:
         self.counts = {}
         self.freeing = set()
         self.committed = 0
+        self.held = 0
 
     def init(self, global_size, local_size):
         """Fill both stacks so that the lowest ID of each pool is on top."""
@@ -41,6 +42,7 @@ class PoolModel:
         self.counts = {}
         self.freeing = set()
         self.committed = 0
+        self.held = 0
         self.ready = True
 
     @property
@@ -114,17 +116,30 @@ class PoolModel:
             return (1, 0, False)
         raise ValueError(op)
 
-    def reserve(self, amount):
-        if self.ready and self.committed + amount <= self.limit:
+    def reserve(self, amount, hold=0):
+        """Reserve local pages and hold global ones in one step, or change nothing."""
+        if (
+            self.ready
+            and self.committed + amount <= self.limit
+            and self.held + hold <= len(self.stacks[POOL_GLOBAL])
+        ):
             self.committed += amount
+            self.held += hold
             return 1
         return 0
 
-    def unreserve(self, amount):
-        if self.ready and amount <= self.committed:
+    def unreserve(self, amount, hold=0):
+        if self.ready and amount <= self.committed and hold <= self.held:
             self.committed -= amount
+            self.held -= hold
             return 1
         return 0
+
+    def draw_hold(self, count):
+        """An allocation that draws on the hold of an OPEN."""
+        if count > self.held:
+            raise ModelError(f"allocation of {count} pages from a hold of {self.held}")
+        self.held -= count
 
 
 class TrackerModel:

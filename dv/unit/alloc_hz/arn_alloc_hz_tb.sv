@@ -23,6 +23,8 @@ module arn_alloc_hz_tb #(
     input  logic [     1:0] cmd_req_count_i,
     input  logic [ID_W-1:0] cmd_req_page_i,
     input  logic [    19:0] cmd_req_amount_i,
+    input  logic            cmd_req_from_hold_i,
+    input  logic [    19:0] cmd_req_hold_amount_i,
     output logic            cmd_rsp_valid_o,
     input  logic            cmd_rsp_ready_i,
     output logic            cmd_rsp_ok_o,
@@ -38,6 +40,8 @@ module arn_alloc_hz_tb #(
     input  logic [     1:0] bt_req_count_i,
     input  logic [ID_W-1:0] bt_req_page_i,
     input  logic [    19:0] bt_req_amount_i,
+    input  logic            bt_req_from_hold_i,
+    input  logic [    19:0] bt_req_hold_amount_i,
     output logic            bt_rsp_valid_o,
     input  logic            bt_rsp_ready_i,
     output logic            bt_rsp_ok_o,
@@ -114,11 +118,15 @@ module arn_alloc_hz_tb #(
   assign cmd_req.count = cmd_req_count_i;
   assign cmd_req.page = cmd_req_page_i;
   assign cmd_req.amount = cmd_req_amount_i;
+  assign cmd_req.from_hold = cmd_req_from_hold_i;
+  assign cmd_req.hold_amount = cmd_req_hold_amount_i;
   assign bt_req.op = alloc_op_e'(bt_req_op_i);
   assign bt_req.pool = pool_e'(bt_req_pool_i);
   assign bt_req.count = bt_req_count_i;
   assign bt_req.page = bt_req_page_i;
   assign bt_req.amount = bt_req_amount_i;
+  assign bt_req.from_hold = bt_req_from_hold_i;
+  assign bt_req.hold_amount = bt_req_hold_amount_i;
   assign reg_page.page = reg_page_i;
   assign fch_ret_page.page = fch_ret_page_i;
   assign app_ret_page.page = app_ret_page_i;

@@ -260,6 +260,109 @@ async def test_reservations(dut):
 
 
 @cocotb.test()
+async def test_open_hold(dut):
+    """A reservation holds global pages in the same step, and only draws on the hold may take them."""
+    env = await setup(dut, 21, 64, 150)
+    limit = 150 - HZ_ENTRIES
+
+    # Refused reservations change neither the committed count nor the hold
+    for amount, hold in ((limit + 1, 1), (1, 65), (limit + 1, 65)):
+        rsp = await env.request(env.cmd, Request(AL_RESERVE, pool=POOL_LOCAL, amount=amount, hold=hold))
+        expect(rsp[0] == 0, f"reservation of {amount} local and {hold} global accepted: {rsp}")
+        await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, 3, env.bt)
+    expect(rsp[0] == 1 and rsp[2][:3] == [0, 1, 2], f"global pool held after a refusal: {rsp}")
+    dut._log.info("refused reservations left no hold")
+
+    # Hold 55 of the 61 free pages; six stay free to others
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, pool=POOL_LOCAL, amount=30, hold=55))
+    expect(rsp[0] == 1, f"reservation with a hold refused: {rsp}")
+    await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, 3, env.cmd)
+    expect(rsp[0] == 1, f"allocation beside the hold refused: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 3, env.cmd)
+    expect(rsp[0] == 1, f"allocation of the last free pages refused: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 1, env.cmd)
+    expect(rsp[0] == 0, f"allocation of a held page granted: {rsp}")
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, pool=POOL_LOCAL, amount=1, hold=1))
+    expect(rsp[0] == 0, f"second hold granted over the first: {rsp}")
+    await env.check_quiet()
+    dut._log.info("held pages refused to others")
+
+    # Draws on the hold always succeed and consume it exactly
+    taken = []
+    for count in [3] * 18 + [1]:
+        rsp = await env.request(env.bt, Request(AL_ALLOC, pool=POOL_GLOBAL, count=count, from_hold=1))
+        expect(rsp[0] == 1, f"draw on the hold refused after {len(taken)} pages: {rsp}")
+        taken += rsp[2][:count]
+    expect(taken == list(range(9, 64)), f"held pages out of order: {taken}")
+    expect(env.pools.held == 0, f"model hold left {env.pools.held}")
+    await env.check_quiet()
+
+    # Pages freed later are free to anyone again
+    await count_op(env, AL_DECREF, 20)
+    await env.drain()
+    rsp = await alloc(env, POOL_GLOBAL, 1, env.cmd)
+    expect(rsp[0] == 1 and rsp[2][0] == 20, f"freed page after the hold: {rsp}")
+
+    # A hold given back without a draw frees its pages for others
+    await count_op(env, AL_DECREF, 30)
+    await count_op(env, AL_DECREF, 31)
+    await env.drain()
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, pool=POOL_LOCAL, amount=5, hold=2))
+    expect(rsp[0] == 1, f"hold of the two free pages refused: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 1, env.cmd)
+    expect(rsp[0] == 0, f"held page granted: {rsp}")
+    rsp = await env.request(env.cmd, Request(AL_UNRESERVE, pool=POOL_LOCAL, amount=35, hold=3))
+    expect(rsp[0] == 0, f"release of more than the hold accepted: {rsp}")
+    rsp = await env.request(env.cmd, Request(AL_UNRESERVE, pool=POOL_LOCAL, amount=35, hold=2))
+    expect(rsp[0] == 1, f"release of the reservation and hold refused: {rsp}")
+    await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, 2, env.cmd)
+    expect(rsp[0] == 1, f"pages of a released hold refused: {rsp}")
+    await env.check_quiet()
+    dut._log.info("hold drawn, released and committed count back to %d", env.pools.committed)
+
+
+@cocotb.test()
+async def test_committed_count_random(dut):
+    """Random reservations, releases and holds keep the committed count equal to the model."""
+    env = await setup(dut, 22, 200, 256)
+    rng = random.Random(22)
+    open_sequences = []
+    for step in range(150):
+        if open_sequences and rng.random() < 0.4:
+            amount, hold = open_sequences.pop(rng.randrange(len(open_sequences)))
+            draw = rng.randint(0, hold)
+            while draw:
+                count = min(draw, rng.randint(1, 3))
+                rsp = await env.request(
+                    env.bt, Request(AL_ALLOC, pool=POOL_GLOBAL, count=count, from_hold=1)
+                )
+                expect(rsp[0] == 1, f"step {step}: draw of {count} refused: {rsp}")
+                for page in rsp[2][:count]:
+                    await count_op(env, AL_DECREF, page)
+                draw -= count
+                hold -= count
+            rsp = await env.request(env.cmd, Request(AL_UNRESERVE, pool=POOL_LOCAL, amount=amount, hold=hold))
+            expect(rsp[0] == 1, f"step {step}: release of {amount} and {hold} refused: {rsp}")
+        else:
+            amount = rng.choice((0, 1, 2, 17, 40, 90))
+            hold = rng.choice((0, 1, 5, 30, 120))
+            before = env.pools.committed
+            rsp = await env.request(env.cmd, Request(AL_RESERVE, pool=POOL_LOCAL, amount=amount, hold=hold))
+            if rsp[0]:
+                open_sequences.append((amount, hold))
+            elif env.pools.committed != before:
+                raise AssertionError(f"step {step}: refused reservation changed the model")
+        await env.drain()
+        await env.check_quiet()
+    dut._log.info(
+        "150 steps, %d reservations left, committed %d", len(open_sequences), env.pools.committed
+    )
+
+
+@cocotb.test()
 async def test_tracker_full(dut):
     """A full tracker holds off new pages, never present ones, and recovers."""
     env = await setup(dut, 18)
