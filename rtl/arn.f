@@ -14,6 +14,8 @@ units/arn_cmd_ctx.sv
 units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
 units/arn_cmd.sv
+units/arn_bt_slot.sv
+units/arn_bt_local.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
 units/arn_bt_emit.sv
