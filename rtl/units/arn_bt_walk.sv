@@ -213,6 +213,7 @@ module arn_bt_walk #(
       alloc_req_valid_o = 1'b1;
       alloc_req_o.op = AL_ALLOC;
       alloc_req_o.count = chunk_len;
+      alloc_req_o.from_hold = 1'b1;
     end else if ((state_q == W_SCAN) && (scan_q == P_DECREF)) begin
       alloc_req_valid_o = (dec_out_q != '1);
       alloc_req_o.op = AL_DECREF;
