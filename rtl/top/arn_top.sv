@@ -418,6 +418,8 @@ module arn_top #(
   logic ref_valid;
   logic ref_ready;
   page_ref_t page_ref;
+  logic bt_sts_valid;
+  bt_sts_t bt_sts;
   logic slot_valid;
   logic slot_ready;
   slot_t slot;
@@ -577,8 +579,15 @@ module arn_top #(
       .app_req_o        (app_req),
       .ref_valid_o      (ref_valid),
       .ref_ready_i      (ref_ready),
-      .ref_o            (page_ref)
+      .ref_o            (page_ref),
+      .sts_valid_o      (bt_sts_valid),
+      .sts_ready_i      (1'b1),
+      .sts_o            (bt_sts)
   );
+
+  // Job outcomes of bt, until the record path takes them
+  logic unused_bt_sts;
+  assign unused_bt_sts = ^{bt_sts_valid, bt_sts};
 
   arn_alloc #(
       .CFG(CFG)

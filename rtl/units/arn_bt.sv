@@ -45,12 +45,17 @@ module arn_bt #(
     // Page list
     output logic                                       ref_valid_o,
     input  logic                                       ref_ready_i,
-    output arn_pkg::page_ref_t                         ref_o
+    output arn_pkg::page_ref_t                         ref_o,
+    // Outcome of each job once its entry writes are answered
+    output logic                                       sts_valid_o,
+    input  logic                                       sts_ready_i,
+    output arn_pkg::bt_sts_t                           sts_o
 );
 
   import arn_pkg::*;
 
-  localparam int unsigned USER_W = LPAGE_W + 1;
+  localparam int unsigned USER_W = LPAGE_W + 2 * ROW_W + 3;
+  localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
 
@@ -67,15 +72,22 @@ module arn_bt #(
     kv_fmt_e              fmt;
     logic                 tail_valid;
     logic [PAGE_ID_W-1:0] tail;
+    logic                 local_job;
+    logic                 sink;
+    logic [6:0]           sinks;
+    logic [15:0]          window;
   } bt_job_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     I_IDLE,
     I_RUN,
     I_WAIT_DEC,
     I_WRITE,
     I_CTRL_WAIT,
-    I_WALK
+    I_WALK,
+    I_LOCAL_START,
+    I_LOCAL_WAIT,
+    I_HEADER
   } issue_state_e;
 
   // Hold every ready low until reset has been released
@@ -150,6 +162,8 @@ module arn_bt #(
   logic cache_wr_idle;
   logic cache_wr_err;
   logic cache_wr_err_clear;
+  logic cache_wr_done;
+  logic cache_wr_done_err;
   logic gen_bump;
 
   // Walker
@@ -187,14 +201,81 @@ module arn_bt #(
   assign req_job.kv_head = req.job.kv_head;
   assign req_job.pos = req.job.pos;
   assign req_job.last = LPAGE_W'(req.job.pos >> 5);
-  assign req_job.append = (req.job.pos[4:0] == '0);
   assign req_job.two_pass = (req.job.num_heads > HEADS_W'(PASS_HEADS));
   assign req_job.fmt = req.job.snap.fmt;
-  assign req_job.tail_valid = req.job.adm.tail_valid;
-  assign req_job.tail = req.job.adm.tail;
+  assign req_job.local_job = (req.job.snap.kind == KIND_LOCAL);
+  assign req_job.sink = (req.job.pos < POS_W'(req.job.snap.sinks));
+  assign req_job.sinks = req.job.snap.sinks;
+  assign req_job.window = req.job.snap.window;
+
+  // A local token opens a page at a page start, and its first window token at S opens a ring page
+  always_comb begin
+    req_job.append = (req.job.pos[4:0] == '0);
+    req_job.tail_valid = req.job.adm.tail_valid;
+    req_job.tail = req.job.adm.tail;
+    if (req_job.local_job) begin
+      req_job.append = (req.job.pos[4:0] == '0) ||
+          (!req_job.sink && (req.job.pos == POS_W'(req.job.snap.sinks)));
+      req_job.tail_valid = req_job.sink ? req.job.adm.sink_valid : 1'b1;
+      req_job.tail = req_job.sink ? req.job.adm.sink : '0;
+    end
+  end
+
+  // Local entry sequence
+  logic local_start;
+  logic local_ready;
+  logic local_run;
+  logic local_new_page;
+  logic local_tail_sink;
+  logic [LPAGE_W-1:0] local_tail_entry;
+  logic [LPAGE_W-1:0] local_tail_lpage;
+  logic [RING_LEN_W-1:0] local_ring_len;
+  logic [RING_LEN_W-1:0] local_tail_slot;
+  logic local_acc_valid;
+  logic [LPAGE_W-1:0] local_acc_entry;
+  logic [LPAGE_W-1:0] local_acc_lpage;
+  logic local_acc_tail;
+  logic local_acc_last;
+  logic [ROW_W-1:0] local_acc_row_lo;
+  logic [ROW_W-1:0] local_acc_row_hi;
+  logic local_pass_done;
+  bt_entry_t dec_entry_q;
+  logic dec_header_q;
+  bt_entry_t dec_entry;
+  logic dec_header;
+
+  assign local_start = (issue_q == I_LOCAL_START);
+  assign local_run = (issue_q == I_LOCAL_WAIT) && local_ready;
+
+  arn_bt_local u_local (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (local_start),
+      .pos_i       (cur_q.pos),
+      .sinks_i     (cur_q.sinks),
+      .window_i    (cur_q.window),
+      .ready_o     (local_ready),
+      .new_page_o  (local_new_page),
+      .tail_sink_o (local_tail_sink),
+      .tail_entry_o(local_tail_entry),
+      .tail_lpage_o(local_tail_lpage),
+      .ring_len_o  (local_ring_len),
+      .tail_slot_o (local_tail_slot),
+      .run_i       (local_run),
+      .tail_first_i(cur_q.append && !pass_q),
+      .acc_valid_o (local_acc_valid),
+      .acc_ready_i (acc_ready && !walk_busy && (issue_q == I_RUN)),
+      .acc_entry_o (local_acc_entry),
+      .acc_lpage_o (local_acc_lpage),
+      .acc_tail_o  (local_acc_tail),
+      .acc_last_o  (local_acc_last),
+      .acc_row_lo_o(local_acc_row_lo),
+      .acc_row_hi_o(local_acc_row_hi),
+      .pass_done_o (local_pass_done)
+  );
 
   assign issue_acc_fire = job_acc_valid && acc_ready && !walk_busy;
-  assign pass_done = (step_q == cur_q.last);
+  assign pass_done = cur_q.local_job ? local_pass_done : (step_q == cur_q.last);
 
   // An appending job looks up its tail entry first, so a taken entry stops the job early
   always_comb begin
@@ -202,11 +283,23 @@ module arn_bt #(
     job_acc_write = 1'b0;
     job_acc_lpage = step_q;
     job_acc_data  = '0;
-    if (issue_q == I_RUN) begin
+    job_acc_user  = {pass_q, 12'b0, job_acc_lpage};
+    if ((issue_q == I_RUN) && cur_q.local_job) begin
+      job_acc_valid = local_acc_valid;
+      job_acc_lpage = local_acc_entry;
+      job_acc_user = {pass_q, local_acc_last, local_acc_tail, local_acc_row_lo, local_acc_row_hi,
+                      local_acc_lpage};
+    end else if (issue_q == I_RUN) begin
       job_acc_valid = 1'b1;
       if (cur_q.append && !pass_q) begin
         job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
       end
+      job_acc_user = {pass_q, 12'b0, job_acc_lpage};
+    end else if ((issue_q == I_WRITE) && cur_q.local_job) begin
+      job_acc_valid = 1'b1;
+      job_acc_write = 1'b1;
+      job_acc_lpage = local_tail_entry;
+      job_acc_data  = dec_entry_q;
     end else if (issue_q == I_WRITE) begin
       job_acc_valid = 1'b1;
       job_acc_write = 1'b1;
@@ -214,10 +307,14 @@ module arn_bt #(
       job_acc_data.valid = 1'b1;
       job_acc_data.lpage_lo = cur_q.last[13:0];
       job_acc_data.page = cur_q.tail;
+    end else if (issue_q == I_HEADER) begin
+      // Keep the header's newest slot current
+      job_acc_valid = 1'b1;
+      job_acc_write = 1'b1;
+      job_acc_lpage = '0;
+      job_acc_data  = bt_entry_t'({1'b1, 4'b0, local_ring_len, 5'b0, local_tail_slot});
     end
   end
-
-  assign job_acc_user = {pass_q, job_acc_lpage};
 
   always_comb begin
     req_pop = 1'b0;
@@ -225,7 +322,7 @@ module arn_bt #(
     if (issue_q == I_IDLE && req_valid) begin
       req_pop = ((req.op == BT_JOB) && job_in_ready) || (req.op == BT_FLIP);
     end else if (issue_q == I_CTRL_WAIT) begin
-      walk_start = !job_valid && emit_idle && cache_idle && !walk_busy;
+      walk_start = !job_valid && emit_idle && cache_idle && cache_wr_idle && !walk_busy;
       req_pop = walk_start;
     end
   end
@@ -250,7 +347,7 @@ module arn_bt #(
                     (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_cfg_i.bt_table_log2);
                 step_q <= '0;
                 pass_q <= 1'b0;
-                issue_q <= I_RUN;
+                issue_q <= req_job.local_job ? I_LOCAL_START : I_RUN;
               end
             end else if (req.op == BT_FLIP) begin
               flip_q <= !flip_q;
@@ -269,6 +366,7 @@ module arn_bt #(
                 issue_q <= I_WAIT_DEC;
               end else if (!pass_q && cur_q.two_pass) begin
                 pass_q <= 1'b1;
+                if (cur_q.local_job) issue_q <= I_LOCAL_WAIT;
               end else begin
                 issue_q <= I_IDLE;
               end
@@ -283,22 +381,31 @@ module arn_bt #(
               issue_q <= I_WRITE;
             end else if (cur_q.two_pass) begin
               pass_q  <= 1'b1;
-              issue_q <= I_RUN;
+              issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
             end else begin
               issue_q <= I_IDLE;
             end
           end
         end
 
-        I_WRITE: begin
+        I_WRITE, I_HEADER: begin
           if (issue_acc_fire) begin
-            if (cur_q.two_pass) begin
+            if ((issue_q == I_WRITE) && cur_q.local_job && dec_header_q) begin
+              issue_q <= I_HEADER;
+            end else if (cur_q.two_pass) begin
               pass_q  <= 1'b1;
-              issue_q <= I_RUN;
+              issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
             end else begin
               issue_q <= I_IDLE;
             end
           end
+        end
+
+        // Work out the window, then run each pass over the local entries
+        I_LOCAL_START: issue_q <= I_LOCAL_WAIT;
+
+        I_LOCAL_WAIT: begin
+          if (local_ready) issue_q <= I_RUN;
         end
 
         I_CTRL_WAIT: begin
@@ -317,9 +424,13 @@ module arn_bt #(
     if (!rst_ni) begin
       dec_valid_q <= 1'b0;
       dec_write_q <= 1'b0;
+      dec_entry_q <= '0;
+      dec_header_q <= 1'b0;
     end else if (dec_post) begin
       dec_valid_q <= 1'b1;
       dec_write_q <= dec_write;
+      dec_entry_q <= dec_entry;
+      dec_header_q <= dec_header;
     end else if (issue_q == I_WAIT_DEC) begin
       dec_valid_q <= 1'b0;
     end
@@ -362,6 +473,8 @@ module arn_bt #(
       .job_fmt_i        (job.fmt),
       .job_tail_valid_i (job.tail_valid),
       .job_tail_i       (job.tail),
+      .job_local_i      (job.local_job),
+      .job_sink_i       (job.sink),
       .res_valid_i      (res_valid && !walk_busy),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
@@ -370,11 +483,19 @@ module arn_bt #(
       .idle_o           (emit_idle),
       .dec_post_o       (dec_post),
       .dec_write_o      (dec_write),
+      .dec_entry_o      (dec_entry),
+      .dec_header_o     (dec_header),
+      .wr_done_i        (cache_wr_done && !walk_busy),
+      .wr_done_err_i    (cache_wr_done_err),
+      .sts_valid_o      (sts_valid_o),
+      .sts_ready_i      (sts_ready_i),
+      .sts_o            (sts_o),
       .alloc_req_valid_o(emit_alloc_req_valid),
       .alloc_req_ready_i(alloc_req_ready_i),
       .alloc_req_o      (emit_alloc_req),
       .alloc_rsp_valid_i(alloc_rsp_valid_i),
       .alloc_rsp_ready_o(emit_alloc_rsp_ready),
+      .alloc_rsp_i      (alloc_rsp_i),
       .hz_reg_valid_o   (hz_reg_valid_o),
       .hz_reg_ready_i   (hz_reg_ready_i),
       .hz_reg_o         (hz_reg_o),
@@ -435,8 +556,8 @@ module arn_bt #(
   ) u_cache (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .gen_bump_i    (gen_bump),
-      .gen_seq_i     (req.job.seq),
+      .drop_i        (gen_bump),
+      .drop_seq_i    (req.job.seq),
       .acc_valid_i   (acc_valid),
       .acc_ready_o   (acc_ready),
       .acc_write_i   (acc_write),
@@ -456,6 +577,8 @@ module arn_bt #(
       .wr_idle_o     (cache_wr_idle),
       .wr_err_o      (cache_wr_err),
       .wr_err_clear_i(cache_wr_err_clear),
+      .wr_done_o     (cache_wr_done),
+      .wr_done_err_o (cache_wr_done_err),
       .sys_rd_req_o  (sys_rd_req_o),
       .sys_rd_rsp_i  (sys_rd_rsp_i),
       .sys_wr_req_o  (sys_wr_req_o),
@@ -513,8 +636,9 @@ module arn_bt #(
   // Unused fields
   logic unused;
   assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.seq2, req.base2, req.job, job.seq,
-                    job.layer, job.kv_head,
-                    cur_q.slot, cur_q.pos, cur_q.fmt, cur_q.tail_valid};
+                    job.layer, job.kv_head, job.pos[POS_W-1:ROW_W], job.sinks, job.window,
+                    cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, local_new_page,
+                    local_tail_sink, local_tail_lpage};
 
 `ifndef SYNTHESIS
   a_req_hold :
@@ -534,6 +658,16 @@ module arn_bt #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_busy |-> emit_idle && !job_valid);
   a_ctrl_done_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_done_valid_o |-> issue_q == I_WALK);
+  a_local_new_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_RUN) && cur_q.local_job |-> local_new_page == cur_q.append);
+  a_local_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_RUN) && cur_q.local_job |-> (local_tail_sink == cur_q.sink) &&
+      (local_tail_lpage == cur_q.last));
+  a_one_entry_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_HEADER) |-> cur_q.local_job && !cur_q.sink);
   a_no_result_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_busy |-> !walk_acc_valid);
 `endif

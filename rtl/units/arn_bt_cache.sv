@@ -10,9 +10,9 @@ module arn_bt_cache #(
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    // Sequence generation bump
-    input  logic                                      gen_bump_i,
-    input  logic               [  arn_pkg::SEQ_W-1:0] gen_seq_i,
+    // Drop every line of a sequence
+    input  logic                                      drop_i,
+    input  logic               [  arn_pkg::SEQ_W-1:0] drop_seq_i,
     // Accesses
     input  logic                                      acc_valid_i,
     output logic                                      acc_ready_o,
@@ -35,6 +35,8 @@ module arn_bt_cache #(
     output logic                                      wr_idle_o,
     output logic                                      wr_err_o,
     input  logic                                      wr_err_clear_i,
+    output logic                                      wr_done_o,
+    output logic                                      wr_done_err_o,
     // Fills and entry writes
     output sys_rd_req_t                               sys_rd_req_o,
     input  sys_rd_rsp_t                               sys_rd_rsp_i,
@@ -52,7 +54,6 @@ module arn_bt_cache #(
   localparam int unsigned WORDS = LINES * BEATS;
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned LNUM_W = LPAGE_W - 4;
-  localparam int unsigned GEN_W = 4;
   localparam int unsigned PIN_W = 7;
   localparam int unsigned WAIT_DEPTH = 64;
   localparam int unsigned FILL_DEPTH = 8;
@@ -61,7 +62,6 @@ module arn_bt_cache #(
   localparam int unsigned RES_DEPTH = 4;
   localparam int unsigned WRP_W = $clog2(WR_DEPTH + 1);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam int unsigned NUM_SEQ_MAX = 1 << SEQ_W;
 
   typedef enum logic [1:0] {
     LN_INV,
@@ -71,7 +71,6 @@ module arn_bt_cache #(
   } line_state_e;
 
   typedef struct packed {
-    logic [GEN_W-1:0]   gen;
     logic [SEQ_W-1:0]   seq;
     logic [LAYER_W-1:0] layer;
     logic [KVH_W-1:0]   kv_head;
@@ -151,7 +150,6 @@ module arn_bt_cache #(
   logic [LINES-1:0][PIN_W-1:0] pins_q;
   logic [LINES-1:0][WRP_W-1:0] wr_pend_q;
   logic [LINES-1:0][LINE_ENTRIES-1:0] mask_q;
-  logic [NUM_SEQ_MAX-1:0][GEN_W-1:0] gen_q;
 
   // Form index and tag
   tag_t s1_tag;
@@ -159,7 +157,6 @@ module arn_bt_cache #(
   logic [LNUM_W-1:0] s1_lnum;
 
   assign s1_lnum = s1.lpage[LPAGE_W-1:4];
-  assign s1_tag.gen = gen_q[s1.seq];
   assign s1_tag.seq = s1.seq;
   assign s1_tag.layer = s1.layer;
   assign s1_tag.kv_head = s1.kv_head;
@@ -472,6 +469,8 @@ module arn_bt_cache #(
   assign w_fire  = wq_valid && !w_done_q && sys_wr_rsp_i.w_ready;
   assign wq_pop  = wq_valid && (aw_done_q || aw_fire) && (w_done_q || w_fire);
   assign b_fire  = sys_wr_rsp_i.b_valid && live_q;
+  assign wr_done_o = b_fire;
+  assign wr_done_err_o = (sys_wr_rsp_i.b_resp != RESP_OKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -544,6 +543,12 @@ module arn_bt_cache #(
           mask_q[i]  <= '0;
         end
 
+        // Drop the lines of a sequence that opens or closes, so a table rewritten while it was closed
+        // is read afresh. The walker drops only with no fill in flight, so no pending line is hit.
+        if (drop_i && (tag_q[i].seq == drop_seq_i) && (state_q[i] != LN_PEND)) begin
+          state_q[i] <= LN_INV;
+        end
+
         // Mark entries written while their line fills, so the older fill data never lands on them
         if (s1_alloc && (s1_idx == IDX_W'(i))) begin
           state_q[i] <= LN_PEND;
@@ -556,16 +561,8 @@ module arn_bt_cache #(
     end
   end
 
-  // Bump a sequence generation so its old lines never hit again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= '0;
-    end else if (gen_bump_i) begin
-      gen_q[gen_seq_i] <= gen_q[gen_seq_i] + GEN_W'(1);
-    end
-  end
-
-  assign idle_o = !s1_valid && !wait_valid && !r1_valid_q && !res_q_valid;
+  assign idle_o = !s1_valid && !wait_valid && !r1_valid_q && !res_q_valid && !fill_valid &&
+      !ar_valid_q;
   assign wr_idle_o = !wline_valid && !wq_valid;
 
   // Unused fields
@@ -604,6 +601,21 @@ module arn_bt_cache #(
   a_head_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_valid |-> pins_q[wait_head.idx] != '0);
+  a_drop_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |-> idle_o);
+  logic [SEQ_W-1:0] dropped_seq_q;
+  logic [LINES-1:0] dropped_live;
+
+  always_ff @(posedge clk_i) begin
+    if (drop_i) dropped_seq_q <= drop_seq_i;
+  end
+
+  for (genvar i = 0; i < LINES; i++) begin : g_dropped
+    assign dropped_live[i] = (state_q[i] != LN_INV) && (tag_q[i].seq == dropped_seq_q);
+  end
+
+  a_no_line_after_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |=> dropped_live == '0);
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid &&

@@ -1,7 +1,7 @@
 // Page-list emission for block-table jobs
 
 module arn_bt_emit #(
-    parameter int unsigned USER_W = 17
+    parameter int unsigned USER_W = 29
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -16,6 +16,8 @@ module arn_bt_emit #(
     input  arn_pkg::kv_fmt_e                             job_fmt_i,
     input  logic                                         job_tail_valid_i,
     input  logic                [arn_pkg::PAGE_ID_W-1:0] job_tail_i,
+    input  logic                                         job_local_i,
+    input  logic                                         job_sink_i,
     // Lookup results in order
     input  logic                                         res_valid_i,
     output logic                                         res_ready_o,
@@ -26,12 +28,22 @@ module arn_bt_emit #(
     output logic                                         idle_o,
     output logic                                         dec_post_o,
     output logic                                         dec_write_o,
-    // Return of an unused admission page
+    output arn_pkg::bt_entry_t                           dec_entry_o,
+    output logic                                         dec_header_o,
+    // Entry write responses of jobs, in order
+    input  logic                                         wr_done_i,
+    input  logic                                         wr_done_err_i,
+    // Outcome of each job
+    output logic                                         sts_valid_o,
+    input  logic                                         sts_ready_i,
+    output arn_pkg::bt_sts_t                             sts_o,
+    // Admission page return, ring page release and ring page allocation
     output logic                                         alloc_req_valid_o,
     input  logic                                         alloc_req_ready_i,
     output arn_pkg::alloc_req_t                          alloc_req_o,
     input  logic                                         alloc_rsp_valid_i,
     output logic                                         alloc_rsp_ready_o,
+    input  arn_pkg::alloc_rsp_t                          alloc_rsp_i,
     // In-flight registration
     output logic                                         hz_reg_valid_o,
     input  logic                                         hz_reg_ready_i,
@@ -49,8 +61,16 @@ module arn_bt_emit #(
   import arn_pkg::*;
 
   localparam int unsigned REF_DEPTH = 4;
+  localparam int unsigned STS_DEPTH = 8;
+  localparam int unsigned WR_RES_DEPTH = 32;
 
-  typedef enum logic [2:0] {
+  // Lookup tags of a local job
+  localparam int unsigned U_ROW_HI = LPAGE_W;
+  localparam int unsigned U_ROW_LO = LPAGE_W + ROW_W;
+  localparam int unsigned U_TAIL = LPAGE_W + 2 * ROW_W;
+  localparam int unsigned U_LAST = U_TAIL + 1;
+
+  typedef enum logic [3:0] {
     B_IDLE,
     B_RES,
     B_REG,
@@ -58,7 +78,12 @@ module arn_bt_emit #(
     B_DECREF,
     B_DECREF_RSP,
     B_APP,
-    B_END
+    B_END,
+    B_OLD,
+    B_OLD_RSP,
+    B_NEW,
+    B_NEW_RSP,
+    B_POST
   } emit_state_e;
 
   emit_state_e emit_q;
@@ -68,12 +93,22 @@ module arn_bt_emit #(
   logic [PAGE_ID_W-1:0] page_q;
   logic [LPAGE_W-1:0] lpage_q;
   logic [ROW_W-1:0] row_hi_q;
+  logic [ROW_W-1:0] row_lo_q;
+  logic [ROW_W-1:0] tail_row_lo_q;
   logic [PAGE_ID_W-1:0] tail_page_q;
+  logic old_valid_q;
+  logic [PAGE_ID_W-1:0] old_page_q;
+  logic released_q;
+  logic mapped_q;
+  logic [1:0] writes_q;
+  logic [31:0] read_count_q;
   logic ref_in_ready;
   logic ref_push;
   page_ref_t ref_in;
   logic hz_fire;
   logic app_fire;
+  logic end_go;
+  logic sts_in_ready;
   logic job_res_fire;
 
   // Classify a lookup result
@@ -84,19 +119,38 @@ module arn_bt_emit #(
   logic [STATUS_W-1:0] res_status;
   logic [STATUS_W-1:0] tail_status;
 
+  logic [ROW_W-1:0] res_row_lo;
+  logic [ROW_W-1:0] res_row_hi;
+  logic res_skip;
+
   assign res_lpage = res_user_i[LPAGE_W-1:0];
-  assign res_tail = (res_lpage == job_last_i);
-  assign res_end = (job_append_i && !epass_q) ?
-      ((job_last_i == '0) || (!res_tail && (res_lpage == job_last_i - LPAGE_W'(1)))) : res_tail;
+  assign res_row_lo = job_local_i ? res_user_i[U_ROW_LO+:ROW_W] : '0;
+  assign res_row_hi = job_local_i ? res_user_i[U_ROW_HI+:ROW_W] : ROW_W'(31);
   assign res_ok = !res_err_i && res_entry_i.valid && (res_entry_i.lpage_lo == res_lpage[13:0]);
   assign res_status = res_err_i ? ST_READ_ERR : ST_BT_INVALID;
 
-  // A new tail entry must be free, and the admission page must exist
+  // A window or sink page that the table does not map is left out; only the tail must be there
+  assign res_skip = job_local_i && !res_err_i && !res_ok;
+
+  always_comb begin
+    if (job_local_i) begin
+      res_tail = res_user_i[U_TAIL];
+      res_end  = res_user_i[U_LAST];
+    end else begin
+      res_tail = (res_lpage == job_last_i);
+      res_end = (job_append_i && !epass_q) ?
+          ((job_last_i == '0) || (!res_tail && (res_lpage == job_last_i - LPAGE_W'(1)))) : res_tail;
+    end
+  end
+
+  // A new tail entry must not map its page, and the admission page must exist
   always_comb begin
     tail_status = ST_OK;
     if (!job_tail_valid_i) tail_status = ST_BT_INVALID;
     else if (res_err_i) tail_status = ST_READ_ERR;
-    else if (res_entry_i.valid) tail_status = ST_SEQ_STATE;
+    else if (res_entry_i.valid && (!job_local_i || (res_entry_i.lpage_lo == res_lpage[13:0]))) begin
+      tail_status = ST_SEQ_STATE;
+    end
   end
 
   assign job_res_fire = res_valid_i && res_ready_o;
@@ -120,14 +174,29 @@ module arn_bt_emit #(
       page_q <= '0;
       lpage_q <= '0;
       row_hi_q <= '0;
+      row_lo_q <= '0;
+      tail_row_lo_q <= '0;
       tail_page_q <= '0;
+      old_valid_q <= 1'b0;
+      old_page_q <= '0;
+      released_q <= 1'b0;
+      mapped_q <= 1'b0;
+      writes_q <= '0;
+      read_count_q <= '0;
     end else begin
+      if (ref_push && !ref_in.end_mark) read_count_q <= read_count_q + 32'd1;
+
       unique case (emit_q)
         B_IDLE: begin
           if (job_valid_i) begin
-            epass_q  <= 1'b0;
+            epass_q <= 1'b0;
             status_q <= ST_OK;
-            emit_q   <= B_RES;
+            old_valid_q <= 1'b0;
+            released_q <= 1'b0;
+            mapped_q <= 1'b0;
+            writes_q <= '0;
+            read_count_q <= '0;
+            emit_q <= B_RES;
           end
         end
 
@@ -136,15 +205,21 @@ module arn_bt_emit #(
             page_q   <= res_entry_i.page;
             lpage_q  <= res_lpage;
             row_hi_q <= 5'd31;
+            row_lo_q <= '0;
             after_q  <= res_end ? B_FIN : B_RES;
             if (res_tail && job_append_i && !epass_q) begin
               // Tail entry of an appending job, checked before any page goes out
               tail_page_q <= job_tail_i;
+              tail_row_lo_q <= res_row_lo;
+              old_valid_q <= job_local_i && !res_err_i && res_entry_i.valid && !res_ok;
+              old_page_q <= res_entry_i.page;
               if (status_q == ST_OK) status_q <= tail_status;
               if (res_end) emit_q <= B_FIN;
             end else if (res_tail) begin
               tail_page_q <= res_entry_i.page;
+              tail_row_lo_q <= res_row_lo;
               row_hi_q <= job_row_i;
+              row_lo_q <= res_row_lo;
               if ((status_q == ST_OK) && !res_ok) status_q <= res_status;
               if (!epass_q) begin
                 emit_q <= B_FIN;
@@ -156,7 +231,7 @@ module arn_bt_emit #(
               // Registered with hz in the cycle it is taken
               if (res_end) emit_q <= B_FIN;
             end else begin
-              if (status_q == ST_OK) status_q <= res_status;
+              if ((status_q == ST_OK) && !res_skip) status_q <= res_status;
               if (res_end) emit_q <= B_FIN;
             end
           end
@@ -169,11 +244,51 @@ module arn_bt_emit #(
 
         // End of the first pass: settle the append
         B_FIN: begin
-          if (job_append_i && (status_q != ST_OK) && job_tail_valid_i) begin
+          if (job_local_i && job_append_i) begin
+            if (status_q != ST_OK) emit_q <= B_POST;
+            else if (old_valid_q) emit_q <= B_OLD;
+            else emit_q <= job_sink_i ? B_POST : B_NEW;
+          end else if (job_append_i && (status_q != ST_OK) && job_tail_valid_i) begin
             emit_q <= B_DECREF;
           end else begin
             emit_q <= B_APP;
           end
+          if (!job_local_i && job_append_i && (status_q == ST_OK)) begin
+            mapped_q <= 1'b1;
+            writes_q <= 2'd1;
+          end
+        end
+
+        // Release the page whose tokens have left the window, then take the new one
+        B_OLD: begin
+          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_OLD_RSP;
+        end
+
+        B_OLD_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            released_q <= 1'b1;
+            emit_q <= job_sink_i ? B_POST : B_NEW;
+          end
+        end
+
+        B_NEW: begin
+          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_NEW_RSP;
+        end
+
+        B_NEW_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            tail_page_q <= alloc_rsp_i.pages[0];
+            if (!alloc_rsp_i.ok) status_q <= ST_RETRY;
+            emit_q <= B_POST;
+          end
+        end
+
+        // Hand the entry write to the lookup side, and return an unused sink page
+        B_POST: begin
+          mapped_q <= (status_q == ST_OK);
+          writes_q <= (status_q == ST_OK) ? (job_sink_i ? 2'd1 : 2'd2) : 2'(released_q);
+          if ((status_q != ST_OK) && job_sink_i && job_tail_valid_i) emit_q <= B_DECREF;
+          else emit_q <= B_APP;
         end
 
         B_DECREF: begin
@@ -191,6 +306,7 @@ module arn_bt_emit #(
               page_q   <= tail_page_q;
               lpage_q  <= job_last_i;
               row_hi_q <= job_row_i;
+              row_lo_q <= tail_row_lo_q;
               after_q  <= B_END;
               emit_q   <= B_REG;
             end else begin
@@ -200,7 +316,7 @@ module arn_bt_emit #(
         end
 
         default: begin
-          if (ref_in_ready) begin
+          if (end_go) begin
             if (!epass_q && job_two_pass_i) begin
               epass_q <= 1'b1;
               emit_q  <= B_RES;
@@ -213,14 +329,26 @@ module arn_bt_emit #(
     end
   end
 
-  assign dec_post_o = (emit_q == B_FIN) && job_append_i;
-  assign dec_write_o = (status_q == ST_OK);
-  assign job_pop_o = (emit_q == B_END) && ref_in_ready && !(!epass_q && job_two_pass_i);
+  assign dec_post_o = job_local_i ? (emit_q == B_POST) : ((emit_q == B_FIN) && job_append_i);
+  assign dec_write_o = (status_q == ST_OK) || released_q;
+  assign dec_header_o = (status_q == ST_OK) && job_local_i && !job_sink_i;
+  assign job_pop_o = end_go && !(!epass_q && job_two_pass_i);
+
+  // The entry maps the new page, or is cleared when its old page went and no new one came
+  always_comb begin
+    dec_entry_o = '0;
+    if (status_q == ST_OK) begin
+      dec_entry_o.valid = 1'b1;
+      dec_entry_o.lpage_lo = job_last_i[13:0];
+      dec_entry_o.page = job_sink_i ? job_tail_i : tail_page_q;
+    end
+  end
 
   // Emission outputs
   assign hz_reg_valid_o = ((emit_q == B_REG) || direct) && ref_in_ready;
   assign hz_reg_o.page = direct ? res_entry_i.page : page_q;
-  assign ref_push = hz_fire || ((emit_q == B_END) && ref_in_ready);
+  assign end_go = (emit_q == B_END) && ref_in_ready && (sts_in_ready || (!epass_q && job_two_pass_i));
+  assign ref_push = hz_fire || end_go;
 
   always_comb begin
     ref_in = '0;
@@ -234,7 +362,8 @@ module arn_bt_emit #(
       ref_in.status = ST_OK;
       ref_in.page   = direct ? res_entry_i.page : page_q;
       ref_in.lpage  = direct ? res_lpage : lpage_q;
-      ref_in.row_hi = direct ? 5'd31 : row_hi_q;
+      ref_in.row_hi = direct ? res_row_hi : row_hi_q;
+      ref_in.row_lo = direct ? res_row_lo : row_lo_q;
     end
   end
 
@@ -266,21 +395,105 @@ module arn_bt_emit #(
     app_req_o.drop = (status_q != ST_OK);
   end
 
-  // Unused admission page back to the allocator
+  // Allocator requests
   always_comb begin
     alloc_req_o = '0;
     alloc_req_o.op = AL_DECREF;
     alloc_req_o.pool = POOL_GLOBAL;
     alloc_req_o.page = job_tail_i;
+    if (emit_q == B_OLD) begin
+      alloc_req_o.page = old_page_q;
+    end else if (emit_q == B_NEW) begin
+      alloc_req_o.op = AL_ALLOC;
+      alloc_req_o.pool = POOL_LOCAL;
+      alloc_req_o.count = 2'd1;
+      alloc_req_o.page = '0;
+    end
   end
 
-  assign alloc_req_valid_o = (emit_q == B_DECREF);
-  assign alloc_rsp_ready_o = (emit_q == B_DECREF_RSP);
+  assign alloc_req_valid_o = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW);
+  assign alloc_rsp_ready_o = (emit_q == B_DECREF_RSP) || (emit_q == B_OLD_RSP) ||
+      (emit_q == B_NEW_RSP);
+
+  // Job outcomes wait for the responses of their entry writes
+  bt_sts_t sts_in;
+  logic sts_push;
+  logic [1:0] sts_writes;
+  logic sts_head_valid;
+  bt_sts_t sts_head;
+  logic [1:0] sts_head_writes;
+  logic wr_res_valid;
+  logic wr_res_err;
+  logic wr_res_pop;
+  logic wr_res_in_ready;
+  logic [1:0] seen_q;
+  logic seen_err_q;
+
+  assign sts_push = job_pop_o;
+  assign sts_in.job = job_slot_i;
+  assign sts_in.status = status_q;
+  assign sts_in.pages_read = read_count_q;
+  assign sts_in.pages_new = 16'(mapped_q);
+  assign sts_in.pages_freed = 16'(released_q);
+
+  arn_fifo #(
+      .T    (logic [$bits(bt_sts_t)+1:0]),
+      .DEPTH(STS_DEPTH)
+  ) u_sts_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sts_push),
+      .in_ready_o (sts_in_ready),
+      .in_data_i  ({writes_q, sts_in}),
+      .out_valid_o(sts_head_valid),
+      .out_ready_i(sts_valid_o && sts_ready_i),
+      .out_data_o ({sts_head_writes, sts_head}),
+      .count_o    ()
+  );
+
+  arn_fifo #(
+      .T    (logic),
+      .DEPTH(WR_RES_DEPTH)
+  ) u_wr_res_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_done_i),
+      .in_ready_o (wr_res_in_ready),
+      .in_data_i  (wr_done_err_i),
+      .out_valid_o(wr_res_valid),
+      .out_ready_i(wr_res_pop),
+      .out_data_o (wr_res_err),
+      .count_o    ()
+  );
+
+  assign sts_writes = sts_head_writes;
+  assign wr_res_pop = sts_head_valid && wr_res_valid && (seen_q != sts_writes);
+  assign sts_valid_o = sts_head_valid && (seen_q == sts_writes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      seen_err_q <= 1'b0;
+    end else if (sts_valid_o && sts_ready_i) begin
+      seen_q <= '0;
+      seen_err_q <= 1'b0;
+    end else if (wr_res_pop) begin
+      seen_q <= seen_q + 2'd1;
+      seen_err_q <= seen_err_q || wr_res_err;
+    end
+  end
+
+  always_comb begin
+    sts_o = sts_head;
+    if ((sts_head.status == ST_OK) && seen_err_q) sts_o.status = ST_WRITE_ERR;
+  end
   assign res_ready_o = (emit_q == B_RES) && (!direct_page || (hz_reg_ready_i && ref_in_ready));
 
   // Keep the pass bit for the order check
   logic unused;
-  assign unused = res_user_i[LPAGE_W];
+  assign unused = ^{res_user_i[USER_W-1], alloc_rsp_i.released, alloc_rsp_i.pages[2:1]};
 
 `ifndef SYNTHESIS
   a_hz_hold :
@@ -301,30 +514,65 @@ module arn_bt_emit #(
   a_ref_pushed_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ref_push |-> ref_in_ready);
   a_result_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_res_fire |-> res_user_i[LPAGE_W] == epass_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_res_fire |-> res_user_i[USER_W-1] == epass_q);
+  a_wr_res_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> wr_res_in_ready);
+  a_sts_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sts_valid_o && !sts_ready_i |=> sts_valid_o && $stable(
+      sts_o
+  ));
+  a_ring_page_local :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_q == B_NEW_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);
+  a_local_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_q == B_POST) |-> job_local_i && job_append_i);
   a_append_tail_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_res_fire && job_append_i && !epass_q && (status_q == ST_OK) && !res_tail |->
       tail_page_q == job_tail_i);
 
-  // Page references of a pass leave in logical order
-  logic [LPAGE_W-1:0] next_lpage_q;
+  // Live keys of a pass leave in increasing order, so their ranges are disjoint
+  logic [LPAGE_W+ROW_W-1:0] last_key_q;
+  logic first_ref_q;
   logic ref_page_fire;
   assign ref_page_fire = ref_valid_o && ref_ready_i && !ref_o.end_mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_lpage_q <= '0;
+      last_key_q  <= '0;
+      first_ref_q <= 1'b1;
     end else if (ref_valid_o && ref_ready_i) begin
-      next_lpage_q <= ref_o.end_mark ? '0 : ref_o.lpage + LPAGE_W'(1);
+      last_key_q  <= {ref_o.lpage, ref_o.row_hi};
+      first_ref_q <= ref_o.end_mark;
     end
   end
 
-  a_page_order :
+  a_keys_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ref_page_fire |-> ref_o.lpage == next_lpage_q);
+      ref_page_fire && !first_ref_q |-> {ref_o.lpage, ref_o.row_lo} > last_key_q);
   a_live_rows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_page_fire |-> ref_o.row_lo == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ref_page_fire |-> ref_o.row_lo <= ref_o.row_hi);
+
+  // No page twice in one pass
+  logic [PAGE_ID_W-1:0] pass_pages[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && ref_valid_o && ref_ready_i) begin
+      if (ref_o.end_mark) begin
+        pass_pages.delete();
+      end else begin
+        foreach (pass_pages[k]) begin
+          a_page_once : assert (pass_pages[k] != ref_o.page)
+          else $error("page %0d named twice in one pass of job %0d", ref_o.page, ref_o.job);
+        end
+        pass_pages.push_back(ref_o.page);
+      end
+    end
+  end
+
   a_one_end_per_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_pop_o |-> (emit_q == B_END) && (epass_q == job_two_pass_i));

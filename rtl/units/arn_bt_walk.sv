@@ -57,6 +57,8 @@ module arn_bt_walk #(
   localparam int unsigned DEC_W = 8;
   localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
   localparam int unsigned HEAD_CNT_W = KVH_W + 1;
+  localparam int unsigned RING_LEN_W = 11;
+  localparam int unsigned RING_ENTRY = 3;
 
   typedef enum logic [3:0] {
     W_IDLE,
@@ -66,6 +68,10 @@ module arn_bt_walk #(
     W_ALLOC,
     W_ALLOC_RSP,
     W_MAP,
+    W_LOCAL,
+    W_SLOT,
+    W_SEGMENT,
+    W_HEADER,
     W_SCAN,
     W_NEXT,
     W_FINISH
@@ -113,15 +119,82 @@ module arn_bt_walk #(
   logic [1:0] chunk_len_q;
   logic [1:0] chunk_pos_q;
 
+  // Local table of the current layer
+  logic local_q;
+  logic [6:0] sinks_q;
+  logic [15:0] window_q;
+  logic [RING_LEN_W-1:0] ring_len_q;
+  logic ring_segment_q;
+  logic ring_done_q;
+  logic sink_done_q;
+  logic [LPAGE_W-1:0] map_entry_q;
+  logic [LPAGE_W-1:0] map_lpage_q;
+  logic [CNT_W-1:0] map_left_q;
+  logic [RING_LEN_W-1:0] slot_lo_q;
+  logic [RING_LEN_W-1:0] newest_q;
+  logic clear_header_q;
+
+  // Pages that OPEN maps in a local table
+  logic [31:0] open_len;
+  logic [6:0] sink_end;
+  logic [CNT_W-1:0] sink_pages;
+  logic [31:0] ring_lo;
+  logic ring_any;
+  logic [LPAGE_W-1:0] ring_first;
+  logic [CNT_W-1:0] ring_pages;
+  logic [1:0] local_chunk;
+
+  assign open_len = req_q.arg;
+  assign sink_end = (open_len < 32'(sinks_q)) ? 7'(open_len) : sinks_q;
+  assign sink_pages = CNT_W'(7'(sink_end + 7'd31) >> 5);
+  assign ring_lo = (open_len + 32'd1 > 32'(window_q) + 32'(sinks_q)) ?
+      open_len + 32'd1 - 32'(window_q) : 32'(sinks_q);
+  assign ring_any = (ring_lo < open_len);
+  assign ring_first = LPAGE_W'(ring_lo >> 5);
+  assign ring_pages = CNT_W'(((open_len - 32'd1) >> 5) - (ring_lo >> 5)) + CNT_W'(1);
+  assign local_chunk = (map_left_q >= CNT_W'(3)) ? 2'd3 : 2'(map_left_q);
+
+  // Slot of the first ring page
+  logic slot_start;
+  logic slot_busy;
+  logic slot_done;
+  logic [RING_LEN_W-1:0] slot_value;
+
+  assign slot_start = (state_q == W_LOCAL) && ring_any;
+
+  arn_bt_slot #(
+      .VALUE_W(LPAGE_W),
+      .RING_W (RING_LEN_W)
+  ) u_slot (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (slot_start),
+      .value_i   (ring_first),
+      .ring_len_i(ring_len_q),
+      .busy_o    (slot_busy),
+      .done_o    (slot_done),
+      .slot_o    (slot_value)
+  );
+
+  // Header of a local table
+  logic [31:0] header_word;
+  logic [RING_LEN_W-1:0] header_len;
+  logic [CNT_W-1:0] header_limit;
+
+  assign header_word = {1'b1, 4'b0, ring_len_q, 5'b0, newest_q};
+  assign header_len = RING_LEN_W'(32'(res_entry_i) >> 16);
+  assign header_limit = (CNT_W'(RING_ENTRY) + CNT_W'(header_len) > table_entries_q) ?
+      table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
+
   // Table size and page count of the command
   logic [CNT_W-1:0] table_entries;
-  logic [31:0] arg_pages;
+  logic [CNT_W-1:0] arg_pages;
   logic [CNT_W-1:0] remaining;
   logic [1:0] chunk_len;
 
   assign table_entries = (glb_cfg_i.bt_table_log2 >= 5'd18) ? CNT_W'(1 << LPAGE_W)
                                                               : CNT_W'(1) << (glb_cfg_i.bt_table_log2 - 5'd2);
-  assign arg_pages = (start_req_i.arg >> 5) + 32'(start_req_i.arg[4:0] != '0);
+  assign arg_pages = CNT_W'(start_req_i.arg >> 5) + CNT_W'(start_req_i.arg[4:0] != '0);
   assign remaining = map_pages_q - issue_q;
   assign chunk_len = (remaining >= CNT_W'(3)) ? 2'd3 : 2'(remaining);
 
@@ -185,9 +258,15 @@ module arn_bt_walk #(
       acc_valid_o = 1'b1;
       acc_write_o = 1'b1;
       acc_data_o.valid = 1'b1;
-      acc_data_o.lpage_lo = 14'(issue_q);
+      acc_data_o.lpage_lo = local_q ? map_lpage_q[13:0] : 14'(issue_q);
       acc_data_o.page = (chunk_pos_q == 2'd2) ? chunk_q[2] :
           ((chunk_pos_q == 2'd1) ? chunk_q[1] : chunk_q[0]);
+      if (local_q) acc_lpage_o = map_entry_q;
+    end else if (state_q == W_HEADER) begin
+      acc_valid_o = 1'b1;
+      acc_write_o = 1'b1;
+      acc_lpage_o = '0;
+      acc_data_o  = bt_entry_t'(header_word);
     end else if (scan_write) begin
       acc_valid_o = 1'b1;
       acc_write_o = 1'b1;
@@ -212,8 +291,10 @@ module arn_bt_walk #(
     if (state_q == W_ALLOC) begin
       alloc_req_valid_o = 1'b1;
       alloc_req_o.op = AL_ALLOC;
-      alloc_req_o.count = chunk_len;
-      alloc_req_o.from_hold = 1'b1;
+      alloc_req_o.count = local_q ? local_chunk : chunk_len;
+      alloc_req_o.pool = (local_q && ring_segment_q) ? POOL_LOCAL : POOL_GLOBAL;
+      // Global pages of an OPEN come out of the pages that admission held for it
+      alloc_req_o.from_hold = !(local_q && ring_segment_q);
     end else if ((state_q == W_SCAN) && (scan_q == P_DECREF)) begin
       alloc_req_valid_o = (dec_out_q != '1);
       alloc_req_o.op = AL_DECREF;
@@ -253,6 +334,19 @@ module arn_bt_walk #(
       chunk_q <= '0;
       chunk_len_q <= '0;
       chunk_pos_q <= '0;
+      local_q <= 1'b0;
+      sinks_q <= '0;
+      window_q <= '0;
+      ring_len_q <= '0;
+      ring_segment_q <= 1'b0;
+      ring_done_q <= 1'b0;
+      sink_done_q <= 1'b0;
+      map_entry_q <= '0;
+      map_lpage_q <= '0;
+      map_left_q <= '0;
+      slot_lo_q <= '0;
+      newest_q <= '0;
+      clear_header_q <= 1'b0;
     end else begin
       // Outstanding reads and releases
       out_q <= out_q + OUT_W'(scan_issue && acc_fire) - OUT_W'(res_fire);
@@ -271,19 +365,13 @@ module arn_bt_walk #(
             undo_q <= 1'b0;
             lcfg_sent_q <= 1'b0;
             table_entries_q <= table_entries;
-            map_pages_q <= CNT_W'(arg_pages);
+            map_pages_q <= arg_pages;
             release_q <= (start_req_i.op == BT_CLOSE);
             if (start_req_i.op == BT_CLOSE) begin
               state_q <= W_LAYER;
             end else if (start_req_i.op == BT_OPEN) begin
-              if (start_req_i.arg == '0) begin
-                state_q <= W_FINISH;
-              end else if (arg_pages > 32'(table_entries)) begin
-                status_q <= ST_BAD_PARAM;
-                state_q  <= W_FINISH;
-              end else begin
-                state_q <= W_LAYER;
-              end
+              // cmd has refused an n that a global table cannot hold, before it reserved
+              state_q <= W_LAYER;
             end else begin
               status_q <= ST_BAD_OPCODE;
               state_q  <= W_FINISH;
@@ -306,7 +394,11 @@ module arn_bt_walk #(
             lcfg_sent_q <= 1'b0;
             kv_heads_q <= HEAD_CNT_W'(lcfg_rsp_i.kv_heads);
             head_q <= '0;
-            if ((lcfg_rsp_i.kind == KIND_GLOBAL) && (lcfg_rsp_i.kv_heads != '0)) begin
+            local_q <= (lcfg_rsp_i.kind == KIND_LOCAL);
+            sinks_q <= lcfg_rsp_i.sinks;
+            window_q <= lcfg_rsp_i.window;
+            ring_len_q <= RING_LEN_W'((17'(lcfg_rsp_i.window) + 17'd31) >> 5) + RING_LEN_W'(1);
+            if (lcfg_rsp_i.kv_heads != '0) begin
               state_q <= W_TABLE;
             end else begin
               layer_q <= layer_q + LAYER_CNT_W'(1);
@@ -324,13 +416,61 @@ module arn_bt_walk #(
           proc_q <= '0;
           stop_q <= 1'b0;
           scan_q <= P_RES;
-          state_q <= release_q ? W_SCAN : W_ALLOC;
+          if (local_q) begin
+            limit_q <= (CNT_W'(RING_ENTRY) + CNT_W'(ring_len_q) > table_entries_q) ? table_entries_q :
+                CNT_W'(RING_ENTRY) + CNT_W'(ring_len_q);
+            state_q <= release_q ? W_SCAN : W_LOCAL;
+          end else if (release_q) begin
+            state_q <= W_SCAN;
+          end else begin
+            state_q <= (map_pages_q == '0) ? W_NEXT : W_ALLOC;
+          end
+        end
+
+        // Lay out a local table: sink pages, ring pages, then the header
+        W_LOCAL: begin
+          sink_done_q <= (sink_pages == '0);
+          ring_done_q <= !ring_any;
+          ring_segment_q <= 1'b0;
+          newest_q <= '0;
+          state_q <= ring_any ? W_SLOT : W_SEGMENT;
+        end
+
+        W_SLOT: begin
+          if (slot_done) begin
+            slot_lo_q <= slot_value;
+            state_q   <= W_SEGMENT;
+          end
+        end
+
+        W_SEGMENT: begin
+          if (!sink_done_q) begin
+            sink_done_q <= 1'b1;
+            ring_segment_q <= 1'b0;
+            map_left_q <= sink_pages;
+            map_entry_q <= LPAGE_W'(1);
+            map_lpage_q <= '0;
+            state_q <= W_ALLOC;
+          end else if (!ring_done_q) begin
+            ring_done_q <= 1'b1;
+            ring_segment_q <= 1'b1;
+            map_left_q <= ring_pages;
+            map_entry_q <= LPAGE_W'(RING_ENTRY) + LPAGE_W'(slot_lo_q);
+            map_lpage_q <= ring_first;
+            state_q <= W_ALLOC;
+          end else begin
+            state_q <= W_HEADER;
+          end
+        end
+
+        W_HEADER: begin
+          if (acc_fire) state_q <= W_NEXT;
         end
 
         // Map fresh pages in chunks of up to three
         W_ALLOC: begin
           if (alloc_req_fire) begin
-            chunk_len_q <= chunk_len;
+            chunk_len_q <= local_q ? local_chunk : chunk_len;
             state_q <= W_ALLOC_RSP;
           end
         end
@@ -356,7 +496,24 @@ module arn_bt_walk #(
         end
 
         W_MAP: begin
-          if (acc_fire) begin
+          if (acc_fire && local_q) begin
+            mapped_q <= mapped_q + 16'd1;
+            chunk_pos_q <= chunk_pos_q + 2'd1;
+            map_left_q <= map_left_q - CNT_W'(1);
+            map_lpage_q <= map_lpage_q + LPAGE_W'(1);
+            map_entry_q <= map_entry_q + LPAGE_W'(1);
+            if (ring_segment_q) begin
+              newest_q <= RING_LEN_W'(map_entry_q - LPAGE_W'(RING_ENTRY));
+              if (map_entry_q + LPAGE_W'(1) == LPAGE_W'(RING_ENTRY) + LPAGE_W'(ring_len_q)) begin
+                map_entry_q <= LPAGE_W'(RING_ENTRY);
+              end
+            end
+            if (map_left_q == CNT_W'(1)) begin
+              state_q <= W_SEGMENT;
+            end else if (chunk_pos_q + 2'd1 == chunk_len_q) begin
+              state_q <= W_ALLOC;
+            end
+          end else if (acc_fire) begin
             mapped_q <= mapped_q + 16'd1;
             issue_q <= issue_q + CNT_W'(1);
             chunk_pos_q <= chunk_pos_q + 2'd1;
@@ -368,7 +525,7 @@ module arn_bt_walk #(
           end
         end
 
-        // Release entries up to the first invalid one
+        // Release every valid entry; a global table ends at its first invalid entry
         W_SCAN: begin
           if (scan_issue && acc_fire) issue_q <= issue_q + CNT_W'(1);
           unique case (scan_q)
@@ -377,13 +534,20 @@ module arn_bt_walk #(
                 state_q <= W_NEXT;
               end else if (res_fire && !stop_q) begin
                 proc_q <= proc_q + CNT_W'(1);
+                clear_header_q <= 1'b0;
                 if (res_err_i) begin
+                  // Skip an entry that cannot be read and go on, so every readable page is released
                   status_q <= ST_READ_ERR;
-                  stop_q   <= 1'b1;
+                end else if (local_q && (proc_q == '0)) begin
+                  if (res_entry_i.valid) begin
+                    if (header_limit > limit_q) limit_q <= header_limit;
+                    clear_header_q <= 1'b1;
+                    scan_q <= P_CLEAR;
+                  end
                 end else if (res_entry_i.valid) begin
                   chunk_q[0] <= res_entry_i.page;
                   scan_q <= P_DECREF;
-                end else begin
+                end else if (!local_q) begin
                   stop_q <= 1'b1;
                 end
               end
@@ -393,8 +557,8 @@ module arn_bt_walk #(
             end
             default: begin
               if (scan_write && acc_fire) begin
-                freed_q <= freed_q + 16'd1;
-                scan_q  <= P_RES;
+                if (!clear_header_q) freed_q <= freed_q + 16'd1;
+                scan_q <= P_RES;
               end
             end
           endcase
@@ -451,7 +615,7 @@ module arn_bt_walk #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sinks, lcfg_rsp_i.window, lcfg_rsp_i.sm_scale,
+  assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sm_scale, slot_busy,
                     res_user_i, alloc_rsp_i.released, start_req_i, glb_cfg_i, res_entry_i.lpage_lo,
                     req_q};
 
@@ -485,6 +649,20 @@ module arn_bt_walk #(
       (scan_q == P_CLEAR));
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == W_IDLE);
+  a_ring_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == W_MAP) && local_q && ring_segment_q |->
+      32'(map_entry_q) >= RING_ENTRY && 32'(map_entry_q) < RING_ENTRY + 32'(ring_len_q));
+  a_sink_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == W_MAP) && local_q && !ring_segment_q |-> (map_entry_q == LPAGE_W'(1)) ||
+      (map_entry_q == LPAGE_W'(2)));
+  a_ring_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == W_SEGMENT) && !ring_done_q && !sink_done_q |-> 32'(ring_pages) <= 32'(ring_len_q));
+  a_global_table_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == W_ALLOC) && !local_q |-> map_pages_q <= table_entries_q);
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
