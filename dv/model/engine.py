@@ -159,8 +159,10 @@ class EngineModel:
 
     def commit(self):
         def shape(table, count):
+            # WINDOW of a local layer stays fixed too, until window resize is built
             return [
-                (table[i].kind, table[i].fmt, table[i].kv_heads, table[i].sinks) for i in range(count)
+                (table[i].kind, table[i].fmt, table[i].kv_heads, table[i].sinks, table[i].window if table[i].kind else 0)
+                for i in range(count)
             ]
 
         changed_shape = shape(self.shadow, self.shadow_num_layers) != shape(
