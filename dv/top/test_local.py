@@ -32,6 +32,7 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause
 async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,)):
     await env.reset()
     host = Host(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed)
+    env.host = host
     await host.configure(layers)
     for ring in rings:
         if ring:
@@ -82,6 +83,31 @@ async def wait_for_kv_read(env, since, limit=5_000):
             return cycle()
         await ClockCycles(env.dut.clk_i, 10)
     raise AssertionError(f"no KV read within {limit} cycles of cycle {since}")
+
+
+def log_reads(env, since):
+    """Log the KV reads issued since a cycle as page and row ranges, to explain a failure."""
+    for ar_cycle, port, low, high in env.memory.ar_log:
+        if ar_cycle >= since:
+            offset = (low - host_module.KV_BASE) % host_module.PAGE_BYTES
+            page = (low - host_module.KV_BASE) // host_module.PAGE_BYTES
+            half = "V" if offset >= 8192 else "K"
+            row = (offset % 8192) // 256
+            env.log.info("  %s read at cycle %d: page %d %s rows %d to %d", port, ar_cycle, page, half, row, row + (high - low) // 256 - 1)
+
+
+async def run_logged(env, body, cycles, name):
+    """Run a test body; on a failure log the KV reads of the last doorbell."""
+    try:
+        await env.run(body, cycles, name)
+    except AssertionError:
+        host = getattr(env, "host", None)
+        if host is not None and host.done:
+            pending = sorted(host.outstanding.values(), key=lambda s: s.doorbell_cycle)
+            since = min([s.doorbell_cycle for s in pending] or [host.done[-1].doorbell_cycle])
+            env.log.info("KV reads since cycle %d:", since)
+            log_reads(env, since)
+        raise
 
 
 def steps(seq, first, last, tables, heads=lambda pos: 1 + pos % 8):
@@ -137,7 +163,7 @@ async def test_local_positions(dut):
         monitor.check()
         await finish(env, host)
 
-    await env.run(body(), 400_000, "test_local_positions")
+    await run_logged(env, body(), 400_000, "test_local_positions")
 
 
 @cocotb.test()
@@ -173,7 +199,7 @@ async def test_local_long_history(dut):
         monitor.check()
         await finish(env, host)
 
-    await env.run(body(), 400_000, "test_local_long_history")
+    await run_logged(env, body(), 400_000, "test_local_long_history")
 
 
 @cocotb.test()
@@ -208,7 +234,7 @@ async def test_local_window_limits(dut):
         await run_jobs(host, [(7, 100, 1, 0, 0)])
         await finish(env, host)
 
-    await env.run(body(), 300_000, "test_local_window_limits")
+    await run_logged(env, body(), 300_000, "test_local_window_limits")
 
 
 @cocotb.test()
@@ -250,7 +276,7 @@ async def test_local_reservation_retry(dut):
         await host.check_pools("after OPEN short of global pages")
         await finish(env, host, rings=(0, 1))
 
-    await env.run(body(), 300_000, "test_local_reservation_retry")
+    await run_logged(env, body(), 300_000, "test_local_reservation_retry")
 
 
 @cocotb.test()
@@ -285,7 +311,7 @@ async def test_local_four_rings(dut):
         monitor.check()
         await finish(env, host, rings=(0, 1, 2, 3))
 
-    await env.run(body(), 500_000, "test_local_four_rings")
+    await run_logged(env, body(), 500_000, "test_local_four_rings")
 
 
 @cocotb.test()
@@ -318,33 +344,61 @@ async def test_local_slide_reuse(dut):
         assert checked > 0, "the page monitor saw no read"
         await finish(env, host, rings=(0, 1))
 
-    await env.run(body(), 600_000, "test_local_slide_reuse")
+    await run_logged(env, body(), 600_000, "test_local_slide_reuse")
 
 
-def abort_outcome(submissions, closer):
-    """Jobs in flight finish before the close, later ones end ABORTED or find the sequence closed."""
-    for submission in submissions:
-        status = submission.record.status
-        name = f"job t={submission.job['pos']} on ring {submission.ring}"
+def sequence_references(model, seq):
+    sequence = model.sequences[seq]
+    return sum(len(table.pages) + len(getattr(table, "sinks", {})) for table in sequence.tables.values())
+
+
+def abort_outcome(log, submissions, closer, base):
+    """Check the jobs of a sequence that a CLOSE or ABORT met, in ring order, and return the references left.
+
+    Jobs admitted before the closing flag run, or are cancelled and still map
+    and release as they would have. Jobs admitted after it complete with
+    ST_ABORTED and change nothing, and after the close with ST_SEQ_NOT_OPEN.
+    The admitted jobs are a leading part of the ring order.
+    """
+    admitted = 0
+    for index, submission in enumerate(submissions):
+        record = submission.record
+        status = record.status
+        name = f"job t={submission.job['pos']} layer {submission.job['layer']} on ring {submission.ring}"
+        log.info(
+            "%s: %s at cycle %d, pages_read %d, pages_new %d, pages_freed %d",
+            name, engine.status_name(status), submission.record_cycle, record.pages_read, record.pages_new, record.pages_freed,
+        )
         assert status in (engine.ST_OK, engine.ST_ABORTED, engine.ST_SEQ_NOT_OPEN), (
             f"{name}: status {engine.status_name(status)}"
         )
         if status == engine.ST_SEQ_NOT_OPEN:
             assert submission.record_cycle > closer.record_cycle, f"{name}: ST_SEQ_NOT_OPEN before the close completed"
-        elif status == engine.ST_OK:
+        if status == engine.ST_OK:
             assert submission.record_cycle < closer.record_cycle, (
-                f"{name}: {engine.status_name(status)} at cycle {submission.record_cycle}, after the close at {closer.record_cycle}"
+                f"{name}: ST_OK at cycle {submission.record_cycle}, after the close at {closer.record_cycle}"
             )
+        counts = (record.pages_new, record.pages_freed)
+        if counts != (0, 0) or status == engine.ST_OK:
+            admitted = index + 1
+    references = base
+    for submission in submissions[:admitted]:
+        expected = submission.expected
+        name = f"job t={submission.job['pos']} layer {submission.job['layer']} on ring {submission.ring}"
+        want = (expected.pages_new, expected.pages_freed) if expected.status == engine.ST_OK else (0, 0)
+        counts = (submission.record.pages_new, submission.record.pages_freed)
+        assert counts == want, f"{name}: admitted before the close with pages_new, pages_freed {counts}, expected {want}"
+        references += want[0] - want[1]
+    log.info("%d of %d jobs were admitted before the closing flag", admitted, len(submissions))
+    return references
 
 
-async def check_closed(host, seq, closer, upper, jobs):
-    """The close removed the references of the tables, with or without the pages of the jobs in flight."""
+async def check_closed(host, seq, closer, references):
+    """The close removed every reference of the tables, those of the jobs in flight included."""
     record = closer.record
     assert record.status == engine.ST_OK, f"close of seq {seq} ended {engine.status_name(record.status)}"
-    low = upper - sum(job.expected.pages_new or 0 for job in jobs)
-    high = upper + sum(job.expected.pages_freed or 0 for job in jobs)
-    assert low <= record.pages_freed <= high, (
-        f"close of seq {seq} removed {record.pages_freed} references, expected {low} to {high}"
+    assert record.pages_freed == references, (
+        f"close of seq {seq} removed {record.pages_freed} references, expected {references}"
     )
     blank = bytes(1 << host.bt_log2)
     for layer in range(host.model.num_layers):
@@ -361,25 +415,25 @@ async def test_abort_in_flight(dut):
 
     async def body():
         host = await start(env, 47, layers, global_size=64, local_size=128, rings=(0, 1))
-        await open_sequence(host, 40, 200)
+        await open_sequence(host, 40, 220)
         await open_sequence(host, 41, 100)
         await check_tables(host, [40, 41], "after the OPENs")
 
         # Jobs of seq 40 with reads in flight, then ABORT behind them on the same ring
-        jobs = [host.post_job(40, pos, heads=16, layer=layer) for pos in range(200, 204) for layer in (0, 1)]
+        base = sequence_references(host.model, 40)
+        jobs = [host.post_job(40, pos, heads=16, layer=layer) for pos in range(220, 226) for layer in (0, 1)]
         start_cycle = await host.doorbell(0)
         beside = [host.post_job(41, pos, heads=4, layer=layer, ring=1) for pos in range(100, 103) for layer in (0, 1)]
         await host.doorbell(1)
         await wait_for_kv_read(env, start_cycle)
-        upper = len(host.model.mapped_pages())
         abort = local_host.post_abort(host, 40)
-        upper -= len(host.model.mapped_pages())
         await host.doorbell(0)
         taken = await gather(host.collect(0, len(jobs) + 1, check=False), host.collect(1, len(beside)))
         ended = {s.record.status for s in jobs}
         env.log.info("jobs in flight at the ABORT ended with %s", sorted(engine.status_name(s) for s in ended))
-        abort_outcome(jobs, abort)
-        await check_closed(host, 40, abort, upper, jobs)
+        references = abort_outcome(env.log, jobs, abort, base)
+        assert all(job.record.status != engine.ST_SEQ_NOT_OPEN for job in jobs), "a job ahead of the ABORT found the sequence closed"
+        await check_closed(host, 40, abort, references)
         assert abort.record.opcode == engine.OP_ABORT and abort.record.epoch == host.model.epoch
         assert taken[0][-1] is abort, "the ABORT record came before a record of its jobs"
         await host.check_pools("after the ABORT")
@@ -387,7 +441,7 @@ async def test_abort_in_flight(dut):
         await close_sequence(host, 41, ring=1)
         await finish(env, host, rings=(0, 1))
 
-    await env.run(body(), 300_000, "test_abort_in_flight")
+    await run_logged(env, body(), 300_000, "test_abort_in_flight")
 
 
 @cocotb.test()
@@ -400,20 +454,34 @@ async def test_r6_abort_races_close(dut):
         host = await start(env, 48, layers, global_size=64, local_size=128, rings=(0, 1, 2))
         await open_sequence(host, 50, 60)
         await open_sequence(host, 51, 20)
-        jobs = [host.post_job(50, pos, heads=8, layer=layer) for pos in range(60, 70) for layer in (0, 1)]
+        base = sequence_references(host.model, 50)
+        jobs = [host.post_job(50, pos, heads=8, layer=layer) for pos in range(60, 66) for layer in (0, 1)]
         start_cycle = await host.doorbell(0)
         await wait_for_kv_read(env, start_cycle)
 
         # Both commands race; the model keeps every job's page until the close
-        upper = len(host.model.mapped_pages())
         abort = host.post_control(engine.OP_ABORT, 50, ring=1, kind="abort")
         close = host.post_control(engine.OP_CLOSE, 50, ring=2, kind="close")
-        closed = host.model.close(50)
-        upper -= len(host.model.mapped_pages())
+        host.model.close(50)
         other = host.post_job(51, 20, heads=2, ring=1)
         await host.doorbell(1)
         await host.doorbell(2)
-        await gather(host.collect(0, len(jobs), check=False), host.collect(1, 2, check=False), host.collect(2, 1, check=False))
+
+        # Ring 0 keeps streaming jobs of the sequence while it closes
+        late = []
+        for pos in range(66, 72):
+            late += [host.post_job(50, pos, heads=2, layer=layer) for layer in (0, 1)]
+            await host.doorbell(0)
+            await ClockCycles(dut.clk_i, 60)
+        await gather(
+            host.collect(0, len(jobs) + len(late), check=False),
+            host.collect(1, 2, check=False),
+            host.collect(2, 1, check=False),
+        )
+        env.log.info(
+            "jobs of seq 50 ended %s",
+            sorted(engine.status_name(s.record.status) for s in jobs + late),
+        )
 
         statuses = sorted((abort.record.status, close.record.status))
         assert statuses == [engine.ST_OK, engine.ST_SEQ_STATE], f"ABORT and CLOSE ended {statuses}"
@@ -421,9 +489,8 @@ async def test_r6_abort_races_close(dut):
         env.log.info("%s on ring %d closed seq 50", "ABORT" if winner is abort else "CLOSE", winner.ring)
         assert loser.record_cycle > winner.record_cycle, "the refused command completed first"
         assert (loser.record.pages_read, loser.record.pages_new, loser.record.pages_freed) == (0, 0, 0)
-        abort_outcome(jobs, winner)
-        await check_closed(host, 50, winner, upper, jobs)
-        assert closed.pages_freed == upper
+        references = abort_outcome(env.log, jobs + late, winner, base)
+        await check_closed(host, 50, winner, references)
         host.outstanding.pop(other.tag, None)
         other.job["not_before"] = abort.record_cycle
         await host.check(other)
@@ -431,14 +498,14 @@ async def test_r6_abort_races_close(dut):
         await close_sequence(host, 51)
         await finish(env, host, rings=(0, 1, 2))
 
-    await env.run(body(), 300_000, "test_r6_abort_races_close")
+    await run_logged(env, body(), 300_000, "test_r6_abort_races_close")
 
 
 @cocotb.test()
 async def test_ring_halt_record_write_error(dut):
     """A record write error halts its ring and logs it; the other ring runs on; RING_CTRL.RESET restarts it."""
     env = make_env(dut, 49)
-    layers = [local_layer(4, 32), GLOBAL_LAYER]
+    layers = [GLOBAL_LAYER, GLOBAL_LAYER]
 
     async def body():
         host = await start(env, 49, layers, rings=(0, 1))
@@ -468,6 +535,7 @@ async def test_ring_halt_record_write_error(dut):
         assert int(dut.irq_error.value) == 1, "irq_error low after a ring halt"
         log0 = await host.read_reg(host_module.REG_ERR_LOG0)
         log1 = await host.read_reg(host_module.REG_ERR_LOG1)
+        await host.expect_reg(ring_reg(1, host_module.RING_CQ_TAIL), 1, "CQ_TAIL counts the record whose write failed")
         want = 1 << 31 | 1 << 24 | engine.ST_WRITE_ERR
         assert log0 == want, f"ERR_LOG0 0x{log0:08x}, expected 0x{want:08x}"
         assert log1 == 0, f"ERR_LOG1 {log1}, expected record index 0"
@@ -499,7 +567,7 @@ async def test_ring_halt_record_write_error(dut):
         await close_sequence(host, 60)
         await finish(env, host, rings=(0, 1))
 
-    await env.run(body(), 200_000, "test_ring_halt_record_write_error")
+    await run_logged(env, body(), 200_000, "test_ring_halt_record_write_error")
 
 
 async def measure_local_latency(dut, seed, warm):
@@ -537,7 +605,7 @@ async def measure_local_latency(dut, seed, warm):
         await close_sequence(host, 70)
         await finish(env, host)
 
-    await env.run(body(), 100_000, "local latency measurement")
+    await run_logged(env, body(), 100_000, "local latency measurement")
     return env, latency
 
 
