@@ -41,7 +41,7 @@ package arn_pkg;
       NUM_RINGS: 4,
       MAX_LAYERS: 64,
       MAX_KV_HEADS: 16,
-      POOL_PAGES: 1024,
+      POOL_PAGES: 2048,
       STAGING_SLOTS: 32,
       TC_ENTRIES: 512,
       HZ_ENTRIES: 64,
