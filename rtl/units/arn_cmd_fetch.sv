@@ -73,7 +73,8 @@ module arn_cmd_fetch #(
         size = SIZE_W'(1) << ring_cfg_i[r].size_log2;
         slot = SIZE_W'(fetch_ptr_q[r]) & (size - 1'b1);
         to_end = size - slot;
-        count = 3'(DEPTH) - 3'(fifo_count[r]);
+        // A push in this cycle is not in the count yet, and a burst sized without it overfills
+        count = 3'(DEPTH) - 3'(fifo_count[r]) - 3'(fifo_push[r]);
         if (unfetched < RING_IDX_W'(count)) count = 3'(unfetched);
         if (to_end < SIZE_W'(count)) count = 3'(to_end);
         burst_count_q[r] <= count;
