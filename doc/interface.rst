@@ -22,7 +22,7 @@ Sizes and conventions
 
 Every size below is a field of the configuration struct ``arn_pkg::cfg_t``, which
 is the value parameter ``CFG`` of ``arn_top``. Targets hold at the defaults. The
-simulation configuration ``CFG_SIM`` differs only in ``POOL_PAGES`` (1,024).
+simulation configuration ``CFG_SIM`` differs only in ``POOL_PAGES`` (2,048).
 
 .. list-table::
    :header-rows: 1
@@ -1652,9 +1652,9 @@ must close it. A CLOSE or ABORT that fails this way still closes the sequence, a
 pages that it could not release stay allocated until the next ``POOL_INIT``.
 
 A descriptor whose read failed is not counted in ``SQ_HEAD``. A record whose write
-failed is counted in ``CQ_TAIL`` like any other, and its slot holds undefined data.
-The command or job it reports has completed, and the failed record write does not
-fault its sequence. A halted ring reads no more descriptors. Descriptors it had
+failed is counted in ``CQ_TAIL`` like any other, and ``irq_ring`` rises for it, but
+its slot holds undefined data. The command or job it reports has completed, and the
+failed record write does not fault its sequence. A halted ring reads no more descriptors. Descriptors it had
 already dispatched complete, and their
 records are written and counted in ``CQ_TAIL``. To restart a
 halted ring, clear ``RING_CTRL.ENABLE``, wait until the ring owes no record, write
@@ -1679,7 +1679,10 @@ Descriptors that the engine has already read (``SQ_HEAD`` has passed them) are
 still dispatched and completed. ``RING_CTRL.RESET`` zeroes ``SQ_TAIL``,
 ``SQ_HEAD``, ``CQ_HEAD`` and ``CQ_TAIL``, clears the halt, and restarts the
 engine's record index for the ring. You may use it only while the ring is disabled
-and owes no record, and you must change ``RING_SIZE`` and the bases only then.
+and owes no record, and you must change ``RING_SIZE`` and the bases only then. A
+ring owes no record when its ``CQ_TAIL`` equals its ``SQ_HEAD`` while
+``RING_CTRL.ENABLE`` is clear. A descriptor read that is still in flight when you
+write ``RESET`` is dropped, and it is not counted in ``SQ_HEAD``.
 
 
 Performance targets
