@@ -476,7 +476,9 @@ class Host:
             await self.write_reg(ring_reg(ring, RING_CQ_HEAD), self.cq_head[ring])
             self.head_written[ring] = cycle()
             tail = await self.read_reg(ring_reg(ring, RING_CQ_TAIL))
-            if tail == self.cq_head[ring]:
+            # A record of a submission still outstanding may land in the wait and raise the interrupt again
+            owed = any(submission.ring == ring for submission in self.outstanding.values())
+            if tail == self.cq_head[ring] and not owed:
                 await ClockCycles(dut.clk_i, 4)
                 assert not int(dut.irq_ring.value) >> ring & 1, f"ring {ring}: irq still high with nothing pending"
         return taken
