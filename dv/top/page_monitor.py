@@ -123,43 +123,51 @@ class PageMonitor:
                     self.start(page, max(appends), f"job seq {job['seq']} t {job['pos']}")
         self.absorbed = len(host.done)
 
-    def written_rows(self, page, since, until):
-        rows = set()
-        for when, filled in self.fills.get(page, []):
-            if since <= when <= until:
-                rows |= filled
-        for port, low, high, aw, _, b_cycle, resp in self.host.memory.writes:
-            if not port.startswith("kv") or resp != 0 or aw < since or b_cycle > until:
-                continue
-            if (low - KV_BASE) // PAGE_BYTES == page:
-                rows |= rows_of(low, high)[1]
-        return rows
-
     def check(self):
         """Every read against the uses of its page; returns the number of reads checked."""
         self.absorb()
-        faults = []
-        for read in self.reads:
-            starts = sorted(self.starts.get(read["page"], []))
-            for when, what in starts:
-                if read["ar"] < when and (read["last"] is None or read["last"] >= when):
-                    faults.append(
-                        f"{read['port']} read 0x{read['low']:x} of page {read['page']} issued at cycle {read['ar']} "
-                        f"had not landed (last beat {read['last']}) when {what} reused the page at cycle {when}"
-                    )
-            current = [(when, what) for when, what in starts if when <= read["ar"]]
-            if not current:
-                faults.append(f"{read['port']} read 0x{read['low']:x} at cycle {read['ar']} of page {read['page']}, which no table had mapped")
-                continue
-            since, what = current[-1]
-            missing = read["rows"] - self.written_rows(read["page"], since, read["ar"])
-            if missing:
-                faults.append(
-                    f"{read['port']} read 0x{read['low']:x} of page {read['page']} at cycle {read['ar']} covers rows "
-                    f"{sorted(missing)[:4]} that its use since cycle {since} ({what}) never wrote"
-                )
+        faults = page_faults(self.reads, self.starts, self.fills, self.host.memory.writes)
         for fault in faults[:10]:
             self.env.log.error("page monitor: %s", fault)
         assert not faults, f"page monitor: {len(faults)} faults, first: {faults[0]}"
         self.env.log.info("page monitor: %d KV reads checked against %d page uses", len(self.reads), sum(len(s) for s in self.starts.values()))
         return len(self.reads)
+
+
+def written_rows(page, since, until, fills, writes):
+    """Rows of a page that the host filled or the engine wrote, with a B, between two cycles."""
+    rows = set()
+    for when, filled in fills.get(page, []):
+        if since <= when <= until:
+            rows |= filled
+    for port, low, high, aw, _, b_cycle, resp in writes:
+        if not port.startswith("kv") or resp != 0 or aw < since or b_cycle > until:
+            continue
+        if (low - KV_BASE) // PAGE_BYTES == page:
+            rows |= rows_of(low, high)[1]
+    return rows
+
+
+def page_faults(reads, starts, fills, writes):
+    """Reads in flight when their page was reused, and reads of rows the page's current use never wrote."""
+    faults = []
+    for read in reads:
+        uses = sorted(starts.get(read["page"], []))
+        for when, what in uses:
+            if read["ar"] < when and (read["last"] is None or read["last"] >= when):
+                faults.append(
+                    f"{read['port']} read 0x{read['low']:x} of page {read['page']} issued at cycle {read['ar']} "
+                    f"had not landed (last beat {read['last']}) when {what} reused the page at cycle {when}"
+                )
+        current = [(when, what) for when, what in uses if when <= read["ar"]]
+        if not current:
+            faults.append(f"{read['port']} read 0x{read['low']:x} at cycle {read['ar']} of page {read['page']}, which no table had mapped")
+            continue
+        since, what = current[-1]
+        missing = read["rows"] - written_rows(read["page"], since, read["ar"], fills, writes)
+        if missing:
+            faults.append(
+                f"{read['port']} read 0x{read['low']:x} of page {read['page']} at cycle {read['ar']} covers rows "
+                f"{sorted(missing)[:4]} that its use since cycle {since} ({what}) never wrote"
+            )
+    return faults
