@@ -11,7 +11,7 @@ import local_host
 from host import Host, finish, ring_reg
 from model import engine, local
 from model.engine import Expected, LayerConfig
-from page_monitor import PageMonitor
+from page_monitor import PageMonitor, page_faults
 from tb_env import Env, PortSettings, cycle
 
 SM_SCALE = 1.0 / np.sqrt(128.0)
@@ -143,6 +143,33 @@ async def test_local_model_examples(dut):
 
 
 @cocotb.test()
+async def test_page_monitor_planted(dut):
+    """The page-reuse monitor passes a clean history and catches each of four planted faults."""
+    page = 5
+    base = host_module.KV_BASE + page * host_module.PAGE_BYTES
+    starts = {page: [(30, "OPEN of seq 1"), (100, "job t=0 of seq 2")]}
+    fills = {page: [(30, {(0, 3)})]}
+    writes = [("kv0", base, base + 256, 100, 101, 120, 0), ("kv1", base + 8192, base + 8448, 100, 101, 125, 0)]
+
+    def read(ar, last, row, which=page):
+        low = host_module.KV_BASE + which * host_module.PAGE_BYTES + 256 * row
+        return {"port": "kv0", "page": which, "rows": {(0, row)}, "ar": ar, "last": last, "low": low}
+
+    clean = [read(130, 140, 0), read(40, 60, 3)]
+    assert page_faults(clean, starts, fills, writes) == [], "the monitor faults a clean history"
+    planted = {
+        "in flight at reuse": [read(90, 110, 3)],
+        "row never written": [read(130, 140, 1)],
+        "row of the previous use": [read(130, 140, 3)],
+        "page never mapped": [read(130, 140, 0, which=6)],
+    }
+    for what, reads in planted.items():
+        faults = page_faults(clean + reads, starts, fills, writes)
+        assert len(faults) == 1, f"planted fault '{what}' gave {len(faults)} monitor faults: {faults}"
+        dut._log.info("planted fault '%s' caught: %s", what, faults[0])
+
+
+@cocotb.test()
 async def test_local_positions(dut):
     """Decode from t = 0 in local layers with S = 4, 0, 32 and 64: below S, inside S + W and past it."""
     env = make_env(dut, 41)
@@ -235,6 +262,26 @@ async def test_local_window_limits(dut):
         await finish(env, host)
 
     await run_logged(env, body(), 300_000, "test_local_window_limits")
+
+
+@cocotb.test()
+async def test_local_window_32768(dut):
+    """W = 32,768 over a history longer than the window; the third job slides the 1,025-page ring."""
+    env = make_env(dut, 52)
+
+    async def body():
+        local_size = local.ring_length(32768) + local.HZ_ENTRIES + 11
+        host = await start(env, 52, [local_layer(4, 32768)], global_size=16, local_size=local_size, bt_log2=13)
+        env.log.info("OPEN of 32,830 tokens maps the sink page and 1,025 ring pages")
+        await open_sequence(host, 8, 32830)
+        await check_tables(host, [8], "after OPEN of 32,830 tokens")
+        jobs = await run_jobs(host, steps(8, 32830, 32833, [(0, 0)], heads=lambda pos: 8))
+        assert jobs[-1].record.pages_freed == 1, "the job at t=32,832 released no ring page"
+        await check_tables(host, [8], "after the slide")
+        await close_sequence(host, 8)
+        await finish(env, host)
+
+    await run_logged(env, body(), 900_000, "test_local_window_32768")
 
 
 @cocotb.test()
