@@ -394,6 +394,45 @@ async def test_local_slide_reuse(dut):
     await run_logged(env, body(), 600_000, "test_local_slide_reuse")
 
 
+@cocotb.test()
+async def test_close_read_error(dut):
+    """CLOSE meets a read error on a global table: the local table is released, the unreadable entries stay."""
+    env = make_env(dut, 53)
+    layers = [GLOBAL_LAYER, local_layer(4, 64)]
+
+    async def body():
+        host = await start(env, 53, layers, global_size=32, local_size=96)
+        await open_sequence(host, 1, 96)
+        await check_tables(host, [1], "after OPEN of 96 tokens")
+        global_pages = sorted(host.model.sequences[1].tables[(0, 0)].pages.values())
+        table = host.table_address(1, 0, 0)
+        line = host.memory.read(table, 64)
+
+        # The first 64 B of the global table answer SLVERR while CLOSE walks it
+        host.memory.read_errors.append((table, table + 64))
+        closer = host.post_close(1)
+        closed = closer.expected
+        closer.expected = Expected(engine.ST_READ_ERR, engine.OP_CLOSE, seq=1, epoch=host.model.epoch, tag=closer.tag)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        freed = closed.pages_freed - len(global_pages)
+        assert closer.record.pages_freed == freed, f"CLOSE removed {closer.record.pages_freed} references, expected {freed}"
+        for page in global_pages:
+            host.model.global_pool.take(page)
+        await host.check_pools("after the CLOSE with a read error")
+        assert host.memory.read(table, 64) == line, "the unreadable entries changed"
+        assert not any(host.memory.read(table + 64, (1 << host.bt_log2) - 64)), "readable entries of the global table not cleared"
+        local_table = host.memory.read(host.table_address(1, 1, 0), 1 << host.bt_log2)
+        assert not any(local_table), "the local table was not cleared"
+
+        # The sequence is closed
+        await run_jobs(host, [(1, 96, 1, 1, 0)])
+        await host.check_idle()
+
+    await run_logged(env, body(), 100_000, "test_close_read_error")
+
+
 def sequence_references(model, seq):
     sequence = model.sequences[seq]
     return sum(len(table.pages) + len(getattr(table, "sinks", {})) for table in sequence.tables.values())
