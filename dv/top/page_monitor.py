@@ -107,7 +107,7 @@ class PageMonitor:
             job = submission.job
             if record is None or record.status != engine.ST_OK:
                 continue
-            if job.get("kind") != "job" or not record.pages_new:
+            if job.get("kind") != "job" or not submission.expected.pages_new:
                 continue
             page = job.get("page")
             if not job.get("local"):
