@@ -176,21 +176,27 @@ async def test_local_positions(dut):
     layers = [local_layer(4, 32), local_layer(0, 64), local_layer(32, 32), local_layer(64, 1024), GLOBAL_LAYER]
 
     async def body():
-        host = await start(env, 41, layers, global_size=64, local_size=128)
+        host = await start(env, 41, layers, global_size=64, local_size=192)
         monitor = PageMonitor(env, host)
-        await open_sequence(host, 1, 0)
-        await check_tables(host, [1], "after OPEN")
         tables = [(layer, 0) for layer in range(len(layers))]
-        for first in range(0, 72, 8):
-            env.log.info("positions %d to %d in all five layers", first, first + 7)
-            await run_jobs(host, steps(1, first, first + 8, tables, heads=lambda pos: 1 + pos % 12))
-            await check_tables(host, [1], f"after t={first + 7}")
-            monitor.absorb()
-        await close_sequence(host, 1)
+
+        # From t = 0: below every S, the first ring page at t = S = 0 and t = S = 4
+        # From t = 30: the second sink page of S = 64 and the first ring page of S = 32 at t = 32
+        # From t = 60: the slide of W = 32 and the first ring page of S = 64 at t = 64
+        for seq, first, last in ((1, 0, 10), (2, 30, 36), (3, 60, 67)):
+            await open_sequence(host, seq, first)
+            await check_tables(host, [seq], f"after OPEN of {first} tokens")
+            for batch in range(first, last, 4):
+                env.log.info("seq %d: positions %d to %d in all five layers", seq, batch, min(batch + 4, last) - 1)
+                await run_jobs(host, steps(seq, batch, min(batch + 4, last), tables, heads=lambda pos: 1 + pos % 12))
+                await check_tables(host, [seq], f"after t={min(batch + 4, last) - 1}")
+                monitor.absorb()
+        for seq in (1, 2, 3):
+            await close_sequence(host, seq)
         monitor.check()
         await finish(env, host)
 
-    await run_logged(env, body(), 400_000, "test_local_positions")
+    await run_logged(env, body(), 300_000, "test_local_positions")
 
 
 @cocotb.test()
@@ -433,6 +439,64 @@ async def test_close_read_error(dut):
     await run_logged(env, body(), 100_000, "test_close_read_error")
 
 
+@cocotb.test()
+async def test_local_random(dut):
+    """Random layers, OPEN lengths, CLOSEs and job streams of local and global sequences on four rings."""
+    seed = 54
+    rng = random.Random(seed)
+    env = make_env(dut, seed, sys=((20, 150), (20, 150)), kv=((20, 300), (20, 150)), pause=(0.05, 0.05))
+    layers = []
+    for _ in range(rng.randint(2, 3)):
+        layers.append(local_layer(rng.choice((0, 4, 32, 64)), rng.choice((32, 40, 64, 100, 256)), kv_heads=rng.randint(1, 2)))
+    layers.insert(rng.randint(0, len(layers)), GLOBAL_LAYER)
+    for index, config in enumerate(layers):
+        env.log.info("layer %d: kind %d, S %d, W %d, KV heads %d", index, config.kind, config.sinks, config.window, config.kv_heads)
+    reserve = sum(c.kv_heads * local.ring_length(c.window) for c in layers if c.kind == 1)
+
+    async def body():
+        # Room for five of the eight sequences, so some OPENs retry
+        host = await start(env, seed, layers, global_size=256, local_size=local.HZ_ENTRIES + 5 * reserve, rings=(0, 1, 2, 3))
+        monitor = PageMonitor(env, host)
+        positions = {}
+        tables = host.model.tables_of()
+        for round_index in range(5):
+            # Control commands, one ring at a time so that reservations go in a known order
+            for seq in range(80, 88):
+                ring = seq % 4
+                sequence = host.model.sequences.get(seq)
+                if sequence is not None and sequence.open and rng.random() < 0.2:
+                    await close_sequence(host, seq, ring=ring)
+                    positions.pop(seq)
+                elif (sequence is None or not sequence.open) and rng.random() < 0.7:
+                    length = rng.choice((0, rng.randint(1, 40), rng.randint(60, 400)))
+                    opened = await open_sequence(host, seq, length, ring=ring)
+                    if opened.record.status == engine.ST_OK:
+                        positions[seq] = {key: length for key in tables}
+                    env.log.info("round %d: OPEN seq %d n=%d: %s", round_index, seq, length, engine.status_name(opened.record.status))
+
+            # Job streams on every ring at once
+            counts = {}
+            for seq, next_pos in positions.items():
+                for key in rng.sample(tables, rng.randint(1, len(tables))):
+                    count = rng.randint(1, 4)
+                    for pos in range(next_pos[key], next_pos[key] + count):
+                        host.post_job(seq, pos, heads=rng.randint(1, 16), layer=key[0], kv_head=key[1], ring=seq % 4)
+                    next_pos[key] += count
+                    counts[seq % 4] = counts.get(seq % 4, 0) + count
+            for ring in counts:
+                await host.doorbell(ring)
+            await gather(*(host.collect(ring, count) for ring, count in counts.items()))
+            await check_tables(host, list(positions), f"after round {round_index}")
+            monitor.absorb()
+
+        for seq in list(positions):
+            await close_sequence(host, seq, ring=seq % 4)
+        monitor.check()
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await run_logged(env, body(), 900_000, "test_local_random")
+
+
 def sequence_references(model, seq):
     sequence = model.sequences[seq]
     return sum(len(table.pages) + len(getattr(table, "sinks", {})) for table in sequence.tables.values())
@@ -622,6 +686,7 @@ async def test_ring_halt_record_write_error(dut):
         log0 = await host.read_reg(host_module.REG_ERR_LOG0)
         log1 = await host.read_reg(host_module.REG_ERR_LOG1)
         await host.expect_reg(ring_reg(1, host_module.RING_CQ_TAIL), 1, "CQ_TAIL counts the record whose write failed")
+        assert int(dut.irq_ring.value) >> 1 & 1, "irq_ring[1] low after the record whose write failed"
         want = 1 << 31 | 1 << 24 | engine.ST_WRITE_ERR
         assert log0 == want, f"ERR_LOG0 0x{log0:08x}, expected 0x{want:08x}"
         assert log1 == 0, f"ERR_LOG1 {log1}, expected record index 0"
@@ -636,11 +701,15 @@ async def test_ring_halt_record_write_error(dut):
         host.memory.write_errors.clear()
         for submission in (failed, late):
             host.outstanding.pop(submission.tag)
+        # The ring owes no record once CQ_TAIL equals SQ_HEAD with its ENABLE clear
         await host.write_reg(ring_reg(1, host_module.RING_CTRL), 0)
         for _ in range(100):
-            if (await host.read_reg(host_module.REG_STATUS)) & host_module.STATUS_IDLE:
+            head = await host.read_reg(ring_reg(1, host_module.RING_SQ_HEAD))
+            if await host.read_reg(ring_reg(1, host_module.RING_CQ_TAIL)) == head:
                 break
             await ClockCycles(dut.clk_i, 10)
+        else:
+            raise AssertionError("ring 1 still owes records after ENABLE was cleared")
         await host.setup_ring(1)
         await host.expect_reg(ring_reg(1, host_module.RING_STATUS), 0, "RING_STATUS after RING_CTRL.RESET")
         for offset in (host_module.RING_SQ_HEAD, host_module.RING_CQ_TAIL):
