@@ -38,7 +38,15 @@ SUITE_top_local_MODULES = test_local
 SUITE_top_local_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_local_SRC = $(SUITE_top_SRC)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator $(addprefix sim-,$(SUITES))
+# Suites outside CI: each job of a 32,768-token window reads 1,026 pages
+LONG_SUITES = top_local_long
+
+SUITE_top_local_long_TOP = arn_tb_top
+SUITE_top_local_long_MODULES = test_local_long
+SUITE_top_local_long_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
+SUITE_top_local_long_SRC = $(SUITE_top_SRC)
+
+.PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator $(addprefix sim-,$(SUITES) $(LONG_SUITES))
 
 all: lint test elab
 
@@ -52,7 +60,7 @@ lint-slang:
 	@echo "lint: slang on arn_top"
 	slang --top arn_top $(MACRO_MODELS) $(RTL_FILES)
 
-$(addprefix sim-,$(SUITES)): sim-%:
+$(addprefix sim-,$(SUITES) $(LONG_SUITES)): sim-%:
 	$(call cocotb_sim,$(CURDIR)/$(BUILD)/sim/$*,$(SUITE_$*_TOP),$(SUITE_$*_MODULES),$(SUITE_$*_PYPATH),$(SUITE_$*_SRC),$(SEED))
 
 # The top-level tests on Verilator, with line coverage (outside CI: the build takes minutes)
