@@ -419,6 +419,7 @@ module arn_top #(
   logic ref_ready;
   page_ref_t page_ref;
   logic bt_sts_valid;
+  logic bt_sts_ready;
   bt_sts_t bt_sts;
   logic slot_valid;
   logic slot_ready;
@@ -581,13 +582,9 @@ module arn_top #(
       .ref_ready_i      (ref_ready),
       .ref_o            (page_ref),
       .sts_valid_o      (bt_sts_valid),
-      .sts_ready_i      (1'b1),
+      .sts_ready_i      (bt_sts_ready),
       .sts_o            (bt_sts)
   );
-
-  // Job outcomes of bt, until the record path takes them
-  logic unused_bt_sts;
-  assign unused_bt_sts = ^{bt_sts_valid, bt_sts};
 
   arn_alloc #(
       .CFG(CFG)
@@ -796,6 +793,9 @@ module arn_top #(
       .cancel_i        (job_cancel),
       .app_sts_ready_o (app_sts_ready),
       .app_sts_i       (app_sts),
+      .bt_sts_valid_i  (bt_sts_valid),
+      .bt_sts_ready_o  (bt_sts_ready),
+      .bt_sts_i        (bt_sts),
       .sys_wr_req_o    (sys_wr_req[SYS_WR_MRG]),
       .sys_wr_rsp_i    (sys_wr_rsp[SYS_WR_MRG]),
       .cpl_done_valid_o(cpl_done_valid),

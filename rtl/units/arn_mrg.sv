@@ -34,6 +34,9 @@ module arn_mrg #(
     input  logic [(1<<arn_pkg::JOB_W)-1:0] cancel_i,
     output logic                      app_sts_ready_o,
     input  arn_pkg::app_sts_t         app_sts_i,
+    input  logic                      bt_sts_valid_i,
+    output logic                      bt_sts_ready_o,
+    input  arn_pkg::bt_sts_t          bt_sts_i,
     // Output and record writes
     output sys_wr_req_t               sys_wr_req_o,
     input  sys_wr_rsp_t               sys_wr_rsp_i,
@@ -88,8 +91,10 @@ module arn_mrg #(
     logic [31:0] tag;
     logic [POS_W-1:0] pos;
     logic [EPOCH_W-1:0] epoch;
-    logic two_pass;
     logic [STATUS_W-1:0] status;
+    logic [31:0] pages_read;
+    logic [15:0] pages_new;
+    logic [15:0] pages_freed;
   } cpl_entry_t;
 
   typedef struct packed {
@@ -322,6 +327,29 @@ module arn_mrg #(
   assign app_sts_ready_o = run_q && app_fifo_ready;
   app_sts_t app_head;
 
+  // Block-table outcome and page counts of each job, in job order
+  logic bt_valid;
+  logic bt_fifo_ready;
+  bt_sts_t bt_head;
+
+  assign bt_sts_ready_o = run_q && bt_fifo_ready;
+
+  arn_fifo #(
+      .T    (bt_sts_t),
+      .DEPTH(APP_DEPTH)
+  ) u_bt_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (bt_sts_valid_i && run_q),
+      .in_ready_o (bt_fifo_ready),
+      .in_data_i  (bt_sts_i),
+      .out_valid_o(bt_valid),
+      .out_ready_i(out_job_done),
+      .out_data_o (bt_head),
+      .count_o    ()
+  );
+
   arn_fifo #(
       .T    (app_sts_t),
       .DEPTH(APP_DEPTH)
@@ -402,7 +430,7 @@ module arn_mrg #(
   assign beat_push = cvt_valid_q[CVT_LAT-1];
 
   assign finish_go = (out_state_q == OUT_FINISH) &&
-      (!last_pass || (cpl_in_ready && burst_ready && app_valid));
+      (!last_pass || (cpl_in_ready && burst_ready && app_valid && bt_valid));
   assign set_free = finish_go;
   assign out_job_done = finish_go && last_pass;
   assign app_pop = out_job_done;
@@ -561,9 +589,11 @@ module arn_mrg #(
     cpl_in.tag = out_job.tag;
     cpl_in.pos = out_job.pos;
     cpl_in.epoch = out_job.epoch;
-    cpl_in.two_pass = out_job.num_heads > HEADS_W'(HEADS);
     cpl_in.status = (job_status_q == ST_ABORTED) ? ST_ABORTED :
-        first_error(job_status_q, app_head.status);
+        first_error(first_error(job_status_q, app_head.status), bt_head.status);
+    cpl_in.pages_read = bt_head.pages_read;
+    cpl_in.pages_new = bt_head.pages_new;
+    cpl_in.pages_freed = bt_head.pages_freed;
   end
 
   arn_mrg_rec #(
@@ -657,6 +687,9 @@ module arn_mrg #(
   a_app_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_job_done |-> (app_head.job == out_job.slot));
+  a_bt_matches_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_job_done |-> (bt_head.job == out_job.slot));
   a_no_output_for_failed_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_push |-> pass_ok_q);
   a_record_after_last_pass :

@@ -108,7 +108,6 @@ module arn_mrg_rec #(
   cpl_rec_t pick_data;
   rec_info_t pick_info;
   logic [STATUS_W-1:0] job_rec_status;
-  logic [15:0] pages_read;
 
   assign job_rec_ready = cpl_valid && bdone_valid;
   assign pick_job = !rq_valid_q && job_rec_ready && (prefer_job_q || !rec_valid_i);
@@ -125,7 +124,6 @@ module arn_mrg_rec #(
   // A write error counts only when the job had no earlier failure
   assign job_rec_status = (cpl_head.status != ST_OK) ? cpl_head.status :
       (bdone_err ? ST_WRITE_ERR : ST_OK);
-  assign pages_read = (16'(cpl_head.pos[POS_W-1:5]) + 16'd1) << cpl_head.two_pass;
 
   always_comb begin
     pick_data = '0;
@@ -138,9 +136,9 @@ module arn_mrg_rec #(
       pick_data.seq = 16'(cpl_head.seq);
       pick_data.epoch = cpl_head.epoch;
       pick_data.arg = 32'(cpl_head.pos);
-      pick_data.pages_read = 32'(pages_read);
-      pick_data.pages_new = ((cpl_head.pos[4:0] == '0) && (job_rec_status != ST_SEQ_STATE)) ?
-          16'd1 : 16'd0;
+      pick_data.pages_read = cpl_head.pages_read;
+      pick_data.pages_new = cpl_head.pages_new;
+      pick_data.pages_freed = cpl_head.pages_freed;
       pick_info.has_job = 1'b1;
       pick_info.job = cpl_head.slot;
       pick_info.seq = cpl_head.seq;
