@@ -22,6 +22,44 @@ def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE):
     return LayerConfig(kind=1, fmt=0, kv_heads=kv_heads, sinks=sinks, window=window, sm_scale=sm_scale)
 
 
+COUNTS = ("pages_read", "pages_new", "pages_freed")
+
+
+class LocalHost(Host):
+    """Host whose page counts of local job records are compared at the end of the test.
+
+    A wrong count then does not hide the output, table and pool checks behind it.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.count_faults = []
+
+    async def check(self, submission):
+        record = submission.record
+        expected = submission.expected
+        if not submission.job.get("local") or record.status != engine.ST_OK or expected.status != engine.ST_OK:
+            await super().check(submission)
+            return
+        saved = {name: getattr(expected, name) for name in COUNTS}
+        for name, want in saved.items():
+            seen = getattr(record, name)
+            if want is not None and seen != want:
+                job = submission.job
+                fault = f"tag {submission.tag} seq {job['seq']} t={job['pos']} layer {job['layer']}: {name} {seen}, expected {want}"
+                self.log.error("count: %s", fault)
+                self.count_faults.append(fault)
+            setattr(expected, name, None)
+        try:
+            await super().check(submission)
+        finally:
+            for name, want in saved.items():
+                setattr(expected, name, want)
+
+    def check_counts(self):
+        assert not self.count_faults, f"{len(self.count_faults)} local job records with wrong page counts, first: {self.count_faults[0]}"
+
+
 def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause=(0.0, 0.0)):
     rng = random.Random(seed)
     sys_settings = PortSettings(rng, sys[0], sys[1], pause[0])
@@ -31,7 +69,7 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause
 
 async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,)):
     await env.reset()
-    host = Host(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed)
+    host = LocalHost(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed)
     env.host = host
     await host.configure(layers)
     for ring in rings:
@@ -100,6 +138,9 @@ async def run_logged(env, body, cycles, name):
     """Run a test body; on a failure log the KV reads of the last doorbell."""
     try:
         await env.run(body, cycles, name)
+        host = getattr(env, "host", None)
+        if host is not None:
+            host.check_counts()
     except AssertionError:
         host = getattr(env, "host", None)
         if host is not None and host.done:
@@ -223,8 +264,9 @@ async def test_local_long_history(dut):
         await open_sequence(host, 4, 1150)
         await check_tables(host, [4], "after OPEN of 1150 tokens")
         slide = await run_jobs(host, steps(4, 1150, 1154, tables[:2], heads=lambda pos: 16))
-        freed = [s.record.pages_freed for s in slide if s.job["pos"] == 1152]
-        assert freed == [1, 1], f"jobs at t=1152 released {freed} ring pages, expected one in each table"
+        # The records' counts are compared at the end, the tables and pools here
+        freed = [s.expected.pages_freed for s in slide if s.job["pos"] == 1152]
+        assert freed == [1, 1], f"the model releases {freed} ring pages at t=1152, so the test misses its case"
         await check_tables(host, [2, 4], "after the slide")
         monitor.absorb()
         for seq in (2, 4):

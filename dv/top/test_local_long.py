@@ -21,7 +21,7 @@ async def test_local_window_32768_slide(dut):
 
         # Each job reads 1,026 pages, about 130,000 cycles
         jobs = await run_jobs(host, steps(8, 32830, 32833, [(0, 0)], heads=lambda pos: 8))
-        assert jobs[-1].record.pages_freed == 1, "the job at t=32,832 released no ring page"
+        assert jobs[-1].expected.pages_freed == 1, "the model releases no ring page at t=32,832, so the test misses its case"
         await check_tables(host, [8], "after the slide")
         await close_sequence(host, 8)
         await finish(env, host)
