@@ -432,6 +432,18 @@ package arn_pkg;
     logic [STATUS_W-1:0] status;
   } app_sts_t;
 
+  // FP32 reciprocal of an FP8 scale, significand normalized, exponent unbiased
+  localparam int unsigned RECIP_EXP_W = 10;
+
+  typedef struct packed {
+    logic sign;
+    logic nan;
+    logic inf;
+    logic zero;
+    logic signed [RECIP_EXP_W-1:0] exp;
+    logic [23:0] sig;
+  } recip_t;
+
   // Copy-on-write reads through fch's arbiter
   typedef struct packed {
     logic [PAGE_ID_W-1:0] page;
