@@ -424,9 +424,11 @@ module arn_top #(
   logic k_rd_en;
   logic [STG_ADDR_W-1:0] k_rd_addr;
   logic [STG_WORD_W-1:0] k_rd_data;
+  logic k_rd_hold;
   logic v_rd_en;
   logic [STG_ADDR_W-1:0] v_rd_addr;
   logic [STG_WORD_W-1:0] v_rd_data;
+  logic v_rd_hold;
   logic slot_free_valid;
   logic [STG_W-1:0] slot_free;
 
@@ -690,9 +692,11 @@ module arn_top #(
       .k_rd_en_i        (k_rd_en),
       .k_rd_addr_i      (k_rd_addr),
       .k_rd_data_o      (k_rd_data),
+      .k_rd_hold_o      (k_rd_hold),
       .v_rd_en_i        (v_rd_en),
       .v_rd_addr_i      (v_rd_addr),
       .v_rd_data_o      (v_rd_data),
+      .v_rd_hold_o      (v_rd_hold),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_i      (slot_free)
   );
@@ -713,6 +717,7 @@ module arn_top #(
       .k_rd_en_o    (k_rd_en),
       .k_rd_addr_o  (k_rd_addr),
       .k_rd_data_i  (k_rd_data),
+      .k_rd_hold_i  (k_rd_hold),
       .score_valid_o(score_valid),
       .score_ready_i(score_ready),
       .score_o      (score)
@@ -745,6 +750,7 @@ module arn_top #(
       .v_rd_en_o        (v_rd_en),
       .v_rd_addr_o      (v_rd_addr),
       .v_rd_data_i      (v_rd_data),
+      .v_rd_hold_i      (v_rd_hold),
       .slot_free_valid_o(slot_free_valid),
       .slot_free_o      (slot_free),
       .bank_valid_o     (bank_valid),

@@ -38,10 +38,12 @@ module arn_fch #(
     input  logic                                          k_rd_en_i,
     input  logic                [arn_pkg::STG_ADDR_W-1:0] k_rd_addr_i,
     output logic                [arn_pkg::STG_WORD_W-1:0] k_rd_data_o,
+    output logic                                          k_rd_hold_o,
     // V store read for pv
     input  logic                                          v_rd_en_i,
     input  logic                [arn_pkg::STG_ADDR_W-1:0] v_rd_addr_i,
     output logic                [arn_pkg::STG_WORD_W-1:0] v_rd_data_o,
+    output logic                                          v_rd_hold_o,
     // Slot release after its V rows are read
     input  logic                                          slot_free_valid_i,
     input  logic                [     arn_pkg::STG_W-1:0] slot_free_i
@@ -53,10 +55,8 @@ module arn_fch #(
   localparam int unsigned STORE_WORDS = SLOTS * STG_WORDS_PER_SLOT;
   localparam int unsigned REFS = SLOTS;
   localparam int unsigned REF_W = $clog2(REFS);
-  localparam int unsigned ORDER_DEPTH = 2 * SLOTS;
+  localparam int unsigned END_DEPTH = 16;
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_FILL_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned HOLD_FILL = QUEUE_DEPTH / 4;
   localparam int unsigned SLOT_CNT_W = 6;
   localparam int unsigned REF_CNT_W = 7;
   localparam int unsigned HZ_DEPTH = 4;
@@ -142,12 +142,12 @@ module arn_fch #(
   assign ref_ready_o = live_q && !ref_valid_q;
   assign ref_take = ref_valid_i && ref_ready_o;
 
-  // Free slots, free reference IDs and the order queue
+  // Free slots, free reference IDs and the end marker queue
   logic slot_avail;
   logic [STG_W-1:0] slot_next;
   logic refid_avail;
   logic [REF_W-1:0] refid_next;
-  logic order_ready;
+  logic end_ready;
   logic job_ready;
   logic alloc;
   logic emit_end;
@@ -155,7 +155,7 @@ module arn_fch #(
   logic [REF_W-1:0] alloc_ref_id;
   slot_span_t span;
   logic [REF_CNT_W-1:0] ref_words;
-  slot_t order_in;
+  slot_t slot_in;
   slot_job_t job_in;
 
   assign span = span_of(ref_q.fmt, ref_q.row_lo, ref_q.row_hi, ref_half_q);
@@ -169,9 +169,9 @@ module arn_fch #(
     end
   end
 
-  assign alloc = ref_valid_q && !ref_q.end_mark && slot_avail && order_ready && job_ready &&
+  assign alloc = ref_valid_q && !ref_q.end_mark && slot_avail && job_ready &&
       (!ref_first_q || refid_avail);
-  assign emit_end = ref_valid_q && ref_q.end_mark && order_ready;
+  assign emit_end = ref_valid_q && ref_q.end_mark && end_ready;
   assign ref_done = emit_end || (alloc && (ref_half_q == ref_half_last_q));
   assign alloc_ref_id = ref_first_q ? refid_next : ref_id_q;
 
@@ -207,19 +207,19 @@ module arn_fch #(
 
   // Fill the slot record and the slot job
   always_comb begin
-    order_in = '0;
-    order_in.job = ref_q.job;
-    order_in.pass = ref_q.pass;
-    order_in.end_mark = ref_q.end_mark;
-    order_in.status = ref_q.status;
-    order_in.stg = slot_next;
-    order_in.fmt = ref_q.fmt;
-    order_in.tok_base = {ref_q.lpage, 5'd0} + ((ref_q.fmt == FMT_BF16 && ref_half_q) ?
+    slot_in = '0;
+    slot_in.job = ref_q.job;
+    slot_in.pass = ref_q.pass;
+    slot_in.end_mark = ref_q.end_mark;
+    slot_in.status = ref_q.status;
+    slot_in.stg = slot_next;
+    slot_in.fmt = ref_q.fmt;
+    slot_in.tok_base = {ref_q.lpage, 5'd0} + ((ref_q.fmt == FMT_BF16 && ref_half_q) ?
                                                POS_W'(HALF_ROWS) : POS_W'(0));
-    order_in.word_lo = span.word_lo;
-    order_in.word_hi = span.word_hi;
-    order_in.row_lo = span.row_lo;
-    order_in.row_hi = span.row_hi;
+    slot_in.word_lo = span.word_lo;
+    slot_in.word_hi = span.word_hi;
+    slot_in.row_lo = span.row_lo;
+    slot_in.row_hi = span.row_hi;
   end
 
   always_comb begin
@@ -267,27 +267,6 @@ module arn_fch #(
       .give_i   (refid_give),
       .give_id_i(refid_give_id),
       .count_o  ()
-  );
-
-  // Ordering point: slots and end markers leave in the order they were allocated
-  logic  order_valid;
-  logic  order_pop;
-  slot_t order_head;
-
-  arn_fifo #(
-      .T    (slot_t),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (alloc || emit_end),
-      .in_ready_o (order_ready),
-      .in_data_i  (order_in),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head),
-      .count_o    ()
   );
 
   // Queue slot jobs for the burst generator
@@ -447,8 +426,6 @@ module arn_fch #(
   );
 
   // Staging stores
-  logic [QUEUE_FILL_W-1:0] k_fill;
-  logic [QUEUE_FILL_W-1:0] v_fill;
   logic k_landed;
   logic [STG_W-1:0] k_landed_stg;
   logic [REF_W-1:0] k_landed_ref;
@@ -467,7 +444,7 @@ module arn_fch #(
       .wr_addr_i     (k_word_addr),
       .wr_data_i     (k_word_data),
       .wr_ref_i      (k_word_ref),
-      .fill_o        (k_fill),
+      .rd_hold_o     (k_rd_hold_o),
       .landed_valid_o(k_landed),
       .landed_stg_o  (k_landed_stg),
       .landed_ref_o  (k_landed_ref),
@@ -487,7 +464,7 @@ module arn_fch #(
       .wr_addr_i     (v_word_addr),
       .wr_data_i     (v_word_data),
       .wr_ref_i      (v_word_ref),
-      .fill_o        (v_fill),
+      .rd_hold_o     (v_rd_hold_o),
       .landed_valid_o(v_landed),
       .landed_stg_o  (v_landed_stg),
       .landed_ref_o  (v_landed_ref),
@@ -496,31 +473,32 @@ module arn_fch #(
       .rd_data_o     (v_rd_data_o)
   );
 
-  // Count words still to land per slot
-  logic [SLOT_CNT_W-1:0] slot_left_q[SLOTS];
-  logic [SLOTS-1:0] slot_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < SLOTS; s++) slot_left_q[s] <= '0;
-      slot_err_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (alloc && (slot_next == STG_W'(s))) begin
-          slot_left_q[s] <= {span.words, 1'b0};
-          slot_err_q[s]  <= 1'b0;
-        end else begin
-          slot_left_q[s] <= slot_left_q[s] -
-              SLOT_CNT_W'(k_landed && (k_landed_stg == STG_W'(s))) -
-              SLOT_CNT_W'(v_landed && (v_landed_stg == STG_W'(s)));
-          if ((k_err_valid && (k_err_stg == STG_W'(s))) ||
-              (v_err_valid && (v_err_stg == STG_W'(s)))) begin
-            slot_err_q[s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // Hand over slots in landing order, each pass after the one before
+  arn_fch_ready #(
+      .SLOTS     (SLOTS),
+      .END_DEPTH (END_DEPTH),
+      .WORD_CNT_W(SLOT_CNT_W)
+  ) u_ready (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (alloc),
+      .alloc_i       (slot_in),
+      .alloc_words_i ({span.words, 1'b0}),
+      .end_valid_i   (emit_end),
+      .end_ready_o   (end_ready),
+      .end_i         (slot_in),
+      .k_landed_i    (k_landed),
+      .k_landed_stg_i(k_landed_stg),
+      .v_landed_i    (v_landed),
+      .v_landed_stg_i(v_landed_stg),
+      .k_err_i       (k_err_valid),
+      .k_err_stg_i   (k_err_stg),
+      .v_err_i       (v_err_valid),
+      .v_err_stg_i   (v_err_stg),
+      .slot_valid_o  (slot_valid_o),
+      .slot_ready_i  (slot_ready_i),
+      .slot_o        (slot_o)
+  );
 
   // Count words still to land per page reference
   logic [REF_CNT_W-1:0] ref_left_q[REFS];
@@ -595,47 +573,6 @@ module arn_fch #(
       .count_o    ()
   );
 
-  // Hand over the head slot once all its words are in
-  logic  slot_valid_q;
-  slot_t slot_q;
-  logic  head_ready;
-  logic  hold_handoff;
-  logic  pass_err_q;
-  logic  head_err;
-
-  // Stop new handoffs while a landing queue backs up, so reads leave the store room
-  assign hold_handoff = (k_fill >= QUEUE_FILL_W'(HOLD_FILL)) ||
-      (v_fill >= QUEUE_FILL_W'(HOLD_FILL));
-  assign head_ready = order_valid && (order_head.end_mark || (slot_left_q[order_head.stg] == '0));
-  assign order_pop = head_ready && !hold_handoff && (!slot_valid_q || slot_ready_i);
-  assign head_err = pass_err_q || slot_err_q[order_head.stg];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= 1'b0;
-      pass_err_q   <= 1'b0;
-    end else begin
-      if (order_pop) begin
-        slot_valid_q <= 1'b1;
-        pass_err_q   <= order_head.end_mark ? 1'b0 : head_err;
-      end else if (slot_ready_i) begin
-        slot_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (order_pop) begin
-      slot_q <= order_head;
-      if (order_head.end_mark && (order_head.status == ST_OK) && pass_err_q) begin
-        slot_q.status <= ST_READ_ERR;
-      end
-    end
-  end
-
-  assign slot_valid_o = slot_valid_q;
-  assign slot_o = slot_q;
-
   // The formatter splits call arguments inside properties onto lines of their own, so the checks
   // below are laid out by hand
   // verilog_format: off
@@ -646,20 +583,17 @@ module arn_fch #(
     if (!rst_ni) begin
       handed_q <= '0;
     end else begin
-      if (order_pop && !order_head.end_mark) handed_q[order_head.stg] <= 1'b1;
+      if (slot_valid_o && slot_ready_i && !slot_o.end_mark) handed_q[slot_o.stg] <= 1'b1;
       if (slot_free_valid_i) handed_q[slot_free_i] <= 1'b0;
     end
   end
 
   a_slot_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      order_pop && !order_head.end_mark |-> !handed_q[order_head.stg]);
+      slot_valid_o && slot_ready_i && !slot_o.end_mark |-> !handed_q[slot_o.stg]);
   a_free_handed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_free_valid_i |-> handed_q[slot_free_i]);
-  a_slot_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_valid_o && !slot_ready_i |=> slot_valid_o && $stable(slot_o));
   a_ref_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ref_valid_i && !ref_i.end_mark |-> ref_i.row_lo <= ref_i.row_hi);
@@ -667,14 +601,11 @@ module arn_fch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ref_valid_i && !ref_ready_o |=> ref_valid_i && $stable(ref_i));
   a_k_land_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      k_landed |-> slot_left_q[k_landed_stg] != '0 && ref_left_q[k_landed_ref] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_landed |-> ref_left_q[k_landed_ref] != '0);
   a_v_land_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v_landed |-> slot_left_q[v_landed_stg] != '0 && ref_left_q[v_landed_ref] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v_landed |-> ref_left_q[v_landed_ref] != '0);
   a_alloc_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc |-> slot_left_q[slot_next] == '0 && !handed_q[slot_next]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !handed_q[slot_next]);
   a_no_copy_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_beat_valid_o && !copy_rd_ready_o);
 `endif

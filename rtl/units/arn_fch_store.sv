@@ -3,7 +3,8 @@
 module arn_fch_store #(
     parameter int unsigned WORDS = 512,
     parameter int unsigned REF_W = 5,
-    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned HOLD_LEVEL = QUEUE_DEPTH / 2,
     localparam int unsigned ADDR_W = arn_pkg::STG_ADDR_W,
     localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -14,12 +15,12 @@ module arn_fch_store #(
     input  logic [             ADDR_W-1:0] wr_addr_i,
     input  logic [arn_pkg::STG_WORD_W-1:0] wr_data_i,
     input  logic [              REF_W-1:0] wr_ref_i,
-    output logic [             FILL_W-1:0] fill_o,
     // Words written into the store
     output logic                           landed_valid_o,
     output logic [     arn_pkg::STG_W-1:0] landed_stg_o,
     output logic [              REF_W-1:0] landed_ref_o,
-    // Read port with fixed latency
+    // Read port with fixed latency, closed while rd_hold_o is set
+    output logic                           rd_hold_o,
     input  logic                           rd_en_i,
     input  logic [             ADDR_W-1:0] rd_addr_i,
     output logic [arn_pkg::STG_WORD_W-1:0] rd_data_o
@@ -106,12 +107,25 @@ module arn_fch_store #(
     end
   end
 
+  // Close the read port while the queue backs up. Reads stop two cycles after the fill
+  // reaches HOLD_LEVEL, and a word lands at most every cycle, so the fill stays at or below
+  // HOLD_LEVEL + 2.
+  logic [FILL_W-1:0] fill;
+  logic hold_q;
+
   always_comb begin
-    fill_o = '0;
+    fill = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      fill_o = fill_o + FILL_W'(queue_valid_q[i]);
+      fill = fill + FILL_W'(queue_valid_q[i]);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= (fill >= FILL_W'(HOLD_LEVEL));
+  end
+
+  assign rd_hold_o = hold_q;
 
   // Report each word once it is in the store
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,8 +175,16 @@ module arn_fch_store #(
   assign rd_data_o = bank_rdata[rd_bank_q];
 
 `ifndef SYNTHESIS
+  if (HOLD_LEVEL + 3 > QUEUE_DEPTH) begin : g_level_check
+    $error("arn_fch_store: HOLD_LEVEL must leave three entries of the queue");
+  end
+
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> !(&queue_valid_q));
+  a_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= FILL_W'(HOLD_LEVEL + 2));
+  a_hold_respected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_o |-> !rd_en_i);
   a_no_read_write_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_we & ~bank_en) == '0);
 

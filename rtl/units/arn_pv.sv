@@ -13,6 +13,7 @@ module arn_pv #(
     output logic                                          v_rd_en_o,
     output logic                [arn_pkg::STG_ADDR_W-1:0] v_rd_addr_o,
     input  logic                [arn_pkg::STG_WORD_W-1:0] v_rd_data_i,
+    input  logic                                          v_rd_hold_i,
     // Slot release
     output logic                                          slot_free_valid_o,
     output logic                [     arn_pkg::STG_W-1:0] slot_free_o,
@@ -107,6 +108,7 @@ module arn_pv #(
   logic issue;
   logic room;
   logic bank_ok;
+  logic reads;
   logic take;
   logic bypass;
   logic buf_push;
@@ -140,7 +142,8 @@ module arn_pv #(
 
   // A new pass waits for its bank to come back from mrg
   assign bank_ok = (in_q.kind != TK_JOB_START) || !busy_q[next_bank_q];
-  assign issue = in_valid_q && room && bank_ok;
+  assign reads = (in_q.kind == TK_TOKEN) && !in_q.skip;
+  assign issue = in_valid_q && room && bank_ok && !(reads && v_rd_hold_i);
   assign start_issue = issue && (in_q.kind == TK_JOB_START);
   assign prob_ready_o = run_q && (!in_valid_q || issue);
 
@@ -159,7 +162,7 @@ module arn_pv #(
   end
 
   // Issue the V row read
-  assign v_rd_en_o = issue && (in_q.kind == TK_TOKEN) && !in_q.skip;
+  assign v_rd_en_o = issue && reads;
   assign v_rd_addr_o = (in_q.fmt == FMT_FP8) ? {in_q.stg, in_q.row[ROW_W-1:1]} :
       {in_q.stg, in_q.row[GROUP_W-1:0]};
 
@@ -685,6 +688,8 @@ module arn_pv #(
       (shift_phase || add_now) |-> !offered_q[s4_ctl_q.bank]);
   a_offer_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_take |-> busy_q[s4_ctl_q.bank]);
+  a_hold_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v_rd_hold_i |-> !v_rd_en_o);
   a_one_shift :
   assert property (@(posedge clk_i) disable iff (!rst_ni) shift_phase |=> !shift_phase);
   a_prob_hold :

@@ -25,6 +25,7 @@ module arn_qk #(
     output logic                                      k_rd_en_o,
     output logic            [arn_pkg::STG_ADDR_W-1:0] k_rd_addr_o,
     input  logic            [arn_pkg::STG_WORD_W-1:0] k_rd_data_i,
+    input  logic                                      k_rd_hold_i,
     // Scores
     output logic                                      score_valid_o,
     input  logic                                      score_ready_i,
@@ -498,7 +499,8 @@ module arn_qk #(
         q_re = 1'b1;
       end
       ST_RUN: begin
-        if (slot_head_valid && credit_q != '0) begin
+        // Key reads wait while the store drains its landing queue
+        if (slot_head_valid && credit_q != '0 && (slot_head.end_mark || !k_rd_hold_i)) begin
           emit = 1'b1;
           if (slot_head.end_mark) begin
             emit_meta.kind   = TK_END;
@@ -839,6 +841,8 @@ module arn_qk #(
   a_job_heads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i && job_ready_o |-> job_i.num_heads != '0 && job_i.num_heads <= HEADS_W'(MAX_HEADS));
+  a_hold_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_rd_hold_i |-> !k_rd_en_o);
   a_fill_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_q |-> !tok_in_read);
 `endif

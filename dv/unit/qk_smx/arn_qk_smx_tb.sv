@@ -41,6 +41,7 @@ module arn_qk_smx_tb
     input  logic                     kst_we,
     input  logic [   STG_ADDR_W-1:0] kst_addr,
     input  logic [   STG_WORD_W-1:0] kst_data,
+    input  logic                     kst_hold,
     // Scores, observed between the units
     output logic                     score_valid,
     output logic                     score_ready,
@@ -171,6 +172,7 @@ module arn_qk_smx_tb
       .k_rd_en_o    (k_rd_en),
       .k_rd_addr_o  (k_rd_addr),
       .k_rd_data_i  (k_rd_data),
+      .k_rd_hold_i  (kst_hold),
       .score_valid_o(score_valid),
       .score_ready_i(score_ready),
       .score_o      (score)
@@ -235,7 +237,9 @@ module arn_qk_smx_tb
   assign part_max = part.max;
   assign part_sum = part.sum;
 
-  // Check that waiting beats hold
+  // Check that waiting beats hold, and that no key is read while the store holds reads
+  a_hold_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) kst_hold |-> !k_rd_en);
   a_score_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       score_valid && !score_ready |=> score_valid && $stable(
