@@ -52,6 +52,7 @@ class Slot:
         self.raw = raw
         self.fmt = 0 if raw is None else 1
         self.stg = None
+        self.base = None
 
     def rows(self):
         if self.fmt:
@@ -103,6 +104,10 @@ class Bench:
     def __init__(self, dut, seed, prob_rate=1.0, part_rate=1.0, r_rate=1.0, ar_rate=1.0):
         self.dut = dut
         self.rng = random.Random(seed)
+        # Store holds come from a stream of their own, so other stimulus stays as it was
+        self.hold_rng = random.Random(seed + 1000)
+        self.hold_rate = 0.0
+        self.holds = 0
         self.prob_rate = prob_rate
         self.part_rate = part_rate
         self.r_rate = r_rate
@@ -196,6 +201,7 @@ class Bench:
                             "score": scores,
                             "q": [job.queries[first + h] for h in range(heads)],
                             "k": slot.keys[word],
+                            "pos": None if slot.base is None else slot.base + word,
                         }
                     )
             status = pas.status
@@ -219,7 +225,7 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("job_valid", "sys_ar_ready", "sys_r_valid", "slot_valid", "kst_we", "mul_valid", "mul_a", "mul_b"):
+        for name in ("job_valid", "sys_ar_ready", "sys_r_valid", "slot_valid", "kst_we", "kst_hold", "mul_valid", "mul_a", "mul_b"):
             getattr(dut, name).value = 0
         for name in ("prob_ready", "part_ready", "sys_r_last", "sys_r_resp", "sys_r_data"):
             getattr(dut, name).value = 0
@@ -274,6 +280,11 @@ class Bench:
                     self.bursts.popleft()
         else:
             dut.sys_r_valid.value = 0
+
+    def drive_hold(self):
+        hold = int(self.hold_rng.random() < self.hold_rate)
+        self.dut.kst_hold.value = hold
+        self.holds += hold
 
     def drive_slot(self):
         dut = self.dut
@@ -409,6 +420,7 @@ class Bench:
             self.drive_job()
             self.drive_sys()
             self.drive_slot()
+            self.drive_hold()
             done = (
                 len(self.probs) >= len(self.expected_probs)
                 and len(self.parts) >= len(self.expected_parts)
@@ -735,6 +747,7 @@ async def test_random_stress(dut):
     bench.part_rate = 0.5
     bench.r_rate = 0.8
     bench.ar_rate = 0.8
+    bench.hold_rate = 0.25
     rng = np.random.default_rng(18)
     pyrng = random.Random(18)
     for ident in range(40):
@@ -749,6 +762,7 @@ async def test_random_stress(dut):
         q_addr = 0x100000 + 0x2000 * ident + 16 * pyrng.randint(0, 255)
         bench.add_job(Job(ident % 32, normal_rows(rng, heads), passes, q_addr, sm_scale=sm_scale, k_scale=k_scale))
     await bench.run(100000)
+    dut._log.info("the K store held reads in %d cycles", bench.holds)
     report(dut, bench, "random stress")
 
 
@@ -766,6 +780,7 @@ def fp8_slot(rng, word_lo, word_hi, row_lo, row_hi, scale=1.0, special=False):
 async def test_fp8_keys(dut):
     """FP8 E4M3 keys, two rows a word, with subnormals, NaN and the largest value."""
     bench = await start(dut, 19)
+    bench.hold_rate = 0.3
     rng = np.random.default_rng(19)
     slots = [
         fp8_slot(rng, 0, 15, 0, 31, special=True),
@@ -912,3 +927,122 @@ async def test_reset_mid_traffic(dut):
     bench.add_job(make_job(rng, 5, 9, 0x70000, [2, 1], lambda n: normal_rows(rng, n), lambda n: normal_rows(rng, n)))
     await bench.run(20000)
     report(dut, bench, "after reset")
+
+
+def attended_keys(sinks, window, t):
+    """Keys of a local job in closed form: the sinks, then the window above the last sink."""
+    keys = set(range(min(sinks, t + 1)))
+    keys |= set(range(max(t - window, sinks - 1) + 1, t + 1))
+    return keys
+
+
+def local_page_list(sinks, window, t):
+    """Pages of a local job as (first position of the page, first live row, last live row)."""
+    pages = []
+    sink_end = min(sinks, t + 1)
+    for page in range((sink_end + 31) // 32):
+        pages.append((32 * page, 0, min(sink_end - 32 * page, 32) - 1))
+    start = max(t - window, sinks - 1) + 1
+    if start > t:
+        return pages
+    for page in range(start // 32, t // 32 + 1):
+        pages.append((32 * page, max(start, 32 * page) % 32, min(t, 32 * page + 31) % 32))
+    return pages
+
+
+# Worked examples of the page rule: (S, W, t) and the live rows of each page read
+LOCAL_EXAMPLES = [
+    ((4, 8, 2), [(0, 0, 2)]),
+    ((4, 8, 9), [(0, 0, 3), (0, 4, 9)]),
+    ((4, 8, 40), [(0, 0, 3), (32, 1, 8)]),
+    ((40, 16, 35), [(0, 0, 31), (32, 0, 3)]),
+    ((40, 16, 50), [(0, 0, 31), (32, 0, 7), (32, 8, 18)]),
+    ((40, 16, 60), [(0, 0, 31), (32, 0, 7), (32, 13, 28)]),
+    ((0, 64, 95), [(32, 0, 31), (64, 0, 31)]),
+    ((0, 64, 100), [(32, 5, 31), (64, 0, 31), (96, 0, 4)]),
+]
+
+
+def local_slots(rng, pages, fmt, keep_full):
+    """Staging slots of a page list; full window pages past keep_full are left out."""
+    slots = []
+    full_kept = 0
+    for index, (base, row_lo, row_hi) in enumerate(pages):
+        full = row_lo == 0 and row_hi == 31
+        edge = index == 0 or index == len(pages) - 1 or not full
+        if not edge:
+            if full_kept >= keep_full:
+                continue
+            full_kept += 1
+        if fmt:
+            slot = fp8_slot(rng, row_lo // 2, row_hi // 2, row_lo, row_hi, scale=2.0)
+            slot.base = base
+            slots.append(slot)
+            continue
+        for half in range(2):
+            lo = max(row_lo, 16 * half)
+            hi = min(row_hi, 16 * half + 15)
+            if lo > hi:
+                continue
+            slot = Slot(lo - 16 * half, hi - 16 * half, lo - 16 * half, hi - 16 * half, normal_rows(rng, WORDS_PER_SLOT))
+            slot.base = base + 16 * half
+            slots.append(slot)
+    return slots
+
+
+@cocotb.test()
+async def test_local_masking(dut):
+    """Sink ends, window edges and mid-page window starts for S 0 to 64 and W up to 32,768."""
+    for (sinks, window, t), rows in LOCAL_EXAMPLES:
+        got = local_page_list(sinks, window, t)
+        assert got == rows, f"page list of S={sinks} W={window} t={t} is {got}, the worked example gives {rows}"
+    bench = await start(dut, 22)
+    bench.prob_rate = 0.8
+    bench.hold_rate = 0.1
+    rng = np.random.default_rng(22)
+    pyrng = random.Random(22)
+    cases = [case for case, _ in LOCAL_EXAMPLES] + [(4, 1024, 1100), (0, 32768, 40000), (64, 32768, 32831), (64, 32768, 40013)]
+    for sinks in (0, 1, 4, 31, 32, 33, 40, 63, 64):
+        for window in pyrng.sample([1, 2, 8, 16, 31, 32, 33, 64, 100, 1024, 32768], 4):
+            edges = [sinks - 1, sinks, sinks + window - 1, sinks + window, sinks + window + 1, window + 37, pyrng.randint(0, 3 * (sinks + window))]
+            for t in pyrng.sample([e for e in edges if e >= 0], 2):
+                cases.append((sinks, window, t))
+    jobs = []
+    tokens = 0
+    for ident, (sinks, window, t) in enumerate(cases):
+        fmt = ident % 2
+        slots = local_slots(rng, local_page_list(sinks, window, t), fmt, keep_full=2)
+        heads = pyrng.randint(1, HEADS)
+        k_scale = f32_bits(2.0 ** pyrng.uniform(-2, 2)) if fmt else ONE
+        job = Job(ident % 32, normal_rows(rng, heads), [Pass(slots)], 0x200000 + 0x1000 * ident, k_scale=k_scale)
+        bench.add_job(job)
+        jobs.append((sinks, window, t, slots))
+        tokens += sum(len(slot.rows()) for slot in slots)
+    dut._log.info("%d local jobs, %d key rows", len(cases), tokens)
+    await bench.run(4 * tokens + 200 * len(cases))
+    report(dut, bench, "local masking")
+
+    # Live rows of each job must be exactly the attended keys of the pages it was given
+    live = {}
+    job_index = -1
+    for got, exp in zip(bench.scores, bench.expected_scores):
+        if exp["kind"] == TK_JOB_START:
+            job_index += 1
+            live[job_index] = []
+        elif exp["kind"] == TK_TOKEN and got["live"]:
+            live[job_index].append(exp["pos"])
+    errors = []
+    for index, (sinks, window, t, slots) in enumerate(jobs):
+        given = set()
+        for slot in slots:
+            given |= {slot.base + row for row in range(32 if slot.fmt else 16)}
+        want = attended_keys(sinks, window, t) & given
+        have = live.get(index, [])
+        if len(have) != len(set(have)) or set(have) != want:
+            extra = sorted(set(have) - want)[:5]
+            missing = sorted(want - set(have))[:5]
+            errors.append(f"S={sinks} W={window} t={t}: live keys differ, extra {extra}, missing {missing}")
+    dut._log.info("%d jobs checked against the closed-form key set, %d differ", len(jobs), len(errors))
+    for err in errors[:10]:
+        dut._log.error(err)
+    assert not errors, errors[0]
