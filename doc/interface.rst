@@ -1150,6 +1150,11 @@ the largest \|V\| of the job, whichever is larger, and every output lies within 
 ulps. Subnormal inputs are kept. A NaN or infinity in a query or key makes every
 output of that head NaN.
 
+The partial results of a job's pages are merged in the order in which their data
+arrives, not in page-list order. Two runs of the same job can therefore round an
+output differently when the read latencies differ, and both results meet the
+limits above.
+
 .. note:: FP8 layers are specified but not yet built.
 
 An FP8 layer stores the new K as E4M3(``k`` / ``K_SCALE``) and the new V as
@@ -1744,16 +1749,15 @@ Implementation status
 
 This release builds the main path: the four rings, global layers in BF16, OPEN with
 and without an initial length, JOB, CLOSE, COMMIT with its acknowledgement, and
-in-order page handoff from the read ports to the compute pipeline. Page reads use
-both KV ports, K rows on ``m_axi_kv0`` and V rows on ``m_axi_kv1``, and so do the
-appends. The following are specified above but not yet built.
+the handoff of pages to the compute pipeline in the order their data lands. Page
+reads use both KV ports, K rows on ``m_axi_kv0`` and V rows on ``m_axi_kv1``, and
+so do the appends. The following are specified above but not yet built.
 
 * Local layers, sinks, reservations and the committed count.
 * FP8 layers, FP8 append conversion and the scale table in use.
 * FORK and copy-on-write. A FORK descriptor completes with ``ST_BAD_OPCODE``.
 * POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
 * Window resize, ring remap and the background walker.
-* Merging of page partials in arrival order. Pages are merged in page-list order.
 * ABORT's cancelling of jobs in flight. ABORT waits for them and closes the
   sequence as CLOSE does.
 * The ring halt on a completion-record write error.
