@@ -21,12 +21,13 @@ units/arn_bt.sv
 units/arn_alloc_stack.sv
 units/arn_alloc.sv
 units/arn_hz.sv
+units/arn_app_recip.sv
+units/arn_app_cvt.sv
 units/arn_app_wr.sv
 units/arn_app.sv
 units/arn_fch_freelist.sv
 units/arn_fch_store.sv
 units/arn_fch_port.sv
-units/arn_fch_ready.sv
 units/arn_fch.sv
 units/arn_fp_round.sv
 units/arn_fp_csa.sv
