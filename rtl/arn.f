@@ -28,6 +28,7 @@ units/arn_app.sv
 units/arn_fch_freelist.sv
 units/arn_fch_store.sv
 units/arn_fch_port.sv
+units/arn_fch_ready.sv
 units/arn_fch.sv
 units/arn_fp_round.sv
 units/arn_fp_csa.sv
