@@ -14,6 +14,7 @@ module arn_app_wr #(
     input  logic       [arn_pkg::KV_DATA_W-1:0] buf_wdata_i,
     // Row write to start
     input  logic                                launch_i,
+    input  logic                                launch_fp8_i,
     input  logic       [   arn_pkg::ADDR_W-1:0] launch_addr_i,
     input  logic       [    arn_pkg::JOB_W-1:0] launch_id_i,
     input  logic       [      $clog2(BUFS)-1:0] launch_buf_i,
@@ -29,6 +30,7 @@ module arn_app_wr #(
   import arn_pkg::*;
 
   localparam int unsigned BEATS = 4;
+  localparam int unsigned FP8_BEATS = 2;
   localparam int unsigned WORDS = BUFS * BEATS;
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned BUF_W = $clog2(BUFS);
@@ -38,6 +40,7 @@ module arn_app_wr #(
   logic aw_valid_q;
   logic [ADDR_W-1:0] aw_addr_q;
   logic [JOB_W-1:0] aw_id_q;
+  logic [7:0] aw_len_q;
   logic aw_fire;
 
   assign aw_fire = aw_valid_q && wr_rsp_i.aw_ready;
@@ -56,6 +59,7 @@ module arn_app_wr #(
     if (launch_i) begin
       aw_addr_q <= launch_addr_i;
       aw_id_q   <= launch_id_i;
+      aw_len_q  <= launch_fp8_i ? 8'(FP8_BEATS - 1) : 8'(BEATS - 1);
     end
   end
 
@@ -89,9 +93,9 @@ module arn_app_wr #(
       rd_pending_q <= rd_en;
       if (launch_i) begin
         buf_q <= launch_buf_i;
-        rd_left_q <= 3'(BEATS - 1);
+        rd_left_q <= launch_fp8_i ? 3'(FP8_BEATS - 1) : 3'(BEATS - 1);
         rd_beat_q <= 2'd1;
-        w_left_q <= 3'(BEATS);
+        w_left_q <= launch_fp8_i ? 3'(FP8_BEATS) : 3'(BEATS);
       end else begin
         if (rd_en) begin
           rd_left_q <= rd_left_q - 3'd1;
@@ -127,7 +131,7 @@ module arn_app_wr #(
   assign out_pop  = out_valid && wr_rsp_i.w_ready;
   assign out_push = rd_pending_q && (out_valid || !wr_rsp_i.w_ready);
 
-  // BF16 rows are written as stored
+  // Rows are written as stored, FP8 ones already converted
   arn_fifo #(
       .T    (logic [KV_DATA_W-1:0]),
       .DEPTH(OUT_DEPTH)
@@ -150,7 +154,7 @@ module arn_app_wr #(
     wr_req_o.aw_valid = aw_valid_q;
     wr_req_o.aw.id = KV_ID_W'(aw_id_q);
     wr_req_o.aw.addr = aw_addr_q;
-    wr_req_o.aw.len = 8'(BEATS - 1);
+    wr_req_o.aw.len = aw_len_q;
     wr_req_o.aw.size = 3'd6;
     wr_req_o.aw.burst = BURST_INCR;
     wr_req_o.w_valid = w_valid;
