@@ -1162,6 +1162,15 @@ E4M3(``v`` / ``V_SCALE``). The quotient is formed as the product with the FP32
 reciprocal of the scale, rounded once to E4M3 with round to nearest even. Values
 beyond ±448, infinities included, saturate to ±448, and NaN stays NaN.
 
+The reciprocal is the IEEE binary32 quotient 1 / scale with round to nearest
+even, so a scale of ±0 gives an infinite reciprocal, an infinite scale gives
+±0, and a subnormal reciprocal is kept. The product of the BF16 element and the
+reciprocal is exact and is not rounded to FP32 first. BF16 subnormal elements
+are kept, and results below 2^-6 round on the E4M3 subnormal grid of 2^-9. The
+sign of a result is the sign of the product, also when it rounds to zero, so a
+small negative element is stored as 0x80. A NaN result, which comes from a NaN
+element, a NaN scale, or zero times an infinite reciprocal, is stored as 0x7F.
+
 
 Control commands
 ================
@@ -1482,7 +1491,9 @@ resource, or states that the order is free.
        second completes with ``ST_SEQ_STATE``
    * - A read and an append of the same row
      - A burst that holds the row is issued only after both B responses of the
-       append. Bursts of other rows of the page are not held
+       append. Bursts of other rows of the page are not held. In an FP8 page
+       every burst that holds either row of the 256 B pair holds the written
+       row too, so it waits as well
    * - A page released while reads of it are in flight
      - It returns to its pool only after the last of those reads has landed. A page
        is never reused while a read of it is in flight
