@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from model import numerics
+from model import fp8, numerics
 
 TOKENS_PER_PAGE = 32
 MAX_POS = (1 << 21) - 1
@@ -295,8 +295,10 @@ class EngineModel:
         expected.pages_freed = 0
         if new_page:
             table.pages[pos // TOKENS_PER_PAGE] = self.global_pool.alloc(1)[0]
-        table.keys[pos] = np.asarray(key_row, dtype=np.float64)
-        table.values[pos] = np.asarray(value_row, dtype=np.float64)
+        # Keep the rows as stored, E4M3-decoded in an FP8 layer
+        stored = fp8.row_format(self, layer, kv_head)
+        table.keys[pos] = stored.store(key_row, "k")[1]
+        table.values[pos] = stored.store(value_row, "v")[1]
         return expected
 
     def fail_job(self, seq, layer, kv_head, pos, status):
