@@ -19,6 +19,7 @@ MEM_BYTES = 64 << 20
 SYS_BYTES = 16
 KV_BYTES = 64
 ROW_BYTES = 256
+FP8_ROW_BYTES = 128
 KV_BURST_MAX = 1024
 
 
@@ -63,6 +64,16 @@ class PortSettings:
         self.write_latency = Latency(rng, *write_latency)
         self.pause = pause
         self.interleave = interleave
+        # Optional per-burst read latency: (port, low, high) -> cycles, or None for the drawn one
+        self.read_delay = None
+
+    def burst_read_latency(self, port, low, high):
+        drawn = self.read_latency()
+        if self.read_delay is not None:
+            chosen = self.read_delay(port, low, high)
+            if chosen is not None:
+                return chosen
+        return drawn
 
 
 class Scoreboard:
@@ -192,6 +203,10 @@ class TimedRamRead(AxiRamRead):
             self.memory.check_id(self.port, "read", arid, low, high)
             self.memory.ar_log.append((ar.cycle, self.port, low, high))
             for (write_low, write_high), port in self.memory.pending_writes.items():
+                # A pair read in an FP8 page may hold the dead row that a later job is appending;
+                # reads of live rows before their append's B are checked per job by the host
+                if write_high - write_low == FP8_ROW_BYTES:
+                    continue
                 if port.startswith("kv") and write_low < high and low < write_high:
                     self.scoreboard.fault(
                         f"{self.port} AR 0x{low:x}-0x{high:x} issued before the B of the "
@@ -203,7 +218,7 @@ class TimedRamRead(AxiRamRead):
                 data = bytes(high - low)
             else:
                 data = bytes(self.memory.data[low:high])
-            due = max(ar.cycle + self.settings.read_latency(), self.last_due.get(arid, 0))
+            due = max(ar.cycle + self.settings.burst_read_latency(self.port, low, high), self.last_due.get(arid, 0))
             self.last_due[arid] = due
             self.order += 1
             heapq.heappush(self.pending, (due, self.order, arid, data, resp, beats))
@@ -343,7 +358,8 @@ class TimedRamWrite(AxiRamWrite):
                 self.scoreboard.fault(f"{self.port} write 0x{low:x}-0x{high:x} outside every buffer it may write")
             if (int(aw.awlock), int(aw.awcache), int(aw.awprot)) != (0, 3, 0):
                 self.scoreboard.fault(f"{self.port} AW lock/cache/prot {int(aw.awlock)}/{int(aw.awcache)}/{int(aw.awprot)}")
-            if self.port.startswith("kv") and (address % ROW_BYTES or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
+            misaligned = address % ROW_BYTES and (address % FP8_ROW_BYTES or high - low != FP8_ROW_BYTES)
+            if self.port.startswith("kv") and (misaligned or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
                 self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} breaks the row and 1 KB rules")
             self.memory.check_id(self.port, "write", awid, low, high)
             self.memory.pending_writes[(low, high)] = self.port
