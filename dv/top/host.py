@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 import cover
-from model import engine, numerics
+from model import engine, fp8, numerics
 from model.engine import Expected
 from tb_env import cycle, ROW_BYTES
 
@@ -115,8 +115,10 @@ class Submission:
 
 
 class Host:
-    def __init__(self, env, global_size=64, local_size=64, ring_log2=6, bt_log2=8, seed=1):
+    def __init__(self, env, global_size=64, local_size=64, ring_log2=6, bt_log2=8, seed=1, page_16k=True):
         self.env = env
+        self.page_16k = page_16k
+        self.page_bytes = PAGE_BYTES if page_16k else PAGE_BYTES // 2
         self.memory = env.memory
         self.log = env.log
         self.rng = np.random.default_rng(seed)
@@ -164,14 +166,14 @@ class Host:
         return self.bt_base(seq) + ((layer * 16 + kv_head) << self.bt_log2)
 
     def page_address(self, page):
-        return KV_BASE + page * PAGE_BYTES
+        return KV_BASE + page * self.page_bytes
 
     # Configuration
     async def configure(self, layers, num_layers=None, kv_heads=1, enable_errors=True):
         """Program the engine, initialize the pools and commit the layer table."""
         env = self.env
         await self.expect_reg(REG_ID, ID_VALUE, "ID")
-        kv_bytes = (self.global_size + self.local_size) * PAGE_BYTES
+        kv_bytes = (self.global_size + self.local_size) * self.page_bytes
         self.memory.write(KV_BASE, BF16_NAN * (kv_bytes // 2))
         self.memory.allow_writes("kv0", KV_BASE, KV_BASE + kv_bytes)
         self.memory.allow_writes("kv1", KV_BASE, KV_BASE + kv_bytes)
@@ -181,7 +183,7 @@ class Host:
 
         await self.write_reg(REG_KV_BASE_LO, KV_BASE & 0xFFFFFFFF)
         await self.write_reg(REG_KV_BASE_HI, KV_BASE >> 32)
-        await self.write_reg(REG_PAGE_CFG, 1 | (self.bt_log2 << 8))
+        await self.write_reg(REG_PAGE_CFG, int(self.page_16k) | (self.bt_log2 << 8))
         await self.write_reg(REG_POOL_GLOBAL_SIZE, self.global_size)
         await self.write_reg(REG_POOL_LOCAL_SIZE, self.local_size)
         if enable_errors:
@@ -342,14 +344,18 @@ class Host:
         expected.tag = tag
         return self.post(ring, descriptor(engine.OP_CLOSE, tag=tag, seq=seq), expected, {"kind": "close", "seq": seq})
 
-    def post_job(self, seq, pos, heads=1, layer=0, kv_head=0, ring=0, out=None, queries=None):
+    def post_job(self, seq, pos, heads=1, layer=0, kv_head=0, ring=0, out=None, queries=None, key=None, value=None):
         """Make queries and the new K and V, post the job and predict its outcome."""
         tag = self.tag()
         if queries is None:
             queries = self.rng.standard_normal((heads, numerics.HEAD_DIM))
         queries = numerics.to_bf16(queries).astype(np.float64)
-        key = numerics.to_bf16(self.rng.standard_normal(numerics.HEAD_DIM)).astype(np.float64)
-        value = numerics.to_bf16(self.rng.standard_normal(numerics.HEAD_DIM)).astype(np.float64)
+        if key is None:
+            key = self.rng.standard_normal(numerics.HEAD_DIM)
+        if value is None:
+            value = self.rng.standard_normal(numerics.HEAD_DIM)
+        key = numerics.to_bf16(key).astype(np.float64)
+        value = numerics.to_bf16(value).astype(np.float64)
         q_address = self.buffer(max(heads, 1) * 256)
         k_address = self.buffer(256)
         v_address = self.buffer(256)
@@ -381,6 +387,7 @@ class Host:
             "out": out,
             "out_bytes": out_bytes,
             "q_address": q_address,
+            "rows": fp8.row_format(self.model, layer, kv_head) if expected.status == engine.ST_OK else None,
         }
         if expected.status == engine.ST_OK:
             job["reference"], job["max_v"] = self.model.job_output(seq, layer, kv_head, pos, queries)
@@ -591,15 +598,16 @@ class Host:
                 values = self.rng.standard_normal((length, numerics.HEAD_DIM))
             else:
                 keys, values = history(self.rng, length)
-            keys = numerics.to_bf16(keys).astype(np.float64)
-            values = numerics.to_bf16(values).astype(np.float64)
+            rows = fp8.row_format(self.model, *key)
             for pos in range(length):
                 page = sequence.tables[key].pages[pos // engine.TOKENS_PER_PAGE]
                 row = pos % engine.TOKENS_PER_PAGE
                 base = self.page_address(page)
-                self.memory.write(base + row * ROW_BYTES, numerics.bf16_bytes(keys[pos]))
-                self.memory.write(base + (32 + row) * ROW_BYTES, numerics.bf16_bytes(values[pos]))
-                self.model.fill_history(seq, key, pos, keys[pos], values[pos])
+                k_bytes, k_stored = rows.store(keys[pos], "k")
+                v_bytes, v_stored = rows.store(values[pos], "v")
+                self.memory.write(rows.k_address(base, row), k_bytes)
+                self.memory.write(rows.v_address(base, row), v_bytes)
+                self.model.fill_history(seq, key, pos, k_stored, v_stored)
         pages = [page for page in self.model.mapped_pages()]
         assert len(pages) == len(set(pages)), "one page is mapped twice"
 
@@ -636,10 +644,13 @@ class Host:
             page = job.get("page")
             assert page is not None, f"{name}: sequence closed before the check and the tail page is not known"
         row = pos % engine.TOKENS_PER_PAGE
-        k_row = self.page_address(page) + row * ROW_BYTES
-        v_row = self.page_address(page) + (32 + row) * ROW_BYTES
-        assert self.memory.read(k_row, ROW_BYTES) == numerics.bf16_bytes(job["key"]), f"{name}: K row not appended"
-        assert self.memory.read(v_row, ROW_BYTES) == numerics.bf16_bytes(job["value"]), f"{name}: V row not appended"
+        rows = job.get("rows") or fp8.RowFormat(0)
+        row_bytes = rows.row_bytes
+        k_row = rows.k_address(self.page_address(page), row)
+        v_row = rows.v_address(self.page_address(page), row)
+        for address, data, what in ((k_row, rows.store(job["key"], "k")[0], "K"), (v_row, rows.store(job["value"], "v")[0], "V")):
+            seen = self.memory.read(address, row_bytes)
+            assert seen == data, f"{name}: {what} row not appended as expected: {seen.hex()} against {data.hex()}"
         # A job held behind a control command cannot read before that command's record
         window_start = max(submission.doorbell_cycle, job.get("not_before", 0))
         for row_address, what in ((k_row, "K"), (v_row, "V")):
@@ -649,7 +660,7 @@ class Host:
                     b_cycle = b_done
             assert b_cycle is not None, f"{name}: no {what} append write seen"
             for ar_cycle, port, low, high in self.memory.ar_log:
-                if window_start <= ar_cycle < b_cycle and low < row_address + ROW_BYTES and row_address < high:
+                if window_start <= ar_cycle < b_cycle and low < row_address + row_bytes and row_address < high:
                     raise AssertionError(
                         f"{name}: {port} read 0x{low:x}-0x{high:x} at cycle {ar_cycle} covers the {what} row "
                         f"of token {pos} before its B at cycle {b_cycle}"
