@@ -33,6 +33,12 @@ SUITE_top_MODULES = test_main,test_review
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
+SUITES += top_fp8
+SUITE_top_fp8_TOP = arn_tb_top
+SUITE_top_fp8_MODULES = test_fp8
+SUITE_top_fp8_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
+SUITE_top_fp8_SRC = $(SUITE_top_SRC)
+
 .PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator $(addprefix sim-,$(SUITES))
 
 all: lint test elab
