@@ -1,0 +1,592 @@
+"""Top-level tests of FP8 layers, append conversion and arrival-order merging."""
+
+import random
+
+import numpy as np
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import host as host_module
+from host import Host, finish
+from landing import LandingMonitor, inversions
+from model import engine, fp8, numerics
+from model.engine import LayerConfig
+from tb_env import Env, PortSettings, cycle
+
+SM_SCALE = 1.0 / np.sqrt(128.0)
+LOG2E = 1.0 / np.log(2.0)
+BF16_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
+
+# Every FP8 output of the module, for the summary at the end
+FP8_ACCURACY = numerics.Accuracy()
+FP8_JOBS = []
+
+
+def fp8_layer(kv_heads=1, sm_scale=SM_SCALE):
+    return LayerConfig(kind=0, fmt=1, kv_heads=kv_heads, sinks=0, window=1, sm_scale=sm_scale)
+
+
+def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause=(0.0, 0.0), kv_interleave=False):
+    rng = random.Random(seed)
+    sys_settings = PortSettings(rng, sys[0], sys[1], pause[0])
+    kv_settings = PortSettings(rng, kv[0], kv[1], pause[1], interleave=kv_interleave)
+    return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
+
+
+async def start(env, seed, layers, scales=None, page_16k=True, global_size=64):
+    """Reset, configure, and commit the FP8 scales if any differ from 1."""
+    await env.reset()
+    host = Host(env, global_size=global_size, seed=seed, page_16k=page_16k)
+    await host.configure(layers)
+    if scales:
+        # Shadow writes during the refresh after a flip would be dropped
+        await host.wait_commit_idle()
+        for (layer, kv_head), (k_scale, v_scale) in scales.items():
+            await host.write_scale(layer, kv_head, k_scale, v_scale)
+        await host.commit()
+    env.log.info(
+        "configured: %d layers (%s), %s pages, scales %s, epoch %d",
+        len(layers),
+        ", ".join("FP8" if layer.fmt else "BF16" for layer in layers),
+        "16 KB" if page_16k else "8 KB",
+        scales or "all 1.0",
+        host.model.epoch,
+    )
+    return host
+
+
+async def open_sequence(host, seq, length, ring=0, history=None):
+    host.post_open(seq, length, ring, history=history)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+
+
+async def close_sequence(host, seq, ring=0):
+    host.post_close(seq, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+
+
+def tally_fp8(env, host):
+    """Add every checked FP8 output of this test to the module's figure."""
+    jobs = 0
+    for submission in host.done:
+        job = submission.job
+        rows = job.get("rows")
+        if job.get("kind") != "job" or rows is None or not rows.fmt or submission.record is None:
+            continue
+        if submission.record.status != engine.ST_OK or "reference" not in job:
+            continue
+        data = host.memory.read(job["out"], job["out_bytes"])
+        got = numerics.bf16_from_bytes(data).reshape(job["heads"], numerics.HEAD_DIM)
+        FP8_ACCURACY.add(f"tag {submission.tag}", got, job["reference"], job["max_v"])
+        jobs += 1
+    FP8_JOBS.append(jobs)
+    env.log.info("FP8 jobs checked in this test: %d; module so far: %s", jobs, FP8_ACCURACY.summary())
+    assert jobs > 0, "no FP8 job output was checked"
+
+
+async def finish_fp8(env, host, rings=(0,)):
+    await finish(env, host, rings)
+    tally_fp8(env, host)
+
+
+def page_ranges(host, seq, key, pages):
+    table = host.model.sequences[seq].tables[key]
+    return [(lpage, host.page_address(table.pages[lpage]), host.page_address(table.pages[lpage]) + host.page_bytes) for lpage in range(pages)]
+
+
+@cocotb.test()
+async def test_fp8_model_selfcheck(dut):
+    """The E4M3 encoder against ml_dtypes and hand-worked codes, before any simulation."""
+    compared = fp8.selfcheck()
+    dut._log.info("E4M3 encoder matches ml_dtypes on %d BF16 values", compared)
+
+    # Hand-worked codes of the scale rule (value, scale, code)
+    cases = [
+        (1.0, 1.0, 0x38),
+        (1.0625, 1.0, 0x38),  # tie between 1.0 and 1.125 goes to the even 1.0
+        (1.1875, 1.0, 0x3A),  # tie between 1.125 and 1.25 goes to the even 1.25
+        (-1.1875, 1.0, 0xBA),
+        (448.0, 1.0, 0x7E),
+        (464.0, 1.0, 0x7E),
+        (1.0e6, 1.0, 0x7E),
+        (float("inf"), 1.0, 0x7E),
+        (float("-inf"), 1.0, 0xFE),
+        (300.0, 0.5, 0x7E),  # 600 saturates
+        (2.0**-9, 1.0, 0x01),  # smallest subnormal
+        (2.0**-10, 1.0, 0x00),  # tie between 0 and 2^-9 goes to 0
+        (-(2.0**-10), 1.0, 0x80),
+        (3.0 * 2.0**-10, 1.0, 0x02),  # tie between 1 and 2 subnormal steps goes to 2
+        (7.5 * 2.0**-9, 1.0, 0x08),  # tie between the largest subnormal and 2^-6
+        (0.0, 1.0, 0x00),
+        (-0.0, 1.0, 0x80),
+        (2.0**-130, 1.0, 0x00),  # BF16 subnormal
+        (float("nan"), 1.0, 0x7F),
+        (-float("nan"), 1.0, 0x7F),
+        (0.0, 0.0, 0x7F),  # zero times an infinite reciprocal
+        (1.0, 0.0, 0x7E),
+        (1.0, 0.5, 0x40),
+        (6.0, 3.0, 0x40),
+        (0.01464844, 3.0, None),
+    ]
+    for value, scale, code in cases:
+        got = int(fp8.quantize(np.array([value]), scale)[0])
+        if code is None:
+            continue
+        assert got == code, f"E4M3 of {value!r} with scale {scale}: code 0x{got:02x}, expected 0x{code:02x}"
+
+    # The reciprocal of 3 is rounded to FP32 before the product, and some results differ from k / 3
+    value = numerics.to_bf16(np.array([0.01464844]))
+    by_reciprocal = int(fp8.quantize(value, 3.0)[0])
+    by_division = int(fp8.encode_exact(value.astype(np.float64) / 3.0)[0])
+    dut._log.info("0.01464844 / 3: code 0x%02x by the FP32 reciprocal, 0x%02x by exact division", by_reciprocal, by_division)
+    assert by_reciprocal != by_division, "the case does not tell the reciprocal rule from division"
+
+    # Attention over decoded rows scales keys and values
+    rng = np.random.default_rng(3)
+    keys = fp8.decode(fp8.quantize(rng.standard_normal((40, 128)), 0.5))
+    values = fp8.decode(fp8.quantize(rng.standard_normal((40, 128)), 2.0))
+    query = numerics.to_bf16(rng.standard_normal((2, 128))).astype(np.float64)
+    out = numerics.attention(query, keys, values, SM_SCALE, 0.5, 2.0)
+    weights = np.exp((query @ (keys * 0.5).T) * SM_SCALE)
+    direct = (weights @ (values * 2.0)) / weights.sum(axis=1, keepdims=True)
+    assert np.allclose(out, direct, rtol=1e-12), "attention does not apply k_scale and v_scale"
+
+
+@cocotb.test()
+async def test_fp8_head_counts_mixed(dut):
+    """FP8 jobs of 1 to 16 heads on three FP8 tables, with BF16 jobs between them."""
+    env = make_env(dut, 41)
+
+    async def body():
+        layers = [BF16_LAYER, fp8_layer(kv_heads=2), fp8_layer(kv_heads=1, sm_scale=0.125)]
+        scales = {(1, 0): (0.5, 2.0), (1, 1): (1.0, 1.0), (2, 0): (3.0, 0.75)}
+        host = await start(env, 41, layers, scales)
+        await open_sequence(host, 5, 93)
+        await host.check_pools("after OPEN of 93 tokens in four tables")
+
+        # Spread head counts over the FP8 tables; each table keeps its own position
+        tables = [(1, 0), (1, 1), (2, 0)]
+        position = {key: 93 for key in tables + [(0, 0)]}
+        for batch in ((1, 2, 3, 4, 5, 6, 7, 8), (9, 10, 11, 12, 13, 14, 15, 16)):
+            for index, heads in enumerate(batch):
+                key = tables[(heads + index) % len(tables)]
+                host.post_job(5, position[key], heads=heads, layer=key[0], kv_head=key[1])
+                position[key] += 1
+                if index % 3 == 2:
+                    host.post_job(5, position[(0, 0)], heads=heads, layer=0)
+                    position[(0, 0)] += 1
+            count = len(host.outstanding)
+            env.log.info("batch of %d jobs, FP8 heads %s, positions %s", count, batch, position)
+            await host.doorbell()
+            await host.collect(0, count)
+        await host.check_pools("after the jobs")
+        await close_sequence(host, 5)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 400_000, "test_fp8_head_counts_mixed")
+
+
+@cocotb.test()
+async def test_fp8_8k_pages(dut):
+    """FP8 layers alone in 8 KB pages: page boundaries, one and two passes."""
+    env = make_env(dut, 42)
+
+    async def body():
+        host = await start(env, 42, [fp8_layer(kv_heads=1), fp8_layer(kv_heads=2, sm_scale=0.1)], page_16k=False)
+        await open_sequence(host, 7, 31)
+        await open_sequence(host, 8, 63)
+        await host.check_pools("after two OPENs")
+        jobs = [(7, 31, 3, 0, 0), (7, 32, 9, 0, 0), (7, 33, 16, 0, 0), (8, 63, 8, 1, 1), (8, 64, 12, 1, 1), (8, 63, 1, 1, 0), (8, 63, 2, 0, 0)]
+        for seq, pos, heads, layer, kv_head in jobs:
+            host.post_job(seq, pos, heads=heads, layer=layer, kv_head=kv_head)
+        await host.doorbell()
+        await host.collect(0, len(jobs))
+        await host.check_pools("after the jobs")
+        await close_sequence(host, 7)
+        await close_sequence(host, 8)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 250_000, "test_fp8_8k_pages")
+
+
+def bf16_step(values, steps):
+    """The BF16 value a number of encoding steps away, away from zero for positive steps."""
+    bits = numerics.to_bf16(values).view(np.uint16).astype(np.int32) + steps
+    return bits.astype(np.uint16).view(numerics.BF16).astype(np.float64)
+
+
+def reciprocal_cases(scale, count=8):
+    """Positive BF16 values whose code by the FP32 reciprocal differs from exact division."""
+    bits = np.arange(0x3000, 0x4400, dtype=np.uint16)
+    values = bits.view(numerics.BF16).astype(np.float64)
+    by_reciprocal = fp8.encode_exact(values * fp8.reciprocal(scale))
+    by_division = fp8.encode_exact(values / np.float64(np.float32(scale)))
+    return list(values[by_reciprocal != by_division][:count])
+
+
+def corner_row(rng, scale, with_nan=False):
+    """A BF16 row of conversion corners for one scale: ties, saturation, subnormals, zeros."""
+    reciprocal = fp8.reciprocal(scale)
+
+    # Exact ties between neighbouring codes, normal and subnormal, and the BF16 values either side
+    lows = np.array([0, 1, 2, 3, 6, 7, 8, 9, 40, 41, 56, 57, 100, 101, 124, 125])
+    ties = numerics.to_bf16((fp8.VALUES[lows] + fp8.VALUES[lows + 1]) / 2.0 / reciprocal).astype(np.float64)
+    row = list(ties) + list(-ties) + list(bf16_step(ties, 1)) + list(bf16_step(ties, -1))
+
+    # Saturation and infinities, zeros and BF16 subnormals
+    row += list(np.array([448.0, -448.0, 464.0, -464.0, 480.0, 1000.0, -65280.0]) / reciprocal)
+    row += [3.0e38, np.inf, -np.inf, 0.0, -0.0, 2.0**-130, -(2.0**-130), 2.0**-100]
+    row += reciprocal_cases(scale)
+    if with_nan:
+        row += [np.nan, -np.nan]
+    row += list(rng.standard_normal(128 - len(row)) / reciprocal)
+    return numerics.to_bf16(np.array(row)).astype(np.float64)
+
+
+@cocotb.test()
+async def test_fp8_append_corners(dut):
+    """Appended K and V rows of conversion corners compared bytewise, with scales 1, 0.5, 3 and 0.75."""
+    env = make_env(dut, 43)
+
+    async def body():
+        layers = [fp8_layer(kv_heads=2), fp8_layer(kv_heads=1)]
+        scales = {(0, 0): (1.0, 1.0), (0, 1): (0.5, 3.0), (1, 0): (0.75, 1.0)}
+        host = await start(env, 43, layers, scales, page_16k=False)
+        rng = np.random.default_rng(43)
+        await open_sequence(host, 9, 33)
+
+        # Table (0, 0): finite corners; (0, 1): NaN in V only; (1, 0): NaN in K and V
+        plan = [((0, 0), False, False), ((0, 1), False, True), ((1, 0), True, True)]
+        kinds = {"tie": 0, "saturated": 0, "subnormal": 0, "zero": 0, "NaN": 0, "reciprocal": 0}
+        submissions = []
+        for step in range(3):
+            for key, nan_k, nan_v in plan:
+                k_scale, v_scale = scales[key]
+                k_row = corner_row(rng, k_scale, nan_k)
+                v_row = corner_row(rng, v_scale, nan_v)
+                if step == 1:
+                    k_row, v_row = -k_row, -v_row
+                for row, scale in ((k_row, k_scale), (v_row, v_scale)):
+                    products = row * fp8.reciprocal(scale)
+                    codes = fp8.quantize(row, scale)
+                    exponent = codes & 0x78
+                    kinds["tie"] += int(np.count_nonzero(np.isin(np.abs(products), fp8.MIDPOINTS)))
+                    kinds["saturated"] += int(np.count_nonzero(np.abs(products) > fp8.FP8_MAX))
+                    kinds["subnormal"] += int(np.count_nonzero((exponent == 0) & (codes & 7 != 0)))
+                    kinds["zero"] += int(np.count_nonzero(codes & 0x7F == 0))
+                    kinds["NaN"] += int(np.count_nonzero(codes & 0x7F == 0x7F))
+                    kinds["reciprocal"] += int(np.count_nonzero(codes != fp8.encode_exact(row / np.float64(np.float32(scale)))))
+                submissions.append(host.post_job(9, 33 + step, heads=4, layer=key[0], kv_head=key[1], key=k_row, value=v_row))
+        env.log.info("corner values in the appended rows: %s", kinds)
+        assert all(count > 0 for count in kinds.values()), f"a corner kind is missing: {kinds}"
+        await host.doorbell()
+        await host.collect(0, len(submissions))
+
+        # The host compared every appended row bytewise; show the stored codes of the first one
+        first = submissions[0].job
+        page = host.model.sequences[9].tables[(0, 0)].pages[1]
+        address = first["rows"].k_address(host.page_address(page), 1)
+        env.log.info("K row of t=33 in table (0, 0): %s", host.memory.read(address, 32).hex())
+
+        # NaN keys make every head NaN; a NaN value makes its column NaN
+        for submission in submissions:
+            job = submission.job
+            out = numerics.bf16_from_bytes(host.memory.read(job["out"], job["out_bytes"])).reshape(job["heads"], 128)
+            if (job["layer"], job["kv_head"]) == (1, 0):
+                assert np.isnan(out).all(), f"tag {submission.tag}: a NaN key did not make every output NaN"
+            elif (job["layer"], job["kv_head"]) == (0, 1):
+                assert np.isnan(out).any() and not np.isnan(out).all(), f"tag {submission.tag}: NaN values did not stay in their columns"
+            else:
+                assert np.isfinite(out).all(), f"tag {submission.tag}: saturated rows gave a non-finite output"
+        await close_sequence(host, 9)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 200_000, "test_fp8_append_corners")
+
+
+def small_history(rng, length):
+    return rng.standard_normal((length, numerics.HEAD_DIM)) * 0.25, rng.standard_normal((length, numerics.HEAD_DIM)) * 0.25
+
+
+def subnormal_share(codes):
+    codes = np.frombuffer(codes, dtype=np.uint8)
+    return np.count_nonzero((codes & 0x78 == 0) & (codes & 7 != 0)) / codes.size
+
+
+@cocotb.test()
+async def test_fp8_subnormal_kv(dut):
+    """Keys and values stored mostly as E4M3 subnormals, with scales that make them matter."""
+    env = make_env(dut, 44)
+
+    async def body():
+        scales = {(0, 0): (64.0, 64.0), (0, 1): (32.0, 16.0)}
+        host = await start(env, 44, [fp8_layer(kv_heads=2, sm_scale=0.25)], scales, page_16k=False)
+        rng = np.random.default_rng(44)
+        await open_sequence(host, 11, 70, history=small_history)
+
+        # Most stored codes must be subnormal, or the test misses its case
+        for key in scales:
+            table = host.model.sequences[11].tables[key]
+            rows = fp8.row_format(host.model, *key)
+            k_codes, v_codes = b"", b""
+            for pos in range(70):
+                base = host.page_address(table.pages[pos // 32])
+                k_codes += host.memory.read(rows.k_address(base, pos % 32), rows.row_bytes)
+                v_codes += host.memory.read(rows.v_address(base, pos % 32), rows.row_bytes)
+            env.log.info("table %s: %.1f%% of K and %.1f%% of V codes are subnormal", key, 100 * subnormal_share(k_codes), 100 * subnormal_share(v_codes))
+            assert subnormal_share(k_codes) > 0.5 and subnormal_share(v_codes) > 0.5, "too few subnormal codes"
+
+        submissions = []
+        for pos in range(70, 73):
+            for kv_head in (0, 1):
+                key, value = small_history(rng, 1)
+                submissions.append(host.post_job(11, pos, heads=3 + 5 * kv_head + pos % 2, kv_head=kv_head, key=key[0], value=value[0]))
+        await host.doorbell()
+        await host.collect(0, len(submissions))
+
+        # Flushing subnormals to zero would fail the accuracy rule on these jobs
+        flushed = numerics.Accuracy()
+        for submission in submissions:
+            job = submission.job
+            table = host.model.sequences[11].tables[(0, job["kv_head"])]
+            k_scale, v_scale = scales[(0, job["kv_head"])]
+            keys = np.stack([table.keys[i] for i in range(job["pos"] + 1)])
+            values = np.stack([table.values[i] for i in range(job["pos"] + 1)])
+            keys[np.abs(keys) < 2.0**-6] = 0.0
+            values[np.abs(values) < 2.0**-6] = 0.0
+            out = numerics.attention(job["queries"], keys, values, 0.25, k_scale, v_scale)
+            flushed.add(f"tag {submission.tag}", numerics.to_bf16(out).astype(np.float64), job["reference"], job["max_v"])
+        env.log.info("a design that flushed subnormals would score: %s", flushed.summary())
+        assert flushed.fraction < flushed.WITHIN_FRACTION, "flushing subnormals would pass, so the test cannot see it"
+        await close_sequence(host, 11)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 200_000, "test_fp8_subnormal_kv")
+
+
+def scaled_history(rng, length):
+    return rng.standard_normal((length, numerics.HEAD_DIM)) * 32.0, rng.standard_normal((length, numerics.HEAD_DIM)) * 2.0**-6
+
+
+@cocotb.test()
+async def test_fp8_scale_values(dut):
+    """Scales far from 1: dequantized keys past 448, small values, inexact reciprocals."""
+    env = make_env(dut, 45)
+
+    async def body():
+        scales = {(0, 0): (16.0, 2.0**-8), (0, 1): (10.0, 0.1), (1, 0): (3.0, 0.75)}
+        layers = [fp8_layer(kv_heads=2, sm_scale=0.02), fp8_layer(kv_heads=1, sm_scale=0.01)]
+        host = await start(env, 45, layers, scales, page_16k=False)
+        await open_sequence(host, 12, 40, history=scaled_history)
+        rng = np.random.default_rng(45)
+        for pos in (40, 41):
+            for layer, kv_head in scales:
+                key, value = scaled_history(rng, 1)
+                # A few keys far past 448 once dequantized
+                key[0, :4] = [7000.0, -7000.0, 3000.0, -500.0]
+                host.post_job(12, pos, heads=6 + pos % 2 * 7, layer=layer, kv_head=kv_head, key=key[0], value=value[0])
+        await host.doorbell()
+        await host.collect(0, 6)
+        await close_sequence(host, 12)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 200_000, "test_fp8_scale_values")
+
+
+def late_page_history(late, big):
+    """Ordinary keys, with the first eight dimensions of one page raised by big."""
+
+    def history(rng, length):
+        keys = rng.standard_normal((length, numerics.HEAD_DIM))
+        values = rng.standard_normal((length, numerics.HEAD_DIM))
+        keys[32 * late : 32 * late + 32, :8] += big
+        return keys, values
+
+    return history
+
+
+def exp2_gap(host, seq, key, pos, queries, late, sm_scale):
+    """Per head, how far the late page's best score lies above every other page's, in log2 units."""
+    table = host.model.sequences[seq].tables[key]
+    k_scale = host.model.scales.get(key, (1.0, 1.0))[0] if host.model.layers[key[0]].fmt else 1.0
+    keys = np.stack([table.keys[i] for i in range(pos + 1)])
+    scores = (queries @ keys.T) * sm_scale * k_scale * LOG2E
+    page = np.arange(pos + 1) // 32
+    return scores[:, page == late].max(axis=1) - scores[:, page != late].max(axis=1)
+
+
+async def run_late_page(dut, seed, fmt):
+    """Page 2 of 6 lands last, by per-burst read latency, and scores far above or below the rest."""
+    env = make_env(dut, seed)
+    late, big, sm_scale = 2, 60.0, 0.125
+    name = "FP8" if fmt else "BF16"
+
+    async def body():
+        layer = fp8_layer(sm_scale=sm_scale) if fmt else LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=sm_scale)
+        host = await start(env, seed, [layer], {(0, 0): (2.0, 0.5)} if fmt else None, page_16k=not fmt)
+        await open_sequence(host, 13, 190, history=late_page_history(late, big))
+        table = host.model.sequences[13].tables[(0, 0)]
+        late_low = host.page_address(table.pages[late])
+        late_high = late_low + host.page_bytes
+
+        # Every read of the late page waits 1,500 cycles, the others 20 to 60
+        env.kv_settings.read_delay = lambda port, low, high: 1500 if low < late_high and late_low < high else None
+        monitor = LandingMonitor(dut)
+        for pos, sign in ((190, 1.0), (191, -1.0)):
+            queries = host.rng.standard_normal((8, numerics.HEAD_DIM))
+            queries[:, :8] = 2.0 * sign
+            queries = numerics.to_bf16(queries).astype(np.float64)
+            submission = host.post_job(13, pos, heads=8, queries=queries)
+            gap = exp2_gap(host, 13, (0, 0), pos, queries, late, sm_scale)
+            env.log.info("%s t=%d: late page scores %.0f to %.0f above the others in log2 units", name, pos, gap.min(), gap.max())
+            if sign > 0:
+                assert gap.min() >= 128, f"the late page is only {gap.min():.1f} above the running maximum"
+            else:
+                assert gap.max() <= -128, f"the late page is only {-gap.max():.1f} below the running maximum"
+            start_cycle = await host.doorbell()
+            await host.collect(0, 1)
+
+            # The late page must land after every other page has landed
+            landed = monitor.pages(page_ranges(host, 13, (0, 0), 6), start_cycle, submission.record_cycle)
+            env.log.info("%s t=%d pages (page, first, last landing cycle): %s", name, pos, landed)
+            assert len(landed) == 6, f"only {len(landed)} of 6 pages were read"
+            others = [last for page, _, last in landed if page != late]
+            late_first = [first for page, first, _ in landed if page == late][0]
+            assert late_first > max(others), "the late page did not land last"
+            assert inversions(landed) > 0, "pages landed in page-list order"
+        env.kv_settings.read_delay = None
+        monitor.stop()
+        await close_sequence(host, 13)
+        if fmt:
+            await finish_fp8(env, host)
+        else:
+            await finish(env, host)
+
+    await env.run(body(), 100_000, f"late page {name}")
+
+
+@cocotb.test()
+async def test_late_page_bf16(dut):
+    """BF16: a page landing last scores 2^7 above, then below, the running maximum."""
+    await run_late_page(dut, 46, 0)
+
+
+@cocotb.test()
+async def test_late_page_fp8(dut):
+    """FP8: a page landing last scores 2^7 above, then below, the running maximum."""
+    await run_late_page(dut, 47, 1)
+
+
+@cocotb.test()
+async def test_random_landing(dut):
+    """Pages of BF16 and FP8 jobs land in random order on both ports, beats interleaved, with pauses."""
+    env = make_env(dut, 48, kv=((20, 400), (20, 120)), pause=(0.1, 0.2), kv_interleave=True)
+
+    async def body():
+        layers = [BF16_LAYER, fp8_layer(kv_heads=2, sm_scale=0.1)]
+        host = await start(env, 48, layers, {(1, 0): (0.5, 1.5), (1, 1): (2.0, 0.25)})
+        monitor = LandingMonitor(dut)
+        lengths = {20: 150, 21: 97, 22: 200}
+        for seq, length in lengths.items():
+            host.post_open(seq, length)
+        await host.doorbell()
+        await host.collect(0, len(lengths))
+
+        # One job per sequence in each batch, so each page belongs to one job at a time
+        jobs_checked, out_of_order = 0, 0
+        tables = [(0, 0), (1, 0), (1, 1)]
+        position = {(seq, key): length for seq, length in lengths.items() for key in tables}
+        for step in range(4):
+            batch = []
+            for index, seq in enumerate(lengths):
+                key = tables[(step + index) % len(tables)]
+                heads = 1 + (3 * step + 5 * index) % 16
+                batch.append(host.post_job(seq, position[(seq, key)], heads=heads, layer=key[0], kv_head=key[1]))
+                position[(seq, key)] += 1
+            start_cycle = await host.doorbell()
+            await host.collect(0, len(batch))
+            for submission in batch:
+                job = submission.job
+                if job["heads"] > engine.PASS_HEADS:
+                    continue
+                pages = job["pos"] // 32 + 1
+                landed = monitor.pages(page_ranges(host, job["seq"], (job["layer"], job["kv_head"]), pages), start_cycle, submission.record_cycle)
+                jobs_checked += 1
+                swapped = inversions(landed)
+                out_of_order += swapped > 0
+                env.log.info("tag %d (%d pages): %d page pairs landed out of page-list order", submission.tag, pages, swapped)
+        monitor.stop()
+        ports = {port: env.ports[port][0].interleaved_beats for port in ("kv0", "kv1")}
+        env.log.info("%d of %d one-pass jobs had pages land out of order; interleaved beats %s", out_of_order, jobs_checked, ports)
+        assert out_of_order > 0, "no job saw its pages land out of page-list order"
+        assert all(count > 0 for count in ports.values()), "a KV port never interleaved its beats"
+        for seq in lengths:
+            host.post_close(seq)
+        await host.doorbell()
+        await host.collect(0, len(lengths))
+        await finish_fp8(env, host)
+
+    await env.run(body(), 400_000, "test_random_landing")
+
+
+async def measure_latency(dut, seed, warm):
+    """The global stand-in of the latency case in FP8: 161 keys, 8 heads, 200-cycle memory."""
+    env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
+    latency = {}
+
+    async def body():
+        host = await start(env, seed, [fp8_layer()], page_16k=False)
+        await open_sequence(host, 14, 160)
+        if warm:
+            host.post_job(14, 160, heads=8)
+            await host.doorbell()
+            await host.collect(0, 1)
+        submission = host.post_job(14, 161 if warm else 160, heads=8)
+        accepted = {}
+
+        async def watch_doorbell():
+            while True:
+                await RisingEdge(dut.clk_i)
+                if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                    accepted["aw"] = cycle()
+                if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                    accepted["w"] = cycle()
+                if "aw" in accepted and "w" in accepted:
+                    return
+
+        watcher = cocotb.start_soon(watch_doorbell())
+        await host.doorbell()
+        await watcher
+        begin = max(accepted["aw"], accepted["w"])
+        await host.collect(0, 1)
+        latency["record"] = submission.record_cycle - begin
+        latency["irq"] = submission.irq_cycle - begin
+        await finish_fp8(env, host)
+
+    await env.run(body(), 200_000, "FP8 latency measurement")
+    return env, latency
+
+
+@cocotb.test()
+async def test_fp8_latency_warm(dut):
+    """FP8 global job at t = 161 right after a job on the same table, 200-cycle memory."""
+    env, latency = await measure_latency(dut, 49, True)
+    env.log.info("LATENCY warm FP8 t=161 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"warm FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_fp8_latency_cold(dut):
+    """FP8 global job at t = 160 as the first job after OPEN, 200-cycle memory."""
+    env, latency = await measure_latency(dut, 50, False)
+    env.log.info("LATENCY cold FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"cold FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_fp8_accuracy_summary(dut):
+    """The accuracy rule over every FP8 output of this module's tests."""
+    dut._log.info("FP8 outputs of %d tests (%s jobs): %s", len(FP8_JOBS), FP8_JOBS, FP8_ACCURACY.summary())
+    FP8_ACCURACY.check()
