@@ -657,9 +657,13 @@ class Host:
             b_cycle = None
             for port, low, high, aw_cycle, _, b_done, resp in self.memory.writes:
                 if port.startswith("kv") and low <= row_address < high and aw_cycle >= submission.doorbell_cycle:
-                    b_cycle = b_done
+                    b_cycle, append_cycle = b_done, aw_cycle
             assert b_cycle is not None, f"{name}: no {what} append write seen"
             for ar_cycle, port, low, high in self.memory.ar_log:
+                # The previous job may read an FP8 pair whose odd row is still dead, before this append starts
+                dead_pair = rows.fmt and row % 2 and high == row_address + row_bytes and ar_cycle < append_cycle
+                if dead_pair:
+                    continue
                 if window_start <= ar_cycle < b_cycle and low < row_address + row_bytes and row_address < high:
                     raise AssertionError(
                         f"{name}: {port} read 0x{low:x}-0x{high:x} at cycle {ar_cycle} covers the {what} row "

@@ -203,10 +203,6 @@ class TimedRamRead(AxiRamRead):
             self.memory.check_id(self.port, "read", arid, low, high)
             self.memory.ar_log.append((ar.cycle, self.port, low, high))
             for (write_low, write_high), port in self.memory.pending_writes.items():
-                # A pair read in an FP8 page may hold the dead row that a later job is appending;
-                # reads of live rows before their append's B are checked per job by the host
-                if write_high - write_low == FP8_ROW_BYTES:
-                    continue
                 if port.startswith("kv") and write_low < high and low < write_high:
                     self.scoreboard.fault(
                         f"{self.port} AR 0x{low:x}-0x{high:x} issued before the B of the "
