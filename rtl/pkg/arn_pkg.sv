@@ -557,7 +557,14 @@ package arn_pkg;
   typedef struct packed {
     logic signed [15:0] exp;
     logic [PV_RD_DIMS-1:0][ACC_W-1:0] acc;
+    logic [PV_RD_DIMS-1:0][1:0] special;
   } pv_rd_rsp_t;
+
+  // Infinite and NaN values seen in one dimension of V, as {negative, positive}; both mean NaN
+  localparam logic [1:0] V_SPECIAL_NONE = 2'b00;
+  localparam logic [1:0] V_SPECIAL_POS_INF = 2'b01;
+  localparam logic [1:0] V_SPECIAL_NEG_INF = 2'b10;
+  localparam logic [1:0] V_SPECIAL_NAN = 2'b11;
 
   localparam int unsigned PV_RD_LAT = 2;
 
