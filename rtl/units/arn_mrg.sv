@@ -496,6 +496,7 @@ module arn_mrg #(
         .f_sign_i(lane_factor.sign),
         .f_zero_i(lane_factor.zero),
         .f_nan_i (lane_factor.nan),
+        .special_i(pv_rd_rsp_i.special[k]),
         .bf16_o  (beat_data[k])
     );
   end

@@ -13,8 +13,11 @@ module arn_mrg_cvt #(
     input  logic                     f_sign_i,
     input  logic                     f_zero_i,
     input  logic                     f_nan_i,
+    input  logic        [       1:0] special_i,
     output logic        [      15:0] bf16_o
 );
+
+  import arn_pkg::*;
 
   localparam int unsigned E_W = 20;
   localparam int unsigned LZC_W = $clog2(ACC_W + 1);
@@ -26,6 +29,23 @@ module arn_mrg_cvt #(
   localparam logic signed [15:0] EXP_NAN = 16'sh7FFF;
   localparam logic [15:0] BF16_QNAN = 16'h7FC0;
   localparam logic [14:0] BF16_INF = 15'h7F80;
+  localparam int unsigned INF_STAGES = 5;
+
+  // An infinite V element decides its dimension alone, unless the scale is zero
+  logic special_inf;
+  logic special_nan;
+  logic inf_sign;
+  logic [INF_STAGES-1:0] inf_q;
+  logic [INF_STAGES-1:0] inf_sign_q;
+
+  assign special_inf = (special_i == V_SPECIAL_POS_INF) || (special_i == V_SPECIAL_NEG_INF);
+  assign special_nan = (special_i == V_SPECIAL_NAN) || (special_inf && f_zero_i);
+  assign inf_sign = (special_i == V_SPECIAL_NEG_INF) ^ f_sign_i;
+
+  always_ff @(posedge clk_i) begin
+    inf_q      <= {inf_q[INF_STAGES-2:0], special_inf};
+    inf_sign_q <= {inf_sign_q[INF_STAGES-2:0], inf_sign};
+  end
 
   // Take the magnitude
   logic [ACC_W-1:0] mag1_q;
@@ -38,7 +58,7 @@ module arn_mrg_cvt #(
   always_ff @(posedge clk_i) begin
     mag1_q  <= acc_i[ACC_W-1] ? (~acc_i + ACC_W'(1)) : acc_i;
     sign1_q <= acc_i[ACC_W-1] ^ f_sign_i;
-    nan1_q  <= (exp_i == EXP_NAN) || f_nan_i;
+    nan1_q  <= (exp_i == EXP_NAN) || f_nan_i || special_nan;
     zero1_q <= f_zero_i;
     exp1_q  <= E_W'(exp_i) + E_W'(f_exp_i) + E_W'(ACC_W - 1);
     fm1_q   <= f_mant_i;
@@ -146,6 +166,7 @@ module arn_mrg_cvt #(
     body = {(biased5_q >= E_W'(1)) ? biased5_q[7:0] : 8'd0, m[NORM_W-2-:7]};
     rounded = body + 15'(guard && (sticky || m[NORM_W-8]));
     if (nan5_q) bf16_q <= BF16_QNAN;
+    else if (inf_q[INF_STAGES-1]) bf16_q <= {inf_sign_q[INF_STAGES-1], BF16_INF};
     else if (zero5_q) bf16_q <= {sign5_q, 15'd0};
     else if (biased5_q >= E_W'(255)) bf16_q <= {sign5_q, BF16_INF};
     else bf16_q <= {sign5_q, rounded};

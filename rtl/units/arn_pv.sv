@@ -281,7 +281,7 @@ module arn_pv #(
   logic [DIMS-1:0] s1_vsgn_q;
   logic [DIMS-1:0][FIELD_W-1:0] s1_vexp_q;
   logic [PART_N-1:0][FIELD_W-1:0] s1_pmax_q;
-  logic s1_special_q;
+  logic [DIMS-1:0][1:0] s1_vspec_q;
   logic [HEADS-1:0][PSIG_W-1:0] s1_psig_q;
   logic [HEADS-1:0][FIELD_W-1:0] s1_pexp_q;
   logic [HEADS-1:0] s1_psgn_q;
@@ -295,6 +295,7 @@ module arn_pv #(
   logic [DIMS-1:0][FIELD_W-1:0] dec_exp;
   logic [DIMS-1:0][FIELD_W-1:0] dec_exp_nz;
   logic [DIMS-1:0] dec_special;
+  logic [DIMS-1:0][1:0] dec_vspec;
   logic [PART_N-1:0][FIELD_W-1:0] part_max;
   logic [HALF_W-1:0] fp8_half;
   ctl_t in_ctl;
@@ -313,12 +314,18 @@ module arn_pv #(
         dec_sig[d] = {f8[6:3] != 4'd0, f8[2:0], 4'd0};
         dec_exp[d] = (f8[6:3] == 4'd0) ? 8'd121 : 8'(f8[6:3]) + 8'd120;
         dec_special[d] = (f8[6:0] == 7'h7F);
+        dec_vspec[d] = dec_special[d] ? V_SPECIAL_NAN : V_SPECIAL_NONE;
       end else begin
         dec_sgn[d] = bf[15];
         dec_sig[d] = {bf[14:7] != 8'd0, bf[6:0]};
         dec_exp[d] = (bf[14:7] == 8'd0) ? 8'd1 : bf[14:7];
         dec_special[d] = (bf[14:7] == 8'hFF);
+        if (!dec_special[d]) dec_vspec[d] = V_SPECIAL_NONE;
+        else if (bf[6:0] != '0) dec_vspec[d] = V_SPECIAL_NAN;
+        else dec_vspec[d] = bf[15] ? V_SPECIAL_NEG_INF : V_SPECIAL_POS_INF;
       end
+      // Keep infinite and NaN elements out of the sums; they are tracked per dimension
+      if (dec_special[d]) dec_sig[d] = '0;
       dec_exp_nz[d] = (dec_sig[d] == '0) ? '0 : dec_exp[d];
     end
   end
@@ -349,12 +356,12 @@ module arn_pv #(
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      s1_ctl_q <= in_ctl;
-      s1_vsig_q <= dec_sig;
-      s1_vsgn_q <= dec_sgn;
-      s1_vexp_q <= dec_exp;
-      s1_pmax_q <= part_max;
-      s1_special_q <= |dec_special;
+      s1_ctl_q   <= in_ctl;
+      s1_vsig_q  <= dec_sig;
+      s1_vsgn_q  <= dec_sgn;
+      s1_vexp_q  <= dec_exp;
+      s1_pmax_q  <= part_max;
+      s1_vspec_q <= dec_vspec;
       for (int h = 0; h < HEADS; h++) begin
         logic [31:0] p;
         p = s1_in.tok.prob[h];
@@ -381,6 +388,7 @@ module arn_pv #(
   logic [HEADS-1:0] s2_psgn_q;
   logic [HEADS-1:0] s2_has_q;
   logic [HEADS-1:0] s2_nan_q;
+  logic [DIMS-1:0][1:0] s2_vspec_q;
   logic [HEADS-1:0][EXP_W-1:0] s2_need_q;
   logic [HEADS-1:0][7:0] s2_rescale_q;
   logic [FIELD_W-1:0] tok_max;
@@ -410,9 +418,10 @@ module arn_pv #(
       s2_psig_q <= s1_psig_q;
       s2_psgn_q <= s1_psgn_q;
       s2_rescale_q <= s1_rescale_q;
+      s2_vspec_q <= s1_live ? s1_vspec_q : '0;
       for (int h = 0; h < HEADS; h++) begin
         s2_has_q[h]  <= s1_live && s1_active_q[h] && !s1_pzero_q[h] && !s1_pnan_q[h];
-        s2_nan_q[h]  <= s1_live && (s1_pnan_q[h] || s1_special_q);
+        s2_nan_q[h]  <= s1_live && s1_pnan_q[h];
         s2_need_q[h] <= EXP_W'(32'(s1_pexp_q[h]) + 32'(tok_max) - LSB_BIAS + GUARD);
       end
     end
@@ -423,6 +432,7 @@ module arn_pv #(
   logic [BANKS-1:0][HEADS-1:0][EXP_W-1:0] exp_q;
   logic [BANKS-1:0][HEADS-1:0] empty_q;
   logic [BANKS-1:0][HEADS-1:0] nan_q;
+  logic [BANKS-1:0][DIMS-1:0][1:0] vspec_q;
 
   logic [HEADS-1:0][EXP_W-1:0] dec_exp_new;
   logic [HEADS-1:0] dec_empty_new;
@@ -462,13 +472,16 @@ module arn_pv #(
     if (!rst_ni) begin
       empty_q <= '1;
       nan_q   <= '0;
+      vspec_q <= '0;
     end else if (adv && s2_valid_q) begin
       if (s2_ctl_q.kind == TK_JOB_START) begin
         empty_q[s2_ctl_q.bank] <= '1;
         nan_q[s2_ctl_q.bank]   <= '0;
+        vspec_q[s2_ctl_q.bank] <= '0;
       end else if (s2_ctl_q.kind == TK_TOKEN) begin
         empty_q[s2_ctl_q.bank] <= dec_empty_new;
         nan_q[s2_ctl_q.bank]   <= nan_q[s2_ctl_q.bank] | s2_nan_q;
+        vspec_q[s2_ctl_q.bank] <= vspec_q[s2_ctl_q.bank] | s2_vspec_q;
       end
     end
   end
@@ -647,7 +660,7 @@ module arn_pv #(
     if (rd_valid_i) rd_req_q <= rd_req_i;
   end
 
-  // Report an empty head as zero and a poisoned head with the NaN exponent
+  // Report an empty head as zero, a poisoned head with the NaN exponent, and V specials by dimension
   always_ff @(posedge clk_i) begin
     if (rd_valid_q) begin
       if (nan_q[rd_req_q.bank][rd_req_q.head]) rd_rsp_q.exp <= EXP_NAN;
@@ -656,6 +669,7 @@ module arn_pv #(
       for (int k = 0; k < PV_RD_DIMS; k++) begin
         rd_rsp_q.acc[k] <= empty_q[rd_req_q.bank][rd_req_q.head] ? '0 :
             acc_all[rd_req_q.bank][rd_req_q.head][{rd_req_q.group, 3'(k)}];
+        rd_rsp_q.special[k] <= vspec_q[rd_req_q.bank][{rd_req_q.group, 3'(k)}];
       end
     end
   end
