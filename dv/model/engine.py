@@ -329,7 +329,8 @@ class EngineModel:
         keys = np.stack([table.keys[i] for i in range(pos + 1)])
         values = np.stack([table.values[i] for i in range(pos + 1)])
         config = self.layers[layer]
-        k_scale, v_scale = self.scales.get((layer, kv_head), (1.0, 1.0))
+        # A BF16 layer uses 1.0 whatever its scale entry holds
+        k_scale, v_scale = self.scales.get((layer, kv_head), (1.0, 1.0)) if config.fmt else (1.0, 1.0)
         output = numerics.attention(queries, keys, values, config.sm_scale, k_scale, v_scale)
         return output, float(np.abs(values).max() * v_scale)
 
