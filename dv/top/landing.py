@@ -48,18 +48,22 @@ class LandingMonitor:
                     ar_cycle, low, high = queue.popleft()
                     self.bursts.append((ar_cycle, now, port, low, high))
 
-    def pages(self, page_ranges, since, until=None):
+    def pages(self, page_ranges, since, until=None, port=None):
         """First and last landing cycle of each page, over bursts issued in [since, until).
 
         page_ranges is a list of (name, low, high) in page-list order. Pages that
-        no burst touched are left out.
+        no burst touched are left out. port limits the bursts to one port.
         """
         landed = []
         for name, page_low, page_high in page_ranges:
             cycles = [
                 land
-                for ar_cycle, land, _, low, high in self.bursts
-                if ar_cycle >= since and (until is None or ar_cycle < until) and low < page_high and page_low < high
+                for ar_cycle, land, burst_port, low, high in self.bursts
+                if ar_cycle >= since
+                and (until is None or ar_cycle < until)
+                and (port is None or burst_port == port)
+                and low < page_high
+                and page_low < high
             ]
             if cycles:
                 landed.append((name, min(cycles), max(cycles)))

@@ -161,7 +161,8 @@ async def test_fp8_head_counts_mixed(dut):
 
     async def body():
         layers = [BF16_LAYER, fp8_layer(kv_heads=2), fp8_layer(kv_heads=1, sm_scale=0.125)]
-        scales = {(1, 0): (0.5, 2.0), (1, 1): (1.0, 1.0), (2, 0): (3.0, 0.75)}
+        # The BF16 layer's scale entry is not 1 and must be ignored
+        scales = {(0, 0): (0.5, 4.0), (1, 0): (0.5, 2.0), (1, 1): (1.0, 1.0), (2, 0): (3.0, 0.75)}
         host = await start(env, 41, layers, scales)
         await open_sequence(host, 5, 93)
         await host.check_pools("after OPEN of 93 tokens in four tables")
@@ -488,21 +489,23 @@ async def test_random_landing(dut):
         layers = [BF16_LAYER, fp8_layer(kv_heads=2, sm_scale=0.1)]
         host = await start(env, 48, layers, {(1, 0): (0.5, 1.5), (1, 1): (2.0, 0.25)})
         monitor = LandingMonitor(dut)
-        lengths = {20: 150, 21: 97, 22: 200}
+        lengths = {20: 150, 21: 95, 22: 200}
         for seq, length in lengths.items():
             host.post_open(seq, length)
         await host.doorbell()
         await host.collect(0, len(lengths))
 
         # One job per sequence in each batch, so each page belongs to one job at a time
-        jobs_checked, out_of_order = 0, 0
+        jobs_checked = {"BF16": 0, "FP8": 0}
+        out_of_order = {"BF16": 0, "FP8": 0, "kv0": 0, "kv1": 0}
         tables = [(0, 0), (1, 0), (1, 1)]
         position = {(seq, key): length for seq, length in lengths.items() for key in tables}
-        for step in range(4):
+        for step in range(6):
             batch = []
             for index, seq in enumerate(lengths):
                 key = tables[(step + index) % len(tables)]
-                heads = 1 + (3 * step + 5 * index) % 16
+                # One pass in even steps, two in odd ones
+                heads = 1 + (3 * step + 5 * index) % 8 if step % 2 == 0 else 9 + (step + index) % 8
                 batch.append(host.post_job(seq, position[(seq, key)], heads=heads, layer=key[0], kv_head=key[1]))
                 position[(seq, key)] += 1
             start_cycle = await host.doorbell()
@@ -512,15 +515,20 @@ async def test_random_landing(dut):
                 if job["heads"] > engine.PASS_HEADS:
                     continue
                 pages = job["pos"] // 32 + 1
-                landed = monitor.pages(page_ranges(host, job["seq"], (job["layer"], job["kv_head"]), pages), start_cycle, submission.record_cycle)
-                jobs_checked += 1
-                swapped = inversions(landed)
-                out_of_order += swapped > 0
-                env.log.info("tag %d (%d pages): %d page pairs landed out of page-list order", submission.tag, pages, swapped)
+                ranges = page_ranges(host, job["seq"], (job["layer"], job["kv_head"]), pages)
+                kind = "FP8" if job["rows"].fmt else "BF16"
+                jobs_checked[kind] += 1
+                swapped = inversions(monitor.pages(ranges, start_cycle, submission.record_cycle))
+                out_of_order[kind] += swapped > 0
+                by_port = {}
+                for port in ("kv0", "kv1"):
+                    by_port[port] = inversions(monitor.pages(ranges, start_cycle, submission.record_cycle, port))
+                    out_of_order[port] += by_port[port] > 0
+                env.log.info("tag %d %s (%d pages): %d page pairs out of page-list order, by port %s", submission.tag, kind, pages, swapped, by_port)
         monitor.stop()
         ports = {port: env.ports[port][0].interleaved_beats for port in ("kv0", "kv1")}
-        env.log.info("%d of %d one-pass jobs had pages land out of order; interleaved beats %s", out_of_order, jobs_checked, ports)
-        assert out_of_order > 0, "no job saw its pages land out of page-list order"
+        env.log.info("one-pass jobs %s; jobs with pages out of order %s; interleaved beats %s", jobs_checked, out_of_order, ports)
+        assert all(count > 0 for count in out_of_order.values()), f"pages did not land out of order in every format and port: {out_of_order}"
         assert all(count > 0 for count in ports.values()), "a KV port never interleaved its beats"
         for seq in lengths:
             host.post_close(seq)
