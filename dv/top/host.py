@@ -631,7 +631,7 @@ class Host:
             raise AssertionError(f"{name}: guard bytes after the output changed")
         got = numerics.bf16_from_bytes(data[GUARD_BYTES:-GUARD_BYTES]).reshape(job["heads"], numerics.HEAD_DIM)
         worst = self.accuracy.add(name, got, job["reference"], job["max_v"])
-        assert worst <= numerics.Accuracy.WORST_LIMIT, f"{name}: output off by {worst:.1f} ulp"
+        assert worst <= numerics.Accuracy.WORST_LIMIT, f"{name}: output off by {worst:.1f} ulp, worst {self.accuracy.worst_where}"
 
         # Appended row and its gate
         key = (job["layer"], job["kv_head"])
