@@ -396,6 +396,75 @@ async def test_fp8_scale_values(dut):
     await env.run(body(), 200_000, "test_fp8_scale_values")
 
 
+def appended_mismatches(host, submission):
+    """Compare the K and V rows a job appended with the model's codes, before any output check."""
+    job = submission.job
+    key = (job["layer"], job["kv_head"])
+    entry = host.read_entry(job["seq"], key, job["pos"] // 32)
+    base = host.page_address(entry & 0x1FFFF)
+    rows = job["rows"]
+    found = []
+    for which, row, address in (("K", job["key"], rows.k_address(base, job["pos"] % 32)), ("V", job["value"], rows.v_address(base, job["pos"] % 32))):
+        want = rows.store(row, which.lower())[0]
+        seen = host.memory.read(address, rows.row_bytes)
+        if seen != want:
+            lanes = [index for index in range(rows.row_bytes) if seen[index] != want[index]]
+            found.append(f"tag {submission.tag} {which} row: {len(lanes)} bytes differ, first at {lanes[0]} seen 0x{seen[lanes[0]]:02x} expected 0x{want[lanes[0]]:02x}")
+    return found
+
+
+def fp32_from_bits(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
+@cocotb.test()
+async def test_fp8_extreme_scales(dut):
+    """Scales whose reciprocals are subnormal, huge or infinite, with softmax scales that balance them."""
+    env = make_env(dut, 51)
+
+    async def body():
+        # Layer 0: reciprocals 2^-127 (subnormal) and 2^-126; layer 1: a subnormal scale and one whose
+        # reciprocal is the largest finite FP32 region; layer 2: scale 0 and a scale whose reciprocal overflows
+        scales = {
+            (0, 0): (fp32_from_bits(0x7F000000), fp32_from_bits(0x7E800000)),
+            (1, 0): (fp32_from_bits(0x00400000), fp32_from_bits(0x00200001)),
+            (2, 0): (0.0, fp32_from_bits(0x001FFFFF)),
+        }
+        magnitudes = {(0, 0): (2.0**125, 2.0**124), (1, 0): (2.0**-129, 2.0**-126), (2, 0): (1.0, 1.0)}
+        layers = [fp8_layer(sm_scale=2.0**-126), fp8_layer(sm_scale=2.0**126), fp8_layer()]
+        host = await start(env, 51, layers, scales, page_16k=False)
+        for key, (k_scale, v_scale) in scales.items():
+            env.log.info("table %s: K_SCALE %r reciprocal %r, V_SCALE %r reciprocal %r", key, k_scale, fp8.reciprocal(k_scale), v_scale, fp8.reciprocal(v_scale))
+        await open_sequence(host, 15, 0)
+        rng = np.random.default_rng(51)
+        submissions = []
+        for pos in range(5):
+            for key, (k_size, v_size) in magnitudes.items():
+                k_row = rng.standard_normal(128) * k_size
+                v_row = rng.standard_normal(128) * v_size
+                k_row[k_row == 0.0] = k_size
+                if key == (2, 0) and pos == 4:
+                    # Zero times an infinite reciprocal is NaN, so every head of this job is NaN
+                    k_row[7] = 0.0
+                submissions.append(host.post_job(15, pos, heads=2 + pos * 3, layer=key[0], key=k_row, value=v_row))
+        await host.doorbell()
+        await host.collect(0, len(submissions), check=False)
+
+        # Appended bytes first, so a wrong output does not hide them
+        mismatches = [text for submission in submissions for text in appended_mismatches(host, submission)]
+        env.log.info("appended rows of %d jobs compared bytewise: %d mismatches", len(submissions), len(mismatches))
+        assert not mismatches, "; ".join(mismatches[:4])
+        for submission in submissions:
+            await host.check(submission)
+        last = submissions[-1].job
+        out = numerics.bf16_from_bytes(host.memory.read(last["out"], last["out_bytes"]))
+        assert np.isnan(out).all(), "a NaN key from a zero element and scale 0 did not make every output NaN"
+        await close_sequence(host, 15)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 150_000, "test_fp8_extreme_scales")
+
+
 def late_page_history(late, big):
     """Ordinary keys, with the first eight dimensions of one page raised by big."""
 
