@@ -10,8 +10,8 @@ interface specification. A second review of the plan settled five more cases
 (S1 to S5), which the interface specification states as rules.
 
 The last column names the test or run that covers each finding. Tests named there
-are in ``dv/top/test_main.py`` and ``dv/top/test_review.py`` and run with
-``make test``. Their current results are
+are in ``dv/top/test_main.py``, ``dv/top/test_review.py`` and
+``dv/top/test_fp8.py`` and run with ``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
 for.
@@ -110,8 +110,9 @@ First review
        of query reads, and only the burst that holds the written row is gated. The
        cold BF16 case (about 1,590 cycles) is a predicted miss and stays on the
        known-issues list with its measured figure.
-     - ``test_latency_warm`` and ``test_latency_cold`` (BF16). The FP8 cases wait
-       for FP8
+     - ``test_latency_warm`` and ``test_latency_cold`` (BF16), and
+       ``test_fp8_latency_warm`` and ``test_fp8_latency_cold`` (FP8), each as a
+       global job of the same size
    * - R10
      - The plan flushed subnormals. With V drawn from N(0, 1), about 1% of E4M3
        values are subnormal, and zeroing them misses the accuracy target about 12
@@ -120,8 +121,10 @@ First review
      - FP8 subnormals are decoded exactly and BF16 subnormals are kept.
      - BF16 subnormal V and a late page whose scores exceed the running maximum
        by about 2^7: ``test_numerics_corners``. Subnormal and FP8-decoded operands
-       in the score unit: the ``unit_qk_smx`` suite. The FP8 accuracy test at the
-       top level waits for FP8
+       in the score unit: the ``unit_qk_smx`` suite. FP8 keys and values stored
+       mostly as subnormals at the top level: ``test_fp8_subnormal_kv``, which
+       also shows that flushing them would fail the rule. An FP8 late page:
+       ``test_late_page_fp8``
    * - R11
      - A commit with nothing in flight copies about 68 Kbit of shadow before the
        flip, which delays the acknowledgement about 1,100 cycles against 256. The
