@@ -54,6 +54,7 @@ module arn_fch_ready #(
   logic [SLOTS-1:0][SLOTS-1:0] older_q;
   logic [GRP_W-1:0] alloc_grp_q;
   logic [GRP_W-1:0] hand_grp_q;
+  logic [SLOTS-1:0] cur_q;
 
   // Count words landed this cycle per slot
   logic [SLOTS-1:0][1:0] dec;
@@ -100,8 +101,8 @@ module arn_fch_ready #(
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      grp_pend[s] = pend_q[s] && (grp_q[s] == hand_grp_q);
-      elig[s] = done_q[s] && (grp_q[s] == hand_grp_q);
+      grp_pend[s] = pend_q[s] && cur_q[s];
+      elig[s] = done_q[s] && cur_q[s];
     end
     for (int s = 0; s < SLOTS; s++) begin
       oldest[s] = elig[s] && ((older_q[s] & elig) == '0);
@@ -159,7 +160,14 @@ module arn_fch_ready #(
   assign slot_valid_o = slot_valid_q;
   assign slot_o = slot_q;
 
-  // Allocate, count landed words and age the landed slots
+  // Allocate, count landed words and age the landed slots. cur_q marks the slots of the pass
+  // being handed over, so that no group compare sits in front of the pick.
+  logic [GRP_W-1:0] hand_after;
+  logic [GRP_W-1:0] hand_next;
+
+  assign hand_after = hand_grp_q + 1'b1;
+  assign hand_next  = end_pop ? hand_after : hand_grp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -171,15 +179,18 @@ module arn_fch_ready #(
       err_q <= '0;
       older_q <= '0;
       alloc_grp_q <= '0;
+      cur_q <= '0;
     end else begin
       if (end_push) alloc_grp_q <= alloc_grp_q + 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
         if (alloc_valid_i && (alloc_i.stg == STG_W'(s))) begin
           left_q[s] <= alloc_words_i;
           grp_q[s]  <= alloc_grp_q;
+          cur_q[s]  <= (alloc_grp_q == hand_next);
           pend_q[s] <= 1'b1;
           err_q[s]  <= 1'b0;
         end else begin
+          if (end_pop) cur_q[s] <= (grp_q[s] == hand_after);
           left_q[s] <= left_q[s] - WORD_CNT_W'(dec[s]);
           if ((k_err_i && (k_err_stg_i == STG_W'(s))) || (v_err_i && (v_err_stg_i == STG_W'(s)))) begin
             err_q[s] <= 1'b1;
@@ -227,6 +238,11 @@ module arn_fch_ready #(
   a_slot_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_valid_o && !slot_ready_i |=> slot_valid_o && $stable(slot_o));
+  for (genvar g = 0; g < SLOTS; g++) begin : g_cur_check
+    a_cur_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pend_q[g] |-> cur_q[g] == (grp_q[g] == hand_grp_q));
+  end
   // Groups alive at once stay within the tag space
   a_groups_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
