@@ -108,7 +108,31 @@ module arn_hz #(
 
   assign reg_hit = (reg_match != '0);
   assign free_hit = (free_match != '0);
-  assign reg_ready_o = alive_q && (reg_hit || has_free);
+
+  // A held registration of a present page goes on the registered compare, so that ready
+  // never waits on the 64-way compare of this cycle's request
+  logic held_hit_q;
+  logic [IDX_W-1:0] held_idx_q;
+  logic [IDX_W-1:0] reg_idx;
+
+  always_comb begin
+    reg_idx = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (reg_match[i]) reg_idx = IDX_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_hit_q <= 1'b0;
+      held_idx_q <= '0;
+    end else begin
+      held_hit_q <= reg_valid_i && !reg_ready_o && reg_hit;
+      held_idx_q <= reg_idx;
+    end
+  end
+
+  assign reg_ready_o = alive_q && (has_free || (held_hit_q && valid_q[held_idx_q]));
   assign fch_ret_ready_o = alive_q;
   assign app_ret_ready_o = alive_q;
   assign free_req_ready_o = alive_q && out_ready && !release_any;
@@ -229,6 +253,9 @@ module arn_hz #(
   ));
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
+  a_held_hit_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reg_fire && !has_free |-> reg_match[held_idx_q]);
   a_reg_not_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reg_fire |-> (reg_match & release_vec) == '0);

@@ -90,6 +90,7 @@ class Env:
         self.init_sizes = (0, 0)
         self.reg_queue = deque()
         self.reg_current = None
+        self.reg_present_before = False
         self.ret_queues = {"fch": [], "app": []}
         self.ret_current = {"fch": None, "app": None}
         self.ret_delay = (4, 60)
@@ -337,14 +338,19 @@ class Env:
         if val("reg_valid_i"):
             page = self.reg_current[0]
             ready = val("reg_ready_o")
-            must = page in tracker.table or tracker.occupied() < HZ_ENTRIES
-            may = must or tracker.releasing()
+            # A present page on a full tracker is taken one cycle after it is first seen present
+            present = page in tracker.table
+            must = (present and self.reg_present_before) or tracker.occupied() < HZ_ENTRIES
+            may = present or must or tracker.releasing()
             if must and not ready and self.cycle > self.release_cycle + 1:
                 self.fail(f"reg_ready low for page {page} with {tracker.occupied()} entries")
             if ready and not may:
                 self.fail(f"reg_ready high for new page {page} with the tracker full")
             if not ready:
                 self.reg_blocked_cycles += 1
+            self.reg_present_before = present and not ready
+        else:
+            self.reg_present_before = False
         if val("epoch_busy_o") != tracker.epoch_busy():
             self.fail(f"epoch_busy {val('epoch_busy_o')} expected {tracker.epoch_busy()}")
 
