@@ -370,17 +370,21 @@ module arn_app #(
   assign launch = head_ready && head_write && k_idle && v_idle;
   assign settle = head_ready && !head_write;
 
-  // Form the row address at acceptance, with one add because page and row bits do not overlap
-  logic [ADDR_W-1:0] page_offset;
-  logic [ADDR_W-1:0] row_offset;
+  // Form the row address at acceptance. KV_BASE is a multiple of 16 KB and a row lies below
+  // 8 KB, so only the page part is added and the row bits are placed beside it.
+  localparam int unsigned PAGE_SHIFT = 13;
+  localparam int unsigned PAGE_PART_W = ADDR_W - PAGE_SHIFT;
+
+  logic [PAGE_PART_W-1:0] page_part;
+  logic [PAGE_SHIFT-1:0] row_part;
   logic [ADDR_W-1:0] req_row_addr;
   logic req_fp8;
 
   assign req_fp8 = fp8_q[req_ptr_q];
-  assign page_offset = glb_cfg_i.page_16k ? ADDR_W'({req_i.page, 14'b0}) : ADDR_W'({req_i.page, 13'b0});
-  assign row_offset = req_fp8 ? (page_offset | ADDR_W'({req_i.row, 7'b0})) :
-      (page_offset | ADDR_W'({req_i.row, 8'b0}));
-  assign req_row_addr = glb_cfg_i.kv_base + row_offset;
+  assign page_part = glb_cfg_i.kv_base[ADDR_W-1:PAGE_SHIFT] +
+      (glb_cfg_i.page_16k ? PAGE_PART_W'({req_i.page, 1'b0}) : PAGE_PART_W'(req_i.page));
+  assign row_part = req_fp8 ? PAGE_SHIFT'({req_i.row, 7'b0}) : PAGE_SHIFT'({req_i.row, 8'b0});
+  assign req_row_addr = {page_part, row_part};
   assign k_row_addr = row_addr_q[wr_ptr_q];
 
   arn_app_wr #(

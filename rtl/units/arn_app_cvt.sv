@@ -21,6 +21,7 @@ module arn_app_cvt #(
   localparam int unsigned EXP_W = RECIP_EXP_W;
   localparam int unsigned LZ_W = 3;
   localparam int unsigned PROD_W = 32;
+  localparam int unsigned HALF_W = 28;
   localparam logic signed [EXP_W-1:0] FP8_BIAS = 7;
   localparam logic signed [EXP_W-1:0] BIASED_TOP = 15;
   localparam logic signed [EXP_W-1:0] BIASED_LOW = 1;
@@ -43,27 +44,32 @@ module arn_app_cvt #(
 
   // Stage valids
   logic dec_valid_q;
+  logic half_valid_q;
   logic mul_valid_q;
   logic out_valid_q;
   T dec_side_q;
+  T half_side_q;
   T mul_side_q;
   T out_side_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_valid_q <= 1'b0;
+      half_valid_q <= 1'b0;
       mul_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       dec_valid_q <= in_valid_i;
-      mul_valid_q <= dec_valid_q;
+      half_valid_q <= dec_valid_q;
+      mul_valid_q <= half_valid_q;
       out_valid_q <= mul_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) dec_side_q <= in_side_i;
-    if (dec_valid_q) mul_side_q <= dec_side_q;
+    if (dec_valid_q) half_side_q <= dec_side_q;
+    if (half_valid_q) mul_side_q <= half_side_q;
     if (mul_valid_q) out_side_q <= mul_side_q;
   end
 
@@ -114,14 +120,22 @@ module arn_app_cvt #(
       if (in_valid_i) dec_q <= dec;
     end
 
-    // Multiply the significands, exactly
+    // Multiply the significands exactly, four element bits per half, and add the halves
+    class_t half_q;
+    logic [HALF_W-1:0] high_q;
+    logic [HALF_W-1:0] low_q;
     class_t mul_q;
     logic [PROD_W-1:0] prod_q;
 
     always_ff @(posedge clk_i) begin
       if (dec_valid_q) begin
-        mul_q  <= dec_q.cls;
-        prod_q <= PROD_W'(dec_q.sig) * PROD_W'(dec_recip_sig_q);
+        half_q <= dec_q.cls;
+        high_q <= HALF_W'(dec_q.sig[7:4]) * HALF_W'(dec_recip_sig_q);
+        low_q  <= HALF_W'(dec_q.sig[3:0]) * HALF_W'(dec_recip_sig_q);
+      end
+      if (half_valid_q) begin
+        mul_q  <= half_q;
+        prod_q <= {high_q, 4'b0} + PROD_W'(low_q);
       end
     end
 
@@ -184,7 +198,7 @@ module arn_app_cvt #(
 
   assign out_valid_o = out_valid_q;
   assign out_side_o = out_side_q;
-  assign busy_o = dec_valid_q || mul_valid_q || out_valid_q;
+  assign busy_o = dec_valid_q || half_valid_q || mul_valid_q || out_valid_q;
 
 `ifndef SYNTHESIS
   a_recip_normal :
