@@ -5,6 +5,7 @@ module arn_fch_store #(
     parameter int unsigned REF_W = 5,
     parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned HOLD_LEVEL = QUEUE_DEPTH / 2,
+    parameter int unsigned HOLD_AGE = 8,
     localparam int unsigned ADDR_W = arn_pkg::STG_ADDR_W,
     localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -107,9 +108,30 @@ module arn_fch_store #(
     end
   end
 
-  // Close the read port while the queue backs up. Reads stop two cycles after the fill
-  // reaches HOLD_LEVEL, and a word lands at most every cycle, so the fill stays at or below
-  // HOLD_LEVEL + 2.
+  // Count how long each queued word has waited, saturating at HOLD_AGE
+  localparam int unsigned AGE_W = $clog2(HOLD_AGE + 1);
+
+  logic [AGE_W-1:0] age_q[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] aged;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) age_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (wr_valid_i && (free_idx == QUEUE_IDX_W'(i))) age_q[i] <= '0;
+        else if (queue_valid_q[i] && !aged[i]) age_q[i] <= age_q[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_aged
+    assign aged[i] = (age_q[i] == AGE_W'(HOLD_AGE));
+  end
+
+  // Close the read port while the queue backs up or a word has waited HOLD_AGE cycles. Reads
+  // stop two cycles after the fill reaches HOLD_LEVEL, and a word lands at most every cycle, so
+  // the fill stays at or below HOLD_LEVEL + 2.
   logic [FILL_W-1:0] fill;
   logic hold_q;
 
@@ -122,7 +144,7 @@ module arn_fch_store #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hold_q <= 1'b0;
-    else hold_q <= (fill >= FILL_W'(HOLD_LEVEL));
+    else hold_q <= (fill >= FILL_W'(HOLD_LEVEL)) || ((queue_valid_q & aged) != '0);
   end
 
   assign rd_hold_o = hold_q;
