@@ -5,6 +5,7 @@ import random
 import numpy as np
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb_coverage.coverage import CoverPoint
 
 import host as host_module
 from host import Host, finish
@@ -20,6 +21,18 @@ BF16_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=
 # Every FP8 output of the module, for the summary at the end
 FP8_ACCURACY = numerics.Accuracy()
 FP8_JOBS = []
+
+
+@CoverPoint("top.fp8.heads", xf=lambda heads, passes: heads, bins=list(range(1, 17)))
+@CoverPoint("top.fp8.passes", xf=lambda heads, passes: passes, bins=[1, 2])
+def sample_fp8_job(heads, passes):
+    """Every checked FP8 job."""
+
+
+@CoverPoint("top.landing.order", xf=lambda kind, swapped: (kind, "out of order" if swapped else "in order"),
+            bins=[(kind, order) for kind in ("BF16", "FP8") for order in ("in order", "out of order")])
+def sample_landing(kind, swapped):
+    """Every job whose page landing was measured."""
 
 
 def fp8_layer(kv_heads=1, sm_scale=SM_SCALE):
@@ -80,6 +93,7 @@ def tally_fp8(env, host):
         data = host.memory.read(job["out"], job["out_bytes"])
         got = numerics.bf16_from_bytes(data).reshape(job["heads"], numerics.HEAD_DIM)
         FP8_ACCURACY.add(f"tag {submission.tag}", got, job["reference"], job["max_v"])
+        sample_fp8_job(job["heads"], 2 if job["heads"] > engine.PASS_HEADS else 1)
         jobs += 1
     FP8_JOBS.append(jobs)
     env.log.info("FP8 jobs checked in this test: %d; module so far: %s", jobs, FP8_ACCURACY.summary())
@@ -526,6 +540,17 @@ async def run_late_page(dut, seed, fmt):
             late_first = [first for page, first, _ in landed if page == late][0]
             assert late_first > max(others), "the late page did not land last"
             assert inversions(landed) > 0, "pages landed in page-list order"
+            sample_landing(name, inversions(landed))
+
+        # Two passes over the same late page, into a new tail page
+        queries = host.rng.standard_normal((16, numerics.HEAD_DIM))
+        queries[:, :8] = 2.0
+        submission = host.post_job(13, 192, heads=16, queries=queries)
+        start_cycle = await host.doorbell()
+        await host.collect(0, 1)
+        landed = monitor.pages(page_ranges(host, 13, (0, 0), 7), start_cycle, submission.record_cycle)
+        env.log.info("%s t=192, two passes, pages: %s", name, landed)
+        assert inversions(landed) > 0, "pages of the two-pass job landed in page-list order"
         env.kv_settings.read_delay = None
         monitor.stop()
         await close_sequence(host, 13)
@@ -589,6 +614,7 @@ async def test_random_landing(dut):
                 jobs_checked[kind] += 1
                 swapped = inversions(monitor.pages(ranges, start_cycle, submission.record_cycle))
                 out_of_order[kind] += swapped > 0
+                sample_landing(kind, swapped)
                 by_port = {}
                 for port in ("kv0", "kv1"):
                     by_port[port] = inversions(monitor.pages(ranges, start_cycle, submission.record_cycle, port))
