@@ -1,5 +1,6 @@
 """Top-level tests of FP8 layers, append conversion and arrival-order merging."""
 
+import logging
 import random
 
 import numpy as np
@@ -691,5 +692,7 @@ async def test_fp8_latency_cold(dut):
 @cocotb.test()
 async def test_fp8_accuracy_summary(dut):
     """The accuracy rule over every FP8 output of this module's tests."""
-    dut._log.info("FP8 outputs of %d tests (%s jobs): %s", len(FP8_JOBS), FP8_JOBS, FP8_ACCURACY.summary())
+    log = logging.getLogger("cocotb.tb")
+    log.setLevel(logging.INFO)
+    log.info("FP8 outputs of %d tests (%s jobs): %s", len(FP8_JOBS), FP8_JOBS, FP8_ACCURACY.summary())
     FP8_ACCURACY.check()
