@@ -480,6 +480,23 @@ async def test_fp8_extreme_scales(dut):
     await env.run(body(), 150_000, "test_fp8_extreme_scales")
 
 
+def dead_reads(host, seq, key, pos, since, until):
+    """KV reads in [since, until) outside the live rows of one job's pages, pairs rounded up in FP8."""
+    table = host.model.sequences[seq].tables[key]
+    rows = fp8.row_format(host.model, *key)
+    live = []
+    for lpage in range(pos // 32 + 1):
+        base = host.page_address(table.pages[lpage])
+        count = 32 if lpage < pos // 32 else pos % 32 + 1
+        end = -(-count * rows.row_bytes // 256) * 256
+        live += [(base, base + end), (base + rows.v_offset, base + rows.v_offset + end)]
+    found = []
+    for ar_cycle, port, low, high in host.memory.ar_log:
+        if port.startswith("kv") and since <= ar_cycle < until and not any(start <= low and high <= stop for start, stop in live):
+            found.append(f"{port} 0x{low:x}-0x{high:x} at cycle {ar_cycle}")
+    return found
+
+
 def late_page_history(late, big):
     """Ordinary keys, with the first eight dimensions of one page raised by big."""
 
@@ -542,6 +559,10 @@ async def run_late_page(dut, seed, fmt):
             assert late_first > max(others), "the late page did not land last"
             assert inversions(landed) > 0, "pages landed in page-list order"
             sample_landing(name, inversions(landed))
+            outside = dead_reads(host, 13, (0, 0), pos, start_cycle, submission.record_cycle)
+            assert not outside, f"reads outside the live rows: {outside[:3]}"
+            # The same check with the live rows two tokens short must see the reads of those rows
+            assert dead_reads(host, 13, (0, 0), pos - 2, start_cycle, submission.record_cycle), "the live-row check cannot fail"
 
         # Two passes over the same late page, into a new tail page
         queries = host.rng.standard_normal((16, numerics.HEAD_DIM))
@@ -552,6 +573,8 @@ async def run_late_page(dut, seed, fmt):
         landed = monitor.pages(page_ranges(host, 13, (0, 0), 7), start_cycle, submission.record_cycle)
         env.log.info("%s t=192, two passes, pages: %s", name, landed)
         assert inversions(landed) > 0, "pages of the two-pass job landed in page-list order"
+        outside = dead_reads(host, 13, (0, 0), 192, start_cycle, submission.record_cycle)
+        assert not outside, f"reads outside the live rows: {outside[:3]}"
         env.kv_settings.read_delay = None
         monitor.stop()
         await close_sequence(host, 13)
