@@ -658,6 +658,65 @@ async def test_random_landing(dut):
     await env.run(body(), 400_000, "test_random_landing")
 
 
+async def run_pair_gate(dut, seed, per_doorbell):
+    """Jobs of two tables back to back with slow append responses, per_doorbell descriptors at a time.
+
+    A read of an FP8 row pair must wait for the appends of both rows, so some
+    reads of a pair should follow the B of its odd row closely.
+    """
+    env = make_env(dut, seed, kv=((20, 60), (250, 450)))
+
+    async def body():
+        host = await start(env, seed, [fp8_layer(kv_heads=2)], {(0, 1): (0.5, 0.5)}, page_16k=False)
+        await open_sequence(host, 16, 40)
+        positions = list(range(40, 48))
+        jobs = [(pos, kv_head) for pos in positions for kv_head in (0, 1)]
+        for first in range(0, len(jobs), per_doorbell):
+            for pos, kv_head in jobs[first : first + per_doorbell]:
+                host.post_job(16, pos, heads=1 + pos % 4, kv_head=kv_head)
+            await host.doorbell()
+            await host.collect(0, len(jobs[first : first + per_doorbell]))
+
+        # For each even row t, look for reads of the pair (t, t + 1) just after the B of row t + 1
+        held, cases = 0, 0
+        for kv_head in (0, 1):
+            table = host.model.sequences[16].tables[(0, kv_head)]
+            rows = fp8.row_format(host.model, 0, kv_head)
+            for pos in positions[::2]:
+                base = host.page_address(table.pages[pos // 32])
+                pair = rows.k_address(base, pos % 32)
+                b_cycles = {}
+                for port, low, high, aw_cycle, _, b_cycle, _ in host.memory.writes:
+                    if port == "kv0" and low in (pair, pair + rows.row_bytes):
+                        b_cycles[low] = b_cycle
+                if len(b_cycles) < 2 or b_cycles[pair + rows.row_bytes] - b_cycles[pair] < 20:
+                    continue
+                cases += 1
+                after = b_cycles[pair + rows.row_bytes]
+                held += any(
+                    port == "kv0" and low <= pair < high and after <= ar_cycle <= after + 20
+                    for ar_cycle, port, low, high in host.memory.ar_log
+                )
+        env.log.info("%d pairs whose odd row's B came 20 or more cycles after the even row's; %d reads of such a pair followed that B within 20 cycles", cases, held)
+        assert held > 0, "no pair read waited for the later append, so the test did not reach its case"
+        await close_sequence(host, 16)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 40_000, f"pair gate, {per_doorbell} descriptors per doorbell")
+
+
+@cocotb.test()
+async def test_fp8_pair_gate(dut):
+    """A read of an FP8 row pair waits for both rows' appends; eight jobs per doorbell."""
+    await run_pair_gate(dut, 52, 8)
+
+
+@cocotb.test()
+async def test_fp8_pair_gate_one_doorbell(dut):
+    """The same sixteen jobs behind one doorbell."""
+    await run_pair_gate(dut, 53, 16)
+
+
 async def measure_latency(dut, seed, warm):
     """The global stand-in of the latency case in FP8: 161 keys, 8 heads, 200-cycle memory."""
     env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
