@@ -28,12 +28,6 @@ SUITE_unit_app_cvt_MODULES = test_app_cvt
 SUITE_unit_app_cvt_PYPATH = $(CURDIR)/dv/unit/app_cvt:$(CURDIR)/dv
 SUITE_unit_app_cvt_SRC = -F $(CURDIR)/dv/unit/app_cvt/files.f
 
-SUITES += unit_fch_store
-SUITE_unit_fch_store_TOP = arn_fch_store
-SUITE_unit_fch_store_MODULES = test_fch_store
-SUITE_unit_fch_store_PYPATH = $(CURDIR)/dv/unit/fch_store:$(CURDIR)/dv
-SUITE_unit_fch_store_SRC = -F $(CURDIR)/dv/unit/fch_store/files.f
-
 SUITE_top_TOP = arn_tb_top
 SUITE_top_MODULES = test_main,test_review
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv

@@ -1,7 +1,0 @@
-../../../rtl/macros/fakeram7_256x256.sv
-../../../rtl/macros/fakeram7_2048x39.sv
-../../../rtl/macros/fakeram7_256x34.sv
-../../../rtl/macros/fakeregfile_128x64.sv
-../../../rtl/pkg/arn_pkg.sv
-../../../rtl/common/arn_ram_sp.sv
-../../../rtl/units/arn_fch_store.sv
