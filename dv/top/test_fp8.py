@@ -300,6 +300,29 @@ async def test_fp8_append_corners(dut):
         await host.doorbell()
         await host.collect(0, len(submissions))
 
+        # Compare the stored bytes with ml_dtypes directly wherever it rounds once: finite products exact in FP32
+        compared, total = 0, 0
+        for submission in submissions:
+            job = submission.job
+            entry = host.read_entry(9, (job["layer"], job["kv_head"]), job["pos"] // 32)
+            base = host.page_address(entry & 0x1FFFF)
+            rows = job["rows"]
+            for row, scale, address in ((job["key"], rows.k_scale, rows.k_address(base, job["pos"] % 32)), (job["value"], rows.v_scale, rows.v_address(base, job["pos"] % 32))):
+                seen = np.frombuffer(host.memory.read(address, rows.row_bytes), dtype=np.uint8)
+                with np.errstate(invalid="ignore", over="ignore"):
+                    products = row * fp8.reciprocal(scale)
+                    single = np.isfinite(products) & (products.astype(np.float32).astype(np.float64) == products)
+                    single &= np.abs(products) < fp8.FP8_MAX + 16.0
+                    direct = products.astype(np.float32).astype(fp8.FP8).view(np.uint8)
+                wrong = np.flatnonzero(single & (seen != direct))
+                assert not wrong.size, (
+                    f"tag {submission.tag}: element {wrong[0]} of {row[wrong[0]]!r} / {scale} stored 0x{seen[wrong[0]]:02x}, "
+                    f"ml_dtypes gives 0x{direct[wrong[0]]:02x}"
+                )
+                compared += int(np.count_nonzero(single))
+                total += row.size
+        env.log.info("%d of %d appended elements compared directly with ml_dtypes; the rest saturate, are NaN or are not exact in FP32", compared, total)
+
         # The host compared every appended row bytewise; show the stored codes of the first one
         first = submissions[0].job
         page = host.model.sequences[9].tables[(0, 0)].pages[1]
