@@ -692,7 +692,7 @@ async def run_pair_gate(dut, seed, per_doorbell):
     async def body():
         host = await start(env, seed, [fp8_layer(kv_heads=2)], {(0, 1): (0.5, 0.5)}, page_16k=False)
         await open_sequence(host, 16, 40)
-        positions = list(range(40, 48))
+        positions = list(range(40, 52))
         jobs = [(pos, kv_head) for pos in positions for kv_head in (0, 1)]
         for first in range(0, len(jobs), per_doorbell):
             for pos, kv_head in jobs[first : first + per_doorbell]:
@@ -730,14 +730,14 @@ async def run_pair_gate(dut, seed, per_doorbell):
 
 @cocotb.test()
 async def test_fp8_pair_gate(dut):
-    """A read of an FP8 row pair waits for both rows' appends; eight jobs per doorbell."""
+    """A read of an FP8 row pair waits for both rows' appends; eight of the 24 jobs per doorbell."""
     await run_pair_gate(dut, 52, 8)
 
 
 @cocotb.test()
 async def test_fp8_pair_gate_one_doorbell(dut):
-    """The same sixteen jobs behind one doorbell."""
-    await run_pair_gate(dut, 53, 16)
+    """The same jobs behind one doorbell."""
+    await run_pair_gate(dut, 53, 24)
 
 
 async def measure_latency(dut, seed, warm):
