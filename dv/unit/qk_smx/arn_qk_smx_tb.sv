@@ -42,6 +42,8 @@ module arn_qk_smx_tb
     input  logic [   STG_ADDR_W-1:0] kst_addr,
     input  logic [   STG_WORD_W-1:0] kst_data,
     input  logic                     kst_hold,
+    output logic                     kst_landed,
+    output logic [        STG_W-1:0] kst_landed_stg,
     // Scores, observed between the units
     output logic                     score_valid,
     output logic                     score_ready,
@@ -138,18 +140,35 @@ module arn_qk_smx_tb
     slot.row_hi = slot_row_hi;
   end
 
-  // Model the K store, data two cycles after the read
-  logic [STG_WORD_W-1:0] kst_mem[STG_WORDS];
+  // The staging store of the fetch unit, filled through its landing queue. The testbench can
+  // hold key reads beyond the store's own hold.
   logic k_rd_en;
   logic [STG_ADDR_W-1:0] k_rd_addr;
   logic [STG_WORD_W-1:0] k_rd_data;
-  logic [STG_WORD_W-1:0] k_pipe_q;
+  logic store_hold;
+  logic k_hold;
 
-  always_ff @(posedge clk) begin
-    if (kst_we) kst_mem[kst_addr] <= kst_data;
-    if (k_rd_en) k_pipe_q <= kst_mem[k_rd_addr];
-    k_rd_data <= k_pipe_q;
-  end
+  arn_fch_store #(
+      .WORDS      (STG_WORDS),
+      .REF_W      (STG_W),
+      .QUEUE_DEPTH(8)
+  ) u_kst (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .wr_valid_i    (kst_we),
+      .wr_addr_i     (kst_addr),
+      .wr_data_i     (kst_data),
+      .wr_ref_i      (kst_addr[STG_ADDR_W-1:4]),
+      .landed_valid_o(kst_landed),
+      .landed_stg_o  (kst_landed_stg),
+      .landed_ref_o  (),
+      .rd_hold_o     (store_hold),
+      .rd_en_i       (k_rd_en),
+      .rd_addr_i     (k_rd_addr),
+      .rd_data_o     (k_rd_data)
+  );
+
+  assign k_hold = store_hold || kst_hold;
 
   // Connect the units
   score_t score;
@@ -172,7 +191,7 @@ module arn_qk_smx_tb
       .k_rd_en_o    (k_rd_en),
       .k_rd_addr_o  (k_rd_addr),
       .k_rd_data_i  (k_rd_data),
-      .k_rd_hold_i  (kst_hold),
+      .k_rd_hold_i  (k_hold),
       .score_valid_o(score_valid),
       .score_ready_i(score_ready),
       .score_o      (score)
@@ -239,7 +258,7 @@ module arn_qk_smx_tb
 
   // Check that waiting beats hold, and that no key is read while the store holds reads
   a_hold_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) kst_hold |-> !k_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n) k_hold |-> !k_rd_en);
   a_score_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       score_valid && !score_ready |=> score_valid && $stable(

@@ -6,6 +6,7 @@
 ../../../rtl/common/arn_fifo.sv
 ../../../rtl/common/arn_skid.sv
 ../../../rtl/common/arn_ram_1r1w.sv
+../../../rtl/common/arn_ram_sp.sv
 ../../../rtl/units/arn_fp_round.sv
 ../../../rtl/units/arn_fp_csa.sv
 ../../../rtl/units/arn_fp_mul.sv
@@ -16,4 +17,5 @@
 ../../../rtl/units/arn_smx_exp2.sv
 ../../../rtl/units/arn_smx_head.sv
 ../../../rtl/units/arn_smx.sv
+../../../rtl/units/arn_fch_store.sv
 arn_qk_smx_tb.sv

@@ -108,6 +108,8 @@ class Bench:
         self.hold_rng = random.Random(seed + 1000)
         self.hold_rate = 0.0
         self.holds = 0
+        # Write a slot's words grouped by store bank, which piles them up behind reads
+        self.banked_writes = False
         self.prob_rate = prob_rate
         self.part_rate = part_rate
         self.r_rate = r_rate
@@ -134,20 +136,42 @@ class Bench:
         self.cycle = 0
         self.preloaded = set()
         self.slot_stg_log = []
+        self.landed = {}
+        self.store_holds = 0
+        self.max_fill = 0
 
     async def preload(self, slots):
-        """Write the keys of these slots before the run, one word a cycle."""
+        """Write the keys of these slots before the run, one word a cycle, and wait until they land."""
         dut = self.dut
+        words = 0
         for slot in slots:
             slot.stg = self.free_stg.popleft()
             self.preloaded.add(slot.stg)
             for word in range(slot.word_lo, slot.word_hi + 1):
                 await FallingEdge(dut.clk)
+                self.watch_store()
                 dut.kst_we.value = 1
                 dut.kst_addr.value = slot.stg * WORDS_PER_SLOT + word
                 dut.kst_data.value = slot.word(word)
+                words += 1
         await FallingEdge(dut.clk)
         dut.kst_we.value = 0
+        for _ in range(4 * words + 20):
+            self.watch_store()
+            if sum(self.landed.values()) >= words:
+                break
+            await FallingEdge(dut.clk)
+        assert sum(self.landed.values()) >= words, f"{sum(self.landed.values())} of {words} preloaded words landed"
+        self.landed = {}
+
+    def watch_store(self):
+        """Count words the store reports landed, and its holds and queue fill."""
+        dut = self.dut
+        if int(dut.kst_landed.value):
+            stg = int(dut.kst_landed_stg.value)
+            self.landed[stg] = self.landed.get(stg, 0) + 1
+        self.store_holds += int(dut.u_kst.rd_hold_o.value)
+        self.max_fill = max(self.max_fill, int(dut.u_kst.fill.value))
 
     # Scenario
 
@@ -303,8 +327,12 @@ class Bench:
                 self.slot_queue.popleft()
                 stg = self.free_stg.popleft()
                 slot = item[3]
-                self.writes = deque((stg * WORDS_PER_SLOT + w, slot.word(w)) for w in range(slot.word_lo, slot.word_hi + 1))
-                self.slot_now = {"item": item, "stg": stg}
+                addrs = [stg * WORDS_PER_SLOT + w for w in range(slot.word_lo, slot.word_hi + 1)]
+                if self.banked_writes:
+                    addrs.sort(key=lambda a: ((a ^ (a >> 4)) & 1, a))
+                self.writes = deque((a, slot.word(a % WORDS_PER_SLOT)) for a in addrs)
+                self.slot_now = {"item": item, "stg": stg, "words": len(self.writes)}
+                self.landed[stg] = 0
         if self.slot_now is None:
             return
         if self.writes:
@@ -312,6 +340,9 @@ class Bench:
             dut.kst_we.value = 1
             dut.kst_addr.value = addr
             dut.kst_data.value = word
+            return
+        # As the fetch unit does, hand a slot over only once all its words are in the store
+        if self.landed.get(self.slot_now["stg"], 0) < self.slot_now.get("words", 0):
             return
         item = self.slot_now["item"]
         dut.slot_valid.value = 1
@@ -416,6 +447,7 @@ class Bench:
         while self.cycle < max_cycles:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            self.watch_store()
             self.watch_outputs()
             self.drive_job()
             self.drive_sys()
@@ -1046,3 +1078,20 @@ async def test_local_masking(dut):
     for err in errors[:10]:
         dut._log.error(err)
     assert not errors, errors[0]
+
+
+@cocotb.test()
+async def test_store_read_storm(dut):
+    """Keys stream out of the real store while the next slot's words pile up on the bank being read."""
+    bench = await start(dut, 23)
+    bench.banked_writes = True
+    rng = np.random.default_rng(23)
+    slots = [fp8_slot(rng, 0, 15, 0, 31) for _ in range(6)] + [Slot(0, 15, 0, 15, normal_rows(rng, 16)) for _ in range(6)]
+    rng.shuffle(slots)
+    bench.add_job(Job(0, normal_rows(rng, 8), [Pass(slots)], 0xB0000))
+    bench.add_job(Job(1, normal_rows(rng, 16), [Pass(slots[:5]), Pass(slots[5:])], 0xB1000, k_scale=f32_bits(0.5)))
+    await bench.run(30000)
+    dut._log.info("the store held key reads in %d cycles; its landing queue reached %d of 8", bench.store_holds, bench.max_fill)
+    report(dut, bench, "store read storm")
+    assert bench.store_holds > 0, "the store never held reads, so the storm did not happen"
+    assert 4 <= bench.max_fill <= 6, f"landing queue fill {bench.max_fill}, expected 4 to 6"
