@@ -198,6 +198,15 @@ async def test_fp8_head_counts_mixed(dut):
             await host.doorbell()
             await host.collect(0, count)
         await host.check_pools("after the jobs")
+
+        # FP8 tables in 16 KB pages use only the first 8 KB of each page
+        upper = []
+        for key in tables:
+            for page in host.model.sequences[5].tables[key].pages.values():
+                low, high = host.page_address(page) + 8192, host.page_address(page) + host.page_bytes
+                upper += [f"read 0x{a:x}" for _, port, a, b in host.memory.ar_log if port.startswith("kv") and a < high and low < b]
+                upper += [f"write 0x{w[1]:x}" for w in host.memory.writes if w[0].startswith("kv") and w[1] < high and low < w[2]]
+        assert not upper, f"FP8 pages touched past their first 8 KB: {upper[:4]}"
         await close_sequence(host, 5)
         await finish_fp8(env, host)
 
