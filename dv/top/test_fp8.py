@@ -8,7 +8,6 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverPoint
 
-import host as host_module
 from host import Host, finish
 from landing import LandingMonitor, inversions
 from model import engine, fp8, numerics
@@ -143,12 +142,9 @@ async def test_fp8_model_selfcheck(dut):
         (1.0, 0.0, 0x7E),
         (1.0, 0.5, 0x40),
         (6.0, 3.0, 0x40),
-        (0.01464844, 3.0, None),
     ]
     for value, scale, code in cases:
         got = int(fp8.quantize(np.array([value]), scale)[0])
-        if code is None:
-            continue
         assert got == code, f"E4M3 of {value!r} with scale {scale}: code 0x{got:02x}, expected 0x{code:02x}"
 
     # The reciprocal of 3 is rounded to FP32 before the product, and some results differ from k / 3
