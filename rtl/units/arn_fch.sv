@@ -132,7 +132,7 @@ module arn_fch #(
   // Page reference stage
   logic ref_valid_q;
   page_ref_t ref_q;
-  logic [ADDR_W-1:0] ref_addr_q;
+  logic [ADDR_W-1:0] ref_addr;
   logic ref_half_q;
   logic ref_half_last_q;
   logic ref_first_q;
@@ -197,13 +197,18 @@ module arn_fch #(
     end
   end
 
-  // Place the page in the KV region
+  // Place the page in the KV region from registers only. The base and page size change only
+  // while the engine is idle, so a copy of them is taken every cycle.
+  logic [ADDR_W-1:0] kv_base_q;
+  logic page_16k_q;
+
   always_ff @(posedge clk_i) begin
-    if (ref_take) begin
-      ref_q <= ref_i;
-      ref_addr_q <= glb_cfg_i.kv_base + (ADDR_W'(ref_i.page) << (glb_cfg_i.page_16k ? PAGE_16K_SHIFT : PAGE_8K_SHIFT));
-    end
+    kv_base_q  <= glb_cfg_i.kv_base;
+    page_16k_q <= glb_cfg_i.page_16k;
+    if (ref_take) ref_q <= ref_i;
   end
+
+  assign ref_addr = kv_base_q + (ADDR_W'(ref_q.page) << (page_16k_q ? PAGE_16K_SHIFT : PAGE_8K_SHIFT));
 
   // Fill the slot record and the slot job
   always_comb begin
@@ -226,7 +231,7 @@ module arn_fch #(
     job_in.stg = slot_next;
     job_in.ref_id = alloc_ref_id;
     job_in.page = ref_q.page;
-    job_in.page_addr = ref_addr_q;
+    job_in.page_addr = ref_addr;
     job_in.fmt = ref_q.fmt;
     job_in.half = ref_half_q;
     job_in.word_lo = span.word_lo;
