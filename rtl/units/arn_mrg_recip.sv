@@ -80,16 +80,29 @@ module arn_mrg_recip #(
 
   assign sum_norm = in_sum_i << lzc;
 
+  // Normalize a subnormal scale, whose leading one moves up to the hidden bit
+  logic [4:0] scale_shift;
+
+  always_comb begin
+    scale_shift = '0;
+    for (int i = 0; i < VSIG_W - 1; i++) begin
+      if (in_scale_i[i]) scale_shift = 5'(VSIG_W - 1 - i);
+    end
+  end
+
   always_comb begin
     logic [7:0] field;
+    int field_eff;
     field = in_scale_i[30:23];
+    field_eff = (field == 8'd0) ? 1 - int'(scale_shift) : int'(field);
     side_in.tag = in_tag_i;
     side_in.nan = in_nan_i || (field == 8'hFF);
-    side_in.zero = (in_sum_i == '0) || (field == 8'd0);
+    side_in.zero = (in_sum_i == '0) || (in_scale_i[30:0] == '0);
     side_in.sign = in_scale_i[31];
     // Scale exponent less the sum exponent, which is SUM_W-1-FRAC_W-lzc
-    side_in.exp = EXP_W'(int'(field) - 127 - (int'(SUM_W) - 1 - int'(FRAC_W)) + int'(lzc));
-    side_in.vsig = {1'b1, in_scale_i[22:0]};
+    side_in.exp = EXP_W'(field_eff - 127 - (int'(SUM_W) - 1 - int'(FRAC_W)) + int'(lzc));
+    side_in.vsig = (field == 8'd0) ? ({1'b0, in_scale_i[22:0]} << scale_shift) :
+        {1'b1, in_scale_i[22:0]};
   end
 
   always_ff @(posedge clk_i) begin
