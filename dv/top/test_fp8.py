@@ -745,6 +745,63 @@ async def test_fp8_pair_gate_one_doorbell(dut):
     await run_pair_gate(dut, 53, 24)
 
 
+@cocotb.test()
+async def test_fp8_random_mix(dut):
+    """Random histories, scales, head counts and landing order over two rings, BF16 and FP8 tables."""
+    env = make_env(dut, 54, sys=((20, 200), (20, 200)), kv=((20, 300), (20, 200)), pause=(0.05, 0.15), kv_interleave=True)
+
+    async def body():
+        rng = np.random.default_rng(54)
+        choices = [0.5, 1.0, 3.0, 0.75, 0.1, 7.0, 2.0**-4, 12.0]
+        scales = {(1, head): (float(rng.choice(choices)), float(rng.choice(choices))) for head in range(2)}
+        layers = [BF16_LAYER, fp8_layer(kv_heads=2, sm_scale=float(rng.choice([0.05, 0.125, SM_SCALE])))]
+        host = await start(env, 54, layers, scales, global_size=128)
+        await host.setup_ring(1, weight=2)
+
+        def history(rng, length):
+            return rng.standard_normal((length, numerics.HEAD_DIM)) * 2.0, rng.standard_normal((length, numerics.HEAD_DIM))
+
+        # Sequences on alternate rings, each table with its own next position
+        lengths = {seq: int(rng.integers(0, 150)) for seq in (30, 31, 32, 33)}
+        for seq, length in lengths.items():
+            host.post_open(seq, length, ring=seq % 2, history=history)
+        await host.doorbell(0)
+        await host.doorbell(1)
+        await gather_rings(host, {0: 2, 1: 2})
+        tables = [(0, 0), (1, 0), (1, 1)]
+        position = {(seq, key): length for seq, length in lengths.items() for key in tables}
+        env.log.info("histories %s, FP8 scales %s", lengths, scales)
+        for step in range(5):
+            counts = {0: 0, 1: 0}
+            for seq in lengths:
+                for key in tables:
+                    if rng.random() < 0.3:
+                        continue
+                    ring = seq % 2
+                    host.post_job(seq, position[(seq, key)], heads=int(rng.integers(1, 17)), layer=key[0], kv_head=key[1], ring=ring)
+                    position[(seq, key)] += 1
+                    counts[ring] += 1
+            env.log.info("step %d: %s jobs on rings 0 and 1", step, counts)
+            await host.doorbell(0)
+            await host.doorbell(1)
+            await gather_rings(host, counts)
+        for seq in lengths:
+            host.post_close(seq, ring=seq % 2)
+        await host.doorbell(0)
+        await host.doorbell(1)
+        await gather_rings(host, {0: 2, 1: 2})
+        await finish_fp8(env, host, rings=(0, 1))
+
+    await env.run(body(), 400_000, "test_fp8_random_mix")
+
+
+async def gather_rings(host, counts):
+    """Collect and check records of several rings at once."""
+    tasks = [cocotb.start_soon(host.collect(ring, count)) for ring, count in counts.items() if count]
+    for task in tasks:
+        await task
+
+
 async def measure_latency(dut, seed, warm):
     """The global stand-in of the latency case in FP8: 161 keys, 8 heads, 200-cycle memory."""
     env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
