@@ -745,17 +745,16 @@ async def test_fp8_pair_gate_one_doorbell(dut):
     await run_pair_gate(dut, 53, 24)
 
 
-@cocotb.test()
-async def test_fp8_random_mix(dut):
+async def run_random_mix(dut, seed):
     """Random histories, scales, head counts and landing order over two rings, BF16 and FP8 tables."""
-    env = make_env(dut, 54, sys=((20, 200), (20, 200)), kv=((20, 300), (20, 200)), pause=(0.05, 0.15), kv_interleave=True)
+    env = make_env(dut, seed, sys=((20, 200), (20, 200)), kv=((20, 300), (20, 200)), pause=(0.05, 0.15), kv_interleave=True)
 
     async def body():
-        rng = np.random.default_rng(54)
+        rng = np.random.default_rng(seed)
         choices = [0.5, 1.0, 3.0, 0.75, 0.1, 7.0, 2.0**-4, 12.0]
         scales = {(1, head): (float(rng.choice(choices)), float(rng.choice(choices))) for head in range(2)}
         layers = [BF16_LAYER, fp8_layer(kv_heads=2, sm_scale=float(rng.choice([0.05, 0.125, SM_SCALE])))]
-        host = await start(env, 54, layers, scales, global_size=128)
+        host = await start(env, seed, layers, scales, global_size=128)
         await host.setup_ring(1, weight=2)
 
         def history(rng, length):
@@ -792,7 +791,13 @@ async def test_fp8_random_mix(dut):
         await gather_rings(host, {0: 2, 1: 2})
         await finish_fp8(env, host, rings=(0, 1))
 
-    await env.run(body(), 400_000, "test_fp8_random_mix")
+    await env.run(body(), 400_000, f"random mix, seed {seed}")
+
+
+@cocotb.test()
+async def test_fp8_random_mix(dut):
+    """Random histories, scales, head counts and landing order over two rings, BF16 and FP8 tables."""
+    await run_random_mix(dut, 54)
 
 
 async def gather_rings(host, counts):
