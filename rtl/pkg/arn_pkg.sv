@@ -448,6 +448,7 @@ package arn_pkg;
   typedef struct packed {
     logic [PAGE_ID_W-1:0] page;
     logic [3:0] chunk;
+    logic [1:0] last_word;
   } copy_rd_t;
 
   typedef struct packed {
