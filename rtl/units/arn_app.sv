@@ -333,9 +333,17 @@ module arn_app #(
   logic req_fire;
   logic [JOB_W-1:0] req_slot;
 
+  // A request with a copy is taken once the copy has finished, so that bt hands the new page
+  // to fch only after its copied rows have their B responses
+  logic copy_wanted;
+  logic copy_done;
+  logic [STATUS_W-1:0] copy_status;
+  logic req_free;
+
   assign req_slot = slot_q[req_ptr_q];
-  assign req_ready_o = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] &&
-      !gate_o[req_slot].valid;
+  assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] && !gate_o[req_slot].valid;
+  assign copy_wanted = req_i.copy && !req_i.drop;
+  assign req_ready_o = req_free && (!copy_wanted || copy_done);
   assign req_fire = req_valid_i && req_ready_o;
 
   // Row writes, launched in job order on both ports together
@@ -355,6 +363,10 @@ module arn_app #(
   logic v_b_valid;
   logic [JOB_W-1:0] v_b_id;
   logic v_b_err;
+  kv_wr_req_t [1:0] row_wr_req;
+  kv_wr_rsp_t [1:0] row_wr_rsp;
+  logic [1:0] copy_own;
+  logic [1:0] copy_b_mine;
 
   // The head may go in the cycle its last beat lands
   logic head_landing;
@@ -366,8 +378,11 @@ module arn_app #(
   assign head_err = landed_q[wr_ptr_q] ? rd_err_q[wr_ptr_q] : landed_err;
   assign head_ready = taken_q[wr_ptr_q] && asked_q[wr_ptr_q] && head_landed && sts_in_ready &&
       !release_q;
-  assign head_write = !drop_q[wr_ptr_q] && !head_err;
-  assign launch = head_ready && head_write && k_idle && v_idle;
+  logic copy_block;
+  logic [BUFS-1:0][STATUS_W-1:0] copy_sts_q;
+
+  assign head_write = !drop_q[wr_ptr_q] && !head_err && (copy_sts_q[wr_ptr_q] == ST_OK);
+  assign launch = head_ready && head_write && k_idle && v_idle && !copy_block;
   assign settle = head_ready && !head_write;
 
   // Form the row address at acceptance. KV_BASE is a multiple of 16 KB and a row lies below
@@ -404,8 +419,8 @@ module arn_app #(
       .launch_id_i  (slot_q[wr_ptr_q]),
       .launch_buf_i (wr_ptr_q),
       .idle_o       (k_idle),
-      .wr_req_o     (kv0_wr_req_o),
-      .wr_rsp_i     (kv0_wr_rsp_i),
+      .wr_req_o     (row_wr_req[0]),
+      .wr_rsp_i     (row_wr_rsp[0]),
       .b_valid_o    (k_b_valid),
       .b_id_o       (k_b_id),
       .b_err_o      (k_b_err)
@@ -428,8 +443,8 @@ module arn_app #(
       .launch_id_i  (slot_q[wr_ptr_q]),
       .launch_buf_i (wr_ptr_q),
       .idle_o       (v_idle),
-      .wr_req_o     (kv1_wr_req_o),
-      .wr_rsp_i     (kv1_wr_rsp_i),
+      .wr_req_o     (row_wr_req[1]),
+      .wr_rsp_i     (row_wr_rsp[1]),
       .b_valid_o    (v_b_valid),
       .b_id_o       (v_b_id),
       .b_err_o      (v_b_err)
@@ -443,6 +458,7 @@ module arn_app #(
       landed_q <= '0;
       rd_err_q <= '0;
       drop_q <= '0;
+      copy_sts_q <= '0;
       slot_q <= '0;
       row_addr_q <= '0;
       alloc_ptr_q <= '0;
@@ -467,6 +483,7 @@ module arn_app #(
       if (req_fire) begin
         asked_q[req_ptr_q] <= 1'b1;
         drop_q[req_ptr_q] <= req_i.drop;
+        copy_sts_q[req_ptr_q] <= copy_wanted ? copy_status : ST_OK;
         row_addr_q[req_ptr_q] <= req_row_addr;
         req_ptr_q <= req_ptr_q + BUF_W'(1);
       end
@@ -505,8 +522,8 @@ module arn_app #(
   logic [SLOTS-1:0] both_back;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_b_hit
-    assign k_hit[i] = k_b_valid && (k_b_id == JOB_W'(i));
-    assign v_hit[i] = v_b_valid && (v_b_id == JOB_W'(i));
+    assign k_hit[i] = k_b_valid && !copy_b_mine[0] && (k_b_id == JOB_W'(i));
+    assign v_hit[i] = v_b_valid && !copy_b_mine[1] && (v_b_id == JOB_W'(i));
     assign both_back[i] = writing_q[i] && (k_done_q[i] || k_hit[i]) && (v_done_q[i] || v_hit[i]);
   end
 
@@ -564,7 +581,8 @@ module arn_app #(
 
   assign sts_in.slot   = slot_q[wr_ptr_q];
   assign sts_in.wait_b = launch;
-  assign sts_in.status = (!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK;
+  assign sts_in.status = (copy_sts_q[wr_ptr_q] != ST_OK) ? copy_sts_q[wr_ptr_q] :
+      ((!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK);
 
   arn_fifo #(
       .T    (sts_ent_t),
@@ -587,16 +605,64 @@ module arn_app #(
   assign sts_o.job = sts_head.slot;
   assign sts_o.status = (sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status;
 
-  // Hold the copy-on-write ports idle
-  assign copy_rd_valid_o = 1'b0;
-  assign copy_rd_o = '0;
-  assign hz_ret_valid_o = 1'b0;
-  assign hz_ret_o = '0;
+  // Copy-on-write of the shared tail page ahead of the append
+  kv_wr_req_t copy_wr_req;
+  kv_wr_rsp_t [1:0] copy_wr_rsp;
+
+  assign copy_wr_rsp[0] = kv0_wr_rsp_i;
+  assign copy_wr_rsp[1] = kv1_wr_rsp_i;
+
+  arn_app_copy #(
+      .kv_wr_req_t(kv_wr_req_t),
+      .kv_wr_rsp_t(kv_wr_rsp_t)
+  ) u_copy (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .glb_cfg_i        (glb_cfg_i),
+      .start_valid_i    (req_valid_i && copy_wanted && req_free),
+      .start_ready_o    (),
+      .start_slot_i     (req_slot),
+      .start_src_i      (req_i.copy_src),
+      .start_dst_i      (req_i.page),
+      .start_rows_i     (req_i.copy_rows),
+      .start_fmt_i      (req_i.fmt),
+      .done_o           (copy_done),
+      .done_status_o    (copy_status),
+      .done_ack_i       (req_fire && copy_wanted),
+      .copy_rd_valid_o  (copy_rd_valid_o),
+      .copy_rd_ready_i  (copy_rd_ready_i),
+      .copy_rd_o        (copy_rd_o),
+      .copy_beat_valid_i(copy_beat_valid_i),
+      .copy_beat_i      (copy_beat_i),
+      .hz_ret_valid_o   (hz_ret_valid_o),
+      .hz_ret_ready_i   (hz_ret_ready_i),
+      .hz_ret_o         (hz_ret_o),
+      .block_o          (copy_block),
+      .port_idle_i      ({v_idle, k_idle}),
+      .own_o            (copy_own),
+      .wr_req_o         (copy_wr_req),
+      .wr_rsp_i         (copy_wr_rsp),
+      .b_valid_i        ({v_b_valid, k_b_valid}),
+      .b_id_i           ({v_b_id, k_b_id}),
+      .b_err_i          ({v_b_err, k_b_err}),
+      .b_mine_o         (copy_b_mine)
+  );
+
+  // Give a port to the copy while it owns it, and hold the row writer there
+  always_comb begin
+    kv0_wr_req_o = copy_own[0] ? copy_wr_req : row_wr_req[0];
+    kv1_wr_req_o = copy_own[1] ? copy_wr_req : row_wr_req[1];
+    row_wr_rsp[0] = kv0_wr_rsp_i;
+    row_wr_rsp[1] = kv1_wr_rsp_i;
+    row_wr_rsp[0].aw_ready = kv0_wr_rsp_i.aw_ready && !copy_own[0];
+    row_wr_rsp[0].w_ready = kv0_wr_rsp_i.w_ready && !copy_own[0];
+    row_wr_rsp[1].aw_ready = kv1_wr_rsp_i.aw_ready && !copy_own[1];
+    row_wr_rsp[1].w_ready = kv1_wr_rsp_i.w_ready && !copy_own[1];
+  end
 
   // Unused fields
   logic unused;
-  assign unused = ^{job_i, req_i, copy_rd_ready_i, copy_beat_valid_i, copy_beat_i, hz_ret_ready_i,
-                    sys_rd_rsp_i.r.last, order_in_ready, land_valid, glb_cfg_i};
+  assign unused = ^{job_i, req_i, sys_rd_rsp_i.r.last, order_in_ready, land_valid, glb_cfg_i};
 
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] gate_valid;
@@ -633,10 +699,10 @@ module arn_app #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire && !ar_half_q |-> order_in_ready);
   a_k_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      k_b_valid |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
+      k_b_valid && !copy_b_mine[0] |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
   a_v_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v_b_valid |-> writing_q[v_b_id] && !v_done_q[v_b_id]);
+      v_b_valid && !copy_b_mine[1] |-> writing_q[v_b_id] && !v_done_q[v_b_id]);
   a_gate_until_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       launch |-> gate_q[slot_q[wr_ptr_q]].valid);
@@ -644,20 +710,25 @@ module arn_app #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (writing_q & ~gate_valid) == '0);
   a_aw_gated_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv0_wr_req_o.aw_valid |-> gate_q[JOB_W'(kv0_wr_req_o.aw.id)].valid);
+      kv0_wr_req_o.aw_valid && !copy_own[0] |-> gate_q[JOB_W'(kv0_wr_req_o.aw.id)].valid);
   a_aw_gated_v :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv1_wr_req_o.aw_valid |-> gate_q[JOB_W'(kv1_wr_req_o.aw.id)].valid);
+      kv1_wr_req_o.aw_valid && !copy_own[1] |-> gate_q[JOB_W'(kv1_wr_req_o.aw.id)].valid);
   a_aw_page_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv0_wr_req_o.aw_valid |->
+      kv0_wr_req_o.aw_valid && !copy_own[0] |->
       PAGE_ID_W'((kv0_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> (glb_cfg_i.page_16k ? 14 : 13)) ==
       gate_q[JOB_W'(kv0_wr_req_o.aw.id)].page);
   a_aw_page_v :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv1_wr_req_o.aw_valid |->
+      kv1_wr_req_o.aw_valid && !copy_own[1] |->
       PAGE_ID_W'((kv1_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> (glb_cfg_i.page_16k ? 14 : 13)) ==
       gate_q[JOB_W'(kv1_wr_req_o.aw.id)].page);
+  a_copy_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && copy_wanted |-> (req_i.copy_rows == req_i.row) && (req_i.row != '0));
+  a_copy_not_writing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_own != '0) |-> !launch);
   a_one_word_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bf16_we && fp8_we));
   a_one_landing :
