@@ -236,8 +236,8 @@ module arn_app #(
   logic cvt_busy;
 
   assign land_fp8 = fp8_q[land_buf];
-  assign r_hold = land_valid && (land_fp8 ? !recip_ok_q[land_buf][beat_q[4]] : cvt_busy);
-  assign r_ready = live_q && !r_hold;
+  assign r_hold   = land_valid && (land_fp8 ? !recip_ok_q[land_buf][beat_q[4]] : cvt_busy);
+  assign r_ready  = live_q && !r_hold;
 
   always_comb begin
     sys_rd_req_o = '0;
@@ -258,10 +258,10 @@ module arn_app #(
   logic [$clog2(BUFS*4)-1:0] word_addr;
   logic [KV_DATA_W-1:0] word_data;
 
-  assign r_fire = sys_rd_rsp_i.r_valid && r_ready;
+  assign r_fire   = sys_rd_rsp_i.r_valid && r_ready;
   assign land_pop = r_fire && (beat_q == 5'd31);
   assign beat_err = beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY);
-  assign bf16_we = r_fire && !land_fp8 && (beat_q[1:0] == 2'd3);
+  assign bf16_we  = r_fire && !land_fp8 && (beat_q[1:0] == 2'd3);
 
   // Convert FP8 beats on the way in, eight elements a beat
   cvt_side_t cvt_in_side;
@@ -579,7 +579,7 @@ module arn_app #(
   // Outcome per job, in job order
   sts_ent_t sts_in;
 
-  assign sts_in.slot   = slot_q[wr_ptr_q];
+  assign sts_in.slot = slot_q[wr_ptr_q];
   assign sts_in.wait_b = launch;
   assign sts_in.status = (copy_sts_q[wr_ptr_q] != ST_OK) ? copy_sts_q[wr_ptr_q] :
       ((!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK);

@@ -4,39 +4,39 @@ module arn_app_copy #(
     parameter type kv_wr_req_t = arn_pkg::kv_wr_req_t,
     parameter type kv_wr_rsp_t = arn_pkg::kv_wr_rsp_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  arn_pkg::glb_cfg_t                 glb_cfg_i,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  arn_pkg::glb_cfg_t                                                glb_cfg_i,
     // Copy to run
-    input  logic                              start_valid_i,
-    output logic                              start_ready_o,
-    input  logic              [arn_pkg::JOB_W-1:0] start_slot_i,
-    input  logic              [arn_pkg::PAGE_ID_W-1:0] start_src_i,
-    input  logic              [arn_pkg::PAGE_ID_W-1:0] start_dst_i,
-    input  logic              [arn_pkg::ROW_W-1:0] start_rows_i,
-    input  arn_pkg::kv_fmt_e                  start_fmt_i,
-    output logic                              done_o,
-    output logic              [arn_pkg::STATUS_W-1:0] done_status_o,
-    input  logic                              done_ack_i,
+    input  logic                                                             start_valid_i,
+    output logic                                                             start_ready_o,
+    input  logic                [    arn_pkg::JOB_W-1:0]                     start_slot_i,
+    input  logic                [arn_pkg::PAGE_ID_W-1:0]                     start_src_i,
+    input  logic                [arn_pkg::PAGE_ID_W-1:0]                     start_dst_i,
+    input  logic                [    arn_pkg::ROW_W-1:0]                     start_rows_i,
+    input  arn_pkg::kv_fmt_e                                                 start_fmt_i,
+    output logic                                                             done_o,
+    output logic                [ arn_pkg::STATUS_W-1:0]                     done_status_o,
+    input  logic                                                             done_ack_i,
     // Source reads through fch
-    output logic                              copy_rd_valid_o,
-    input  logic                              copy_rd_ready_i,
-    output arn_pkg::copy_rd_t                 copy_rd_o,
-    input  logic                              copy_beat_valid_i,
-    input  arn_pkg::copy_beat_t               copy_beat_i,
-    output logic                              hz_ret_valid_o,
-    input  logic                              hz_ret_ready_i,
-    output arn_pkg::hz_page_t                 hz_ret_o,
+    output logic                                                             copy_rd_valid_o,
+    input  logic                                                             copy_rd_ready_i,
+    output arn_pkg::copy_rd_t                                                copy_rd_o,
+    input  logic                                                             copy_beat_valid_i,
+    input  arn_pkg::copy_beat_t                                              copy_beat_i,
+    output logic                                                             hz_ret_valid_o,
+    input  logic                                                             hz_ret_ready_i,
+    output arn_pkg::hz_page_t                                                hz_ret_o,
     // Port ownership, K chunks on kv0 and V chunks on kv1
-    output logic                              block_o,
-    input  logic              [1:0]           port_idle_i,
-    output logic              [1:0]           own_o,
-    output kv_wr_req_t                        wr_req_o,
-    input  kv_wr_rsp_t        [1:0]           wr_rsp_i,
-    input  logic              [1:0]           b_valid_i,
-    input  logic              [1:0][arn_pkg::JOB_W-1:0] b_id_i,
-    input  logic              [1:0]           b_err_i,
-    output logic              [1:0]           b_mine_o
+    output logic                                                             block_o,
+    input  logic                [                   1:0]                     port_idle_i,
+    output logic                [                   1:0]                     own_o,
+    output kv_wr_req_t                                                       wr_req_o,
+    input  kv_wr_rsp_t          [                   1:0]                     wr_rsp_i,
+    input  logic                [                   1:0]                     b_valid_i,
+    input  logic                [                   1:0][arn_pkg::JOB_W-1:0] b_id_i,
+    input  logic                [                   1:0]                     b_err_i,
+    output logic                [                   1:0]                     b_mine_o
 );
 
   import arn_pkg::*;
@@ -81,14 +81,14 @@ module arn_app_copy #(
 
   always_comb begin
     if (fp8_q) begin
-      last_chunk = 3'((rows_q - ROW_W'(1)) >> 3);
-      chunk_rows = (chunk_q == last_chunk) ? 4'(rows_q - {chunk_q[1:0], 3'b0}) : 4'd8;
-      last_word = 2'((chunk_rows - 4'd1) >> 1);
+      last_chunk  = 3'((rows_q - ROW_W'(1)) >> 3);
+      chunk_rows  = (chunk_q == last_chunk) ? 4'(rows_q - {chunk_q[1:0], 3'b0}) : 4'd8;
+      last_word   = 2'((chunk_rows - 4'd1) >> 1);
       write_beats = (BEAT_W + 1)'({chunk_rows, 1'b0});
     end else begin
-      last_chunk = 3'((rows_q - ROW_W'(1)) >> 2);
-      chunk_rows = (chunk_q == last_chunk) ? 4'(rows_q - {chunk_q, 2'b0}) : 4'd4;
-      last_word = 2'(chunk_rows - 4'd1);
+      last_chunk  = 3'((rows_q - ROW_W'(1)) >> 2);
+      chunk_rows  = (chunk_q == last_chunk) ? 4'(rows_q - {chunk_q, 2'b0}) : 4'd4;
+      last_word   = 2'(chunk_rows - 4'd1);
       write_beats = (BEAT_W + 1)'({chunk_rows, 2'b0});
     end
     read_beats = (BEAT_W + 1)'({last_word, 2'b11}) + (BEAT_W + 1)'(1);
@@ -297,13 +297,14 @@ module arn_app_copy #(
               state_q <= CP_DRAIN;
             end else begin
               state_q <= CP_READ;
-              half_q <= last_of_half ? 1'b1 : half_q;
+              half_q  <= last_of_half ? 1'b1 : half_q;
               chunk_q <= last_of_half ? '0 : chunk_q + 3'd1;
             end
           end
         end
         CP_DRAIN: begin
-          if (!ret_pending_q && !aw_valid_q && (b_pending_q == '0) && (b_mine == '0)) state_q <= CP_DONE;
+          if (!ret_pending_q && !aw_valid_q && (b_pending_q == '0) && (b_mine == '0))
+            state_q <= CP_DONE;
         end
         CP_DONE: begin
           if (done_ack_i) state_q <= CP_IDLE;

@@ -106,7 +106,7 @@ module arn_hz #(
   logic out_ready;
   logic release_fire;
 
-  assign reg_hit = (reg_match != '0);
+  assign reg_hit  = (reg_match != '0);
   assign free_hit = (free_match != '0);
 
   // A held registration of a present page goes on the registered compare, so that ready
