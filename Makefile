@@ -38,6 +38,12 @@ SUITE_top_local_MODULES = test_local
 SUITE_top_local_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_local_SRC = $(SUITE_top_SRC)
 
+SUITES += top_fp8
+SUITE_top_fp8_TOP = arn_tb_top
+SUITE_top_fp8_MODULES = test_fp8
+SUITE_top_fp8_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
+SUITE_top_fp8_SRC = $(SUITE_top_SRC)
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 

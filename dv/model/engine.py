@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from model import numerics
+from model import fp8, numerics
 
 TOKENS_PER_PAGE = 32
 MAX_POS = (1 << 21) - 1
@@ -313,8 +313,10 @@ class EngineModel:
         expected.pages_freed = 0
         if new_page:
             table.pages[pos // TOKENS_PER_PAGE] = self.global_pool.alloc(1)[0]
-        table.keys[pos] = np.asarray(key_row, dtype=np.float64)
-        table.values[pos] = np.asarray(value_row, dtype=np.float64)
+        # Keep the rows as stored, E4M3-decoded in an FP8 layer
+        stored = fp8.row_format(self, layer, kv_head)
+        table.keys[pos] = stored.store(key_row, "k")[1]
+        table.values[pos] = stored.store(value_row, "v")[1]
         return expected
 
     def fail_job(self, seq, layer, kv_head, pos, status):
@@ -353,7 +355,8 @@ class EngineModel:
         keys = np.stack([table.keys[i] for i in range(pos + 1)])
         values = np.stack([table.values[i] for i in range(pos + 1)])
         config = self.layers[layer]
-        k_scale, v_scale = self.scales.get((layer, kv_head), (1.0, 1.0))
+        # A BF16 layer uses 1.0 whatever its scale entry holds
+        k_scale, v_scale = self.scales.get((layer, kv_head), (1.0, 1.0)) if config.fmt else (1.0, 1.0)
         output = numerics.attention(queries, keys, values, config.sm_scale, k_scale, v_scale)
         return output, float(np.abs(values).max() * v_scale)
 

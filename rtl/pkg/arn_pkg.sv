@@ -452,10 +452,23 @@ package arn_pkg;
     logic [15:0] pages_freed;
   } bt_sts_t;
 
+  // FP32 reciprocal of an FP8 scale, significand normalized, exponent unbiased
+  localparam int unsigned RECIP_EXP_W = 10;
+
+  typedef struct packed {
+    logic sign;
+    logic nan;
+    logic inf;
+    logic zero;
+    logic signed [RECIP_EXP_W-1:0] exp;
+    logic [23:0] sig;
+  } recip_t;
+
   // Copy-on-write reads through fch's arbiter
   typedef struct packed {
     logic [PAGE_ID_W-1:0] page;
     logic [3:0] chunk;
+    logic [1:0] last_word;
   } copy_rd_t;
 
   typedef struct packed {
@@ -565,7 +578,14 @@ package arn_pkg;
   typedef struct packed {
     logic signed [15:0] exp;
     logic [PV_RD_DIMS-1:0][ACC_W-1:0] acc;
+    logic [PV_RD_DIMS-1:0][1:0] special;
   } pv_rd_rsp_t;
+
+  // Infinite and NaN values seen in one dimension of V, as {negative, positive}; both mean NaN
+  localparam logic [1:0] V_SPECIAL_NONE = 2'b00;
+  localparam logic [1:0] V_SPECIAL_POS_INF = 2'b01;
+  localparam logic [1:0] V_SPECIAL_NEG_INF = 2'b10;
+  localparam logic [1:0] V_SPECIAL_NAN = 2'b11;
 
   localparam int unsigned PV_RD_LAT = 2;
 
