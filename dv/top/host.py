@@ -475,7 +475,10 @@ class Host:
             tail = await self.read_reg(ring_reg(ring, RING_CQ_TAIL))
             if tail == self.cq_head[ring]:
                 await ClockCycles(dut.clk_i, 4)
-                assert not int(dut.irq_ring.value) >> ring & 1, f"ring {ring}: irq still high with nothing pending"
+                irq_high = int(dut.irq_ring.value) >> ring & 1
+                # A record that lands meanwhile raises the level again, so judge it only if CQ_TAIL stayed put
+                if irq_high and await self.read_reg(ring_reg(ring, RING_CQ_TAIL)) == self.cq_head[ring]:
+                    raise AssertionError(f"ring {ring}: irq still high with nothing pending")
         return taken
 
     async def check(self, submission):
