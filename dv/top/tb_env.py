@@ -95,6 +95,7 @@ class SharedMemory:
         self.writes = []
         self.pending_writes = {}
         self.record_writes = {}
+        self.slow_ranges = []
 
     # Host side
     def write(self, address, data):
@@ -125,6 +126,10 @@ class SharedMemory:
         windows = self.id_windows.get((port, direction, ident), [])
         if not any(start <= low and high <= end for start, end in windows):
             self.scoreboard.fault(f"{port} {direction} ID {ident} at 0x{low:x}-0x{high:x} outside what that client may touch")
+
+    def extra_latency(self, low, high):
+        """Extra cycles for a burst that touches a slow range, the largest that applies."""
+        return max((extra for start, end, extra in self.slow_ranges if low < end and start < high), default=0)
 
     def writable(self, port, low, high):
         return any(start <= low and high <= end for start, end in self.write_windows.get(port, []))
@@ -203,7 +208,8 @@ class TimedRamRead(AxiRamRead):
                 data = bytes(high - low)
             else:
                 data = bytes(self.memory.data[low:high])
-            due = max(ar.cycle + self.settings.read_latency(), self.last_due.get(arid, 0))
+            latency = self.settings.read_latency() + self.memory.extra_latency(low, high)
+            due = max(ar.cycle + latency, self.last_due.get(arid, 0))
             self.last_due[arid] = due
             self.order += 1
             heapq.heappush(self.pending, (due, self.order, arid, data, resp, beats))
@@ -367,7 +373,8 @@ class TimedRamWrite(AxiRamWrite):
             resp = AxiResp.OKAY
             if high > MEM_BYTES or self.memory.hits(self.memory.write_errors, low, high):
                 resp = AxiResp.SLVERR
-            due = max(last_cycle + self.settings.write_latency(), self.last_due.get(awid, 0))
+            latency = self.settings.write_latency() + self.memory.extra_latency(low, high)
+            due = max(last_cycle + latency, self.last_due.get(awid, 0))
             self.last_due[awid] = due
             self.order += 1
             item = (due, self.order, awid, low, high, payload, resp, aw.cycle, last_cycle)
