@@ -1028,6 +1028,12 @@ weighted round robin over the rings that are enabled, not halted, not blocked an
 have descriptors pending. Over a long run, rings that always have work dispatch in
 proportion to their ``WEIGHT``.
 
+A turn of a ring reads up to four of its pending descriptors in one burst, and in
+each round every eligible ring gets up to ``WEIGHT`` turns. Over any stretch in
+which a set of rings stays eligible, the number of descriptors read from each of
+them, divided by its weight, therefore differs between any two of them by at most
+four.
+
 Jobs
 ----
 
