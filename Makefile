@@ -11,7 +11,7 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = unit_alloc_hz unit_qk_smx top
+SUITES = unit_alloc_hz unit_qk_smx top top_rings top_random
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -28,7 +28,17 @@ SUITE_top_MODULES = test_main,test_review
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator $(addprefix sim-,$(SUITES))
+SUITE_top_rings_TOP = arn_tb_top
+SUITE_top_rings_MODULES = test_rings
+SUITE_top_rings_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_rings_SRC = $(SUITE_top_SRC)
+
+SUITE_top_random_TOP = arn_tb_top
+SUITE_top_random_MODULES = test_random
+SUITE_top_random_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_random_SRC = $(SUITE_top_SRC)
+
+.PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator sim-verilator coverage-verilator $(addprefix sim-,$(SUITES)) $(addprefix sim-verilator-,$(SUITES))
 
 all: lint test elab
 
@@ -45,9 +55,21 @@ lint-slang:
 $(addprefix sim-,$(SUITES)): sim-%:
 	$(call cocotb_sim,$(CURDIR)/$(BUILD)/sim/$*,$(SUITE_$*_TOP),$(SUITE_$*_MODULES),$(SUITE_$*_PYPATH),$(SUITE_$*_SRC),$(SEED))
 
-# The top-level tests on Verilator, with line coverage (outside CI: the build takes minutes)
-sim-top-verilator:
-	$(PYTHON) dv/top/run_verilator.py $(CURDIR)/$(BUILD)/verilator $(RTL_DIR)
+# The suites on Verilator from a random start, with assertions and line and
+# branch coverage (outside CI: each build takes minutes)
+COVERAGE_PREFIXES = rtl/units rtl/common
+
+$(addprefix sim-verilator-,$(SUITES)): sim-verilator-%:
+	$(PYTHON) dv/top/run_verilator.py run $(CURDIR)/$(BUILD)/verilator $* $(SUITE_$*_TOP) \
+	  $(SUITE_$*_MODULES) $(SUITE_$*_PYPATH) $(SEED) -- $(SUITE_$*_SRC)
+
+sim-top-verilator: sim-verilator-top
+
+sim-verilator: $(addprefix sim-verilator-,$(SUITES))
+	$(PYTHON) dv/scripts/check_results.py $(BUILD)/verilator dv/known_issues.txt $(SUITES)
+
+coverage-verilator:
+	$(PYTHON) dv/top/run_verilator.py coverage $(CURDIR)/$(BUILD)/verilator $(SUITES) --prefix $(COVERAGE_PREFIXES)
 
 test: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)

@@ -131,12 +131,41 @@ module arn_tb_top (
     output logic irq_error
 );
 
+  logic engine_clk;
+  logic engine_rst_n;
+
+`ifdef VERILATOR
+  // A Verilator model starts from random values and gives no edge at time 0, so the
+  // engine's asynchronous reset would never fire and its assertions could
+  // sample a clock edge at time 0. Hold the engine clock low, assert the
+  // engine's reset at the first rising edge of clk_i, and let the clock through
+  // from the falling edge after it.
+  logic reset_started = 1'b0;
+  logic clock_started = 1'b0;
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    reset_started <= 1'b1;
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
+  always @(negedge clk_i) begin
+    if (reset_started) clock_started <= 1'b1;
+  end
+
+  assign engine_clk   = clk_i && clock_started;
+  assign engine_rst_n = !reset_started || (rst_ni && reset_seen);
+`else
+  assign engine_clk   = clk_i;
+  assign engine_rst_n = rst_ni;
+`endif
+
   // Engine with reduced pools
   arn_top #(
       .CFG(arn_pkg::CFG_SIM)
   ) u_top (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .clk_i(engine_clk),
+      .rst_ni(engine_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awprot(s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),

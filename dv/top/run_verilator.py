@@ -1,74 +1,146 @@
 #!/usr/bin/env python3
-"""Run the top-level cocotb tests on Verilator, with line and branch coverage.
+"""Run cocotb suites on Verilator with assertions and line and branch coverage.
 
-Usage: run_verilator.py BUILD_DIR [RTL_DIR] [TEST_FILTER]
+Usage:
+  run_verilator.py run BUILD SUITE TOP MODULES PYPATH SEED -- SOURCES...
+  run_verilator.py coverage BUILD SUITE... [--prefix PATH...]
 
-VERILATOR_RESET_FILL picks the initial state: 2 random (default), 0 zeros.
+The run command builds the suite in BUILD/SUITE, runs its tests there and
+writes results.xml and exit_code beside them, as the simulator runs do.
+COCOTB_TEST_FILTER selects tests. VERILATOR_RESET_FILL picks the initial
+state: 2 random (default), 0 zeros. The coverage command merges the suites'
+coverage.dat and prints line and branch coverage of the files under each prefix.
 """
 
 import os
+import subprocess
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
-RESET_FILL = os.environ.get("VERILATOR_RESET_FILL", "2")
 ROOT = HERE.parents[1]
+RESET_FILL = os.environ.get("VERILATOR_RESET_FILL", "2")
+BUILD_ARGS = [
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--assert",
+    "--coverage-line",
+    "--coverage-user",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "--output-split-cfuncs",
+    "1000",
+]
 
 
-def sources(rtl):
-    files = []
-    for listing in ("macros.f", "arn.f"):
-        for line in (rtl / listing).read_text().split():
-            files.append(rtl / line)
-    return files + [HERE / "arn_tb_top.sv"]
-
-
-def main():
-    build = Path(sys.argv[1]).resolve()
-    rtl = Path(sys.argv[2]).resolve() if len(sys.argv) > 2 else ROOT / "rtl"
-    test_filter = sys.argv[3] if len(sys.argv) > 3 else None
-    sys.path[:0] = [str(HERE), str(ROOT / "dv")]
+def run(build, suite, top, modules, pypath, seed, sources):
+    folder = (Path(build) / suite).resolve()
+    folder.mkdir(parents=True, exist_ok=True)
+    for name in ("results.xml", "exit_code", "coverage.dat"):
+        (folder / name).unlink(missing_ok=True)
 
     # Compile the generated model without optimization, because the largest
     # generated functions take the compiler tens of minutes at -Os
     os.environ["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_GLOBAL=-O1"
-    print(f"verilator: building arn_tb_top in {build}", flush=True)
+    print(f"verilator: building {top} for {suite} in {folder}", flush=True)
     runner = get_runner("verilator")
     runner.build(
-        sources=sources(rtl),
-        hdl_toplevel="arn_tb_top",
-        build_dir=build,
-        build_args=[
-            "-Wno-fatal",
-            "-Wno-lint",
-            "-Wno-style",
-            "--assert",
-            "--coverage-line",
-            "--coverage-user",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            "--output-split-cfuncs",
-            "1000",
-        ],
+        sources=[],
+        hdl_toplevel=top,
+        build_dir=folder,
+        build_args=BUILD_ARGS + sources,
         timescale=("1ns", "1ps"),
     )
-    print("verilator: running test_main", flush=True)
-    results = runner.test(
-        test_module="test_main",
-        hdl_toplevel="arn_tb_top",
-        build_dir=build,
-        test_dir=build,
-        test_filter=test_filter,
-        extra_env={"PYTHONPATH": f"{HERE}:{ROOT / 'dv'}"},
-        plusargs=["+verilator+rand+reset+" + RESET_FILL],
-        seed=1,
-    )
-    print(f"verilator: results in {results}", flush=True)
+
+    # The runner hands its own sys.path to the tests as PYTHONPATH
+    sys.path[:0] = pypath.split(os.pathsep)
+    print(f"verilator: running {modules} from a reset fill of {RESET_FILL}", flush=True)
+    code = 0
+    try:
+        runner.test(
+            test_module=modules.split(","),
+            hdl_toplevel=top,
+            hdl_toplevel_lang="verilog",
+            build_dir=folder,
+            test_dir=folder,
+            results_xml=str(folder / "results.xml"),
+            test_filter=os.environ.get("COCOTB_TEST_FILTER") or None,
+            plusargs=[f"+verilator+rand+reset+{RESET_FILL}", f"+verilator+seed+{int(seed) + 1}"],
+            seed=int(seed),
+        )
+    except (RuntimeError, SystemExit) as exc:
+        print(f"verilator: {suite} ended with an error: {exc}", flush=True)
+        code = 1
+    (folder / "exit_code").write_text(f"{code}\n")
+    print(f"verilator: {suite} results in {folder / 'results.xml'}", flush=True)
+
+
+def coverage(build, suites, prefixes):
+    build = Path(build).resolve()
+    data = [build / suite / "coverage.dat" for suite in suites]
+    missing = [str(path) for path in data if not path.exists()]
+    if missing:
+        print(f"coverage: no coverage data in {', '.join(missing)}")
+        return 1
+    info = build / "coverage.info"
+    subprocess.run(["verilator_coverage", "--write", str(build / "coverage.dat"), *map(str, data)], check=True)
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(build / "coverage.dat")], check=True)
+
+    # Sum the lcov line and branch counters of every file under the prefixes
+    totals = defaultdict(int)
+    per_file = {}
+    current = None
+    for line in info.read_text().splitlines():
+        key, _, value = line.partition(":")
+        if key == "SF":
+            path = Path(value).resolve()
+            current = str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else None
+            if current is not None and not any(current.startswith(prefix) for prefix in prefixes):
+                current = None
+            if current is not None:
+                per_file[current] = defaultdict(int)
+        elif current is not None and key in ("LF", "LH", "BRF", "BRH"):
+            per_file[current][key] += int(value)
+            totals[key] += int(value)
+    if not per_file:
+        print(f"coverage: no file under {', '.join(prefixes)} in {info}")
+        return 1
+    for name, counts in sorted(per_file.items()):
+        print(f"coverage: {name}: lines {counts['LH']}/{counts['LF']}, branches {counts['BRH']}/{counts['BRF']}")
+    lines = 100.0 * totals["LH"] / max(totals["LF"], 1)
+    branches = 100.0 * totals["BRH"] / max(totals["BRF"], 1)
+    print(f"coverage: {' and '.join(prefixes)} over {', '.join(suites)}: "
+          f"lines {totals['LH']}/{totals['LF']} ({lines:.1f}%), "
+          f"branches {totals['BRH']}/{totals['BRF']} ({branches:.1f}%)")
+    goal = 90.0
+    if lines < goal or branches < goal:
+        print(f"coverage: below the {goal:.0f}% goal for lines and branches")
+        return 1
+    return 0
+
+
+def main():
+    if len(sys.argv) < 2 or sys.argv[1] not in ("run", "coverage"):
+        print(__doc__)
+        return 2
+    if sys.argv[1] == "run":
+        split = sys.argv.index("--")
+        build, suite, top, modules, pypath, seed = sys.argv[2:split]
+        run(build, suite, top, modules, pypath, seed, sys.argv[split + 1 :])
+        return 0
+    args = sys.argv[2:]
+    prefixes = []
+    if "--prefix" in args:
+        split = args.index("--prefix")
+        args, prefixes = args[:split], args[split + 1 :]
+    return coverage(args[0], args[1:], prefixes or ["rtl/"])
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
