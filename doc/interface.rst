@@ -1321,8 +1321,10 @@ as follows.
    bank becomes the shadow and is refreshed with the new values in the background,
    with ``STATUS.COMMIT_BUSY`` set until that is done.
 #. It waits until every job of the old epoch has written its record, and then
-   writes the acknowledgement record (``ST_OK``, ``epoch`` = the new epoch). The ring
-   is unblocked when that record has been written.
+   writes the acknowledgement record (``ST_OK``, ``epoch`` = the new epoch). A
+   record counts as written when its B response has returned, so the AW of the
+   acknowledgement record follows the B responses of the records of every
+   old-epoch job. The ring is unblocked when that record has been written.
 
 The acknowledgement record is written within 256 cycles after the B response of
 the record of the last old-epoch job. When you see it, every job of the old epoch,
@@ -1677,8 +1679,18 @@ the README with the make target that produced them.
        acceptance of the record's last W beat. The time to ``irq_ring`` is reported
        beside it
    * - Acknowledgement within 256 cycles
-     - After the last old-epoch job retires, for COMMIT, POOL_RESIZE and window
-       resize. No dispatch bubble for other sequences
+     - COMMIT, POOL_RESIZE and window resize. From the later of the B response of
+       the record of the last old-epoch job on any ring and the last R beat of the
+       descriptor burst that carries the command, to acceptance of the
+       acknowledgement record's last W beat. The time to that record's B response
+       is reported beside it
+   * - No dispatch bubble for other sequences
+     - While an epoch change waits for its old-epoch jobs, jobs of the other rings
+       are dispatched as fast as without it. For each such job, the time from
+       acceptance of its doorbell write to acceptance of the AR of its new K or V
+       read is compared with the same stimulus with a NOP in place of the
+       command. It may grow by at most 8 cycles, which allows for a different
+       arbitration turn
 
 
 Protocol models
