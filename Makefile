@@ -38,6 +38,12 @@ SUITE_top_random_MODULES = test_random
 SUITE_top_random_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_random_SRC = $(SUITE_top_SRC)
 
+SUITE_top_epochs_TOP = arn_tb_top
+SUITE_top_epochs_MODULES = test_epochs
+SUITE_top_epochs_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_epochs_SRC = $(SUITE_top_SRC)
+SUITES += top_epochs
+
 .PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator sim-verilator coverage-verilator $(addprefix sim-,$(SUITES)) $(addprefix sim-verilator-,$(SUITES))
 
 all: lint test elab
