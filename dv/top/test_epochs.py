@@ -506,6 +506,17 @@ async def stream_jobs(host, checker, plan, period):
     return posted
 
 
+async def stream_until(host, checker, sequences, start, heads, period, stop):
+    """Post jobs in turn on each (seq, ring), one doorbell each, until stop is set."""
+    step = 0
+    while not stop["set"]:
+        seq, ring = sequences[step % len(sequences)]
+        checker.job(seq, start + step // len(sequences), heads, ring)
+        await host.doorbell(ring)
+        await ClockCycles(host.env.dut.clk_i, period)
+        step += 1
+
+
 def round_robin_plan(sequences, start, count, heads):
     """Jobs taken in turn from each (seq, ring), positions counting up from start."""
     plan = []
@@ -532,11 +543,11 @@ async def test_commit_ack_output_traffic(dut):
         scales = {epoch: SCALES[epoch - 1] for epoch in (1, 2, 3, 4)}
         checker = EpochCheck(env, host, monitor, scales)
 
-        plan = round_robin_plan([(70, 1), (71, 2), (72, 3)], 40, 36, 16)
         # Post about as fast as the engine retires 16-head jobs, so output bursts stay queued at every COMMIT
-        streaming = cocotb.start_soon(stream_jobs(host, checker, plan, 280))
+        stop = {"set": False}
+        streaming = cocotb.start_soon(stream_until(host, checker, [(70, 1), (71, 2), (72, 3)], 40, 16, 350, stop))
         for epoch in (2, 3, 4):
-            await ClockCycles(dut.clk_i, 2000)
+            await ClockCycles(dut.clk_i, 1500)
             await change_scale(host, scales[epoch], epoch - 1)
             env.log.info("COMMIT to epoch %d under output traffic", epoch)
             commit = checker.commit(0)
@@ -553,6 +564,8 @@ async def test_commit_ack_output_traffic(dut):
                 f"retired, target {ACK_TARGET}"
             )
             figures.append(figure)
+        await ClockCycles(dut.clk_i, 1000)
+        stop["set"] = True
         await streaming
         counts = {ring: sum(1 for s in checker.jobs if s.ring == ring) for ring in (1, 2, 3)}
         epochs = await collect_all(host, checker, counts)
