@@ -135,26 +135,23 @@ module arn_tb_top (
   logic engine_rst_n;
 
 `ifdef VERILATOR
-  // A Verilator model starts from random values and gives no edge at time 0, so the
-  // engine's asynchronous reset would never fire and its assertions could
-  // sample a clock edge at time 0. Hold the engine clock low, assert the
-  // engine's reset at the first rising edge of clk_i, and let the clock through
-  // from the falling edge after it.
-  logic reset_started = 1'b0;
+  // A Verilator model starts from random two-state values, which breaks the
+  // asynchronous reset in two ways. The copies of the clock can see a false
+  // rising edge at time 0, where assertions would sample state that no reset has
+  // reached, so hold the engine clock low until the first falling edge of clk_i
+  // after time 0. The internal reset from the synchronizer can start low with no
+  // edge, so start the synchronizer released; the testbench's falling edge of
+  // rst_ni then clears it and gives every unit a falling edge of its reset.
   logic clock_started = 1'b0;
-  logic reset_seen = 1'b0;
 
-  always @(posedge clk_i) begin
-    reset_started <= 1'b1;
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
+  initial u_top.u_reset_sync.sync_q = 2'b11;
 
   always @(negedge clk_i) begin
-    if (reset_started) clock_started <= 1'b1;
+    if ($realtime > 0) clock_started <= 1'b1;
   end
 
   assign engine_clk   = clk_i && clock_started;
-  assign engine_rst_n = !reset_started || (rst_ni && reset_seen);
+  assign engine_rst_n = rst_ni;
 `else
   assign engine_clk   = clk_i;
   assign engine_rst_n = rst_ni;

@@ -295,7 +295,11 @@ class RandomRun:
         self.outstanding[submission.ring] -= 1
         self.pending_free -= job["pending_free"]
         self.resolve_epoch(submission)
-        await self.host.check(submission)
+        try:
+            await self.host.check(submission)
+        except AssertionError:
+            self.explain(submission)
+            raise
         self.checked += 1
         op = job["op"]
         seq = self.sequences.get(job["random_seq"])
@@ -317,6 +321,25 @@ class RandomRun:
             "checked tag %d (%s, ring %d): %s, epoch %d", submission.tag, op, submission.ring,
             engine.status_name(record.status), record.epoch,
         )
+
+    def explain(self, submission):
+        """Log what the memory holds for a job whose check failed."""
+        job = submission.job
+        self.env.log.error("failed check of tag %d: %s", submission.tag, self.host.accuracy.worst_where)
+        if job.get("kind") != "job":
+            return
+        out = numerics.bf16_from_bytes(self.host.memory.read(job["out"], job["out_bytes"]))
+        heads = out.reshape(job["heads"], numerics.HEAD_DIM)
+        self.env.log.error("non-finite outputs per head: %s", [int(np.count_nonzero(~np.isfinite(h))) for h in heads])
+        key = (job["layer"], job["kv_head"])
+        for lpage in range(job["pos"] // engine.TOKENS_PER_PAGE + 1):
+            entry = self.host.read_entry(job["seq"], key, lpage)
+            page = entry & 0x1FFFF
+            rows = []
+            for row in range(engine.TOKENS_PER_PAGE):
+                data = numerics.bf16_from_bytes(self.host.memory.read(self.host.page_address(page) + 256 * row, 256))
+                rows.append("K" if np.isfinite(data).all() else "-")
+            self.env.log.error("table %s entry %d = 0x%08x, finite K rows: %s", key, lpage, entry, "".join(rows))
 
     async def collector(self, ring):
         while True:
