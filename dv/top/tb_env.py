@@ -9,7 +9,7 @@ import warnings
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, First, RisingEdge, FallingEdge
-from cocotb.triggers import Event, with_timeout, SimTimeoutError
+from cocotb.triggers import Event, Timer, with_timeout, SimTimeoutError
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -472,6 +472,12 @@ class Env:
                     channel.pause = False
 
     async def reset(self, cycles=10):
+        # Start with a real falling edge of rst_ni, because a simulator that
+        # starts from random two-state values may hold it low from time 0 with no
+        # edge, and the asynchronous reset would then never reach the flops
+        if get_sim_time(unit="ps") == 0:
+            self.dut.rst_ni.value = 1
+            await Timer(1, unit="ps")
         self.dut.rst_ni.value = 0
         await ClockCycles(self.dut.clk_i, cycles)
         await FallingEdge(self.dut.clk_i)
