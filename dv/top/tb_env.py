@@ -473,11 +473,10 @@ class Env:
 
     async def reset(self, cycles=10):
         # Start with a real falling edge of rst_ni, because a simulator that
-        # starts from random two-state values may hold it low from time 0 with no
-        # edge, and the asynchronous reset would then never reach the flops
-        if get_sim_time(unit="ps") == 0:
-            self.dut.rst_ni.value = 1
-            await Timer(1, unit="ps")
+        # starts from random two-state values may hold it low with no edge, and
+        # the asynchronous reset would then never reach the flops
+        self.dut.rst_ni.value = 1
+        await Timer(1, unit="ps")
         self.dut.rst_ni.value = 0
         await ClockCycles(self.dut.clk_i, cycles)
         await FallingEdge(self.dut.clk_i)
