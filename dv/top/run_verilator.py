@@ -15,7 +15,6 @@ coverage.dat and prints line and branch coverage of the files under each prefix.
 import os
 import subprocess
 import sys
-from collections import defaultdict
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -45,9 +44,10 @@ def run(build, suite, top, modules, pypath, seed, sources):
     for name in ("results.xml", "exit_code", "coverage.dat"):
         (folder / name).unlink(missing_ok=True)
 
-    # Compile the generated model without optimization, because the largest
-    # generated functions take the compiler tens of minutes at -Os
-    os.environ["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_GLOBAL=-O1"
+    # Keep the compiler's optimization low, because the largest generated
+    # functions take it tens of minutes at -Os; VERILATOR_OPT trades build time
+    # against run time
+    os.environ["MAKEFLAGS"] = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O0')} OPT_GLOBAL=-O1"
     print(f"verilator: building {top} for {suite} in {folder}", flush=True)
     runner = get_runner("verilator")
     runner.build(
@@ -88,40 +88,46 @@ def coverage(build, suites, prefixes):
     if missing:
         print(f"coverage: no coverage data in {', '.join(missing)}")
         return 1
-    info = build / "coverage.info"
-    subprocess.run(["verilator_coverage", "--write", str(build / "coverage.dat"), *map(str, data)], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(build / "coverage.dat")], check=True)
+    merged = build / "coverage.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
 
-    # Sum the lcov line and branch counters of every file under the prefixes
-    totals = defaultdict(int)
-    per_file = {}
-    current = None
-    for line in info.read_text().splitlines():
-        key, _, value = line.partition(":")
-        if key == "SF":
-            path = Path(value).resolve()
-            current = str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else None
-            if current is not None and not any(current.startswith(prefix) for prefix in prefixes):
-                current = None
-            if current is not None:
-                per_file[current] = defaultdict(int)
-        elif current is not None and key in ("LF", "LH", "BRF", "BRH"):
-            per_file[current][key] += int(value)
-            totals[key] += int(value)
-    if not per_file:
-        print(f"coverage: no file under {', '.join(prefixes)} in {info}")
+    # Keep the points of the files under the prefixes, then let the tool count them
+    kept = []
+    files = set()
+    for line in merged.read_text(errors="replace").splitlines():
+        if not line.startswith("C "):
+            kept.append(line)
+            continue
+        name = line.split("\x01f\x02", 1)[1].split("\x01", 1)[0] if "\x01f\x02" in line else ""
+        path = Path(name).resolve()
+        relative = str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else ""
+        if any(relative.startswith(prefix) for prefix in prefixes):
+            kept.append(line)
+            files.add(relative)
+    if not files:
+        print(f"coverage: no point under {', '.join(prefixes)} in {merged}")
         return 1
-    for name, counts in sorted(per_file.items()):
-        print(f"coverage: {name}: lines {counts['LH']}/{counts['LF']}, branches {counts['BRH']}/{counts['BRF']}")
-    lines = 100.0 * totals["LH"] / max(totals["LF"], 1)
-    branches = 100.0 * totals["BRH"] / max(totals["BRF"], 1)
-    print(f"coverage: {' and '.join(prefixes)} over {', '.join(suites)}: "
-          f"lines {totals['LH']}/{totals['LF']} ({lines:.1f}%), "
-          f"branches {totals['BRH']}/{totals['BRF']} ({branches:.1f}%)")
+    selected = build / "coverage_rtl.dat"
+    selected.write_text("\n".join(kept) + "\n")
+    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(selected)],
+                   check=True, capture_output=True)
+    report = subprocess.run(["verilator_coverage", "--report", "summary", str(selected)],
+                            check=True, capture_output=True, text=True).stdout
+    print(f"coverage: {len(files)} files under {', '.join(prefixes)} over {', '.join(suites)}")
+    print(report.rstrip())
+    figures = {}
+    for row in report.splitlines():
+        kind, _, rest = row.partition(":")
+        if kind.strip() in ("line", "branch"):
+            figures[kind.strip()] = float(rest.split("%")[0])
+    if set(figures) != {"line", "branch"}:
+        print("coverage: the summary has no line or branch figure")
+        return 1
     goal = 90.0
-    if lines < goal or branches < goal:
+    if min(figures.values()) < goal:
         print(f"coverage: below the {goal:.0f}% goal for lines and branches")
         return 1
+    print(f"coverage: line and branch coverage meet the {goal:.0f}% goal")
     return 0
 
 
