@@ -259,6 +259,11 @@ class EpochCheck:
         for submission in self.jobs + self.commits:
             assert submission.record is not None, f"tag {submission.tag} has no record"
             assert submission.tag in records, f"tag {submission.tag}: its record write was not seen at the port"
+            seen = records[submission.tag]
+            assert (seen["epoch"], seen["ring"]) == (submission.record.epoch, submission.ring), (
+                f"tag {submission.tag}: the port saw epoch {seen['epoch']} on ring {seen['ring']}, memory holds "
+                f"epoch {submission.record.epoch} on ring {submission.ring}"
+            )
 
         # Outputs under the epoch each record names
         for submission in self.jobs:
@@ -691,9 +696,9 @@ def rising_history(rng, length):
     return keys, values
 
 
-def rising_queries(rng, heads):
+def rising_queries(rng, heads, steepness=1.0):
     queries = 0.5 * rng.standard_normal((heads, numerics.HEAD_DIM))
-    queries[:, 0] = RISING_SLOPES[:heads]
+    queries[:, 0] = steepness * np.array(RISING_SLOPES[:heads])
     return queries
 
 
@@ -723,7 +728,7 @@ def maximum_rises(host, submission, sm_scale):
 
 @cocotb.test()
 async def test_many_rescales(dut):
-    """Scores that rise token after token over five pages, two KV heads and 16 query heads."""
+    """Scores that rise token after token over five pages, two KV heads and up to 16 query heads."""
     env = make_env(dut, 44)
     layer = global_layer(SCALE_OLD, kv_heads=2)
 
@@ -736,8 +741,11 @@ async def test_many_rescales(dut):
         await host.collect(0, 1)
         rng = np.random.default_rng(44)
         submissions = []
-        for pos, heads, kv_head in ((150, 16, 0), (150, 16, 1), (151, 8, 0), (151, 12, 1), (152, 16, 0)):
-            submissions.append(host.post_job(90, pos, heads=heads, kv_head=kv_head, queries=rising_queries(rng, heads)))
+        # The last job is four times as steep, so its maximum jumps by up to 2^8 on every key
+        jobs = ((150, 16, 0, 1.0), (150, 16, 1, 1.0), (151, 8, 0, 1.0), (151, 12, 1, 1.0), (152, 16, 0, 1.0), (153, 16, 0, 4.0))
+        for pos, heads, kv_head, steepness in jobs:
+            queries = rising_queries(rng, heads, steepness)
+            submissions.append(host.post_job(90, pos, heads=heads, kv_head=kv_head, queries=queries))
         await host.doorbell()
         await host.collect(0, len(submissions))
         for submission in submissions:
