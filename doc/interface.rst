@@ -1679,9 +1679,10 @@ the README with the make target that produced them.
        acceptance of the record's last W beat. The time to ``irq_ring`` is reported
        beside it
    * - Acknowledgement within 256 cycles
-     - COMMIT, POOL_RESIZE and window resize. From the later of the B response of
-       the record of the last old-epoch job on any ring and the last R beat of the
-       descriptor burst that carries the command, to acceptance of the
+     - COMMIT, POOL_RESIZE and window resize. From the latest of the B response
+       of the record of the last old-epoch job on any ring, the last R beat of
+       the descriptor burst that carries the command, and the B response of the
+       previous epoch change's acknowledgement record, to acceptance of the
        acknowledgement record's last W beat. The time to that record's B response
        is reported beside it
    * - No dispatch bubble for other sequences
