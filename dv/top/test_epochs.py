@@ -327,7 +327,7 @@ class EpochCheck:
             references_ = submission.job["references"]
             epoch = submission.record.epoch
             for other, reference in references_.items():
-                if other != epoch and abs(other - epoch) == 1:
+                if abs(other - epoch) == 1 and self.scales[other] != self.scales[epoch]:
                     error = unit_error(reference, references_[epoch], submission.job["max_v"])
                     assert float(error.max()) > numerics.Accuracy.WORST_LIMIT, (
                         f"job tag {submission.tag}: epochs {epoch} and {other} predict outputs within "
@@ -343,10 +343,11 @@ class EpochCheck:
 def ack_figure(monitor, commit, jobs):
     """Cycles from the retirement of the last old-epoch job to the acknowledgement.
 
-    The start is the later of the B of the last old-epoch job record (on any
-    ring) and the RLAST of the descriptor burst that carried the COMMIT. The
-    end is the last W beat of the acknowledgement record, and the B of that
-    record is given beside it.
+    The start is the latest of the B of the last old-epoch job record (on any
+    ring), the RLAST of the descriptor burst that carried the COMMIT, and the
+    B of the previous acknowledgement record, which the COMMIT must wait for.
+    The end is the last W beat of the acknowledgement record, and the B of
+    that record is given beside it.
     """
     records = monitor.records()
     ack = records[commit.tag]
@@ -354,7 +355,11 @@ def ack_figure(monitor, commit, jobs):
     old = [records[s.tag] for s in jobs if s.tag in records and records[s.tag]["epoch"] < new_epoch]
     fetched = monitor.descriptor_read(commit.ring, commit.job["index"])["last_r"]
     last_old = max((record["b"] for record in old), default=None)
-    start = fetched if last_old is None else max(fetched, last_old)
+    previous = [
+        record["b"] for record in records.values()
+        if record["opcode"] == engine.OP_COMMIT and record["epoch"] == new_epoch - 1 and record["b"] is not None
+    ]
+    start = max([fetched] + ([last_old] if last_old is not None else []) + previous)
     return {
         "epoch": new_epoch,
         "old_jobs": len(old),
@@ -808,6 +813,65 @@ async def test_flip_race_sweep(dut):
         await finish(env, host, rings=(0, 1))
 
     await env.run(body(), 80_000, "test_flip_race_sweep")
+
+
+@cocotb.test()
+async def test_two_commits_two_rings(dut):
+    """COMMITs on rings 0 and 2 rung together while a slow job holds the first and rings 1 and 3 stream jobs."""
+    env = make_env(dut, 46)
+
+    async def body():
+        await env.reset()
+        host = Host(env, seed=46, ring_log2=RING_LOG2)
+        monitor = SysMonitor(dut)
+        await host.configure([global_layer(SCALES[0])])
+        for ring in (1, 2, 3):
+            await host.setup_ring(ring)
+        await open_sequences(host, [(120, 40, 0), (121, 4, 1), (122, 4, 3)])
+        scales = {1: SCALES[0], 2: SCALES[1], 3: SCALES[2]}
+        checker = EpochCheck(env, host, monitor, scales)
+        await host.write_layer(0, global_layer(SCALES[1]))
+
+        slow = checker.job(120, 40, 8, 0)
+        env.memory.slow_ranges.append((slow.job["out"], slow.job["out"] + slow.job["out_bytes"], SLOW_WRITE // 2))
+        first = checker.commit(0)
+        second = checker.commit(2)
+        plan = round_robin_plan([(121, 1), (122, 3)], 4, 30, 4)
+        streaming = cocotb.start_soon(stream_jobs(host, checker, plan, 150))
+        await host.doorbell(0)
+        await ClockCycles(dut.clk_i, 10)
+        await host.doorbell(2)
+
+        # The second change checks the shadow only after the first is acknowledged, which the slow job delays
+        await change_scale(host, SCALES[2], 2)
+        await streaming
+        await gather(host.collect(0, 2, check=False), host.collect(2, 1, check=False))
+        epochs = sorted(commit.record.epoch for commit in (first, second))
+        assert epochs == [2, 3], f"the two COMMITs carry epochs {epochs}, expected 2 and 3"
+        for commit in (first, second):
+            commit.expected.epoch = commit.record.epoch
+        earlier, later = sorted((first, second), key=lambda commit: commit.record.epoch)
+        env.log.info("COMMIT on ring %d flipped first, ring %d second", earlier.ring, later.ring)
+        epochs = await collect_all(host, checker, {1: 15, 3: 15})
+        assert all(epochs.get(epoch, 0) for epoch in (1, 2, 3)), f"jobs per epoch {epochs}: an epoch ran no job"
+
+        records = monitor.records()
+        assert records[later.tag]["aw"] > records[earlier.tag]["b"], (
+            f"acknowledgement of epoch 3 started at cycle {records[later.tag]['aw']}, before the B of the "
+            f"acknowledgement of epoch 2 at {records[earlier.tag]['b']}"
+        )
+        for commit in (earlier, later):
+            figure = ack_figure(monitor, commit, checker.jobs)
+            log_ack(env, f"second of two COMMITs on ring {commit.ring}" if commit is later else
+                    f"first of two COMMITs on ring {commit.ring}", figure)
+            assert figure["to_last_w"] <= ACK_TARGET, (
+                f"epoch {figure['epoch']}: acknowledgement {figure['to_last_w']} cycles late, target {ACK_TARGET}"
+            )
+        await close_sequences(host, [(120, 0), (121, 1), (122, 3)])
+        monitor.stop()
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 60_000, "test_two_commits_two_rings")
 
 
 @cocotb.test()
