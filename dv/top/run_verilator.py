@@ -47,7 +47,7 @@ def run(build, suite, top, modules, pypath, seed, sources):
     # Keep the compiler's optimization low, because the largest generated
     # functions take it tens of minutes at -Os; VERILATOR_OPT trades build time
     # against run time
-    os.environ["MAKEFLAGS"] = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O0')} OPT_GLOBAL=-O1"
+    os.environ["MAKEFLAGS"] = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O1')} OPT_GLOBAL=-O1"
     print(f"verilator: building {top} for {suite} in {folder}", flush=True)
     runner = get_runner("verilator")
     runner.build(

@@ -137,6 +137,28 @@ module arn_qk_smx_tb
     slot.row_hi = slot_row_hi;
   end
 
+  logic dut_clk;
+  logic dut_rst_n;
+
+`ifdef VERILATOR
+  // A Verilator model starts from random two-state values, so the units' clock
+  // copies can see a false rising edge at time 0 and a reset held low from time 0
+  // gives their flops no edge. Hold the clock low and the reset high until the
+  // first falling edge of clk after time 0, which then asserts the reset with a
+  // real edge and lets the clock through.
+  logic clock_started = 1'b0;
+
+  always @(negedge clk) begin
+    if ($realtime > 0) clock_started <= 1'b1;
+  end
+
+  assign dut_clk   = clk && clock_started;
+  assign dut_rst_n = rst_n || !clock_started;
+`else
+  assign dut_clk   = clk;
+  assign dut_rst_n = rst_n;
+`endif
+
   // Model the K store, data two cycles after the read
   logic [STG_WORD_W-1:0] kst_mem[STG_WORDS];
   logic k_rd_en;
@@ -144,7 +166,7 @@ module arn_qk_smx_tb
   logic [STG_WORD_W-1:0] k_rd_data;
   logic [STG_WORD_W-1:0] k_pipe_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge dut_clk) begin
     if (kst_we) kst_mem[kst_addr] <= kst_data;
     if (k_rd_en) k_pipe_q <= kst_mem[k_rd_addr];
     k_rd_data <= k_pipe_q;
@@ -158,8 +180,8 @@ module arn_qk_smx_tb
   arn_qk #(
       .CFG(CFG_DEFAULT)
   ) u_qk (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .clk_i        (dut_clk),
+      .rst_ni       (dut_rst_n),
       .job_valid_i  (job_valid),
       .job_ready_o  (job_ready),
       .job_i        (job),
@@ -179,8 +201,8 @@ module arn_qk_smx_tb
   arn_smx #(
       .CFG(CFG_DEFAULT)
   ) u_smx (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .clk_i        (dut_clk),
+      .rst_ni       (dut_rst_n),
       .score_valid_i(score_valid),
       .score_ready_o(score_ready),
       .score_i      (score),
@@ -193,8 +215,8 @@ module arn_qk_smx_tb
   );
 
   arn_fp_mul u_mul (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .clk_i      (dut_clk),
+      .rst_ni     (dut_rst_n),
       .in_valid_i (mul_valid),
       .a_i        (mul_a),
       .b_i        (mul_b),
@@ -237,23 +259,23 @@ module arn_qk_smx_tb
 
   // Check that waiting beats hold
   a_score_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       score_valid && !score_ready |=> score_valid && $stable(
       score
   ));
   a_prob_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       prob_valid && !prob_ready |=> prob_valid && $stable(
       prob
   ));
   a_part_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       part_valid && !part_ready |=> part_valid && $stable(
       part
   ));
   a_quiet_in_reset :
-  assert property (@(posedge clk)
-      !rst_n |-> !job_ready && !slot_ready && !sys_ar_valid && !sys_r_ready && !score_valid
+  assert property (@(posedge dut_clk)
+      !dut_rst_n |-> !job_ready && !slot_ready && !sys_ar_valid && !sys_r_ready && !score_valid
       && !prob_valid && !part_valid);
 
 endmodule
