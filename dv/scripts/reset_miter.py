@@ -130,7 +130,7 @@ def main():
     (work / "reset_miter.sby").write_text(
         "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil units.il\n"
         "read_verilog -sv -formal reset_miter.sv\nhierarchy -top reset_miter\nproc\nflatten\nasync2sync\n"
-        "opt_clean\n\n[files]\nunits.il\nreset_miter.sv\n"
+        "setundef -zero\nopt_clean\n\n[files]\nunits.il\nreset_miter.sv\n"
     )
     print(f"reset_miter: proving {top} against its mutant, {len(ports)} ports compared or shared", flush=True)
     proc = subprocess.run(["sby", "-f", "-d", "proof", "reset_miter.sby"], cwd=work, capture_output=True, text=True)

@@ -5,8 +5,9 @@ Usage:
   run_verilator.py run BUILD SUITE TOP MODULES PYPATH SEED -- SOURCES...
   run_verilator.py coverage BUILD SUITE... [--prefix PATH...]
 
-The run command builds the suite in BUILD/SUITE, runs its tests there and
-writes results.xml and exit_code beside them, as the simulator runs do.
+The run command builds the model of the suite's top in BUILD/model_TOP, which
+suites of one top share, runs the tests in BUILD/SUITE and writes results.xml
+and exit_code there, as the simulator runs do.
 COCOTB_TEST_FILTER selects tests. VERILATOR_RESET_FILL picks the initial
 state: 2 random (default), 0 zeros. The coverage command merges the suites'
 coverage.dat and prints line and branch coverage of the files under each prefix.
@@ -41,6 +42,8 @@ BUILD_ARGS = [
 def run(build, suite, top, modules, pypath, seed, sources):
     folder = (Path(build) / suite).resolve()
     folder.mkdir(parents=True, exist_ok=True)
+    # Suites of one top share its model, so that it is compiled once
+    model = folder.parent / f"model_{top}"
     for name in ("results.xml", "exit_code", "coverage.dat"):
         (folder / name).unlink(missing_ok=True)
 
@@ -48,12 +51,12 @@ def run(build, suite, top, modules, pypath, seed, sources):
     # functions take it tens of minutes at -Os; VERILATOR_OPT trades build time
     # against run time
     os.environ["MAKEFLAGS"] = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O1')} OPT_GLOBAL=-O1"
-    print(f"verilator: building {top} for {suite} in {folder}", flush=True)
+    print(f"verilator: building {top} for {suite} in {model}", flush=True)
     runner = get_runner("verilator")
     runner.build(
         sources=[],
         hdl_toplevel=top,
-        build_dir=folder,
+        build_dir=model,
         build_args=BUILD_ARGS + sources,
         timescale=("1ns", "1ps"),
     )
@@ -67,7 +70,7 @@ def run(build, suite, top, modules, pypath, seed, sources):
             test_module=modules.split(","),
             hdl_toplevel=top,
             hdl_toplevel_lang="verilog",
-            build_dir=folder,
+            build_dir=model,
             test_dir=folder,
             results_xml=str(folder / "results.xml"),
             test_filter=os.environ.get("COCOTB_TEST_FILTER") or None,
