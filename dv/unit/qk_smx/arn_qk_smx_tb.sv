@@ -140,6 +140,28 @@ module arn_qk_smx_tb
     slot.row_hi = slot_row_hi;
   end
 
+  logic dut_clk;
+  logic dut_rst_n;
+
+`ifdef VERILATOR
+  // A Verilator model starts from random two-state values, so the units' clock
+  // copies can see a false rising edge at time 0 and a reset held low from time 0
+  // gives their flops no edge. Hold the clock low and the reset high until the
+  // first falling edge of clk after time 0, which then asserts the reset with a
+  // real edge and lets the clock through.
+  logic clock_started = 1'b0;
+
+  always @(negedge clk) begin
+    if ($realtime > 0) clock_started <= 1'b1;
+  end
+
+  assign dut_clk   = clk && clock_started;
+  assign dut_rst_n = rst_n || !clock_started;
+`else
+  assign dut_clk   = clk;
+  assign dut_rst_n = rst_n;
+`endif
+
   // The staging store of the fetch unit, filled through its landing queue. The testbench can
   // hold key reads beyond the store's own hold.
   logic k_rd_en;
@@ -153,8 +175,8 @@ module arn_qk_smx_tb
       .REF_W      (STG_W),
       .QUEUE_DEPTH(8)
   ) u_kst (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .clk_i         (dut_clk),
+      .rst_ni        (dut_rst_n),
       .wr_valid_i    (kst_we),
       .wr_addr_i     (kst_addr),
       .wr_data_i     (kst_data),
@@ -178,8 +200,8 @@ module arn_qk_smx_tb
   arn_qk #(
       .CFG(CFG_DEFAULT)
   ) u_qk (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .clk_i        (dut_clk),
+      .rst_ni       (dut_rst_n),
       .job_valid_i  (job_valid),
       .job_ready_o  (job_ready),
       .job_i        (job),
@@ -200,8 +222,8 @@ module arn_qk_smx_tb
   arn_smx #(
       .CFG(CFG_DEFAULT)
   ) u_smx (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .clk_i        (dut_clk),
+      .rst_ni       (dut_rst_n),
       .score_valid_i(score_valid),
       .score_ready_o(score_ready),
       .score_i      (score),
@@ -214,8 +236,8 @@ module arn_qk_smx_tb
   );
 
   arn_fp_mul u_mul (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .clk_i      (dut_clk),
+      .rst_ni     (dut_rst_n),
       .in_valid_i (mul_valid),
       .a_i        (mul_a),
       .b_i        (mul_b),
@@ -258,25 +280,25 @@ module arn_qk_smx_tb
 
   // Check that waiting beats hold, and that no key is read while the store holds reads
   a_hold_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) k_hold |-> !k_rd_en);
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n) k_hold |-> !k_rd_en);
   a_score_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       score_valid && !score_ready |=> score_valid && $stable(
       score
   ));
   a_prob_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       prob_valid && !prob_ready |=> prob_valid && $stable(
       prob
   ));
   a_part_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       part_valid && !part_ready |=> part_valid && $stable(
       part
   ));
   a_quiet_in_reset :
-  assert property (@(posedge clk)
-      !rst_n |-> !job_ready && !slot_ready && !sys_ar_valid && !sys_r_ready && !score_valid
+  assert property (@(posedge dut_clk)
+      !dut_rst_n |-> !job_ready && !slot_ready && !sys_ar_valid && !sys_r_ready && !score_valid
       && !prob_valid && !part_valid);
 
 endmodule
