@@ -829,9 +829,17 @@ Completion record
 For a job that completes with ``ST_OK``, ``pages_read`` is the number of pages the
 job attends times its passes, ``pages_new`` is 1 when it mapped a new tail or sink
 page, or a copy-on-write page, and ``pages_freed`` counts a ring page released by
-the slide and a shared page released by a copy. A job that completes with an error
-maps and releases nothing, and its ``pages_read`` is any value from 0 to the full
-count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
+the slide and a shared page released by a copy. A job that fails in its
+block-table stage (``ST_BT_INVALID``, ``ST_SEQ_STATE``, or a read error on a
+block-table entry) maps and releases nothing, and its admission pages return to
+the pool. A job that fails later, on a read of its queries, new K or V or pages,
+or on a write of its append, its new block-table entry or its output, has already
+mapped and released its pages, so its ``pages_new`` and ``pages_freed`` count as
+for ``ST_OK``. Its sequence is faulted, and the CLOSE or ABORT of the sequence
+removes the new page with the others. A block-table entry whose write failed is
+the exception: the engine removes the reference of the page it named when the
+write fails, so the CLOSE does not count it. The ``pages_read`` of a job that
+completes with an error is any value from 0 to the full count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
 added, and CLOSE and ABORT report in ``pages_freed`` the references they removed.
 Every other record carries 0 in the three counts.
 
