@@ -76,6 +76,9 @@ module arn_bt #(
     logic                 sink;
     logic [6:0]           sinks;
     logic [15:0]          window;
+    logic                 cow;
+    logic                 spare_valid;
+    logic [PAGE_ID_W-1:0] spare;
   } bt_job_t;
 
   typedef enum logic [3:0] {
@@ -207,6 +210,8 @@ module arn_bt #(
   assign req_job.sink = (req.job.pos < POS_W'(req.job.snap.sinks));
   assign req_job.sinks = req.job.snap.sinks;
   assign req_job.window = req.job.snap.window;
+  assign req_job.spare_valid = req.job.adm.spare_valid;
+  assign req_job.spare = req.job.adm.spare;
 
   // A local token opens a page at a page start, and its first window token at S opens a ring page
   always_comb begin
@@ -220,6 +225,9 @@ module arn_bt #(
       req_job.tail = req_job.sink ? req.job.adm.sink : '0;
     end
   end
+
+  // A token of a shared sequence that goes into a partly filled page may have to copy it first
+  assign req_job.cow = req.job.shared && !req_job.append;
 
   // Local entry sequence
   logic local_start;
@@ -295,10 +303,10 @@ module arn_bt #(
         job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
       end
       job_acc_user = {pass_q, 12'b0, job_acc_lpage};
-    end else if ((issue_q == I_WRITE) && cur_q.local_job) begin
+    end else if ((issue_q == I_WRITE) && (cur_q.local_job || cur_q.cow)) begin
       job_acc_valid = 1'b1;
       job_acc_write = 1'b1;
-      job_acc_lpage = local_tail_entry;
+      job_acc_lpage = cur_q.local_job ? local_tail_entry : cur_q.last;
       job_acc_data  = dec_entry_q;
     end else if (issue_q == I_WRITE) begin
       job_acc_valid = 1'b1;
@@ -362,7 +370,7 @@ module arn_bt #(
             step_q <= step_q + LPAGE_W'(1);
             if (pass_done) begin
               step_q <= '0;
-              if (!pass_q && cur_q.append) begin
+              if (!pass_q && (cur_q.append || cur_q.cow)) begin
                 issue_q <= I_WAIT_DEC;
               end else if (!pass_q && cur_q.two_pass) begin
                 pass_q <= 1'b1;
@@ -475,6 +483,9 @@ module arn_bt #(
       .job_tail_i       (job.tail),
       .job_local_i      (job.local_job),
       .job_sink_i       (job.sink),
+      .job_cow_i        (job.cow),
+      .job_spare_valid_i(job.spare_valid),
+      .job_spare_i      (job.spare),
       .res_valid_i      (res_valid && !walk_busy),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
@@ -557,7 +568,7 @@ module arn_bt #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .drop_i        (gen_bump),
-      .drop_seq_i    (req.job.seq),
+      .drop_seq_i    ((req.op == BT_FORK) ? req.seq2 : req.job.seq),
       .acc_valid_i   (acc_valid),
       .acc_ready_o   (acc_ready),
       .acc_write_i   (acc_write),
@@ -635,9 +646,10 @@ module arn_bt #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.seq2, req.base2, req.job, job.seq,
+  assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
                     job.layer, job.kv_head, job.pos[POS_W-1:ROW_W], job.sinks, job.window,
-                    cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, local_new_page,
+                    cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, cur_q.spare_valid,
+                    cur_q.spare, local_new_page,
                     local_tail_sink, local_tail_lpage};
 
 `ifndef SYNTHESIS

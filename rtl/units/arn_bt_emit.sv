@@ -18,6 +18,9 @@ module arn_bt_emit #(
     input  logic                [arn_pkg::PAGE_ID_W-1:0] job_tail_i,
     input  logic                                         job_local_i,
     input  logic                                         job_sink_i,
+    input  logic                                         job_cow_i,
+    input  logic                                         job_spare_valid_i,
+    input  logic                [arn_pkg::PAGE_ID_W-1:0] job_spare_i,
     // Lookup results in order
     input  logic                                         res_valid_i,
     output logic                                         res_ready_o,
@@ -70,7 +73,7 @@ module arn_bt_emit #(
   localparam int unsigned U_TAIL = LPAGE_W + 2 * ROW_W;
   localparam int unsigned U_LAST = U_TAIL + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     B_IDLE,
     B_RES,
     B_REG,
@@ -83,7 +86,13 @@ module arn_bt_emit #(
     B_OLD_RSP,
     B_NEW,
     B_NEW_RSP,
-    B_POST
+    B_POST,
+    B_CREG,
+    B_REL,
+    B_REL_RSP,
+    B_SPARE,
+    B_SPARE_RSP,
+    B_PUSH
   } emit_state_e;
 
   emit_state_e emit_q;
@@ -100,6 +109,11 @@ module arn_bt_emit #(
   logic [PAGE_ID_W-1:0] old_page_q;
   logic released_q;
   logic mapped_q;
+  logic copy_q;
+  logic spare_used_q;
+  logic [PAGE_ID_W-1:0] src_page_q;
+  logic ring_cow;
+  emit_state_e settle_next;
   logic [1:0] writes_q;
   logic [31:0] read_count_q;
   logic ref_in_ready;
@@ -155,6 +169,10 @@ module arn_bt_emit #(
 
   assign job_res_fire = res_valid_i && res_ready_o;
 
+  // A shared job copies a ring page into a page of the reservation, any other page into its spare
+  assign ring_cow = job_local_i && !job_sink_i;
+  assign settle_next = (job_spare_valid_i && !spare_used_q) ? B_SPARE : B_APP;
+
   // A page before the tail goes to hz straight from the result
   logic direct_page;
   logic direct;
@@ -181,6 +199,9 @@ module arn_bt_emit #(
       old_page_q <= '0;
       released_q <= 1'b0;
       mapped_q <= 1'b0;
+      copy_q <= 1'b0;
+      spare_used_q <= 1'b0;
+      src_page_q <= '0;
       writes_q <= '0;
       read_count_q <= '0;
     end else begin
@@ -194,6 +215,8 @@ module arn_bt_emit #(
             old_valid_q <= 1'b0;
             released_q <= 1'b0;
             mapped_q <= 1'b0;
+            copy_q <= 1'b0;
+            spare_used_q <= 1'b0;
             writes_q <= '0;
             read_count_q <= '0;
             emit_q <= B_RES;
@@ -248,10 +271,17 @@ module arn_bt_emit #(
             if (status_q != ST_OK) emit_q <= B_POST;
             else if (old_valid_q) emit_q <= B_OLD;
             else emit_q <= job_sink_i ? B_POST : B_NEW;
+          end else if (job_cow_i && (status_q == ST_OK) && (ring_cow || job_spare_valid_i)) begin
+            page_q <= tail_page_q;
+            src_page_q <= tail_page_q;
+            emit_q <= B_CREG;
+          end else if (job_cow_i) begin
+            if (status_q == ST_OK) status_q <= ST_RETRY;
+            emit_q <= B_POST;
           end else if (job_append_i && (status_q != ST_OK) && job_tail_valid_i) begin
             emit_q <= B_DECREF;
           end else begin
-            emit_q <= B_APP;
+            emit_q <= settle_next;
           end
           if (!job_local_i && job_append_i && (status_q == ST_OK)) begin
             mapped_q <= 1'b1;
@@ -283,12 +313,44 @@ module arn_bt_emit #(
           end
         end
 
+        // Register the copy source before its count is touched, so no free can reuse it under the copy
+        B_CREG: begin
+          if (hz_fire) emit_q <= B_REL;
+        end
+
+        B_REL: begin
+          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_REL_RSP;
+        end
+
+        B_REL_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            if (alloc_rsp_i.released) begin
+              released_q <= 1'b1;
+              copy_q <= 1'b1;
+              if (ring_cow) begin
+                emit_q <= B_NEW;
+              end else begin
+                tail_page_q <= job_spare_i;
+                spare_used_q <= 1'b1;
+                emit_q <= B_POST;
+              end
+            end else begin
+              emit_q <= B_POST;
+            end
+          end
+        end
+
         // Hand the entry write to the lookup side, and return an unused sink page
         B_POST: begin
-          mapped_q <= (status_q == ST_OK);
-          writes_q <= (status_q == ST_OK) ? (job_sink_i ? 2'd1 : 2'd2) : 2'(released_q);
-          if ((status_q != ST_OK) && job_sink_i && job_tail_valid_i) emit_q <= B_DECREF;
-          else emit_q <= B_APP;
+          if (job_append_i) begin
+            mapped_q <= (status_q == ST_OK);
+            writes_q <= (status_q == ST_OK) ? (job_sink_i ? 2'd1 : 2'd2) : 2'(released_q);
+          end else begin
+            mapped_q <= copy_q && (status_q == ST_OK);
+            writes_q <= 2'(copy_q);
+          end
+          if ((status_q != ST_OK) && job_append_i && job_sink_i && job_tail_valid_i) emit_q <= B_DECREF;
+          else emit_q <= settle_next;
         end
 
         B_DECREF: begin
@@ -296,7 +358,24 @@ module arn_bt_emit #(
         end
 
         B_DECREF_RSP: begin
-          if (alloc_rsp_valid_i) emit_q <= B_APP;
+          if (alloc_rsp_valid_i) emit_q <= settle_next;
+        end
+
+        // Return a spare that no copy took
+        B_SPARE: begin
+          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_SPARE_RSP;
+        end
+
+        B_SPARE_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            spare_used_q <= 1'b1;
+            emit_q <= B_APP;
+          end
+        end
+
+        // The copy source's registration covers the read of a page appended in place
+        B_PUSH: begin
+          if (ref_in_ready) emit_q <= B_END;
         end
 
         // The tail page goes out only after app holds the gate entry
@@ -308,7 +387,7 @@ module arn_bt_emit #(
               row_hi_q <= job_row_i;
               row_lo_q <= tail_row_lo_q;
               after_q  <= B_END;
-              emit_q   <= B_REG;
+              emit_q   <= (job_cow_i && !copy_q) ? B_PUSH : B_REG;
             end else begin
               emit_q <= B_END;
             end
@@ -329,26 +408,26 @@ module arn_bt_emit #(
     end
   end
 
-  assign dec_post_o = job_local_i ? (emit_q == B_POST) : ((emit_q == B_FIN) && job_append_i);
-  assign dec_write_o = (status_q == ST_OK) || released_q;
-  assign dec_header_o = (status_q == ST_OK) && job_local_i && !job_sink_i;
+  assign dec_post_o = (emit_q == B_POST) || ((emit_q == B_FIN) && job_append_i && !job_local_i);
+  assign dec_write_o = job_append_i ? ((status_q == ST_OK) || released_q) : copy_q;
+  assign dec_header_o = (status_q == ST_OK) && job_append_i && job_local_i && !job_sink_i;
   assign job_pop_o = end_go && !(!epass_q && job_two_pass_i);
 
   // The entry maps the new page, or is cleared when its old page went and no new one came
   always_comb begin
     dec_entry_o = '0;
-    if (status_q == ST_OK) begin
+    if ((status_q == ST_OK) && (job_append_i || copy_q)) begin
       dec_entry_o.valid = 1'b1;
       dec_entry_o.lpage_lo = job_last_i[13:0];
-      dec_entry_o.page = job_sink_i ? job_tail_i : tail_page_q;
+      dec_entry_o.page = (job_append_i && job_local_i && job_sink_i) ? job_tail_i : tail_page_q;
     end
   end
 
   // Emission outputs
-  assign hz_reg_valid_o = ((emit_q == B_REG) || direct) && ref_in_ready;
+  assign hz_reg_valid_o = (emit_q == B_CREG) || (((emit_q == B_REG) || direct) && ref_in_ready);
   assign hz_reg_o.page = direct ? res_entry_i.page : page_q;
   assign end_go = (emit_q == B_END) && ref_in_ready && (sts_in_ready || (!epass_q && job_two_pass_i));
-  assign ref_push = hz_fire || end_go;
+  assign ref_push = (hz_fire && (emit_q != B_CREG)) || end_go || ((emit_q == B_PUSH) && ref_in_ready);
 
   always_comb begin
     ref_in = '0;
@@ -393,6 +472,9 @@ module arn_bt_emit #(
     app_req_o.row = job_row_i;
     app_req_o.fmt = job_fmt_i;
     app_req_o.drop = (status_q != ST_OK);
+    app_req_o.copy = copy_q && (status_q == ST_OK);
+    app_req_o.copy_src = src_page_q;
+    app_req_o.copy_rows = job_row_i;
   end
 
   // Allocator requests
@@ -403,6 +485,11 @@ module arn_bt_emit #(
     alloc_req_o.page = job_tail_i;
     if (emit_q == B_OLD) begin
       alloc_req_o.page = old_page_q;
+    end else if (emit_q == B_REL) begin
+      alloc_req_o.op = AL_RELEASE_SHARED;
+      alloc_req_o.page = src_page_q;
+    end else if (emit_q == B_SPARE) begin
+      alloc_req_o.page = job_spare_i;
     end else if (emit_q == B_NEW) begin
       alloc_req_o.op = AL_ALLOC;
       alloc_req_o.pool = POOL_LOCAL;
@@ -411,9 +498,10 @@ module arn_bt_emit #(
     end
   end
 
-  assign alloc_req_valid_o = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW);
+  assign alloc_req_valid_o = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) ||
+      (emit_q == B_REL) || (emit_q == B_SPARE);
   assign alloc_rsp_ready_o = (emit_q == B_DECREF_RSP) || (emit_q == B_OLD_RSP) ||
-      (emit_q == B_NEW_RSP);
+      (emit_q == B_NEW_RSP) || (emit_q == B_REL_RSP) || (emit_q == B_SPARE_RSP);
 
   // Job outcomes wait for the responses of their entry writes
   bt_sts_t sts_in;
@@ -493,7 +581,7 @@ module arn_bt_emit #(
 
   // Keep the pass bit for the order check
   logic unused;
-  assign unused = ^{res_user_i[USER_W-1], alloc_rsp_i.released, alloc_rsp_i.pages[2:1]};
+  assign unused = ^{res_user_i[USER_W-1], alloc_rsp_i.pages[2:1]};
 
 `ifndef SYNTHESIS
   a_hz_hold :
@@ -525,9 +613,18 @@ module arn_bt_emit #(
   a_ring_page_local :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (emit_q == B_NEW_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);
-  a_local_decision :
+  a_post_needed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (emit_q == B_POST) |-> job_local_i && job_append_i);
+      (emit_q == B_POST) |-> (job_local_i && job_append_i) || job_cow_i);
+  a_cow_partial_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i && job_cow_i |-> !job_append_i);
+  a_copy_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      app_valid_o && app_req_o.copy |-> (app_req_o.copy_rows != '0) && !app_req_o.drop &&
+      (app_req_o.copy_src != app_req_o.page));
+  a_spare_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_q == B_SPARE) |-> job_spare_valid_i && !spare_used_q);
   a_append_tail_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_res_fire && job_append_i && !epass_q && (status_q == ST_OK) && !res_tail |->

@@ -89,6 +89,9 @@ module arn_bt_walk #(
   // Command registers
   bt_req_t req_q;
   logic release_q;
+  logic fork_q;
+  logic [ADDR_W-1:0] child_table_q;
+  bt_entry_t copy_q;
   logic undo_q;
   logic [STATUS_W-1:0] status_q;
   logic [CNT_W-1:0] map_pages_q;
@@ -203,7 +206,7 @@ module arn_bt_walk #(
   logic [CNT_W-1:0] table_limit;
 
   assign last_table = undo_q && (layer_q == fail_layer_q) && (head_q == fail_head_q);
-  assign table_limit = !release_q ? map_pages_q :
+  assign table_limit = fork_q ? table_entries_q : !release_q ? map_pages_q :
       (last_table ? fail_page_q : (undo_q ? map_pages_q : table_entries_q));
 
   // Handshakes
@@ -271,15 +274,17 @@ module arn_bt_walk #(
       acc_valid_o = 1'b1;
       acc_write_o = 1'b1;
       acc_lpage_o = LPAGE_W'(proc_q - CNT_W'(1));
+      if (fork_q) acc_data_o = copy_q;
     end else if (scan_issue) begin
       acc_valid_o = 1'b1;
     end
   end
 
-  assign acc_seq_o = req_q.job.seq;
+  // A fork reads the parent's table and writes the child's
+  assign acc_seq_o = (fork_q && acc_write_o) ? req_q.seq2 : req_q.job.seq;
   assign acc_layer_o = LAYER_W'(layer_q);
   assign acc_kv_head_o = KVH_W'(head_q);
-  assign acc_table_o = table_q;
+  assign acc_table_o = (fork_q && acc_write_o) ? child_table_q : table_q;
   assign acc_user_o = USER_W'(acc_lpage_o);
   assign res_ready_o = (state_q == W_SCAN) && (scan_q == P_RES);
 
@@ -297,7 +302,7 @@ module arn_bt_walk #(
       alloc_req_o.from_hold = !(local_q && ring_segment_q);
     end else if ((state_q == W_SCAN) && (scan_q == P_DECREF)) begin
       alloc_req_valid_o = (dec_out_q != '1);
-      alloc_req_o.op = AL_DECREF;
+      alloc_req_o.op = fork_q ? AL_INCREF : AL_DECREF;
       alloc_req_o.page = chunk_q[0];
     end
   end
@@ -311,6 +316,9 @@ module arn_bt_walk #(
       scan_q <= P_RES;
       req_q <= '0;
       release_q <= 1'b0;
+      fork_q <= 1'b0;
+      child_table_q <= '0;
+      copy_q <= '0;
       undo_q <= 1'b0;
       status_q <= ST_OK;
       map_pages_q <= '0;
@@ -350,7 +358,7 @@ module arn_bt_walk #(
     end else begin
       // Outstanding reads and releases
       out_q <= out_q + OUT_W'(scan_issue && acc_fire) - OUT_W'(res_fire);
-      dec_out_q <= dec_out_q + DEC_W'(alloc_req_fire && (alloc_req_o.op == AL_DECREF)) -
+      dec_out_q <= dec_out_q + DEC_W'(alloc_req_fire && (alloc_req_o.op != AL_ALLOC)) -
           DEC_W'(alloc_rsp_fire && (state_q != W_ALLOC_RSP));
 
       unique case (state_q)
@@ -367,7 +375,8 @@ module arn_bt_walk #(
             table_entries_q <= table_entries;
             map_pages_q <= arg_pages;
             release_q <= (start_req_i.op == BT_CLOSE);
-            if (start_req_i.op == BT_CLOSE) begin
+            fork_q <= (start_req_i.op == BT_FORK);
+            if ((start_req_i.op == BT_CLOSE) || (start_req_i.op == BT_FORK)) begin
               state_q <= W_LAYER;
             end else if (start_req_i.op == BT_OPEN) begin
               // cmd has refused an n that a global table cannot hold, before it reserved
@@ -411,6 +420,8 @@ module arn_bt_walk #(
         W_TABLE: begin
           table_q <= req_q.job.bt_base +
               (ADDR_W'({layer_q[LAYER_W-1:0], head_q[KVH_W-1:0]}) << glb_cfg_i.bt_table_log2);
+          child_table_q <= req_q.base2 +
+              (ADDR_W'({layer_q[LAYER_W-1:0], head_q[KVH_W-1:0]}) << glb_cfg_i.bt_table_log2);
           limit_q <= table_limit;
           issue_q <= '0;
           proc_q <= '0;
@@ -419,8 +430,8 @@ module arn_bt_walk #(
           if (local_q) begin
             limit_q <= (CNT_W'(RING_ENTRY) + CNT_W'(ring_len_q) > table_entries_q) ? table_entries_q :
                 CNT_W'(RING_ENTRY) + CNT_W'(ring_len_q);
-            state_q <= release_q ? W_SCAN : W_LOCAL;
-          end else if (release_q) begin
+            state_q <= (release_q || fork_q) ? W_SCAN : W_LOCAL;
+          end else if (release_q || fork_q) begin
             state_q <= W_SCAN;
           end else begin
             state_q <= (map_pages_q == '0) ? W_NEXT : W_ALLOC;
@@ -542,10 +553,12 @@ module arn_bt_walk #(
                   if (res_entry_i.valid) begin
                     if (header_limit > limit_q) limit_q <= header_limit;
                     clear_header_q <= 1'b1;
+                    copy_q <= res_entry_i;
                     scan_q <= P_CLEAR;
                   end
                 end else if (res_entry_i.valid) begin
                   chunk_q[0] <= res_entry_i.page;
+                  copy_q <= res_entry_i;
                   scan_q <= P_DECREF;
                 end else if (!local_q) begin
                   stop_q <= 1'b1;
@@ -598,7 +611,7 @@ module arn_bt_walk #(
     done_info_o.seq = req_q.job.seq;
     done_info_o.opcode = (req_q.op == BT_OPEN) ? OP_OPEN : ((req_q.op == BT_CLOSE) ? OP_CLOSE : OP_FORK);
     done_info_o.status = ((status_q == ST_OK) && cache_wr_err_i) ? ST_WRITE_ERR : status_q;
-    if (req_q.op == BT_CLOSE) begin
+    if ((req_q.op == BT_CLOSE) || (req_q.op == BT_FORK)) begin
       done_info_o.pages = freed_q;
     end else if (status_q == ST_OK) begin
       done_info_o.pages = mapped_q;
@@ -607,10 +620,10 @@ module arn_bt_walk #(
 
   assign done_o = finish;
   assign busy_o = (state_q != W_IDLE);
-  // Retire the cached lines of the sequence at open and close, so a table rewritten by the host while
-  // the sequence was closed is read afresh
+  // Drop the cached lines of the sequence that opens, closes or is forked into, so a table rewritten by
+  // the host while the sequence was closed is read afresh
   assign gen_bump_o = start_i && (state_q == W_IDLE) &&
-      ((start_req_i.op == BT_OPEN) || (start_req_i.op == BT_CLOSE));
+      ((start_req_i.op == BT_OPEN) || (start_req_i.op == BT_CLOSE) || (start_req_i.op == BT_FORK));
   assign cache_wr_err_clear_o = start_i && (state_q == W_IDLE);
 
   // Unused fields
@@ -663,6 +676,12 @@ module arn_bt_walk #(
   a_global_table_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == W_ALLOC) && !local_q |-> map_pages_q <= table_entries_q);
+  a_fork_reference :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fork_q && (state_q == W_SCAN) && (dec_out_q != '0) && alloc_rsp_fire |-> alloc_rsp_i.ok);
+  a_fork_scan_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fork_q |-> !release_q && (state_q != W_ALLOC) && (state_q != W_MAP) && (state_q != W_HEADER));
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
