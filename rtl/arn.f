@@ -9,6 +9,7 @@ common/arn_sys_mux.sv
 units/arn_csr_epoch.sv
 units/arn_csr.sv
 units/arn_cmd_wrr.sv
+units/arn_cmd_heads.sv
 units/arn_cmd_fetch.sv
 units/arn_cmd_ctx.sv
 units/arn_cmd_ring.sv

@@ -3,7 +3,8 @@
 module arn_cmd_fetch #(
     parameter type sys_rd_req_t = arn_pkg::sys_rd_req_t,
     parameter type sys_rd_rsp_t = arn_pkg::sys_rd_rsp_t,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned BURSTS = 32
 ) (
     input  logic                                                                  clk_i,
     input  logic                                                                  rst_ni,
@@ -30,22 +31,29 @@ module arn_cmd_fetch #(
 
   localparam int unsigned RINGS = 4;
   localparam int unsigned BEATS = 4;
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned OCC_W = $clog2(DEPTH + 2);
+  localparam int unsigned HOLD_W = OCC_W + 1;
+  localparam int unsigned CAPACITY = DEPTH + 1;
+  localparam int unsigned MAX_BURST = 4;
   localparam int unsigned SIZE_W = 13;
+  localparam int unsigned GEN_W = 2;
 
+  // A ring reset steps the ring's generation, and bursts of an older one land unused
   typedef struct packed {
     logic [RING_W-1:0] ring;
+    logic [GEN_W-1:0] gen;
     logic [RING_IDX_W-1:0] start;
     logic [2:0] count;
   } burst_t;
 
   // Per ring room, pending work and distance to the ring end
   logic [RINGS-1:0][RING_IDX_W-1:0] fetch_ptr_q;
-  logic [RINGS-1:0] busy_q;
-  logic [RINGS-1:0] stale_q;
-  logic [RINGS-1:0][CNT_W-1:0] fifo_count;
-  logic [RINGS-1:0] fifo_in_ready;
+  logic [RINGS-1:0][GEN_W-1:0] gen_q;
+  logic [RINGS-1:0] dead_q;
+  logic [RINGS-1:0][HOLD_W-1:0] asked_q;
+  logic [RINGS-1:0][OCC_W-1:0] occupied;
   logic [RINGS-1:0] fifo_push;
+  logic stale;
   logic [RINGS-1:0][2:0] burst_count;
   logic [RINGS-1:0][2:0] burst_count_q;
   logic [RINGS-1:0][ADDR_W-1:0] burst_addr_q;
@@ -55,7 +63,10 @@ module arn_cmd_fetch #(
   logic [RING_W-1:0] pick;
   logic ar_load;
 
-  // Size and place each ring's next burst a cycle ahead, then gate it by busy, halt and reset
+  // Size and place each ring's next burst a cycle ahead, then gate it by halt and reset. Room
+  // counts every descriptor asked for and not yet taken, so several bursts of a ring can be in
+  // flight at once. A ring holds at most one round of its turns (four descriptors per unit of
+  // WEIGHT), so the descriptors read follow the weights also while dispatch is the bottleneck.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
@@ -68,17 +79,28 @@ module arn_cmd_fetch #(
         logic [SIZE_W-1:0] slot;
         logic [SIZE_W-1:0] to_end;
         logic [2:0] count;
+        logic [HOLD_W-1:0] room;
+        logic [HOLD_W-1:0] limit;
+        logic [6:0] to_page;
+        logic [ADDR_W-1:0] addr;
 
         unfetched = ring_cfg_i[r].sq_tail - fetch_ptr_q[r];
         size = SIZE_W'(1) << ring_cfg_i[r].size_log2;
         slot = SIZE_W'(fetch_ptr_q[r]) & (size - 1'b1);
         to_end = size - slot;
-        // A push in this cycle is not in the count yet, and a burst sized without it overfills
-        count = 3'(DEPTH) - 3'(fifo_count[r]) - 3'(fifo_push[r]);
+        limit = HOLD_W'(MAX_BURST) * ((ring_cfg_i[r].weight == 4'd0) ? HOLD_W'(1) :
+                                                                        HOLD_W'(ring_cfg_i[r].weight));
+        if (limit > HOLD_W'(CAPACITY)) limit = HOLD_W'(CAPACITY);
+        room = (asked_q[r] < limit) ? limit - asked_q[r] : '0;
+        count = (room > HOLD_W'(MAX_BURST)) ? 3'(MAX_BURST) : 3'(room);
         if (unfetched < RING_IDX_W'(count)) count = 3'(unfetched);
         if (to_end < SIZE_W'(count)) count = 3'(to_end);
+        // Stop at a 4 KB boundary
+        addr = ring_cfg_i[r].sq_base + (ADDR_W'(slot) << 6);
+        to_page = 7'd64 - 7'(addr[11:6]);
+        if (to_page < 7'(count)) count = 3'(to_page);
         burst_count_q[r] <= count;
-        burst_addr_q[r] <= ring_cfg_i[r].sq_base + (ADDR_W'(slot) << 6);
+        burst_addr_q[r] <= addr;
         want_q[r] <= enable_i && ring_cfg_i[r].enable && (count != 3'd0) &&
             !ring_cfg_i[r].reset_req && !(ar_load && (pick == RING_W'(r)));
       end
@@ -88,7 +110,7 @@ module arn_cmd_fetch #(
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       burst_count[r] = burst_count_q[r];
-      want[r] = want_q[r] && !busy_q[r] && !halted_i[r] && !ring_cfg_i[r].reset_req;
+      want[r] = want_q[r] && !dead_q[r] && !halted_i[r] && !ring_cfg_i[r].reset_req;
     end
   end
 
@@ -118,7 +140,7 @@ module arn_cmd_fetch #(
       .grant_o      (pick)
   );
 
-  // Issue one burst at a time per ring, so the order FIFO needs one entry per ring
+  // Keep the bursts in flight in issue order
   assign ar_load = pick_valid && !ar_valid_q && out_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,12 +157,13 @@ module arn_cmd_fetch #(
   end
 
   assign in_burst.ring  = pick;
+  assign in_burst.gen   = gen_q[pick];
   assign in_burst.start = fetch_ptr_q[pick];
   assign in_burst.count = burst_count[pick];
 
   arn_fifo #(
       .T    (burst_t),
-      .DEPTH(RINGS)
+      .DEPTH(BURSTS)
   ) u_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -209,7 +232,7 @@ module arn_cmd_fetch #(
       err_ring_q  <= '0;
       err_index_q <= '0;
     end else begin
-      err_valid_q <= desc_done && desc_bad && !burst_err_q && !stale_q[out_burst.ring];
+      err_valid_q <= desc_done && desc_bad && !burst_err_q && !stale && !dead_q[out_burst.ring];
       if (desc_done && desc_bad && !burst_err_q) begin
         err_ring_q  <= out_burst.ring;
         err_index_q <= out_burst.start + RING_IDX_W'(desc_q);
@@ -222,26 +245,32 @@ module arn_cmd_fetch #(
   assign err_index_o = err_index_q;
 
   // Ring buffers
-  for (genvar r = 0; r < RINGS; r++) begin : g_ring
-    assign fifo_push[r] = desc_done && !desc_bad && !burst_err_q && !stale_q[r] &&
-        (out_burst.ring == RING_W'(r));
+  // After a failed descriptor nothing more of its ring is taken, so SQ_HEAD stops at it.
+  logic [RINGS-1:0] flush;
 
-    arn_fifo #(
-        .T    (desc_t),
-        .DEPTH(DEPTH)
-    ) u_desc (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (ring_cfg_i[r].reset_req),
-        .in_valid_i (fifo_push[r]),
-        .in_ready_o (fifo_in_ready[r]),
-        .in_data_i  (desc_full),
-        .out_valid_o(head_valid_o[r]),
-        .out_ready_i(head_pop_i[r]),
-        .out_data_o (head_o[r]),
-        .count_o    (fifo_count[r])
-    );
+  assign stale = (out_burst.gen != gen_q[out_burst.ring]);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    assign fifo_push[r] = desc_done && !desc_bad && !burst_err_q && !stale && !dead_q[r] &&
+        (out_burst.ring == RING_W'(r));
+    assign flush[r] = ring_cfg_i[r].reset_req;
   end
+
+  arn_cmd_heads #(
+      .RINGS(RINGS),
+      .DEPTH(DEPTH)
+  ) u_heads (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .push_i      (fifo_push != '0),
+      .push_ring_i (out_burst.ring),
+      .push_data_i (desc_full),
+      .head_valid_o(head_valid_o),
+      .head_o      (head_o),
+      .head_pop_i  (head_pop_i),
+      .occupied_o  (occupied)
+  );
 
   // Count descriptors that landed whole, leaving out a failed one
   logic [RINGS-1:0][RING_IDX_W-1:0] read_index_q;
@@ -259,25 +288,45 @@ module arn_cmd_fetch #(
 
   assign read_index_o = read_index_q;
 
-  // Fetch pointers, and bursts that a ring reset overtook
+  // Fetch pointers, descriptors asked for, and the generation that a ring reset steps
+  logic [RINGS-1:0][2:0] landed;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      landed[r] = (desc_done && !stale && (out_burst.ring == RING_W'(r))) ? 3'd1 : 3'd0;
+    end
+  end
+
+  // Asked counts the descriptors in flight and those held in the buffer, so it falls only when
+  // a descriptor leaves the buffer or a landing is thrown away
+  logic [RINGS-1:0] dropped;
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_drop
+    assign dropped[r] = (landed[r] != '0) && !fifo_push[r];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_ptr_q <= '0;
-      busy_q <= '0;
-      stale_q <= '0;
+      gen_q <= '0;
+      dead_q <= '0;
+      asked_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         if (ar_load && (pick == RING_W'(r))) begin
           fetch_ptr_q[r] <= fetch_ptr_q[r] + RING_IDX_W'(burst_count[r]);
-          busy_q[r] <= 1'b1;
         end
-        if (out_pop && (out_burst.ring == RING_W'(r))) begin
-          busy_q[r]  <= 1'b0;
-          stale_q[r] <= 1'b0;
+        asked_q[r] <= asked_q[r] + ((ar_load && (pick == RING_W'(r))) ?
+            HOLD_W'(burst_count[r]) : '0) - HOLD_W'(head_pop_i[r]) - HOLD_W'(dropped[r]);
+        if (fifo_push[r] == 1'b0 && desc_done && desc_bad && !burst_err_q && !stale &&
+            (out_burst.ring == RING_W'(r))) begin
+          dead_q[r] <= 1'b1;
         end
         if (ring_cfg_i[r].reset_req) begin
           fetch_ptr_q[r] <= '0;
-          if (busy_q[r] && !(out_pop && (out_burst.ring == RING_W'(r)))) stale_q[r] <= 1'b1;
+          asked_q[r] <= '0;
+          dead_q[r] <= 1'b0;
+          gen_q[r] <= gen_q[r] + 1'b1;
         end
       end
     end
@@ -290,7 +339,16 @@ module arn_cmd_fetch #(
     sys_rd_req_o.r_ready = out_valid;
   end
 
-  assign idle_o = !ar_valid_q && !out_valid && (head_valid_o == '0);
+  logic any_held;
+
+  always_comb begin
+    any_held = 1'b0;
+    for (int r = 0; r < RINGS; r++) begin
+      if (occupied[r] != '0) any_held = 1'b1;
+    end
+  end
+
+  assign idle_o = !ar_valid_q && !out_valid && !any_held;
 
 `ifndef SYNTHESIS
   a_ar_hold :
@@ -302,10 +360,20 @@ module arn_cmd_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> out_valid);
   a_room_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_push != '0 |-> (fifo_push & ~fifo_in_ready) == '0);
+      fifo_push != '0 |-> 32'(occupied[out_burst.ring]) < CAPACITY);
+  a_asked_covers_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      asked_q[0] >= HOLD_W'(occupied[0]) && asked_q[1] >= HOLD_W'(occupied[1]) &&
+      asked_q[2] >= HOLD_W'(occupied[2]) && asked_q[3] >= HOLD_W'(occupied[3]));
+  a_asked_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      asked_q[0] <= HOLD_W'(CAPACITY) && asked_q[1] <= HOLD_W'(CAPACITY) &&
+      asked_q[2] <= HOLD_W'(CAPACITY) && asked_q[3] <= HOLD_W'(CAPACITY));
+  a_one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fifo_push));
   a_burst_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_load |-> burst_count[pick] != 3'd0 && burst_count[pick] <= 3'(DEPTH));
+      ar_load |-> burst_count[pick] != 3'd0 && burst_count[pick] <= 3'(MAX_BURST));
   a_last_on_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_take && sys_rd_rsp_i.r.last |-> desc_done && (desc_q + 1'b1 == out_burst.count));

@@ -14,44 +14,62 @@ module arn_cmd_wrr #(
 
   localparam int unsigned IDX_W = $clog2(N);
 
+  // Each ring has WEIGHT turns per round, and weight zero acts as one. A ring that cannot take
+  // its turn for a few cycles keeps the turns it has left, and a new round starts only when no
+  // requesting ring has a turn left.
   logic [IDX_W-1:0] last_q;
-  logic [3:0] used_q;
-  logic [3:0] limit;
-  logic stay;
+  logic [N-1:0][3:0] turns_q;
+  logic [N-1:0][3:0] weight_q;
+  logic weight_changed;
+  logic [N-1:0][3:0] full;
+  logic [N-1:0] with_turns;
+  logic new_round;
+  logic [N-1:0] candidates;
   logic [IDX_W-1:0] next_idx;
   logic next_valid;
 
-  // Weight zero acts as one
-  assign limit = (weight_i[last_q] == 4'd0) ? 4'd1 : weight_i[last_q];
-  assign stay  = req_i[last_q] && (used_q < limit);
+  for (genvar r = 0; r < N; r++) begin : g_turns
+    assign full[r] = (weight_i[r] == 4'd0) ? 4'd1 : weight_i[r];
+    assign with_turns[r] = req_i[r] && (turns_q[r] != 4'd0);
+  end
 
-  // First requester after the last winner
+  // A changed weight ends the round, so no ring keeps turns of its old weight
+  assign weight_changed = (weight_q != weight_i);
+  assign new_round = (with_turns == '0) || weight_changed;
+  assign candidates = new_round ? req_i : with_turns;
+
+  // First candidate from the last winner on, so a ring uses its turns back to back
   always_comb begin
     next_idx   = last_q;
     next_valid = 1'b0;
     for (int unsigned step = N; step >= 1; step--) begin
-      if (req_i[IDX_W'(32'(last_q)+step)]) begin
+      if (candidates[IDX_W'(32'(last_q)+step)]) begin
         next_idx   = IDX_W'(32'(last_q) + step);
         next_valid = 1'b1;
       end
     end
   end
 
-  assign grant_valid_o = stay || next_valid;
-  assign grant_o = stay ? last_q : next_idx;
+  assign grant_valid_o = next_valid;
+  assign grant_o = next_idx;
 
-  // Count grants of the current ring
+  // Count the turns of the round
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= IDX_W'(N - 1);
-      used_q <= '0;
+      last_q   <= IDX_W'(N - 1);
+      turns_q  <= '0;
+      weight_q <= '0;
     end else if (take_i && grant_valid_o) begin
-      if (stay) begin
-        used_q <= used_q + 1'b1;
-      end else begin
-        last_q <= next_idx;
-        used_q <= 4'd1;
+      weight_q <= weight_i;
+      for (int r = 0; r < N; r++) begin
+        if (new_round) turns_q[r] <= full[r] - 4'((IDX_W'(r) == next_idx) ? 1 : 0);
+        else if (IDX_W'(r) == next_idx) turns_q[r] <= turns_q[r] - 1'b1;
       end
+      // Stay on the winner while it has turns, so its next grant comes first
+      last_q <= next_idx - 1'b1;
+    end else if (weight_changed) begin
+      weight_q <= weight_i;
+      turns_q  <= '0;
     end
   end
 
@@ -60,6 +78,9 @@ module arn_cmd_wrr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> req_i[grant_o]);
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (req_i != '0) |-> grant_valid_o);
+  a_turn_spent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_i && grant_valid_o && !new_round |-> turns_q[grant_o] != 4'd0);
 `endif
 
 endmodule
