@@ -112,15 +112,22 @@ class PageMonitor:
             page = job.get("page")
             if not job.get("local"):
                 page = host.confirmed.get((job["seq"], (job["layer"], job["kv_head"]), job["pos"] // engine.TOKENS_PER_PAGE))
-            if page is not None:
-                row = job["pos"] % engine.TOKENS_PER_PAGE
-                row_address = host.page_address(page) + row * ROW_BYTES
+            if page is None:
+                continue
+
+            # Take the earlier of the job's K and V appends, each the last one to its row before the record
+            row = job["pos"] % engine.TOKENS_PER_PAGE
+            firsts = []
+            for port, offset in (("kv0", 0), ("kv1", HALF_BYTES)):
+                row_address = host.page_address(page) + offset + row * ROW_BYTES
                 appends = [
-                    aw for port, low, high, aw, _, _, _ in host.memory.writes
-                    if port == "kv0" and low <= row_address < high and submission.doorbell_cycle <= aw <= submission.record_cycle
+                    aw for write_port, low, high, aw, _, _, _ in host.memory.writes
+                    if write_port == port and low <= row_address < high and submission.doorbell_cycle <= aw <= submission.record_cycle
                 ]
                 if appends:
-                    self.start(page, max(appends), f"job seq {job['seq']} t {job['pos']}")
+                    firsts.append(max(appends))
+            if firsts:
+                self.start(page, min(firsts), f"job seq {job['seq']} t {job['pos']}")
         self.absorbed = len(host.done)
 
     def check(self):
