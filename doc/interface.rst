@@ -829,9 +829,17 @@ Completion record
 For a job that completes with ``ST_OK``, ``pages_read`` is the number of pages the
 job attends times its passes, ``pages_new`` is 1 when it mapped a new tail or sink
 page, or a copy-on-write page, and ``pages_freed`` counts a ring page released by
-the slide and a shared page released by a copy. A job that completes with an error
-maps and releases nothing, and its ``pages_read`` is any value from 0 to the full
-count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
+the slide and a shared page released by a copy. A job that fails in its
+block-table stage (``ST_BT_INVALID``, ``ST_SEQ_STATE``, or a read error on a
+block-table entry) maps and releases nothing, and its admission pages return to
+the pool. A job that fails later, on a read of its queries, new K or V or pages,
+or on a write of its append, its new block-table entry or its output, has already
+mapped and released its pages, so its ``pages_new`` and ``pages_freed`` count as
+for ``ST_OK``. Its sequence is faulted, and the CLOSE or ABORT of the sequence
+removes the new page with the others. A block-table entry whose write failed is
+the exception: the engine removes the reference of the page it named when the
+write fails, so the CLOSE does not count it. The ``pages_read`` of a job that
+completes with an error is any value from 0 to the full count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
 added, and CLOSE and ABORT report in ``pages_freed`` the references they removed.
 Every other record carries 0 in the three counts.
 
@@ -1030,6 +1038,12 @@ weighted round robin over the rings that are enabled, not halted, not blocked an
 have descriptors pending. Over a long run, rings that always have work dispatch in
 proportion to their ``WEIGHT``.
 
+A turn of a ring reads up to four of its pending descriptors in one burst, and in
+each round every eligible ring gets up to ``WEIGHT`` turns. Over any stretch in
+which a set of rings stays eligible, the number of descriptors read from each of
+them, divided by its weight, therefore differs between any two of them by at most
+four.
+
 Jobs
 ----
 
@@ -1157,7 +1171,16 @@ Compared with float64 attention over the same stored K and V and the same querie
 at least 99.9% of the outputs of a test lie within 1 BF16 ulp or within 2^-12 of
 the largest \|V\| of the job, whichever is larger, and every output lies within 4
 ulps. Subnormal inputs are kept. A NaN or infinity in a query or key makes every
-output of that head NaN.
+output of that head NaN. A value row acts by element instead. A NaN in element
+``d`` of an attended value makes element ``d`` of every output of the job NaN. An
+infinite element ``d`` (BF16 only) makes element ``d`` of every output infinite
+with its sign times the sign of ``V_SCALE``, or NaN where the attended values
+hold infinities of both signs in element ``d``.
+
+The partial results of a job's pages are merged in the order in which their data
+arrives, not in page-list order. Two runs of the same job can therefore round an
+output differently when the read latencies differ, and both results meet the
+limits above.
 
 .. note:: FP8 layers are specified but not yet built.
 
@@ -1165,6 +1188,15 @@ An FP8 layer stores the new K as E4M3(``k`` / ``K_SCALE``) and the new V as
 E4M3(``v`` / ``V_SCALE``). The quotient is formed as the product with the FP32
 reciprocal of the scale, rounded once to E4M3 with round to nearest even. Values
 beyond ±448, infinities included, saturate to ±448, and NaN stays NaN.
+
+The reciprocal is the IEEE binary32 quotient 1 / scale with round to nearest
+even, so a scale of ±0 gives an infinite reciprocal, an infinite scale gives
+±0, and a subnormal reciprocal is kept. The product of the BF16 element and the
+reciprocal is exact and is not rounded to FP32 first. BF16 subnormal elements
+are kept, and results below 2^-6 round on the E4M3 subnormal grid of 2^-9. The
+sign of a result is the sign of the product, also when it rounds to zero, so a
+small negative element is stored as 0x80. A NaN result, which comes from a NaN
+element, a NaN scale, or zero times an infinite reciprocal, is stored as 0x7F.
 
 
 Control commands
@@ -1340,8 +1372,10 @@ as follows.
    bank becomes the shadow and is refreshed with the new values in the background,
    with ``STATUS.COMMIT_BUSY`` set until that is done.
 #. It waits until every job of the old epoch has written its record, and then
-   writes the acknowledgement record (``ST_OK``, ``epoch`` = the new epoch). The ring
-   is unblocked when that record has been written.
+   writes the acknowledgement record (``ST_OK``, ``epoch`` = the new epoch). A
+   record counts as written when its B response has returned, so the AW of the
+   acknowledgement record follows the B responses of the records of every
+   old-epoch job. The ring is unblocked when that record has been written.
 
 The acknowledgement record is written within 256 cycles after the B response of
 the record of the last old-epoch job. When you see it, every job of the old epoch,
@@ -1502,7 +1536,9 @@ resource, or states that the order is free.
        second completes with ``ST_SEQ_STATE``
    * - A read and an append of the same row
      - A burst that holds the row is issued only after both B responses of the
-       append. Bursts of other rows of the page are not held
+       append. Bursts of other rows of the page are not held. In an FP8 page
+       every burst that holds either row of the 256 B pair holds the written
+       row too, so it waits as well
    * - A page released while reads of it are in flight
      - It returns to its pool only after the last of those reads has landed. A page
        is never reused while a read of it is in flight
@@ -1707,8 +1743,19 @@ the README with the make target that produced them.
        acceptance of the record's last W beat. The time to ``irq_ring`` is reported
        beside it
    * - Acknowledgement within 256 cycles
-     - After the last old-epoch job retires, for COMMIT, POOL_RESIZE and window
-       resize. No dispatch bubble for other sequences
+     - COMMIT, POOL_RESIZE and window resize. From the latest of the B response
+       of the record of the last old-epoch job on any ring, the last R beat of
+       the descriptor burst that carries the command, and the B response of the
+       previous epoch change's acknowledgement record, to acceptance of the
+       acknowledgement record's last W beat. The time to that record's B response
+       is reported beside it
+   * - No dispatch bubble for other sequences
+     - While an epoch change waits for its old-epoch jobs, jobs of the other rings
+       are dispatched as fast as without it. For each such job, the time from
+       acceptance of its doorbell write to acceptance of the AR of its new K or V
+       read is compared with the same stimulus with a NOP in place of the
+       command. It may grow by at most 8 cycles, which allows for a different
+       arbitration turn
 
 
 Protocol models
@@ -1778,18 +1825,17 @@ one table in flight. Each sequence opens at most once per run.
 Implementation status
 =====================
 
-This release builds the main path: the four rings, global layers in BF16, OPEN with
-and without an initial length, JOB, CLOSE, COMMIT with its acknowledgement, and
-in-order page handoff from the read ports to the compute pipeline. Page reads use
-both KV ports, K rows on ``m_axi_kv0`` and V rows on ``m_axi_kv1``, and so do the
-appends. The following are specified above but not yet built.
+This release builds global and local layers in BF16 and FP8, sinks, reservations
+and the committed count, OPEN with and without an initial length, JOB, CLOSE,
+ABORT with the cancelling of jobs in flight, COMMIT with its acknowledgement, the
+ring halt on an error, and the handoff of pages to the compute pipeline in the
+order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` and
+V rows on ``m_axi_kv1``, and so do the appends. The following are specified above
+but not yet built.
 
-* Local layers, sinks, reservations and the committed count.
-* FP8 layers, FP8 append conversion and the scale table in use.
 * FORK and copy-on-write. A FORK descriptor completes with ``ST_BAD_OPCODE``.
 * POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
 * Window resize, ring remap and the background walker.
-* Merging of page partials in arrival order. Pages are merged in page-list order.
 
 A COMMIT that changes ``WINDOW`` of a local layer below ``NUM_LAYERS`` while any
 sequence is open completes with ``ST_CONFIG_INVALID`` and changes nothing, until

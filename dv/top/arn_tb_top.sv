@@ -131,12 +131,38 @@ module arn_tb_top (
     output logic irq_error
 );
 
+  logic engine_clk;
+  logic engine_rst_n;
+
+`ifdef VERILATOR
+  // A Verilator model starts from random two-state values, which breaks the
+  // asynchronous reset in two ways. The copies of the clock can see a false
+  // rising edge at time 0, where assertions would sample state that no reset has
+  // reached, so hold the engine clock low until the first falling edge of clk_i
+  // after time 0. The internal reset from the synchronizer can start low with no
+  // edge, so start the synchronizer released; the testbench's falling edge of
+  // rst_ni then clears it and gives every unit a falling edge of its reset.
+  logic clock_started = 1'b0;
+
+  initial u_top.u_reset_sync.sync_q = 2'b11;
+
+  always @(negedge clk_i) begin
+    if ($realtime > 0) clock_started <= 1'b1;
+  end
+
+  assign engine_clk   = clk_i && clock_started;
+  assign engine_rst_n = rst_ni;
+`else
+  assign engine_clk   = clk_i;
+  assign engine_rst_n = rst_ni;
+`endif
+
   // Engine with reduced pools
   arn_top #(
       .CFG(arn_pkg::CFG_SIM)
   ) u_top (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .clk_i(engine_clk),
+      .rst_ni(engine_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awprot(s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),

@@ -9,7 +9,7 @@ import warnings
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, First, RisingEdge, FallingEdge
-from cocotb.triggers import Event, with_timeout, SimTimeoutError
+from cocotb.triggers import Event, Timer, with_timeout, SimTimeoutError
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -19,6 +19,7 @@ MEM_BYTES = 64 << 20
 SYS_BYTES = 16
 KV_BYTES = 64
 ROW_BYTES = 256
+FP8_ROW_BYTES = 128
 KV_BURST_MAX = 1024
 
 
@@ -63,6 +64,16 @@ class PortSettings:
         self.write_latency = Latency(rng, *write_latency)
         self.pause = pause
         self.interleave = interleave
+        # Optional per-burst read latency: (port, low, high) -> cycles, or None for the drawn one
+        self.read_delay = None
+
+    def burst_read_latency(self, port, low, high):
+        drawn = self.read_latency()
+        if self.read_delay is not None:
+            chosen = self.read_delay(port, low, high)
+            if chosen is not None:
+                return chosen
+        return drawn
 
 
 class Scoreboard:
@@ -95,6 +106,7 @@ class SharedMemory:
         self.writes = []
         self.pending_writes = {}
         self.record_writes = {}
+        self.slow_ranges = []
 
     # Host side
     def write(self, address, data):
@@ -125,6 +137,10 @@ class SharedMemory:
         windows = self.id_windows.get((port, direction, ident), [])
         if not any(start <= low and high <= end for start, end in windows):
             self.scoreboard.fault(f"{port} {direction} ID {ident} at 0x{low:x}-0x{high:x} outside what that client may touch")
+
+    def extra_latency(self, low, high):
+        """Extra cycles for a burst that touches a slow range, the largest that applies."""
+        return max((extra for start, end, extra in self.slow_ranges if low < end and start < high), default=0)
 
     def writable(self, port, low, high):
         return any(start <= low and high <= end for start, end in self.write_windows.get(port, []))
@@ -203,7 +219,8 @@ class TimedRamRead(AxiRamRead):
                 data = bytes(high - low)
             else:
                 data = bytes(self.memory.data[low:high])
-            due = max(ar.cycle + self.settings.read_latency(), self.last_due.get(arid, 0))
+            latency = self.settings.burst_read_latency(self.port, low, high) + self.memory.extra_latency(low, high)
+            due = max(ar.cycle + latency, self.last_due.get(arid, 0))
             self.last_due[arid] = due
             self.order += 1
             heapq.heappush(self.pending, (due, self.order, arid, data, resp, beats))
@@ -343,7 +360,8 @@ class TimedRamWrite(AxiRamWrite):
                 self.scoreboard.fault(f"{self.port} write 0x{low:x}-0x{high:x} outside every buffer it may write")
             if (int(aw.awlock), int(aw.awcache), int(aw.awprot)) != (0, 3, 0):
                 self.scoreboard.fault(f"{self.port} AW lock/cache/prot {int(aw.awlock)}/{int(aw.awcache)}/{int(aw.awprot)}")
-            if self.port.startswith("kv") and (address % ROW_BYTES or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
+            misaligned = address % ROW_BYTES and (address % FP8_ROW_BYTES or high - low != FP8_ROW_BYTES)
+            if self.port.startswith("kv") and (misaligned or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
                 self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} breaks the row and 1 KB rules")
             self.memory.check_id(self.port, "write", awid, low, high)
             self.memory.pending_writes[(low, high)] = self.port
@@ -367,7 +385,8 @@ class TimedRamWrite(AxiRamWrite):
             resp = AxiResp.OKAY
             if high > MEM_BYTES or self.memory.hits(self.memory.write_errors, low, high):
                 resp = AxiResp.SLVERR
-            due = max(last_cycle + self.settings.write_latency(), self.last_due.get(awid, 0))
+            latency = self.settings.write_latency() + self.memory.extra_latency(low, high)
+            due = max(last_cycle + latency, self.last_due.get(awid, 0))
             self.last_due[awid] = due
             self.order += 1
             item = (due, self.order, awid, low, high, payload, resp, aw.cycle, last_cycle)
@@ -465,6 +484,11 @@ class Env:
                     channel.pause = False
 
     async def reset(self, cycles=10):
+        # Start with a real falling edge of rst_ni, because a simulator that
+        # starts from random two-state values may hold it low with no edge, and
+        # the asynchronous reset would then never reach the flops
+        self.dut.rst_ni.value = 1
+        await Timer(1, unit="ps")
         self.dut.rst_ni.value = 0
         await ClockCycles(self.dut.clk_i, cycles)
         await FallingEdge(self.dut.clk_i)
