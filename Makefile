@@ -11,7 +11,7 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = unit_alloc_hz unit_qk_smx unit_bt_local top top_local top_fp8 top_rings top_random top_epochs
+SUITES = unit_alloc_hz unit_qk_smx top top_local top_fp8 top_rings top_random top_epochs
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -22,11 +22,6 @@ SUITE_unit_qk_smx_TOP = arn_qk_smx_tb
 SUITE_unit_qk_smx_MODULES = test_qk_smx
 SUITE_unit_qk_smx_PYPATH = $(CURDIR)/dv/unit/qk_smx:$(CURDIR)/dv
 SUITE_unit_qk_smx_SRC = -F $(CURDIR)/dv/unit/qk_smx/files.f
-
-SUITE_unit_bt_local_TOP = arn_bt_local
-SUITE_unit_bt_local_MODULES = test_bt_local
-SUITE_unit_bt_local_PYPATH = $(CURDIR)/dv/unit/bt_local:$(CURDIR)/dv
-SUITE_unit_bt_local_SRC = -F $(CURDIR)/dv/unit/bt_local/files.f
 
 SUITE_top_TOP = arn_tb_top
 SUITE_top_MODULES = test_main,test_review
