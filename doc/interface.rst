@@ -1299,6 +1299,14 @@ the current ring length, copies every table of the parent to the child, and adds
 one reference to every page that the copy maps. The partly filled tail page is
 shared too. Both sequences are then marked shared until each is closed.
 
+The copy is made entry for entry, with the header of a local table copied as it
+is, and a global table is copied up to its first invalid entry. A page is
+referenced by at most one table of each sequence, so it never has more than 256
+references and FORK can always add one. A read error on an entry of the parent
+does not stop the copy. That entry is left 0 in the child, and FORK completes with
+``ST_READ_ERR``, which leaves the child open and faulted. ``pages_new`` of the FORK
+record is the number of references added.
+
 A job of a shared sequence whose token goes into a partly filled page (``t`` mod 32
 not 0, and for a local layer ``t`` not equal to ``S``) copies the page first if it
 is still shared:
