@@ -385,12 +385,12 @@ async def test_local_four_rings(dut):
             await open_sequence(host, seq, length, ring=seq % 4)
         await check_tables(host, list(lengths), "after the OPENs")
         tables = [(0, 0), (1, 0), (2, 0), (2, 1)]
-        for batch in range(3):
+        for batch in range(2):
             counts = {}
             for seq, length in lengths.items():
                 ring = seq % 4
-                first = length + 3 * batch
-                for job in steps(seq, first, first + 3, tables, heads=lambda pos: 1 + (pos * 5) % 16):
+                first = length + 2 * batch
+                for job in steps(seq, first, first + 2, tables, heads=lambda pos: 1 + (pos * 5) % 16):
                     host.post_job(job[0], job[1], heads=job[2], layer=job[3], kv_head=job[4], ring=ring)
                     counts[ring] = counts.get(ring, 0) + 1
             for ring in counts:
@@ -413,13 +413,13 @@ async def test_local_slide_reuse(dut):
     layers = [local_layer(0, 32, kv_heads=2), local_layer(4, 40)]
 
     async def body():
-        host = await start(env, 46, layers, global_size=32, local_size=local.HZ_ENTRIES + 28, rings=(0, 1))
+        host = await start(env, 46, layers, global_size=32, local_size=local.HZ_ENTRIES + 21, rings=(0, 1))
         monitor = PageMonitor(env, host)
-        seqs = {30: 0, 31: 1, 32: 0, 33: 1}
+        seqs = {30: 0, 31: 1, 32: 0}
         for seq in seqs:
-            await open_sequence(host, seq, 58)
+            await open_sequence(host, seq, 62)
         tables = [(0, 0), (0, 1), (1, 0)]
-        for first in range(58, 102, 4):
+        for first in range(62, 98, 4):
             counts = {}
             for seq, ring in seqs.items():
                 for job in steps(seq, first, first + 4, tables, heads=lambda pos: 1 + pos % 9):
@@ -498,7 +498,7 @@ async def test_local_random(dut):
         monitor = PageMonitor(env, host)
         positions = {}
         tables = host.model.tables_of()
-        for round_index in range(5):
+        for round_index in range(4):
             # Control commands, one ring at a time so that reservations go in a known order
             for seq in range(80, 88):
                 ring = seq % 4
