@@ -656,8 +656,11 @@ module arn_bt_emit #(
   // No page twice in one pass
   logic [PAGE_ID_W-1:0] pass_pages[$];
 
-  always @(posedge clk_i) begin
-    if (rst_ni && ref_valid_o && ref_ready_i) begin
+  // Clear the list on reset too, since a reset can cut a pass short
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_pages.delete();
+    end else if (ref_valid_o && ref_ready_i) begin
       if (ref_o.end_mark) begin
         pass_pages.delete();
       end else begin
