@@ -106,7 +106,12 @@ module arn_cmd #(
     S_RES_REQ,
     S_RES_RSP,
     S_UNRES_REQ,
-    S_UNRES_RSP
+    S_UNRES_RSP,
+    S_FORK_NEED,
+    S_FORK_RES,
+    S_FORK_RSP,
+    S_FORK_SEND,
+    S_FORK_FAIL
   } state_e;
 
   // What a ring waits for while its control command holds it
@@ -116,23 +121,27 @@ module arn_cmd #(
     P_DRAIN,
     P_CLOSE,
     P_EPOCH,
-    P_REC
+    P_REC,
+    P_FORK
   } park_e;
 
   // What changes once the record of a control command is written
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ACT_NONE,
     ACT_OPEN,
     ACT_CLOSE,
-    ACT_COMMIT
+    ACT_COMMIT,
+    ACT_FORK
   } act_e;
 
   typedef struct packed {
     logic [7:0] opcode;
     logic [SEQ_W-1:0] seq;
+    logic [SEQ_W-1:0] seq2;
     logic [31:0] tag;
     logic [31:0] arg;
     logic [ADDR_W-1:0] base;
+    logic [ADDR_W-1:0] base2;
     logic [EPOCH_W-1:0] epoch;
     logic [STATUS_W-1:0] status;
     act_e act;
@@ -258,8 +267,22 @@ module arn_cmd #(
   logic seq_closing;
   logic seq_faulted;
   logic seq_shared;
+  logic seq_forking;
+  logic [SEQ_W-1:0] cur_seq2;
+  logic seq2_in_range;
+  logic child_open;
+  logic child_busy;
+  logic fork_park;
+  logic fork_state_ok;
+  logic fork_send;
+  logic fork_fail_send;
   logic [RINGS-1:0][SEQ_W-1:0] head_seq;
+  logic [RINGS-1:0][SEQ_W-1:0] head_seq2;
   logic [RINGS-1:0] head_busy;
+  logic [RINGS-1:0] head_busy2;
+  logic base_we;
+  logic [SEQ_W-1:0] base_waddr;
+  logic [ADDR_W-1:0] base_wdata;
   logic [ADDR_W-1:0] base_rdata;
   logic [RES_W-1:0] res_rdata;
   logic [RES_W-1:0] reserve_q;
@@ -278,10 +301,13 @@ module arn_cmd #(
 
   assign cur_seq = cur_q.seq[SEQ_W-1:0];
   assign seq_in_range = (cur_q.seq < 16'(SEQS));
+  assign cur_seq2 = cur_q.seq2[SEQ_W-1:0];
+  assign seq2_in_range = (cur_q.seq2 < 16'(SEQS));
   assign job_done = cpl_done_valid_i && cpl_done_i.has_job;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_lookup
     assign head_seq[r]  = head[r].seq[SEQ_W-1:0];
+    assign head_seq2[r] = head[r].seq2[SEQ_W-1:0];
     assign drain_seq[r] = park_info_q[r].seq;
   end
 
@@ -296,21 +322,31 @@ module arn_cmd #(
       .closing_o      (seq_closing),
       .faulted_o      (seq_faulted),
       .shared_o       (seq_shared),
+      .forking_o      (seq_forking),
+      .seq2_i         (cur_seq2),
+      .open2_o        (child_open),
+      .child_busy_o   (child_busy),
       .busy_seq_i     (head_seq),
       .busy_o         (head_busy),
+      .busy_seq2_i    (head_seq2),
+      .busy2_o        (head_busy2),
       .base_re_i      (adm_take),
       .base_raddr_i   (head_seq[adm_ring]),
       .base_rdata_o   (base_rdata),
-      .base_we_i      (open_send),
-      .base_wdata_i   (cur_q.addr0[ADDR_W-1:0]),
+      .base_we_i      (base_we),
+      .base_waddr_i   (base_waddr),
+      .base_wdata_i   (base_wdata),
       .res_rdata_o    (res_rdata),
       .res_wdata_i    (reserve_q),
       .open_start_i   (open_send),
       .close_start_i  (close_park),
       .abort_start_i  (abort_park),
+      .fork_start_i   (fork_park),
       .dispatch_i     (dispatch),
       .fin_open_i     (fin_valid && (park_info_q[fin_ring].act == ACT_OPEN)),
       .fin_close_i    (fin_valid && (park_info_q[fin_ring].act == ACT_CLOSE)),
+      .fin_fork_i     (fin_valid && (park_info_q[fin_ring].act == ACT_FORK)),
+      .fin_seq2_i     (park_info_q[fin_ring].seq2),
       .fin_status_i   (park_info_q[fin_ring].status),
       .fin_seq_i      (park_info_q[fin_ring].seq),
       .job_done_i     (job_done),
@@ -359,6 +395,7 @@ module arn_cmd #(
   logic [RINGS-1:0][3:0] weights;
   logic commit_active_q;
   logic [RINGS-1:0] head_busy_q;
+  logic [RINGS-1:0] head_busy2_q;
   logic [RINGS-1:0] head_seen_q;
   logic busy_set_q;
 
@@ -367,12 +404,14 @@ module arn_cmd #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_busy_q <= '0;
+      head_busy2_q <= '0;
       head_seen_q <= '0;
       busy_set_q  <= 1'b0;
     end else begin
       head_busy_q <= head_busy;
+      head_busy2_q <= head_busy2;
       head_seen_q <= head_valid & ~head_pop;
-      busy_set_q  <= open_send || close_park;
+      busy_set_q  <= open_send || close_park || fork_park;
     end
   end
 
@@ -380,7 +419,9 @@ module arn_cmd #(
     for (int r = 0; r < RINGS; r++) begin
       logic held;
       held = is_control(head[r].opcode) &&
-          (((head[r].seq < 16'(SEQS)) && head_busy_q[r]) || busy_set_q || !head_seen_q[r]);
+          (((head[r].seq < 16'(SEQS)) && head_busy_q[r]) ||
+           ((head[r].opcode == OP_FORK) && (head[r].seq2 < 16'(SEQS)) && head_busy2_q[r]) ||
+           busy_set_q || !head_seen_q[r]);
       eligible[r] = head_valid[r] && pool_ready_i && (park_q[r] == P_NONE) && credit_ok[r] &&
           !ring_cfg_i[r].reset_req && !held && !((head[r].opcode == OP_COMMIT) && commit_active_q);
       weights[r] = ring_cfg_i[r].weight;
@@ -455,6 +496,7 @@ module arn_cmd #(
   logic open_too_long;
   logic [OPEN_PROD_W+1:0] open_hold;
   logic need_page;
+  logic need_spare;
   logic [RES_W-1:0] release_amount_q;
   logic [RES_W-1:0] release_hold_q;
   logic ctrl_release;
@@ -485,13 +527,19 @@ module arn_cmd #(
   assign need_page = (cur_q.arg[4:0] == 5'd0) &&
       ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
 
+  // A shared sequence's token that goes into a partly filled global-pool page may copy it, so
+  // the job takes a spare. A ring page copy draws on the reservation instead.
+  assign need_spare = seq_shared && (cur_q.arg[4:0] != 5'd0) &&
+      ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
+
   // Give back the reservation when CLOSE is done, or when OPEN leaves its sequence closed
   assign ctrl_keeps_open = (ctrl.status == ST_OK) || (ctrl.status == ST_READ_ERR) ||
       (ctrl.status == ST_WRITE_ERR);
   assign ctrl_release_amount = park_info_q[ctrl.ring].reserved;
   assign ctrl_release_hold = (park_q[ctrl.ring] == P_OPEN) ? park_info_q[ctrl.ring].held : '0;
   assign ctrl_release = ((park_q[ctrl.ring] == P_CLOSE) ||
-                         ((park_q[ctrl.ring] == P_OPEN) && !ctrl_keeps_open)) &&
+                         (((park_q[ctrl.ring] == P_OPEN) || (park_q[ctrl.ring] == P_FORK)) &&
+                          !ctrl_keeps_open)) &&
       ((ctrl_release_amount != '0) || (ctrl_release_hold != '0));
 
   // The first check that fails decides the record
@@ -500,6 +548,7 @@ module arn_cmd #(
     if (bad_param) check_status = ST_BAD_PARAM;
     else if (!seq_open) check_status = ST_SEQ_NOT_OPEN;
     else if (seq_closing) check_status = ST_ABORTED;
+    else if (seq_forking) check_status = ST_RETRY;
     else if (seq_faulted) check_status = ST_SEQ_FAULTED;
   end
 
@@ -510,15 +559,26 @@ module arn_cmd #(
   assign ctrl_apply = (state_q == S_CTRL) && rec_room;
   assign ack_send = (state_q == S_ACK) && rec_room;
   assign rec_send = (state_q == S_REC) && rec_room;
-  assign ctrl_send = open_send || close_send;
+  assign ctrl_send = open_send || close_send || fork_send;
   assign ctrl_pop = ctrl_apply;
-  assign bt_push = dispatch || open_send || close_send || flip_send;
+  assign bt_push = dispatch || open_send || close_send || flip_send || fork_send;
   assign job_push = dispatch;
-  assign rec_push = rec_send || ctrl_apply || ack_send;
+  assign rec_push = rec_send || ctrl_apply || ack_send || fork_fail_send;
   assign close_park = (state_q == S_DECODE) && ((cur_q.opcode == OP_CLOSE) ||
                                                 (cur_q.opcode == OP_ABORT)) &&
       seq_in_range && seq_open && !seq_closing && !seq_opening;
   assign abort_park = close_park && (cur_q.opcode == OP_ABORT);
+  assign fork_state_ok = seq_open && !seq_closing && !seq_opening && !seq_forking && !child_open &&
+      !child_busy;
+  assign fork_park = (state_q == S_DECODE) && (cur_q.opcode == OP_FORK) && seq_in_range &&
+      seq2_in_range && (cur_seq != cur_seq2) && fork_state_ok && !seq_faulted;
+  assign fork_send = (state_q == S_FORK_SEND) && bt_room && ctrl_room;
+  assign fork_fail_send = (state_q == S_FORK_FAIL) && rec_room;
+
+  // The table base and reservation of a new sequence, written by OPEN or by FORK for its child
+  assign base_we = open_send || fork_send;
+  assign base_waddr = fork_send ? park_info_q[cur_ring_q].seq2 : cur_seq;
+  assign base_wdata = fork_send ? park_info_q[cur_ring_q].base2 : cur_q.addr0[ADDR_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,7 +608,7 @@ module arn_cmd #(
             release_amount_q <= ctrl_release_amount;
             release_hold_q <= ctrl_release_hold;
           end else if (close_ready != '0) begin
-            state_q <= S_CLOSE_SEND;
+            state_q <= (park_info_q[close_ring].opcode == OP_FORK) ? S_FORK_NEED : S_CLOSE_SEND;
             cur_ring_q <= close_ring;
           end else if (ack_ready != '0) begin
             state_q <= S_ACK;
@@ -590,6 +650,21 @@ module arn_cmd #(
                 state_q <= S_IDLE;
               end
             end
+            // FORK checks in the specified order, then waits for the parent to drain
+            OP_FORK: begin
+              if (!seq_in_range || !seq2_in_range || (cur_seq == cur_seq2)) begin
+                status_q <= ST_BAD_PARAM;
+                state_q  <= S_REC;
+              end else if (!fork_state_ok) begin
+                status_q <= ST_SEQ_STATE;
+                state_q  <= S_REC;
+              end else if (seq_faulted) begin
+                status_q <= ST_SEQ_FAULTED;
+                state_q  <= S_REC;
+              end else begin
+                state_q <= S_IDLE;
+              end
+            end
             OP_COMMIT: state_q <= S_COMMIT_REQ;
             OP_NOP: state_q <= S_REC;
             default: begin
@@ -622,7 +697,7 @@ module arn_cmd #(
         // Wait for a job slot, then ask for the tail page of a new logical page
         S_WAIT_RES: begin
           if (slot_free_any) begin
-            state_q <= need_page ? S_ALLOC_REQ : S_DISPATCH;
+            state_q <= (need_page || need_spare) ? S_ALLOC_REQ : S_DISPATCH;
           end
         end
 
@@ -633,7 +708,10 @@ module arn_cmd #(
         S_ALLOC_RSP: begin
           if (alloc_rsp_valid_i) begin
             if (alloc_rsp_i.ok) begin
-              if (snap_q.snap.kind == KIND_LOCAL) begin
+              if (need_spare) begin
+                adm_q.spare_valid <= 1'b1;
+                adm_q.spare <= alloc_rsp_i.pages[0];
+              end else if (snap_q.snap.kind == KIND_LOCAL) begin
                 adm_q.sink_valid <= 1'b1;
                 adm_q.sink <= alloc_rsp_i.pages[0];
               end else begin
@@ -703,6 +781,32 @@ module arn_cmd #(
           if (open_send) state_q <= S_IDLE;
         end
 
+        // Reserve the child's local pages once the parent has drained
+        S_FORK_NEED: begin
+          if (seq_need_i.valid) begin
+            reserve_q <= seq_need_i.ring_pages;
+            hold_q <= '0;
+            state_q <= S_FORK_RES;
+          end
+        end
+
+        S_FORK_RES: begin
+          if (reserve_q == '0) state_q <= S_FORK_SEND;
+          else if (alloc_req_ready_i) state_q <= S_FORK_RSP;
+        end
+
+        S_FORK_RSP: begin
+          if (alloc_rsp_valid_i) state_q <= alloc_rsp_i.ok ? S_FORK_SEND : S_FORK_FAIL;
+        end
+
+        S_FORK_SEND: begin
+          if (fork_send) state_q <= S_IDLE;
+        end
+
+        S_FORK_FAIL: begin
+          if (fork_fail_send) state_q <= S_IDLE;
+        end
+
         S_UNRES_REQ: begin
           if (alloc_req_ready_i) state_q <= S_UNRES_RSP;
         end
@@ -758,15 +862,16 @@ module arn_cmd #(
   assign commit_req_o.arg = cur_q.arg;
   assign commit_req_o.any_open = any_open;
   assign alloc_req_valid_o = (state_q == S_ALLOC_REQ) || (state_q == S_UNRES_REQ) ||
-      ((state_q == S_RES_REQ) && ((reserve_q != '0) || (hold_q != '0)));
+      ((state_q == S_RES_REQ) && ((reserve_q != '0) || (hold_q != '0))) ||
+      ((state_q == S_FORK_RES) && (reserve_q != '0));
   assign alloc_rsp_ready_o = (state_q == S_ALLOC_RSP) || (state_q == S_RES_RSP) ||
-      (state_q == S_UNRES_RSP);
+      (state_q == S_UNRES_RSP) || (state_q == S_FORK_RSP);
 
   always_comb begin
     alloc_req_o = '0;
     alloc_req_o.pool = POOL_GLOBAL;
     unique case (state_q)
-      S_RES_REQ: begin
+      S_RES_REQ, S_FORK_RES: begin
         alloc_req_o.op = AL_RESERVE;
         alloc_req_o.pool = POOL_LOCAL;
         alloc_req_o.amount = reserve_q;
@@ -829,6 +934,14 @@ module arn_cmd #(
       bt_in.job.tag = park_info_q[cur_ring_q].tag;
       bt_in.job.bt_base = park_info_q[cur_ring_q].base;
       bt_in.arg = park_info_q[cur_ring_q].arg;
+    end else if (fork_send) begin
+      bt_in.op = BT_FORK;
+      bt_in.job.seq = park_info_q[cur_ring_q].seq;
+      bt_in.job.tag = park_info_q[cur_ring_q].tag;
+      bt_in.job.bt_base = park_info_q[cur_ring_q].base;
+      bt_in.arg = park_info_q[cur_ring_q].arg;
+      bt_in.seq2 = park_info_q[cur_ring_q].seq2;
+      bt_in.base2 = park_info_q[cur_ring_q].base2;
     end else if (flip_send) begin
       bt_in.op = BT_FLIP;
       bt_in.job.epoch = new_epoch_q;
@@ -859,8 +972,20 @@ module arn_cmd #(
         rec_in.rec.seq = 16'(park_info_q[cur_ring_q].seq);
         rec_in.rec.arg = park_info_q[cur_ring_q].arg;
         rec_in.rec.epoch = park_info_q[cur_ring_q].epoch;
-        if (park_q[cur_ring_q] == P_OPEN) rec_in.rec.pages_new = ctrl.pages;
-        else rec_in.rec.pages_freed = ctrl.pages;
+        if ((park_q[cur_ring_q] == P_OPEN) || (park_q[cur_ring_q] == P_FORK)) begin
+          rec_in.rec.pages_new = ctrl.pages;
+        end else begin
+          rec_in.rec.pages_freed = ctrl.pages;
+        end
+      end
+      S_FORK_FAIL: begin
+        rec_in.kind = REC_CONTROL;
+        rec_in.rec.status = ST_RETRY;
+        rec_in.rec.opcode = park_info_q[cur_ring_q].opcode;
+        rec_in.rec.tag = park_info_q[cur_ring_q].tag;
+        rec_in.rec.seq = 16'(park_info_q[cur_ring_q].seq);
+        rec_in.rec.arg = park_info_q[cur_ring_q].arg;
+        rec_in.rec.epoch = park_info_q[cur_ring_q].epoch;
       end
       default: begin
         rec_in.kind = REC_IMMEDIATE;
@@ -924,20 +1049,33 @@ module arn_cmd #(
       end
 
       // Set aside the command that holds its ring
-      if (open_send || close_park || flip_send || (rec_send && is_control(cur_q.opcode))) begin
+      if (open_send || close_park || fork_park || flip_send ||
+          (rec_send && is_control(cur_q.opcode))) begin
         park_info_q[cur_ring_q].opcode <= cur_q.opcode;
         park_info_q[cur_ring_q].seq <= cur_seq;
+        park_info_q[cur_ring_q].seq2 <= cur_seq2;
+        park_info_q[cur_ring_q].base2 <= cur_q.addr0[ADDR_W-1:0];
         park_info_q[cur_ring_q].tag <= cur_q.tag;
         park_info_q[cur_ring_q].arg <= cur_q.arg;
-        park_info_q[cur_ring_q].base <= close_park ? base_rdata : cur_q.addr0[ADDR_W-1:0];
+        park_info_q[cur_ring_q].base <= (close_park || fork_park) ? base_rdata :
+            cur_q.addr0[ADDR_W-1:0];
         park_info_q[cur_ring_q].epoch <= flip_send ? new_epoch_q : epoch_i;
         park_info_q[cur_ring_q].status <= status_q;
         park_info_q[cur_ring_q].act <= (cur_q.opcode == OP_COMMIT) ? ACT_COMMIT : ACT_NONE;
         park_info_q[cur_ring_q].reserved <= close_park ? res_rdata : reserve_q;
-        park_info_q[cur_ring_q].held <= close_park ? '0 : hold_q;
+        park_info_q[cur_ring_q].held <= (close_park || fork_park) ? '0 : hold_q;
       end
       if (open_send) park_q[cur_ring_q] <= P_OPEN;
-      if (close_park) park_q[cur_ring_q] <= P_DRAIN;
+      if (close_park || fork_park) park_q[cur_ring_q] <= P_DRAIN;
+      if (fork_send) begin
+        park_q[cur_ring_q] <= P_FORK;
+        park_info_q[cur_ring_q].reserved <= reserve_q;
+      end
+      if (fork_fail_send) begin
+        park_q[cur_ring_q] <= P_REC;
+        park_info_q[cur_ring_q].status <= ST_RETRY;
+        park_info_q[cur_ring_q].act <= ACT_FORK;
+      end
       if (close_send) park_q[cur_ring_q] <= P_CLOSE;
       if (flip_send) begin
         park_q[cur_ring_q] <= P_EPOCH;
@@ -948,7 +1086,11 @@ module arn_cmd #(
       if (ctrl_apply) begin
         park_q[cur_ring_q] <= P_REC;
         park_info_q[cur_ring_q].status <= ctrl.status;
-        park_info_q[cur_ring_q].act <= (park_q[cur_ring_q] == P_OPEN) ? ACT_OPEN : ACT_CLOSE;
+        unique case (park_q[cur_ring_q])
+          P_OPEN: park_info_q[cur_ring_q].act <= ACT_OPEN;
+          P_FORK: park_info_q[cur_ring_q].act <= ACT_FORK;
+          default: park_info_q[cur_ring_q].act <= ACT_CLOSE;
+        endcase
       end
       if (fin_valid) park_q[fin_ring] <= P_NONE;
 
@@ -1035,19 +1177,26 @@ module arn_cmd #(
   a_ctrl_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_valid && (state_q == S_CTRL) |->
-      (park_q[cur_ring_q] == P_OPEN) || (park_q[cur_ring_q] == P_CLOSE));
+      (park_q[cur_ring_q] == P_OPEN) || (park_q[cur_ring_q] == P_CLOSE) ||
+      (park_q[cur_ring_q] == P_FORK));
   a_close_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_send |-> drained[cur_ring_q]);
+  a_fork_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fork_send |-> drained[cur_ring_q]);
+  a_fork_parked_on_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == S_FORK_NEED) |-> (park_q[cur_ring_q] == P_DRAIN) &&
+      (park_info_q[cur_ring_q].opcode == OP_FORK));
   a_rec_owed_never_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_done |-> rec_owed_q[cpl_done_i.ring] != '0);
   a_one_bt_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {dispatch, open_send, close_send, flip_send}
+      {dispatch, open_send, close_send, flip_send, fork_send}
   ));
   a_one_record_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {rec_send, ctrl_apply, ack_send}
+      {rec_send, ctrl_apply, ack_send, fork_fail_send}
   ));
   a_parked_ring_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adm_take |-> park_q[adm_ring] == P_NONE);

@@ -13,14 +13,22 @@ module arn_cmd_ctx #(
     output logic                                             closing_o,
     output logic                                             faulted_o,
     output logic                                             shared_o,
+    output logic                                             forking_o,
+    // Flags of a FORK's child
+    input  logic [   arn_pkg::SEQ_W-1:0]                     seq2_i,
+    output logic                                             open2_o,
+    output logic                                             child_busy_o,
     // Control commands in progress for the sequences at the ring heads
     input  logic [            RINGS-1:0][arn_pkg::SEQ_W-1:0] busy_seq_i,
     output logic [            RINGS-1:0]                     busy_o,
+    input  logic [            RINGS-1:0][arn_pkg::SEQ_W-1:0] busy_seq2_i,
+    output logic [            RINGS-1:0]                     busy2_o,
     // Table base, read as a command is taken and written by OPEN
     input  logic                                             base_re_i,
     input  logic [   arn_pkg::SEQ_W-1:0]                     base_raddr_i,
     output logic [  arn_pkg::ADDR_W-1:0]                     base_rdata_o,
     input  logic                                             base_we_i,
+    input  logic [   arn_pkg::SEQ_W-1:0]                     base_waddr_i,
     input  logic [  arn_pkg::ADDR_W-1:0]                     base_wdata_i,
     // Local pages reserved at OPEN, read and written beside the base
     output logic [   arn_pkg::RES_W-1:0]                     res_rdata_o,
@@ -29,10 +37,13 @@ module arn_cmd_ctx #(
     input  logic                                             open_start_i,
     input  logic                                             close_start_i,
     input  logic                                             abort_start_i,
+    input  logic                                             fork_start_i,
     input  logic                                             dispatch_i,
     // Control commands whose records have been written
     input  logic                                             fin_open_i,
     input  logic                                             fin_close_i,
+    input  logic                                             fin_fork_i,
+    input  logic [   arn_pkg::SEQ_W-1:0]                     fin_seq2_i,
     input  logic [arn_pkg::STATUS_W-1:0]                     fin_status_i,
     input  logic [   arn_pkg::SEQ_W-1:0]                     fin_seq_i,
     // Job completions
@@ -63,6 +74,7 @@ module arn_cmd_ctx #(
   logic [SEQS-1:0] closing_q;
   logic [SEQS-1:0] faulted_q;
   logic [SEQS-1:0] shared_q;
+  logic [SEQS-1:0] forking_q;
   logic [SEQS-1:0][INFLIGHT_W-1:0] inflight_q;
   logic [OPEN_CNT_W-1:0] open_count_q;
   logic [SLOTS-1:0] slot_used_q;
@@ -72,11 +84,17 @@ module arn_cmd_ctx #(
   assign closing_o = closing_q[seq_i];
   assign faulted_o = faulted_q[seq_i];
   assign shared_o = shared_q[seq_i];
+  assign forking_o = forking_q[seq_i];
+  assign open2_o = open_q[seq2_i];
+  assign child_busy_o = opening_q[seq2_i] || closing_q[seq2_i] || forking_q[seq2_i];
   assign any_open_o = (open_count_q != '0);
 
   for (genvar r = 0; r < RINGS; r++) begin : g_lookup
     assign drained_o[r] = (inflight_q[drain_seq_i[r]] == '0);
-    assign busy_o[r] = opening_q[busy_seq_i[r]] || closing_q[busy_seq_i[r]];
+    assign busy_o[r] = opening_q[busy_seq_i[r]] || closing_q[busy_seq_i[r]] ||
+        forking_q[busy_seq_i[r]];
+    assign busy2_o[r] = opening_q[busy_seq2_i[r]] || closing_q[busy_seq2_i[r]] ||
+        forking_q[busy_seq2_i[r]];
   end
 
   // An OPEN that meets a memory error leaves its sequence open and faulted
@@ -92,7 +110,7 @@ module arn_cmd_ctx #(
   ) u_base (
       .clk_i  (clk_i),
       .we_i   (base_we_i),
-      .waddr_i(seq_i),
+      .waddr_i(base_waddr_i),
       .wdata_i(base_wdata_i),
       .re_i   (base_re_i),
       .raddr_i(base_raddr_i),
@@ -105,14 +123,15 @@ module arn_cmd_ctx #(
   ) u_reserved (
       .clk_i  (clk_i),
       .we_i   (base_we_i),
-      .waddr_i(seq_i),
+      .waddr_i(base_waddr_i),
       .wdata_i(res_wdata_i),
       .re_i   (base_re_i),
       .raddr_i(base_raddr_i),
       .rdata_o(res_rdata_o)
   );
 
-  // Track flags. A sequence counts as open from its OPEN until its CLOSE record is written.
+  // Track flags. A sequence counts as open from its OPEN until its CLOSE record is written. A
+  // FORK marks its child as opening at dispatch, so commands naming the child wait for it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
@@ -120,9 +139,14 @@ module arn_cmd_ctx #(
       closing_q <= '0;
       faulted_q <= '0;
       shared_q <= '0;
+      forking_q <= '0;
       open_count_q <= '0;
     end else begin
       if (open_start_i) opening_q[seq_i] <= 1'b1;
+      if (fork_start_i) begin
+        forking_q[seq_i] <= 1'b1;
+        opening_q[seq2_i] <= 1'b1;
+      end
       if (close_start_i) closing_q[seq_i] <= 1'b1;
       if (job_done_i && done_fault_i) faulted_q[done_seq_i] <= 1'b1;
       if (fin_open_i) begin
@@ -136,8 +160,20 @@ module arn_cmd_ctx #(
         faulted_q[fin_seq_i] <= 1'b0;
         shared_q[fin_seq_i] <= 1'b0;
       end
-      open_count_q <= open_count_q + OPEN_CNT_W'(open_start_i) -
-          OPEN_CNT_W'((fin_open_i && !fin_ok && !fin_err) || fin_close_i);
+      // A FORK that copied the tables leaves both sequences shared, even after a memory error
+      if (fin_fork_i) begin
+        forking_q[fin_seq_i] <= 1'b0;
+        opening_q[fin_seq2_i] <= 1'b0;
+        open_q[fin_seq2_i] <= fin_ok || fin_err;
+        if (fin_ok || fin_err) begin
+          shared_q[fin_seq_i]  <= 1'b1;
+          shared_q[fin_seq2_i] <= 1'b1;
+        end
+        if (fin_err) faulted_q[fin_seq2_i] <= 1'b1;
+      end
+      open_count_q <= open_count_q + OPEN_CNT_W'(open_start_i) + OPEN_CNT_W'(fork_start_i) -
+          OPEN_CNT_W'((fin_open_i && !fin_ok && !fin_err) || fin_close_i ||
+                      (fin_fork_i && !fin_ok && !fin_err));
     end
   end
 
@@ -230,14 +266,26 @@ module arn_cmd_ctx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fin_close_i |-> closing_q[fin_seq_i] && (inflight_q[fin_seq_i] == '0));
   a_one_fin :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fin_open_i && fin_close_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {fin_open_i, fin_close_i, fin_fork_i}
+  ));
+  a_fork_start_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fork_start_i |-> open_q[seq_i] && !forking_q[seq_i] && !closing_q[seq_i] &&
+      !open_q[seq2_i] && !opening_q[seq2_i] && (seq_i != seq2_i));
+  a_fin_fork_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fin_fork_i |-> forking_q[fin_seq_i] && opening_q[fin_seq2_i]);
+  a_no_dispatch_while_forking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_i |-> !forking_q[seq_i]);
   a_cancel_only_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cancel_q & ~slot_used_q) == '0);
   a_abort_is_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_start_i |-> close_start_i);
   a_open_count_never_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((fin_open_i && !fin_ok && !fin_err) || fin_close_i) |-> open_count_q != '0);
+      ((fin_open_i && !fin_ok && !fin_err) || fin_close_i || (fin_fork_i && !fin_ok && !fin_err))
+      |-> open_count_q != '0);
 `endif
 
 endmodule
