@@ -11,7 +11,7 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = unit_alloc_hz unit_qk_smx top top_local top_fp8 top_rings top_random top_epochs
+SUITES = unit_alloc_hz unit_qk_smx top top_local top_fp8 top_rings top_random top_epochs top_fork
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -52,6 +52,11 @@ SUITE_top_epochs_TOP = arn_tb_top
 SUITE_top_epochs_MODULES = test_epochs
 SUITE_top_epochs_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_epochs_SRC = $(SUITE_top_SRC)
+
+SUITE_top_fork_TOP = arn_tb_top
+SUITE_top_fork_MODULES = test_fork
+SUITE_top_fork_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_fork_SRC = $(SUITE_top_SRC)
 
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
