@@ -1283,9 +1283,6 @@ fault the sequence.
 FORK
 ----
 
-.. note:: FORK and copy-on-write are specified but not yet built. In this release a
-   FORK descriptor completes with ``ST_BAD_OPCODE``.
-
 FORK opens child ``seq2`` as a copy of the open parent ``seq``, with block-table
 base ``addr0``. It fails, checked in this order, with ``ST_BAD_PARAM`` if either
 number is above 255 or they are equal, with ``ST_SEQ_STATE`` if the parent is not
@@ -1841,7 +1838,6 @@ order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` an
 V rows on ``m_axi_kv1``, and so do the appends. The following are specified above
 but not yet built.
 
-* FORK and copy-on-write. A FORK descriptor completes with ``ST_BAD_OPCODE``.
 * POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
 * Window resize, ring remap and the background walker.
 
