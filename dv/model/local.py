@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from model import numerics
+from model import fp8, numerics
 from model.engine import (
     OP_ABORT,
     OP_CLOSE,
@@ -254,8 +254,9 @@ def run_job(model, sequence, layer, kv_head, pos, heads, expected, key_row, valu
         assert page is not None, f"local pool empty in the model at t={pos}: reservation broken"
         table.pages[lpage] = page[0]
         table.newest = lpage % table.ring_len
-    table.keys[pos] = np.asarray(key_row, dtype=np.float64)
-    table.values[pos] = np.asarray(value_row, dtype=np.float64)
+    stored = fp8.row_format(model, layer, kv_head)
+    table.keys[pos] = stored.store(key_row, "k")[1]
+    table.values[pos] = stored.store(value_row, "v")[1]
     passes = 2 if heads > PASS_HEADS else 1
     sinks, ring = pages_attended(table, pos)
     expected.pages_read = (len(sinks) + len(ring)) * passes
@@ -265,16 +266,14 @@ def run_job(model, sequence, layer, kv_head, pos, heads, expected, key_row, valu
 
 
 def unrun_job(model, sequence, layer, kv_head, pos):
-    """Undo the mapping of a job that ended with an error after admission."""
+    """A job that failed after its block-table stage: its token is unwritten.
+
+    Its new page stays mapped and the page its slide released stays released,
+    until the sequence closes.
+    """
     table = sequence.tables[(layer, kv_head)]
-    lpage = pos // TOKENS_PER_PAGE
-    kind = new_page_kind(pos, table.sink_count)
     table.keys.pop(pos, None)
     table.values.pop(pos, None)
-    if kind == "sink":
-        release(model, table.sinks.pop(lpage))
-    elif kind == "ring":
-        release(model, table.pages.pop(lpage))
 
 
 def output(model, layer, kv_head, table, pos, queries):
@@ -290,7 +289,7 @@ def output(model, layer, kv_head, table, pos, queries):
     key_rows = np.stack([table.keys[p] for p in keys])
     value_rows = np.stack([table.values[p] for p in keys])
     config = model.layers[layer]
-    k_scale, v_scale = model.scales.get((layer, kv_head), (1.0, 1.0))
+    k_scale, v_scale = model.scales.get((layer, kv_head), (1.0, 1.0)) if config.fmt else (1.0, 1.0)
     result = numerics.attention(queries, key_rows, value_rows, config.sm_scale, k_scale, v_scale)
     return result, float(np.abs(value_rows).max() * v_scale)
 

@@ -2,10 +2,7 @@
 
 import struct
 
-import numpy as np
-
-from model import engine, local, numerics
-from tb_env import ROW_BYTES
+from model import engine, fp8, local, numerics
 
 PAGE_MASK = 0x1FFFF
 
@@ -100,15 +97,16 @@ def read_back_table(host, seq, key, length, history):
         values = host.rng.standard_normal((length, numerics.HEAD_DIM))
     else:
         keys, values = history(host.rng, length)
-    keys = numerics.to_bf16(keys).astype(np.float64)
-    values = numerics.to_bf16(values).astype(np.float64)
+    rows = fp8.row_format(host.model, *key)
     for pos, book, lpage in local.history_positions(table, length):
         page = table.sinks[lpage] if book == "sink" else table.pages[lpage]
         row = pos % engine.TOKENS_PER_PAGE
         base = host.page_address(page)
-        host.memory.write(base + row * ROW_BYTES, numerics.bf16_bytes(keys[pos]))
-        host.memory.write(base + (32 + row) * ROW_BYTES, numerics.bf16_bytes(values[pos]))
-        host.model.fill_history(seq, key, pos, keys[pos], values[pos])
+        k_bytes, k_stored = rows.store(keys[pos], "k")
+        v_bytes, v_stored = rows.store(values[pos], "v")
+        host.memory.write(rows.k_address(base, row), k_bytes)
+        host.memory.write(rows.v_address(base, row), v_bytes)
+        host.model.fill_history(seq, key, pos, k_stored, v_stored)
 
 
 def page_of(host, seq, key, pos):
