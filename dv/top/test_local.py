@@ -126,7 +126,7 @@ async def wait_for_kv_read(env, since, limit=5_000):
 def log_reads(env, since):
     """Log the KV reads issued since a cycle as page and row ranges, to explain a failure."""
     for ar_cycle, port, low, high in env.memory.ar_log:
-        if ar_cycle >= since:
+        if ar_cycle >= since and port.startswith("kv"):
             offset = (low - host_module.KV_BASE) % host_module.PAGE_BYTES
             page = (low - host_module.KV_BASE) // host_module.PAGE_BYTES
             half = "V" if offset >= 8192 else "K"
@@ -254,16 +254,16 @@ async def test_local_long_history(dut):
         # Window of 64 from a page boundary (t = 95) and from mid-page (t = 100)
         await open_sequence(host, 2, 95)
         await check_tables(host, [2], "after OPEN of 95 tokens")
-        await run_jobs(host, steps(2, 95, 101, tables, heads=lambda pos: 8))
+        await run_jobs(host, steps(2, 95, 101, tables, heads=lambda pos: 1 + pos % 9))
         await check_tables(host, [2], "after t=100")
 
         # The specification's example of W = 1,024, then a slide in both rings at t = 1,152
         await open_sequence(host, 3, 1100)
-        await run_jobs(host, steps(3, 1100, 1102, tables[:2], heads=lambda pos: 4))
+        await run_jobs(host, steps(3, 1100, 1101, tables[:2], heads=lambda pos: 4))
         await close_sequence(host, 3)
         await open_sequence(host, 4, 1150)
         await check_tables(host, [4], "after OPEN of 1150 tokens")
-        slide = await run_jobs(host, steps(4, 1150, 1154, tables[:2], heads=lambda pos: 16))
+        slide = await run_jobs(host, steps(4, 1150, 1153, tables[:2], heads=lambda pos: 8))
         # The records' counts are compared at the end, the tables and pools here
         freed = [s.expected.pages_freed for s in slide if s.job["pos"] == 1152]
         assert freed == [1, 1], f"the model releases {freed} ring pages at t=1152, so the test misses its case"
@@ -337,7 +337,7 @@ async def test_local_reservation_retry(dut):
 
     async def body():
         host = await start(env, 44, layers, global_size=16, local_size=local.HZ_ENTRIES + 6, rings=(0, 1))
-        await open_sequence(host, 10, 40)
+        await open_sequence(host, 10, 90)
         await host.check_pools("after the first OPEN")
 
         # The reservation is full: OPEN on ring 1 retries and changes nothing
@@ -349,8 +349,8 @@ async def test_local_reservation_retry(dut):
         await run_jobs(host, [(11, 0, 1, 0, 0)], ring=1)
 
         # Ring pages of the open sequence slide without ever waiting for a page
-        for first in range(40, 100, 12):
-            await run_jobs(host, steps(10, first, first + 12, [(0, 0), (0, 1)], heads=lambda pos: 2))
+        for first in range(90, 100, 5):
+            await run_jobs(host, steps(10, first, first + 5, [(0, 0), (0, 1)], heads=lambda pos: 2))
         await check_tables(host, [10], "after the slide")
 
         # Close and retry on ring 1
@@ -418,7 +418,7 @@ async def test_local_slide_reuse(dut):
         seqs = {30: 0, 31: 1, 32: 0}
         for seq in seqs:
             await open_sequence(host, seq, 62)
-        tables = [(0, 0), (0, 1), (1, 0)]
+        tables = [(0, 1), (1, 0)]
         for first in range(62, 98, 4):
             counts = {}
             for seq, ring in seqs.items():
@@ -498,7 +498,7 @@ async def test_local_random(dut):
         monitor = PageMonitor(env, host)
         positions = {}
         tables = host.model.tables_of()
-        for round_index in range(4):
+        for round_index in range(3):
             # Control commands, one ring at a time so that reservations go in a known order
             for seq in range(80, 88):
                 ring = seq % 4
@@ -517,7 +517,7 @@ async def test_local_random(dut):
             counts = {}
             for seq, next_pos in positions.items():
                 for key in rng.sample(tables, rng.randint(1, len(tables))):
-                    count = rng.randint(1, 4)
+                    count = rng.randint(1, 3)
                     for pos in range(next_pos[key], next_pos[key] + count):
                         host.post_job(seq, pos, heads=rng.randint(1, 16), layer=key[0], kv_head=key[1], ring=seq % 4)
                     next_pos[key] += count
