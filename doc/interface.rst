@@ -1249,7 +1249,8 @@ the sequence's jobs in flight have all written their records, then removes one
 reference from the page of every valid entry of every table, writes every entry 0,
 and releases the sequence's reservation. A page whose last reference goes returns
 to its pool once no read of it is in flight. ``pages_freed`` is the number of
-references removed. The sequence is closed when the record is written, and its
+references removed. The header of a local table maps no page, so it is cleared but
+not counted. The sequence is closed when the record is written, and its
 faulted and shared flags are cleared.
 
 For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
