@@ -1249,7 +1249,8 @@ the sequence's jobs in flight have all written their records, then removes one
 reference from the page of every valid entry of every table, writes every entry 0,
 and releases the sequence's reservation. A page whose last reference goes returns
 to its pool once no read of it is in flight. ``pages_freed`` is the number of
-references removed. The sequence is closed when the record is written, and its
+references removed. The header of a local table maps no page, so it is cleared but
+not counted. The sequence is closed when the record is written, and its
 faulted and shared flags are cleared.
 
 For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
@@ -1283,9 +1284,6 @@ fault the sequence.
 FORK
 ----
 
-.. note:: FORK and copy-on-write are specified but not yet built. In this release a
-   FORK descriptor completes with ``ST_BAD_OPCODE``.
-
 FORK opens child ``seq2`` as a copy of the open parent ``seq``, with block-table
 base ``addr0``. It fails, checked in this order, with ``ST_BAD_PARAM`` if either
 number is above 255 or they are equal, with ``ST_SEQ_STATE`` if the parent is not
@@ -1298,6 +1296,14 @@ for the child (``ST_RETRY`` if they do not fit), brings every ring of the parent
 the current ring length, copies every table of the parent to the child, and adds
 one reference to every page that the copy maps. The partly filled tail page is
 shared too. Both sequences are then marked shared until each is closed.
+
+The copy is made entry for entry, with the header of a local table copied as it
+is, and a global table is copied up to its first invalid entry. A page is
+referenced by at most one table of each sequence, so it never has more than 256
+references and FORK can always add one. A read error on an entry of the parent
+does not stop the copy. That entry is left 0 in the child, and FORK completes with
+``ST_READ_ERR``, which leaves the child open and faulted. ``pages_new`` of the FORK
+record is the number of references added.
 
 A job of a shared sequence whose token goes into a partly filled page (``t`` mod 32
 not 0, and for a local layer ``t`` not equal to ``S``) copies the page first if it
@@ -1833,7 +1839,6 @@ order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` an
 V rows on ``m_axi_kv1``, and so do the appends. The following are specified above
 but not yet built.
 
-* FORK and copy-on-write. A FORK descriptor completes with ``ST_BAD_OPCODE``.
 * POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
 * Window resize, ring remap and the background walker.
 
