@@ -336,6 +336,8 @@ module arn_app #(
   // A request with a copy is taken once the copy has finished, so that bt hands the new page
   // to fch only after its copied rows have their B responses
   logic copy_wanted;
+  logic copy_start;
+  logic copy_idle;
   logic copy_done;
   logic [STATUS_W-1:0] copy_status;
   logic req_free;
@@ -606,6 +608,8 @@ module arn_app #(
   assign sts_o.status = (sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status;
 
   // Copy-on-write of the shared tail page ahead of the append
+  assign copy_start = req_valid_i && copy_wanted && req_free;
+
   kv_wr_req_t copy_wr_req;
   kv_wr_rsp_t [1:0] copy_wr_rsp;
 
@@ -619,8 +623,8 @@ module arn_app #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .glb_cfg_i        (glb_cfg_i),
-      .start_valid_i    (req_valid_i && copy_wanted && req_free),
-      .start_ready_o    (),
+      .start_valid_i    (copy_start),
+      .start_ready_o    (copy_idle),
       .start_slot_i     (req_slot),
       .start_src_i      (req_i.copy_src),
       .start_dst_i      (req_i.page),
@@ -727,6 +731,13 @@ module arn_app #(
   a_copy_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i && copy_wanted |-> (req_i.copy_rows == req_i.row) && (req_i.row != '0));
+  // The start stays up while its own copy runs, so a busy copy never meets a new request
+  a_copy_start_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start && !copy_idle |-> $past(
+      copy_start
+  ) && ($past(
+      req_slot
+  ) == req_slot));
   a_copy_not_writing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_own != '0) |-> !launch);
   a_one_word_write :
