@@ -19,6 +19,7 @@ class LandingMonitor:
         self.dut = dut
         self.bursts = []
         self.beats = 0
+        self.rready_low = 0
         self.open = {port: {} for port in ports}
         self.tasks = [cocotb.start_soon(self._watch(port)) for port in ports]
 
@@ -36,6 +37,9 @@ class LandingMonitor:
         while True:
             await RisingEdge(self.dut.clk_i)
             now = cycle()
+            # RREADY of a KV port stays high outside reset
+            if str(self.dut.rst_ni.value) == "1" and str(rready.value) != "1":
+                self.rready_low += 1
             if str(arvalid.value) == "1" and str(arready.value) == "1":
                 low = int(araddr.value)
                 high = low + (int(arlen.value) + 1) * KV_BYTES

@@ -605,6 +605,7 @@ async def run_late_page(dut, seed, fmt):
         assert not outside, f"reads outside the live rows: {outside[:3]}"
         env.kv_settings.read_delay = None
         monitor.stop()
+        assert monitor.rready_low == 0, f"a KV port held RREADY low for {monitor.rready_low} cycles"
         await close_sequence(host, 13)
         if fmt:
             await finish_fp8(env, host)
@@ -673,6 +674,7 @@ async def test_random_landing(dut):
                     out_of_order[port] += by_port[port] > 0
                 env.log.info("tag %d %s (%d pages): %d page pairs out of page-list order, by port %s", submission.tag, kind, pages, swapped, by_port)
         monitor.stop()
+        assert monitor.rready_low == 0, f"a KV port held RREADY low for {monitor.rready_low} cycles"
         ports = {port: env.ports[port][0].interleaved_beats for port in ("kv0", "kv1")}
         env.log.info("one-pass jobs %s; jobs with pages out of order %s; interleaved beats %s", jobs_checked, out_of_order, ports)
         assert all(count > 0 for count in out_of_order.values()), f"pages did not land out of order in every format and port: {out_of_order}"
