@@ -458,7 +458,7 @@ package arn_pkg;
   typedef struct packed {
     logic sign;
     logic nan;
-    logic inf;
+    logic infinite;
     logic zero;
     logic signed [RECIP_EXP_W-1:0] exp;
     logic [23:0] sig;

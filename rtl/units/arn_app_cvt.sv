@@ -4,16 +4,16 @@ module arn_app_cvt #(
     parameter type T = logic,
     parameter int unsigned LANES = 8
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          in_valid_i,
-    input  T                              in_side_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           in_valid_i,
+    input  T                               in_side_i,
     input  logic            [LANES*16-1:0] in_data_i,
-    input  arn_pkg::recip_t               in_recip_i,
-    output logic                          out_valid_o,
-    output T                              out_side_o,
+    input  arn_pkg::recip_t                in_recip_i,
+    output logic                           out_valid_o,
+    output T                               out_side_o,
     output logic            [ LANES*8-1:0] out_data_o,
-    output logic                          busy_o
+    output logic                           busy_o
 );
 
   import arn_pkg::*;
@@ -32,7 +32,7 @@ module arn_app_cvt #(
   typedef struct packed {
     logic sign;
     logic nan;
-    logic inf;
+    logic infinite;
     logic zero;
     logic signed [EXP_W-1:0] exp;
   } class_t;
@@ -54,15 +54,15 @@ module arn_app_cvt #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
+      dec_valid_q  <= 1'b0;
       half_valid_q <= 1'b0;
-      mul_valid_q <= 1'b0;
-      out_valid_q <= 1'b0;
+      mul_valid_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
     end else begin
-      dec_valid_q <= in_valid_i;
+      dec_valid_q  <= in_valid_i;
       half_valid_q <= dec_valid_q;
-      mul_valid_q <= half_valid_q;
-      out_valid_q <= mul_valid_q;
+      mul_valid_q  <= half_valid_q;
+      out_valid_q  <= mul_valid_q;
     end
   end
 
@@ -103,9 +103,9 @@ module arn_app_cvt #(
     always_comb begin
       dec.cls.sign = element[15] ^ in_recip_i.sign;
       dec.cls.nan = ((elem_exp == 8'hFF) && (elem_man != '0)) || in_recip_i.nan ||
-          ((elem_exp == 8'h00) && (elem_man == '0) && in_recip_i.inf) ||
+          ((elem_exp == 8'h00) && (elem_man == '0) && in_recip_i.infinite) ||
           ((elem_exp == 8'hFF) && (elem_man == '0) && in_recip_i.zero);
-      dec.cls.inf = (elem_exp == 8'hFF) || in_recip_i.inf;
+      dec.cls.infinite = (elem_exp == 8'hFF) || in_recip_i.infinite;
       dec.cls.zero = ((elem_exp == 8'h00) && (elem_man == '0)) || in_recip_i.zero;
       if (elem_exp != 8'h00) begin
         dec.cls.exp = EXP_W'(elem_exp) - EXP_W'(127) + in_recip_i.exp;
@@ -175,7 +175,7 @@ module arn_app_cvt #(
       saturate = (biased > BIASED_TOP) || (code > 8'(FP8_MAX_CODE));
 
       if (mul_q.nan) byte_out = FP8_NAN;
-      else if (mul_q.inf) byte_out = {mul_q.sign, FP8_MAX_CODE};
+      else if (mul_q.infinite) byte_out = {mul_q.sign, FP8_MAX_CODE};
       else if (mul_q.zero) byte_out = {mul_q.sign, 7'h00};
       else if (saturate) byte_out = {mul_q.sign, FP8_MAX_CODE};
       else byte_out = {mul_q.sign, code[6:0]};
@@ -192,7 +192,7 @@ module arn_app_cvt #(
 `ifndef SYNTHESIS
     a_product_normal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mul_valid_q && !mul_q.zero && !mul_q.nan && !mul_q.inf |-> prod_q[PROD_W-1:PROD_W-2] != '0);
+        mul_valid_q && !mul_q.zero && !mul_q.nan && !mul_q.infinite |-> prod_q[PROD_W-1:PROD_W-2] != '0);
 `endif
   end
 
@@ -203,7 +203,7 @@ module arn_app_cvt #(
 `ifndef SYNTHESIS
   a_recip_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_recip_i.nan && !in_recip_i.inf && !in_recip_i.zero |-> in_recip_i.sig[23]);
+      in_valid_i && !in_recip_i.nan && !in_recip_i.infinite && !in_recip_i.zero |-> in_recip_i.sig[23]);
 `endif
 
 endmodule

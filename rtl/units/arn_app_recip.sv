@@ -3,14 +3,14 @@
 module arn_app_recip #(
     parameter int unsigned TAG_W = 4
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           in_valid_i,
-    input  logic              [TAG_W-1:0]  in_tag_i,
-    input  logic              [31:0]       in_scale_i,
-    output logic                           out_valid_o,
-    output logic              [TAG_W-1:0]  out_tag_o,
-    output arn_pkg::recip_t                out_recip_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        in_valid_i,
+    input  logic            [TAG_W-1:0] in_tag_i,
+    input  logic            [     31:0] in_scale_i,
+    output logic                        out_valid_o,
+    output logic            [TAG_W-1:0] out_tag_o,
+    output arn_pkg::recip_t             out_recip_o
 );
 
   import arn_pkg::*;
@@ -29,7 +29,7 @@ module arn_app_recip #(
     logic [TAG_W-1:0] tag;
     logic sign;
     logic nan;
-    logic inf;
+    logic infinite;
     logic zero;
     logic signed [EXP_W-1:0] exp;
   } side_t;
@@ -55,10 +55,10 @@ module arn_app_recip #(
 
   // The reciprocal of 1.f x 2^e is (1 / 1.f) x 2^-e, so the side exponent is -e
   always_comb begin
-    dec_side.tag  = in_tag_i;
+    dec_side.tag = in_tag_i;
     dec_side.sign = scale_sign;
-    dec_side.nan  = (scale_exp == 8'hFF) && (scale_man != '0);
-    dec_side.inf  = (scale_exp == 8'h00) && (scale_man == '0);
+    dec_side.nan = (scale_exp == 8'hFF) && (scale_man != '0);
+    dec_side.infinite = (scale_exp == 8'h00) && (scale_man == '0);
     dec_side.zero = (scale_exp == 8'hFF) && (scale_man == '0);
     if (scale_exp != 8'h00) begin
       dec_side.exp = EXP_W'(127) - EXP_W'(scale_exp);
@@ -145,8 +145,8 @@ module arn_app_recip #(
     always_ff @(posedge clk_i) begin
       if (stage_valid_q[s]) begin
         stage_side_q[s+1] <= stage_side_q[s];
-        stage_div_q[s+1] <= stage_div_q[s];
-        stage_rem_q[s+1] <= rem_next;
+        stage_div_q[s+1]  <= stage_div_q[s];
+        stage_rem_q[s+1]  <= rem_next;
         stage_quot_q[s+1] <= {stage_quot_q[s][Q_W-3:0], digit};
       end
     end
@@ -248,7 +248,7 @@ module arn_app_recip #(
     result.sign = norm_side_q.sign;
     result.nan = norm_side_q.nan;
     result.zero = norm_side_q.zero;
-    result.inf = norm_side_q.inf;
+    result.infinite = norm_side_q.infinite;
     if (rounded[D_W]) begin
       result.sig = {1'b1, (D_W - 1)'(0)};
       result.exp = norm_side_q.exp + EXP_W'(1);
@@ -258,8 +258,8 @@ module arn_app_recip #(
     end
 
     // Past the largest FP32 the reciprocal is infinite
-    if (!norm_side_q.nan && !norm_side_q.zero && !norm_side_q.inf && (result.exp > EXP_MAX)) begin
-      result.inf = 1'b1;
+    if (!norm_side_q.nan && !norm_side_q.zero && !norm_side_q.infinite && (result.exp > EXP_MAX)) begin
+      result.infinite = 1'b1;
     end
   end
 
@@ -286,13 +286,13 @@ module arn_app_recip #(
 `ifndef SYNTHESIS
   a_divisor_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_valid_q && !dec_side_q.inf |-> dec_div_q[D_W-1]);
+      dec_valid_q && !dec_side_q.infinite |-> dec_div_q[D_W-1]);
   a_remainder_below_divisor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_valid_q[DIGITS] && !last_side.inf |-> stage_rem_q[DIGITS] < R_W'(stage_div_q[DIGITS]));
+      stage_valid_q[DIGITS] && !last_side.infinite |-> stage_rem_q[DIGITS] < R_W'(stage_div_q[DIGITS]));
   a_result_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q && !out_recip_q.nan && !out_recip_q.zero && !out_recip_q.inf |->
+      out_valid_q && !out_recip_q.nan && !out_recip_q.zero && !out_recip_q.infinite |->
       out_recip_q.sig[D_W-1]);
 `endif
 
