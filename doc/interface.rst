@@ -1174,8 +1174,6 @@ arrives, not in page-list order. Two runs of the same job can therefore round an
 output differently when the read latencies differ, and both results meet the
 limits above.
 
-.. note:: FP8 layers are specified but not yet built.
-
 An FP8 layer stores the new K as E4M3(``k`` / ``K_SCALE``) and the new V as
 E4M3(``v`` / ``V_SCALE``). The quotient is formed as the product with the FP32
 reciprocal of the scale, rounded once to E4M3 with round to nearest even. Values
