@@ -647,7 +647,7 @@ async def test_random_landing(dut):
         out_of_order = {"BF16": 0, "FP8": 0, "kv0": 0, "kv1": 0}
         tables = [(0, 0), (1, 0), (1, 1)]
         position = {(seq, key): length for seq, length in lengths.items() for key in tables}
-        for step in range(6):
+        for step in range(8):
             batch = []
             for index, seq in enumerate(lengths):
                 key = tables[(step + index) % len(tables)]
