@@ -231,6 +231,8 @@ module arn_fch_ready #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(oldest));
   a_oldest_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (elig != '0) |-> pick_valid);
+  a_take_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> left_q[pick] == '0 && cur_q[pick]);
   a_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~pend_q) == '0);
   a_end_marker :

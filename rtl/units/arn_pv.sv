@@ -86,6 +86,18 @@ module arn_pv #(
     logic skip;
   } ctl_t;
 
+  // Take the largest of sixteen exponent fields in a tree of four levels, not a chain
+  function automatic logic [FIELD_W-1:0] max_of(input logic [PART_N-1:0][FIELD_W-1:0] values);
+    logic [PART_N-1:0][FIELD_W-1:0] level;
+    level = values;
+    for (int width = PART_N / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Check the configuration
   if (HEADS != PASS_HEADS || DIMS != DIM) begin : g_cfg_check
     $error("arn_pv: HEADS_PER_PASS and HEAD_DIM must match the package");
@@ -330,13 +342,13 @@ module arn_pv #(
     end
   end
 
-  // Reduce groups of eight exponents
+  // Reduce groups of eight exponents, each in a tree
   always_comb begin
     for (int g = 0; g < PART_N; g++) begin
-      part_max[g] = '0;
-      for (int i = 0; i < PART_SIZE; i++) begin
-        if (dec_exp_nz[g*PART_SIZE+i] > part_max[g]) part_max[g] = dec_exp_nz[g*PART_SIZE+i];
-      end
+      logic [PART_N-1:0][FIELD_W-1:0] group;
+      group = '0;
+      for (int i = 0; i < PART_SIZE; i++) group[i] = dec_exp_nz[g*PART_SIZE+i];
+      part_max[g] = max_of(group);
     end
   end
 
@@ -394,12 +406,7 @@ module arn_pv #(
   logic [FIELD_W-1:0] tok_max;
   logic s1_live;
 
-  always_comb begin
-    tok_max = '0;
-    for (int g = 0; g < PART_N; g++) begin
-      if (s1_pmax_q[g] > tok_max) tok_max = s1_pmax_q[g];
-    end
-  end
+  assign tok_max = max_of(s1_pmax_q);
 
   assign s1_live = (s1_ctl_q.kind == TK_TOKEN) && !s1_ctl_q.skip;
 
