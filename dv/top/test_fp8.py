@@ -809,6 +809,52 @@ async def gather_rings(host, counts):
         await task
 
 
+@cocotb.test()
+async def test_fp8_errors(dut):
+    """An FP8 page read error and an FP8 append write error: statuses, no output, faulted sequences."""
+    env = make_env(dut, 55)
+
+    async def body():
+        host = await start(env, 55, [fp8_layer(kv_heads=1)], {(0, 0): (0.5, 2.0)}, page_16k=False)
+
+        # SLVERR on the K row 5 of page 0 of an FP8 table
+        await open_sequence(host, 17, 50)
+        submission = host.post_job(17, 50, heads=3)
+        page = host.model.sequences[17].tables[(0, 0)].pages[0]
+        row = fp8.row_format(host.model, 0, 0).k_address(host.page_address(page), 5)
+        host.memory.read_errors.append((row, row + fp8.ROW_BYTES_FP8))
+        host.expect_failure(submission, engine.ST_READ_ERR)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        host.post_job(17, 51, heads=2)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await close_sequence(host, 17)
+
+        # SLVERR on the B of a 128 B FP8 V append
+        await open_sequence(host, 18, 70)
+        submission = host.post_job(18, 70, heads=9)
+        page = host.model.sequences[18].tables[(0, 0)].pages[2]
+        row = fp8.row_format(host.model, 0, 0).v_address(host.page_address(page), 70 % 32)
+        host.memory.write_errors.append((row, row + fp8.ROW_BYTES_FP8))
+        host.expect_failure(submission, engine.ST_WRITE_ERR)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.write_errors.clear()
+        await close_sequence(host, 18)
+
+        # A clean FP8 job afterwards
+        await open_sequence(host, 19, 10)
+        host.post_job(19, 10, heads=4)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await close_sequence(host, 19)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 150_000, "test_fp8_errors")
+
+
 async def measure_latency(dut, seed, warm):
     """The global stand-in of the latency case in FP8: 161 keys, 8 heads, 200-cycle memory."""
     env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
