@@ -475,6 +475,7 @@ package arn_pkg;
     logic [KV_DATA_W-1:0] data;
     logic last;
     logic err;
+    logic [3:0] chunk;
   } copy_beat_t;
 
   // Page reference from bt to fch; a job's pass ends with an end marker
