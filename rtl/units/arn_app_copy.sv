@@ -43,92 +43,138 @@ module arn_app_copy #(
 
   localparam int unsigned CHUNK_BEATS = 16;
   localparam int unsigned BEAT_W = $clog2(CHUNK_BEATS);
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned IDX_W = 5;
   localparam int unsigned CHUNK_BYTES = 1024;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned PENDING_W = 5;
 
-  typedef enum logic [2:0] {
-    CP_IDLE,
-    CP_READ,
-    CP_LAND,
-    CP_PORT,
-    CP_WRITE,
-    CP_DRAIN,
-    CP_DONE
-  } state_e;
+  typedef struct packed {
+    logic half;
+    logic [3:0] page_chunk;
+    logic [1:0] last_word;
+    logic [BEAT_W:0] write_beats;
+  } chunk_t;
 
-  state_e state_q;
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_PORT,
+    WR_BURST
+  } wr_state_e;
+
+  // Place chunk idx of the copy: the K chunks, then the V chunks, each ending at the live rows
+  function automatic chunk_t chunk_of(input logic [IDX_W-1:0] idx, input logic [3:0] per_half,
+                                      input logic [ROW_W-1:0] rows, input logic fp8);
+    chunk_t info;
+    logic [IDX_W-1:0] c;
+    logic [3:0] chunk_rows;
+    info.half = (idx >= IDX_W'(per_half));
+    c = info.half ? idx - IDX_W'(per_half) : idx;
+    if (fp8) begin
+      chunk_rows = (c == IDX_W'(per_half - 4'd1)) ? 4'(rows - ROW_W'({c[1:0], 3'b0})) : 4'd8;
+      info.page_chunk = {1'b0, info.half, c[1:0]};
+      info.last_word = 2'((chunk_rows - 4'd1) >> 1);
+      info.write_beats = (BEAT_W + 1)'({chunk_rows, 1'b0});
+    end else begin
+      chunk_rows = (c == IDX_W'(per_half - 4'd1)) ? 4'(rows - ROW_W'({c[2:0], 2'b0})) : 4'd4;
+      info.page_chunk = {info.half, c[2:0]};
+      info.last_word = 2'(chunk_rows - 4'd1);
+      info.write_beats = (BEAT_W + 1)'({chunk_rows, 2'b0});
+    end
+    return info;
+  endfunction
+
+  // Copy in progress
+  logic active_q;
+  logic done_q;
   logic [JOB_W-1:0] slot_q;
   logic [PAGE_ID_W-1:0] src_q;
   logic [PAGE_ID_W-1:0] dst_q;
   logic [ROW_W-1:0] rows_q;
   logic fp8_q;
-  logic half_q;
-  logic [2:0] chunk_q;
+  logic [3:0] per_half_q;
+  logic [IDX_W-1:0] total;
   logic read_err_q;
   logic write_err_q;
-  logic ret_pending_q;
-  logic [PENDING_W-1:0] b_pending_q;
+  logic start_fire;
+  logic [3:0] start_per_half;
 
-  // Chunks of one half and the rows of the current chunk
-  logic [2:0] last_chunk;
-  logic [3:0] chunk_rows;
-  logic [1:0] last_word;
-  logic [BEAT_W:0] read_beats;
-  logic [BEAT_W:0] write_beats;
-  logic last_of_half;
-  logic last_of_copy;
+  assign start_ready_o = !active_q;
+  assign start_fire = start_valid_i && start_ready_o;
+  assign start_per_half = (start_fmt_i == FMT_FP8) ? 4'(({1'b0, start_rows_i} + 6'd7) >> 3) :
+      4'(({1'b0, start_rows_i} + 6'd3) >> 2);
+  assign total = {per_half_q, 1'b0};
 
-  always_comb begin
-    if (fp8_q) begin
-      last_chunk  = 3'((rows_q - ROW_W'(1)) >> 3);
-      chunk_rows  = (chunk_q == last_chunk) ? 4'(rows_q - {chunk_q[1:0], 3'b0}) : 4'd8;
-      last_word   = 2'((chunk_rows - 4'd1) >> 1);
-      write_beats = (BEAT_W + 1)'({chunk_rows, 1'b0});
-    end else begin
-      last_chunk  = 3'((rows_q - ROW_W'(1)) >> 2);
-      chunk_rows  = (chunk_q == last_chunk) ? 4'(rows_q - {chunk_q, 2'b0}) : 4'd4;
-      last_word   = 2'(chunk_rows - 4'd1);
-      write_beats = (BEAT_W + 1)'({chunk_rows, 2'b0});
+  always_ff @(posedge clk_i) begin
+    if (start_fire) begin
+      slot_q <= start_slot_i;
+      src_q <= start_src_i;
+      dst_q <= start_dst_i;
+      rows_q <= start_rows_i;
+      fp8_q <= (start_fmt_i == FMT_FP8);
+      per_half_q <= start_per_half;
     end
-    read_beats = (BEAT_W + 1)'({last_word, 2'b11}) + (BEAT_W + 1)'(1);
   end
 
-  assign last_of_half = (chunk_q == last_chunk);
-  assign last_of_copy = last_of_half && half_q;
+  // Issue the source reads in chunk order, one buffer slot each, up to eight ahead
+  logic [IDX_W-1:0] rd_idx_q;
+  chunk_t rd_chunk;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [SLOTS-1:0] slot_busy_q;
+  logic [SLOTS-1:0] slot_landed_q;
+  logic [SLOTS-1:0][BEAT_W:0] slot_beats_q;
+  logic [SLOTS-1:0][BEAT_W:0] land_count_q;
+  logic rd_fire;
 
-  // Chunk number in the page, V chunks after the K half
-  logic [3:0] page_chunk;
-
-  assign page_chunk = fp8_q ? {1'b0, half_q, chunk_q[1:0]} : {half_q, chunk_q};
-
-  // Source read of the chunk
-  assign copy_rd_valid_o = (state_q == CP_READ);
+  assign rd_chunk = chunk_of(rd_idx_q, per_half_q, rows_q, fp8_q);
+  assign rd_slot = rd_chunk.page_chunk[SLOT_W-1:0];
+  assign copy_rd_valid_o = active_q && (rd_idx_q < total) && !slot_busy_q[rd_slot];
   assign copy_rd_o.page = src_q;
-  assign copy_rd_o.chunk = page_chunk;
-  assign copy_rd_o.last_word = last_word;
+  assign copy_rd_o.chunk = rd_chunk.page_chunk;
+  assign copy_rd_o.last_word = rd_chunk.last_word;
+  assign rd_fire = copy_rd_valid_o && copy_rd_ready_i;
 
-  // Land the beats in the chunk buffer
-  logic [BEAT_W:0] land_count_q;
-  logic land_done;
+  // Land each beat in its chunk's slot
+  logic [SLOT_W-1:0] beat_slot;
+  logic beat_last;
+  logic [PENDING_W-1:0] reads_out_q;
 
-  assign land_done = copy_beat_valid_i && (land_count_q == read_beats - (BEAT_W + 1)'(1));
+  assign beat_slot = copy_beat_i.chunk[SLOT_W-1:0];
+  assign beat_last = copy_beat_valid_i &&
+      (land_count_q[beat_slot] == slot_beats_q[beat_slot] - (BEAT_W + 1)'(1));
 
-  // Write the chunk's live rows to the new page. KV_BASE is a multiple of 16 KB, so only the
-  // page part is added and the chunk offset is placed beside it.
+  // Write the landed chunks in order, each on its half's port
+  wr_state_e wr_state_q;
+  logic [IDX_W-1:0] wr_idx_q;
+  chunk_t wr_chunk;
+  logic [SLOT_W-1:0] wr_slot;
+  logic wr_ready;
+  logic wr_drop;
+  logic wr_finish;
+  logic port;
+  logic granted;
+
+  assign wr_chunk = chunk_of(wr_idx_q, per_half_q, rows_q, fp8_q);
+  assign wr_slot = wr_chunk.page_chunk[SLOT_W-1:0];
+  assign wr_ready = active_q && (wr_idx_q < total) && slot_landed_q[wr_slot];
+  assign port = wr_chunk.half;
+  assign granted = (wr_state_q == WR_PORT) && port_idle_i[port];
+
+  // A failed read fails the job, so its chunks are dropped instead of written
+  assign wr_drop = (wr_state_q == WR_IDLE) && wr_ready && read_err_q;
+
+  // KV_BASE is a multiple of 16 KB, so only the page part is added and the chunk offset is
+  // placed beside it
   localparam int unsigned PAGE_SHIFT = 13;
   localparam int unsigned PAGE_PART_W = ADDR_W - PAGE_SHIFT;
 
   logic [PAGE_PART_W-1:0] page_part;
   logic [ADDR_W-1:0] write_addr;
-  logic port;
-  logic granted;
 
   assign page_part = glb_cfg_i.kv_base[ADDR_W-1:PAGE_SHIFT] +
       (glb_cfg_i.page_16k ? PAGE_PART_W'({dst_q, 1'b0}) : PAGE_PART_W'(dst_q));
-  assign write_addr = {page_part, PAGE_SHIFT'(0)} | ADDR_W'({page_chunk, 10'b0});
-  assign port = half_q;
-  assign granted = (state_q == CP_PORT) && port_idle_i[port];
+  assign write_addr = {page_part, PAGE_SHIFT'(0)} | ADDR_W'({wr_chunk.page_chunk, 10'b0});
 
   logic aw_valid_q;
   logic [ADDR_W-1:0] aw_addr_q;
@@ -137,7 +183,7 @@ module arn_app_copy #(
   logic w_fire;
   logic [BEAT_W:0] w_left_q;
   logic [BEAT_W:0] rd_left_q;
-  logic [BEAT_W-1:0] rd_addr_q;
+  logic [SLOT_W+BEAT_W-1:0] rd_addr_q;
   logic rd_en;
   logic rd_pending_q;
   logic [KV_DATA_W-1:0] rd_data;
@@ -148,14 +194,14 @@ module arn_app_copy #(
   logic out_push;
   logic out_pop;
 
-  // Chunk buffer, read back one beat a cycle
+  // Chunk buffer of eight slots, read back one beat a cycle
   arn_ram_1r1w #(
-      .WORDS(CHUNK_BEATS),
+      .WORDS(SLOTS * CHUNK_BEATS),
       .WIDTH(KV_DATA_W)
-  ) u_chunk (
+  ) u_chunks (
       .clk_i  (clk_i),
       .we_i   (copy_beat_valid_i),
-      .waddr_i(land_count_q[BEAT_W-1:0]),
+      .waddr_i({beat_slot, land_count_q[beat_slot][BEAT_W-1:0]}),
       .wdata_i(copy_beat_i.data),
       .re_i   (rd_en),
       .raddr_i(rd_addr_q),
@@ -163,11 +209,15 @@ module arn_app_copy #(
   );
 
   assign aw_fire = aw_valid_q && wr_rsp_i[port].aw_ready;
-  assign rd_en = (state_q == CP_WRITE) && (rd_left_q != '0) &&
+  assign rd_en = (wr_state_q == WR_BURST) && (rd_left_q != '0) &&
       (32'(out_count) + 32'(rd_pending_q) < OUT_DEPTH);
   assign out_push = rd_pending_q;
-  assign out_pop = out_valid && (state_q == CP_WRITE) && wr_rsp_i[port].w_ready;
+  assign out_pop = out_valid && (wr_state_q == WR_BURST) && wr_rsp_i[port].w_ready;
   assign w_fire = out_pop;
+
+  // Keep the port until both the address and the last beat have gone
+  assign wr_finish = (wr_state_q == WR_BURST) &&
+      ((w_left_q == '0) || (w_fire && (w_left_q == (BEAT_W + 1)'(1)))) && (!aw_valid_q || aw_fire);
 
   arn_fifo #(
       .T    (logic [KV_DATA_W-1:0]),
@@ -193,7 +243,7 @@ module arn_app_copy #(
     wr_req_o.aw.len = aw_len_q;
     wr_req_o.aw.size = 3'd6;
     wr_req_o.aw.burst = BURST_INCR;
-    wr_req_o.w_valid = out_valid && (state_q == CP_WRITE);
+    wr_req_o.w_valid = out_valid && (wr_state_q == WR_BURST);
     wr_req_o.w.data = out_data;
     wr_req_o.w.strb = '1;
     wr_req_o.w.last = (w_left_q == (BEAT_W + 1)'(1));
@@ -203,146 +253,164 @@ module arn_app_copy #(
   // Write responses of the copy carry its job slot
   logic [1:0] b_mine;
   logic [1:0] b_fail;
+  logic [PENDING_W-1:0] b_pending_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_b
-    assign b_mine[p] = b_valid_i[p] && (state_q != CP_IDLE) && (b_id_i[p] == slot_q);
+    assign b_mine[p] = b_valid_i[p] && active_q && (b_id_i[p] == slot_q);
     assign b_fail[p] = b_mine[p] && b_err_i[p];
   end
 
   assign b_mine_o = b_mine;
 
-  // Step through the chunks, K half first
-  logic start_fire;
+  // The source registration retires once the last read of the copy has landed
+  logic ret_pending_q;
+  logic ret_done_q;
   logic ret_fire;
+  logic reads_landed;
+  logic finished;
 
-  assign start_ready_o = (state_q == CP_IDLE);
-  assign start_fire = start_valid_i && start_ready_o;
   assign ret_fire = hz_ret_valid_o && hz_ret_ready_i;
+  assign reads_landed = (rd_idx_q == total) && (reads_out_q == '0);
+  assign finished = active_q && !done_q && ret_done_q && (wr_idx_q == total) &&
+      (wr_state_q == WR_IDLE) && (b_pending_q == '0) && (b_mine == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= CP_IDLE;
-      half_q <= 1'b0;
-      chunk_q <= '0;
+      active_q <= 1'b0;
+      done_q <= 1'b0;
       read_err_q <= 1'b0;
       write_err_q <= 1'b0;
-      ret_pending_q <= 1'b0;
-      b_pending_q <= '0;
+      rd_idx_q <= '0;
+      wr_idx_q <= '0;
+      slot_busy_q <= '0;
+      slot_landed_q <= '0;
+      slot_beats_q <= '0;
       land_count_q <= '0;
+      reads_out_q <= '0;
+      wr_state_q <= WR_IDLE;
       aw_valid_q <= 1'b0;
+      aw_addr_q <= '0;
+      aw_len_q <= '0;
       w_left_q <= '0;
       rd_left_q <= '0;
       rd_addr_q <= '0;
       rd_pending_q <= 1'b0;
       own_o <= '0;
+      b_pending_q <= '0;
+      ret_pending_q <= 1'b0;
+      ret_done_q <= 1'b0;
     end else begin
+      // Start and finish
+      if (start_fire) begin
+        active_q <= 1'b1;
+        read_err_q <= 1'b0;
+        write_err_q <= 1'b0;
+        rd_idx_q <= '0;
+        wr_idx_q <= '0;
+        ret_done_q <= 1'b0;
+      end
+      if (finished) done_q <= 1'b1;
+      if (done_q && done_ack_i) begin
+        active_q <= 1'b0;
+        done_q   <= 1'b0;
+      end
+
+      // Reads out and beats in
+      reads_out_q <= reads_out_q + PENDING_W'(rd_fire) - PENDING_W'(beat_last);
+      if (rd_fire) begin
+        rd_idx_q <= rd_idx_q + IDX_W'(1);
+        slot_busy_q[rd_slot] <= 1'b1;
+        slot_beats_q[rd_slot] <= (BEAT_W + 1)'({rd_chunk.last_word, 2'b11}) + (BEAT_W + 1)'(1);
+      end
+      if (copy_beat_valid_i) begin
+        land_count_q[beat_slot] <= beat_last ? '0 : land_count_q[beat_slot] + (BEAT_W + 1)'(1);
+        if (beat_last) slot_landed_q[beat_slot] <= 1'b1;
+        if (copy_beat_i.err) read_err_q <= 1'b1;
+      end
+
+      // Chunk writes
       rd_pending_q <= rd_en;
-      if (copy_beat_valid_i) land_count_q <= land_done ? '0 : land_count_q + (BEAT_W + 1)'(1);
-      if (ret_fire) ret_pending_q <= 1'b0;
-      b_pending_q <= b_pending_q + PENDING_W'(aw_fire) - PENDING_W'(b_mine[0]) - PENDING_W'(b_mine[1]);
-      if (b_fail != '0) write_err_q <= 1'b1;
       if (aw_fire) aw_valid_q <= 1'b0;
       if (rd_en) begin
         rd_left_q <= rd_left_q - (BEAT_W + 1)'(1);
-        rd_addr_q <= rd_addr_q + BEAT_W'(1);
+        rd_addr_q <= rd_addr_q + (SLOT_W + BEAT_W)'(1);
       end
       if (w_fire) w_left_q <= w_left_q - (BEAT_W + 1)'(1);
-
-      case (state_q)
-        CP_IDLE: begin
-          if (start_fire) begin
-            state_q <= CP_READ;
-            half_q <= 1'b0;
-            chunk_q <= '0;
-            read_err_q <= 1'b0;
-            write_err_q <= 1'b0;
+      case (wr_state_q)
+        WR_IDLE: begin
+          if (wr_drop) begin
+            slot_busy_q[wr_slot] <= 1'b0;
+            slot_landed_q[wr_slot] <= 1'b0;
+            wr_idx_q <= wr_idx_q + IDX_W'(1);
+          end else if (wr_ready) begin
+            wr_state_q <= WR_PORT;
           end
         end
-        CP_READ: begin
-          if (copy_rd_ready_i) state_q <= CP_LAND;
-        end
-        CP_LAND: begin
-          // The source registration retires with the last beat the copy reads
-          if (land_done) begin
-            if (read_err_q || copy_beat_i.err) begin
-              read_err_q <= 1'b1;
-              ret_pending_q <= 1'b1;
-              state_q <= CP_DRAIN;
-            end else begin
-              if (last_of_copy) ret_pending_q <= 1'b1;
-              state_q <= CP_PORT;
-            end
-          end else if (copy_beat_valid_i && copy_beat_i.err) begin
-            read_err_q <= 1'b1;
-          end
-        end
-        CP_PORT: begin
+        WR_PORT: begin
           if (granted) begin
-            state_q <= CP_WRITE;
+            wr_state_q <= WR_BURST;
             own_o[port] <= 1'b1;
             aw_valid_q <= 1'b1;
             aw_addr_q <= write_addr;
-            aw_len_q <= 8'(write_beats - (BEAT_W + 1)'(1));
-            w_left_q <= write_beats;
-            rd_left_q <= write_beats;
-            rd_addr_q <= '0;
+            aw_len_q <= 8'(wr_chunk.write_beats - (BEAT_W + 1)'(1));
+            w_left_q <= wr_chunk.write_beats;
+            rd_left_q <= wr_chunk.write_beats;
+            rd_addr_q <= {wr_slot, BEAT_W'(0)};
           end
         end
-        CP_WRITE: begin
-          // Keep the port until both the address and the last beat have gone
-          if (((w_left_q == '0) || (w_fire && (w_left_q == (BEAT_W + 1)'(1)))) &&
-              (!aw_valid_q || aw_fire)) begin
+        WR_BURST: begin
+          if (wr_finish) begin
+            wr_state_q <= WR_IDLE;
             own_o <= '0;
-            if (last_of_copy) begin
-              state_q <= CP_DRAIN;
-            end else begin
-              state_q <= CP_READ;
-              half_q  <= last_of_half ? 1'b1 : half_q;
-              chunk_q <= last_of_half ? '0 : chunk_q + 3'd1;
-            end
+            slot_busy_q[wr_slot] <= 1'b0;
+            slot_landed_q[wr_slot] <= 1'b0;
+            wr_idx_q <= wr_idx_q + IDX_W'(1);
           end
         end
-        CP_DRAIN: begin
-          if (!ret_pending_q && !aw_valid_q && (b_pending_q == '0) && (b_mine == '0))
-            state_q <= CP_DONE;
-        end
-        CP_DONE: begin
-          if (done_ack_i) state_q <= CP_IDLE;
-        end
-        default: state_q <= CP_IDLE;
+        default: wr_state_q <= WR_IDLE;
       endcase
-    end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (start_fire) begin
-      slot_q <= start_slot_i;
-      src_q  <= start_src_i;
-      dst_q  <= start_dst_i;
-      rows_q <= start_rows_i;
-      fp8_q  <= (start_fmt_i == FMT_FP8);
+      // Write responses and the tracker retirement
+      b_pending_q <= b_pending_q + PENDING_W'(aw_fire) - PENDING_W'(b_mine[0]) - PENDING_W'(b_mine[1]);
+      if (b_fail != '0) write_err_q <= 1'b1;
+      if (active_q && !ret_done_q && !ret_pending_q && reads_landed) ret_pending_q <= 1'b1;
+      if (ret_fire) begin
+        ret_pending_q <= 1'b0;
+        ret_done_q <= 1'b1;
+      end
     end
   end
 
   assign hz_ret_valid_o = ret_pending_q;
   assign hz_ret_o.page = src_q;
-  assign block_o = (state_q == CP_PORT) || (state_q == CP_WRITE);
-  assign done_o = (state_q == CP_DONE);
+  assign block_o = (wr_state_q == WR_PORT) || (wr_state_q == WR_BURST);
+  assign done_o = done_q;
   assign done_status_o = read_err_q ? ST_READ_ERR : (write_err_q ? ST_WRITE_ERR : ST_OK);
 
   // Unused fields
   logic unused;
-  assign unused = ^{out_in_ready, copy_beat_i.last, wr_rsp_i[0].b_valid, wr_rsp_i[0].b,
-                    wr_rsp_i[1].b_valid, wr_rsp_i[1].b, glb_cfg_i};
+  assign unused = ^{out_in_ready, copy_beat_i.last, copy_beat_i.chunk[3], wr_rsp_i[0].b_valid,
+                    wr_rsp_i[0].b, wr_rsp_i[1].b_valid, wr_rsp_i[1].b, glb_cfg_i,
+                    rd_chunk.half, rd_chunk.write_beats, wr_chunk.last_word};
 
 `ifndef SYNTHESIS
   a_start_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_fire |-> start_rows_i != '0);
   a_beat_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_beat_valid_i |-> state_q == CP_LAND);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_beat_valid_i |-> active_q && slot_busy_q[beat_slot] && !slot_landed_q[beat_slot]);
   a_beat_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_beat_valid_i |-> copy_beat_i.last == land_done);
+      copy_beat_valid_i |-> copy_beat_i.last == beat_last);
+  logic [SLOTS-1:0][3:0] slot_chunk_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) slot_chunk_q[rd_slot] <= rd_chunk.page_chunk;
+  end
+
+  a_beat_chunk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_beat_valid_i |-> copy_beat_i.chunk == slot_chunk_q[beat_slot]);
   a_rd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_rd_valid_o && !copy_rd_ready_i |=> copy_rd_valid_o && $stable(
@@ -374,6 +442,12 @@ module arn_app_copy #(
   a_b_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(b_mine[0]) + 32'(b_mine[1]) <= 32'(b_pending_q) + 32'(aw_fire));
+  a_reads_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_last |-> (reads_out_q != '0) || rd_fire);
+  a_idle_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !active_q |-> (slot_busy_q == '0) && (reads_out_q == '0) && (wr_state_q == WR_IDLE));
 `endif
 
 endmodule
