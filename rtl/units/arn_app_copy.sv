@@ -85,12 +85,18 @@ module arn_app_copy #(
     return info;
   endfunction
 
+  // KV_BASE is a multiple of 16 KB, so the new page's base is formed once at the start with the
+  // page part alone, and each chunk offset is placed beside it
+  localparam int unsigned PAGE_SHIFT = 13;
+  localparam int unsigned PAGE_PART_W = ADDR_W - PAGE_SHIFT;
+
+  logic [PAGE_PART_W-1:0] page_part_q;
+
   // Copy in progress
   logic active_q;
   logic done_q;
   logic [JOB_W-1:0] slot_q;
   logic [PAGE_ID_W-1:0] src_q;
-  logic [PAGE_ID_W-1:0] dst_q;
   logic [ROW_W-1:0] rows_q;
   logic fp8_q;
   logic [3:0] per_half_q;
@@ -110,7 +116,8 @@ module arn_app_copy #(
     if (start_fire) begin
       slot_q <= start_slot_i;
       src_q <= start_src_i;
-      dst_q <= start_dst_i;
+      page_part_q <= glb_cfg_i.kv_base[ADDR_W-1:PAGE_SHIFT] +
+          (glb_cfg_i.page_16k ? PAGE_PART_W'({start_dst_i, 1'b0}) : PAGE_PART_W'(start_dst_i));
       rows_q <= start_rows_i;
       fp8_q <= (start_fmt_i == FMT_FP8);
       per_half_q <= start_per_half;
@@ -164,17 +171,10 @@ module arn_app_copy #(
   // A failed read fails the job, so its chunks are dropped instead of written
   assign wr_drop = (wr_state_q == WR_IDLE) && wr_ready && read_err_q;
 
-  // KV_BASE is a multiple of 16 KB, so only the page part is added and the chunk offset is
-  // placed beside it
-  localparam int unsigned PAGE_SHIFT = 13;
-  localparam int unsigned PAGE_PART_W = ADDR_W - PAGE_SHIFT;
-
-  logic [PAGE_PART_W-1:0] page_part;
+  // Chunk address in the new page
   logic [ADDR_W-1:0] write_addr;
 
-  assign page_part = glb_cfg_i.kv_base[ADDR_W-1:PAGE_SHIFT] +
-      (glb_cfg_i.page_16k ? PAGE_PART_W'({dst_q, 1'b0}) : PAGE_PART_W'(dst_q));
-  assign write_addr = {page_part, PAGE_SHIFT'(0)} | ADDR_W'({wr_chunk.page_chunk, 10'b0});
+  assign write_addr = {page_part_q, PAGE_SHIFT'(0)} | ADDR_W'({wr_chunk.page_chunk, 10'b0});
 
   logic aw_valid_q;
   logic [ADDR_W-1:0] aw_addr_q;
