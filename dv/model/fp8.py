@@ -19,10 +19,6 @@ VALUES = CODES.view(FP8).astype(np.float64)
 MIDPOINTS = (VALUES[:-1] + VALUES[1:]) / 2.0
 
 
-def fp32(value):
-    return float(np.float32(value))
-
-
 def reciprocal(scale):
     """The FP32 reciprocal of an FP32 scale, rounded to nearest even once."""
     with np.errstate(divide="ignore", over="ignore"):
@@ -59,13 +55,6 @@ def quantize(row, scale):
 
 def decode(codes):
     return np.asarray(codes, dtype=np.uint8).view(FP8).astype(np.float64)
-
-
-def same_code(seen, expected):
-    """Bytewise equality of a row read from memory with the expected codes."""
-    seen = np.frombuffer(bytes(seen), dtype=np.uint8)
-    expected = np.asarray(expected, dtype=np.uint8).ravel()
-    return seen.size == expected.size and bool(np.all(seen == expected))
 
 
 class RowFormat:
