@@ -94,7 +94,8 @@ def row_format(model, layer, kv_head):
 def selfcheck():
     """Compare the encoder with ml_dtypes wherever ml_dtypes rounds once.
 
-    Every BF16 value is exact in FP32, so ml_dtypes rounds it once. It turns
+    Every BF16 value and random FP32 values are exact in FP32, so ml_dtypes
+    rounds them once. It turns
     values past 448 into NaN where the engine saturates, so those are checked
     against 448 instead. Returns the number of values compared.
     """
@@ -110,7 +111,14 @@ def selfcheck():
     want = np.where(np.signbit(values[big]), SIGN | 0x7E, 0x7E)
     assert np.all(ours[big] == want), "values past 448 do not saturate"
     assert np.all(ours[np.isnan(values)] == FP8_NAN), "NaN is not stored as 0x7F"
+    # Random FP32 values, which ml_dtypes also rounds once
+    patterns = np.random.default_rng(8).integers(0, 1 << 32, size=1 << 20, dtype=np.uint64).astype(np.uint32)
+    singles = patterns.view(np.float32)
+    singles = singles[np.isfinite(singles) & (np.abs(singles) < FP8_MAX + 16.0)]
+    wrong = encode_exact(singles.astype(np.float64)) != singles.astype(FP8).view(np.uint8)
+    assert not wrong.any(), f"E4M3 encoder differs from ml_dtypes at FP32 {singles[wrong][0]!r}"
+
     # One rounding: just above a tie goes up, where rounding through FP32 would go down
     above_tie = 1.0625 + 2.0**-30
     assert encode_exact(np.array([above_tie]))[0] == 0x39, "a value above a tie rounds down"
-    return int(values.size)
+    return int(values.size + singles.size)

@@ -114,7 +114,7 @@ def page_ranges(host, seq, key, pages):
 async def test_fp8_model_selfcheck(dut):
     """The E4M3 encoder against ml_dtypes and hand-worked codes, before any simulation."""
     compared = fp8.selfcheck()
-    dut._log.info("E4M3 encoder matches ml_dtypes on %d BF16 values", compared)
+    dut._log.info("E4M3 encoder matches ml_dtypes on %d BF16 and random FP32 values", compared)
 
     # Hand-worked codes of the scale rule (value, scale, code)
     cases = [
