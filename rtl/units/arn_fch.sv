@@ -63,18 +63,14 @@ module arn_fch #(
   localparam int unsigned OFFSET_W = 14;
   localparam int unsigned PAGE_16K_SHIFT = 14;
   localparam int unsigned PAGE_8K_SHIFT = 13;
+  localparam int unsigned CHUNK_SHIFT = 10;
   localparam int unsigned BF16_ROW_BYTES = 256;
   localparam int unsigned FP8_ROW_BYTES = 128;
   localparam int unsigned HALF_ROWS = 16;
 
-  // Copy-source reads are not served yet
-  assign copy_rd_ready_o = 1'b0;
-  assign copy_beat_valid_o = 1'b0;
-  assign copy_beat_o = '0;
-
   // Sink inputs this unit does not use
   logic unused;
-  assign unused = ^{copy_rd_valid_i, copy_rd_i, glb_cfg_i.enable, glb_cfg_i.bt_table_log2,
+  assign unused = ^{glb_cfg_i.enable, glb_cfg_i.bt_table_log2,
                     glb_cfg_i.num_layers, glb_cfg_i.local_size, glb_cfg_i.global_size};
 
   logic live_q;
@@ -295,6 +291,30 @@ module arn_fch #(
       .count_o    ()
   );
 
+  // Take copy-source reads for app, one at a time into a register. They go out on kv0 ahead of
+  // page bursts, with the gate covering the whole page because the request carries no format.
+  logic copy_valid_q;
+  copy_rd_t copy_q;
+  logic port0_ready;
+  logic port1_ready;
+  logic [ADDR_W-1:0] copy_addr;
+  logic copy_go;
+
+  assign copy_rd_ready_o = live_q && !copy_valid_q;
+  assign copy_go = copy_valid_q && port0_ready;
+  assign copy_addr = kv_base_q + (ADDR_W'(copy_q.page) << (page_16k_q ? PAGE_16K_SHIFT : PAGE_8K_SHIFT)) +
+      (ADDR_W'(copy_q.chunk) << CHUNK_SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) copy_valid_q <= 1'b0;
+    else if (copy_rd_valid_i && copy_rd_ready_o) copy_valid_q <= 1'b1;
+    else if (copy_go) copy_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_rd_valid_i && copy_rd_ready_o) copy_q <= copy_rd_i;
+  end
+
   // Split each slot into bursts of one 1 KB block
   logic gen_valid_q;
   slot_job_t gen_q;
@@ -303,8 +323,6 @@ module arn_fch #(
   logic [3:0] gen_word_last;
   logic gen_block_last;
   logic gen_emit;
-  logic port0_ready;
-  logic port1_ready;
   logic [OFFSET_W-1:0] k_offset;
   logic [OFFSET_W-1:0] v_offset;
   logic [ADDR_W-1:0] k_addr;
@@ -317,7 +335,7 @@ module arn_fch #(
   assign gen_word_first = (gen_block_q == gen_q.word_lo[3:2]) ? gen_q.word_lo : {gen_block_q, 2'b00};
   assign gen_word_last = (gen_block_q == gen_q.word_hi[3:2]) ? gen_q.word_hi : {gen_block_q, 2'b11};
   assign gen_block_last = (gen_block_q == gen_q.word_hi[3:2]);
-  assign gen_emit = gen_valid_q && port0_ready && port1_ready;
+  assign gen_emit = gen_valid_q && port0_ready && port1_ready && !copy_valid_q;
   assign gen_job_pop = gen_job_valid && (!gen_valid_q || (gen_emit && gen_block_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -369,6 +387,12 @@ module arn_fch #(
   logic [REF_W-1:0] v_word_ref;
   logic v_err_valid;
   logic [STG_W-1:0] v_err_stg;
+  // No copy burst goes to kv1
+  logic v_copy_valid;
+  copy_beat_t v_copy_beat;
+  logic unused_copy;
+
+  assign unused_copy = ^v_copy_beat;
 
   arn_fch_port #(
       .CFG        (CFG),
@@ -378,17 +402,19 @@ module arn_fch #(
   ) u_port_k (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .burst_valid_i    (gen_valid_q && port1_ready),
+      .burst_valid_i    (copy_valid_q || (gen_valid_q && port1_ready)),
       .burst_ready_o    (port0_ready),
-      .burst_addr_i     (k_addr),
-      .burst_words_i    (2'(gen_word_last - gen_word_first)),
-      .burst_word_addr_i({gen_q.stg, gen_word_first}),
+      .burst_addr_i     (copy_valid_q ? copy_addr : k_addr),
+      .burst_words_i    (copy_valid_q ? copy_q.last_word : 2'(gen_word_last - gen_word_first)),
+      .burst_word_addr_i(copy_valid_q ? '0 : {gen_q.stg, gen_word_first}),
       .burst_ref_i      (gen_q.ref_id),
-      .burst_page_i     (gen_q.page),
-      .burst_gate_lo_i  (gate_lo),
-      .burst_gate_hi_i  (gate_hi),
-      .burst_live_lo_i  (live_lo),
-      .burst_live_hi_i  (live_hi),
+      .burst_page_i     (copy_valid_q ? copy_q.page : gen_q.page),
+      .burst_gate_lo_i  (copy_valid_q ? '0 : gate_lo),
+      .burst_gate_hi_i  (copy_valid_q ? '1 : gate_hi),
+      .burst_live_lo_i  (copy_valid_q ? '0 : live_lo),
+      .burst_live_hi_i  (copy_valid_q ? '1 : live_hi),
+      .burst_copy_i     (copy_valid_q),
+      .burst_chunk_i    (copy_q.chunk),
       .gate_i           (gate_i),
       .rd_req_o         (kv0_rd_req_o),
       .rd_rsp_i         (kv0_rd_rsp_i),
@@ -397,7 +423,9 @@ module arn_fch #(
       .word_data_o      (k_word_data),
       .word_ref_o       (k_word_ref),
       .err_valid_o      (k_err_valid),
-      .err_stg_o        (k_err_stg)
+      .err_stg_o        (k_err_stg),
+      .copy_valid_o     (copy_beat_valid_o),
+      .copy_beat_o      (copy_beat_o)
   );
 
   arn_fch_port #(
@@ -408,7 +436,7 @@ module arn_fch #(
   ) u_port_v (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .burst_valid_i    (gen_valid_q && port0_ready),
+      .burst_valid_i    (gen_valid_q && port0_ready && !copy_valid_q),
       .burst_ready_o    (port1_ready),
       .burst_addr_i     (v_addr),
       .burst_words_i    (2'(gen_word_last - gen_word_first)),
@@ -419,6 +447,8 @@ module arn_fch #(
       .burst_gate_hi_i  (gate_hi),
       .burst_live_lo_i  (live_lo),
       .burst_live_hi_i  (live_hi),
+      .burst_copy_i     (1'b0),
+      .burst_chunk_i    ('0),
       .gate_i           (gate_i),
       .rd_req_o         (kv1_rd_req_o),
       .rd_rsp_i         (kv1_rd_rsp_i),
@@ -427,7 +457,9 @@ module arn_fch #(
       .word_data_o      (v_word_data),
       .word_ref_o       (v_word_ref),
       .err_valid_o      (v_err_valid),
-      .err_stg_o        (v_err_stg)
+      .err_stg_o        (v_err_stg),
+      .copy_valid_o     (v_copy_valid),
+      .copy_beat_o      (v_copy_beat)
   );
 
   // Staging stores
@@ -611,8 +643,11 @@ module arn_fch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) v_landed |-> ref_left_q[v_landed_ref] != '0);
   a_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !handed_q[slot_next]);
-  a_no_copy_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_beat_valid_o && !copy_rd_ready_o);
+  a_no_copy_on_kv1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !v_copy_valid);
+  a_copy_rd_hold :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_rd_valid_i && !copy_rd_ready_o |=> copy_rd_valid_i && $stable(copy_rd_i));
 `endif
 // verilog_format: on
 

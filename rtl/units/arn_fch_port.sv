@@ -10,33 +10,38 @@ module arn_fch_port #(
     localparam int unsigned GATES = CFG.JOB_SLOTS,
     localparam int unsigned STG_ADDR_W = arn_pkg::STG_ADDR_W
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Bursts for this port
-    input  logic                                     burst_valid_i,
-    output logic                                     burst_ready_o,
-    input  logic           [    arn_pkg::ADDR_W-1:0] burst_addr_i,
-    input  logic           [                    1:0] burst_words_i,
-    input  logic           [         STG_ADDR_W-1:0] burst_word_addr_i,
-    input  logic           [              REF_W-1:0] burst_ref_i,
-    input  logic           [ arn_pkg::PAGE_ID_W-1:0] burst_page_i,
-    input  logic           [     arn_pkg::ROW_W-1:0] burst_gate_lo_i,
-    input  logic           [     arn_pkg::ROW_W-1:0] burst_gate_hi_i,
-    input  logic           [     arn_pkg::ROW_W-1:0] burst_live_lo_i,
-    input  logic           [     arn_pkg::ROW_W-1:0] burst_live_hi_i,
+    input  logic                                          burst_valid_i,
+    output logic                                          burst_ready_o,
+    input  logic                [    arn_pkg::ADDR_W-1:0] burst_addr_i,
+    input  logic                [                    1:0] burst_words_i,
+    input  logic                [         STG_ADDR_W-1:0] burst_word_addr_i,
+    input  logic                [              REF_W-1:0] burst_ref_i,
+    input  logic                [ arn_pkg::PAGE_ID_W-1:0] burst_page_i,
+    input  logic                [     arn_pkg::ROW_W-1:0] burst_gate_lo_i,
+    input  logic                [     arn_pkg::ROW_W-1:0] burst_gate_hi_i,
+    input  logic                [     arn_pkg::ROW_W-1:0] burst_live_lo_i,
+    input  logic                [     arn_pkg::ROW_W-1:0] burst_live_hi_i,
+    input  logic                                          burst_copy_i,
+    input  logic                [                    3:0] burst_chunk_i,
     // Rows with writes in flight
-    input  arn_pkg::gate_t [              GATES-1:0] gate_i,
+    input  arn_pkg::gate_t      [              GATES-1:0] gate_i,
     // Read manager
-    output kv_rd_req_t                               rd_req_o,
-    input  kv_rd_rsp_t                               rd_rsp_i,
+    output kv_rd_req_t                                    rd_req_o,
+    input  kv_rd_rsp_t                                    rd_rsp_i,
     // Whole words for the store
-    output logic                                     word_valid_o,
-    output logic           [         STG_ADDR_W-1:0] word_addr_o,
-    output logic           [arn_pkg::STG_WORD_W-1:0] word_data_o,
-    output logic           [              REF_W-1:0] word_ref_o,
+    output logic                                          word_valid_o,
+    output logic                [         STG_ADDR_W-1:0] word_addr_o,
+    output logic                [arn_pkg::STG_WORD_W-1:0] word_data_o,
+    output logic                [              REF_W-1:0] word_ref_o,
     // Read errors by slot
-    output logic                                     err_valid_o,
-    output logic           [     arn_pkg::STG_W-1:0] err_stg_o
+    output logic                                          err_valid_o,
+    output logic                [     arn_pkg::STG_W-1:0] err_stg_o,
+    // Beats of copy bursts, passed on as they arrive
+    output logic                                          copy_valid_o,
+    output arn_pkg::copy_beat_t                           copy_beat_o
 );
 
   import arn_pkg::*;
@@ -58,6 +63,8 @@ module arn_fch_port #(
     logic [ROW_W-1:0] gate_hi;
     logic [ROW_W-1:0] live_lo;
     logic [ROW_W-1:0] live_hi;
+    logic copy;
+    logic [3:0] chunk;
   } burst_t;
 
   // Report whether a write in flight touches a row range of a page
@@ -107,6 +114,8 @@ module arn_fch_port #(
     burst_in.gate_hi = burst_gate_hi_i;
     burst_in.live_lo = burst_live_lo_i;
     burst_in.live_hi = burst_live_hi_i;
+    burst_in.copy = burst_copy_i;
+    burst_in.chunk = burst_chunk_i;
   end
 
   arn_fifo #(
@@ -247,6 +256,8 @@ module arn_fch_port #(
   logic [STG_ADDR_W-1:0] ctx_word_addr_q[TAGS];
   logic [BEAT_W-1:0] ctx_last_q[TAGS];
   logic [REF_W-1:0] ctx_ref_q[TAGS];
+  logic [3:0] ctx_chunk_q[TAGS];
+  logic [TAGS-1:0] ctx_copy_q;
   logic [BEAT_W-1:0] beat_q[TAGS];
 
   always_ff @(posedge clk_i) begin
@@ -254,7 +265,13 @@ module arn_fch_port #(
       ctx_word_addr_q[tag_next] <= issue_burst.word_addr;
       ctx_last_q[tag_next] <= {issue_burst.words, 2'b11};
       ctx_ref_q[tag_next] <= issue_burst.ref_id;
+      ctx_chunk_q[tag_next] <= issue_burst.chunk;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ctx_copy_q <= '0;
+    else if (issue) ctx_copy_q[tag_next] <= issue_burst.copy;
   end
 
   // Register read data
@@ -275,9 +292,12 @@ module arn_fch_port #(
   logic [BEAT_W-1:0] r_beat;
   logic r_last;
 
+  logic r_copy;
+
   assign r_tag = TAG_W'(r_q.id);
   assign r_beat = beat_q[r_tag];
   assign r_last = (r_beat == ctx_last_q[r_tag]);
+  assign r_copy = ctx_copy_q[r_tag];
   assign tag_give = r_valid_q && r_last;
   assign tag_give_id = r_tag;
 
@@ -306,7 +326,7 @@ module arn_fch_port #(
         .WIDTH(BEAT_BITS)
     ) u_ram (
         .clk_i  (clk_i),
-        .we_i   (r_valid_q && (r_beat[1:0] == 2'(k))),
+        .we_i   (r_valid_q && !r_copy && (r_beat[1:0] == 2'(k))),
         .waddr_i(r_tag),
         .wdata_i(r_q.data),
         .re_i   (rd_rsp_i.r_valid),
@@ -333,7 +353,7 @@ module arn_fch_port #(
   end
 
   // Complete a word on its fourth beat
-  assign word_valid_o = r_valid_q && (r_beat[1:0] == 2'd3);
+  assign word_valid_o = r_valid_q && !r_copy && (r_beat[1:0] == 2'd3);
   assign word_addr_o  = ctx_word_addr_q[r_tag] + STG_ADDR_W'(r_beat[3:2]);
   assign word_data_o  = {r_q.data, part[2], part[1], part[0]};
   assign word_ref_o   = ctx_ref_q[r_tag];
@@ -341,7 +361,22 @@ module arn_fch_port #(
   // Flag the slot of an errored beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) err_valid_o <= 1'b0;
-    else err_valid_o <= r_valid_q && (r_q.resp != RESP_OKAY);
+    else err_valid_o <= r_valid_q && !r_copy && (r_q.resp != RESP_OKAY);
+  end
+
+  // Pass copy beats on with their chunk, flagging errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) copy_valid_o <= 1'b0;
+    else copy_valid_o <= r_valid_q && r_copy;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      copy_beat_o.data  <= r_q.data;
+      copy_beat_o.last  <= r_last;
+      copy_beat_o.err   <= (r_q.resp != RESP_OKAY);
+      copy_beat_o.chunk <= ctx_chunk_q[r_tag];
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -391,6 +426,9 @@ module arn_fch_port #(
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_o.ar_valid && !rd_rsp_i.ar_ready |=> rd_req_o.ar_valid && $stable(rd_req_o.ar));
+  a_copy_whole_page_gate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid_i && burst_copy_i |-> burst_gate_lo_i == '0 && burst_gate_hi_i == '1);
   a_burst_in_kilobyte :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_valid_i |-> (3'(burst_word_addr_i[1:0]) + 3'(burst_words_i)) <= 3'd3);
