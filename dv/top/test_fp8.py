@@ -114,7 +114,7 @@ def page_ranges(host, seq, key, pages):
 async def test_fp8_model_selfcheck(dut):
     """The E4M3 encoder against ml_dtypes and hand-worked codes, before any simulation."""
     compared = fp8.selfcheck()
-    dut._log.info("E4M3 encoder matches ml_dtypes on %d BF16 values", compared)
+    dut._log.info("E4M3 encoder matches ml_dtypes on %d BF16 and random FP32 values", compared)
 
     # Hand-worked codes of the scale rule (value, scale, code)
     cases = [
@@ -605,6 +605,7 @@ async def run_late_page(dut, seed, fmt):
         assert not outside, f"reads outside the live rows: {outside[:3]}"
         env.kv_settings.read_delay = None
         monitor.stop()
+        assert monitor.rready_low == 0, f"a KV port held RREADY low for {monitor.rready_low} cycles"
         await close_sequence(host, 13)
         if fmt:
             await finish_fp8(env, host)
@@ -646,7 +647,7 @@ async def test_random_landing(dut):
         out_of_order = {"BF16": 0, "FP8": 0, "kv0": 0, "kv1": 0}
         tables = [(0, 0), (1, 0), (1, 1)]
         position = {(seq, key): length for seq, length in lengths.items() for key in tables}
-        for step in range(6):
+        for step in range(8):
             batch = []
             for index, seq in enumerate(lengths):
                 key = tables[(step + index) % len(tables)]
@@ -673,6 +674,7 @@ async def test_random_landing(dut):
                     out_of_order[port] += by_port[port] > 0
                 env.log.info("tag %d %s (%d pages): %d page pairs out of page-list order, by port %s", submission.tag, kind, pages, swapped, by_port)
         monitor.stop()
+        assert monitor.rready_low == 0, f"a KV port held RREADY low for {monitor.rready_low} cycles"
         ports = {port: env.ports[port][0].interleaved_beats for port in ("kv0", "kv1")}
         env.log.info("one-pass jobs %s; jobs with pages out of order %s; interleaved beats %s", jobs_checked, out_of_order, ports)
         assert all(count > 0 for count in out_of_order.values()), f"pages did not land out of order in every format and port: {out_of_order}"
@@ -805,6 +807,52 @@ async def gather_rings(host, counts):
     tasks = [cocotb.start_soon(host.collect(ring, count)) for ring, count in counts.items() if count]
     for task in tasks:
         await task
+
+
+@cocotb.test()
+async def test_fp8_errors(dut):
+    """An FP8 page read error and an FP8 append write error: statuses, no output, faulted sequences."""
+    env = make_env(dut, 55)
+
+    async def body():
+        host = await start(env, 55, [fp8_layer(kv_heads=1)], {(0, 0): (0.5, 2.0)}, page_16k=False)
+
+        # SLVERR on the K row 5 of page 0 of an FP8 table
+        await open_sequence(host, 17, 50)
+        submission = host.post_job(17, 50, heads=3)
+        page = host.model.sequences[17].tables[(0, 0)].pages[0]
+        row = fp8.row_format(host.model, 0, 0).k_address(host.page_address(page), 5)
+        host.memory.read_errors.append((row, row + fp8.ROW_BYTES_FP8))
+        host.expect_failure(submission, engine.ST_READ_ERR)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        host.post_job(17, 51, heads=2)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await close_sequence(host, 17)
+
+        # SLVERR on the B of a 128 B FP8 V append
+        await open_sequence(host, 18, 70)
+        submission = host.post_job(18, 70, heads=9)
+        page = host.model.sequences[18].tables[(0, 0)].pages[2]
+        row = fp8.row_format(host.model, 0, 0).v_address(host.page_address(page), 70 % 32)
+        host.memory.write_errors.append((row, row + fp8.ROW_BYTES_FP8))
+        host.expect_failure(submission, engine.ST_WRITE_ERR)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.write_errors.clear()
+        await close_sequence(host, 18)
+
+        # A clean FP8 job afterwards
+        await open_sequence(host, 19, 10)
+        host.post_job(19, 10, heads=4)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await close_sequence(host, 19)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 150_000, "test_fp8_errors")
 
 
 async def measure_latency(dut, seed, warm):
