@@ -5,6 +5,8 @@ lint_off -rule PINCONNECTEMPTY -file "*/arn_*.sv" -match "*empty reference: 'cou
 lint_off -rule PINCONNECTEMPTY -file "*/arn_pv.sv" -match "*empty reference: 'in_ready_o'"
 // Output beats are pushed only against the merge's own beat credit, so the writer's ready is not needed
 lint_off -rule PINCONNECTEMPTY -file "*/arn_mrg.sv" -match "*empty reference: 'beat_ready_o'"
+// The append request is held until the copy reports done, so the copy start needs no ready
+lint_off -rule PINCONNECTEMPTY -file "*/arn_app.sv" -match "*empty reference: 'start_ready_o'"
 // The synchronizer flops are cleared by the raw reset and clocked by the clock by design
 lint_off -rule SYNCASYNCNET -file "*/arn_reset_sync.sv" -match "*'arn_top.u_reset_sync.sync_q'"
 // Package constants are shared with the testbench and the register header, so not every one is used in RTL
