@@ -58,6 +58,12 @@ SUITE_top_epochs_MODULES = test_epochs
 SUITE_top_epochs_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_epochs_SRC = $(SUITE_top_SRC)
 
+SUITE_top_perf_TOP = arn_tb_top
+SUITE_top_perf_MODULES = test_throughput
+SUITE_top_perf_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_perf_SRC = $(SUITE_top_SRC)
+SUITES += top_perf
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
@@ -65,6 +71,12 @@ SUITE_top_local_long_TOP = arn_tb_top
 SUITE_top_local_long_MODULES = test_local_long
 SUITE_top_local_long_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_local_long_SRC = $(SUITE_top_SRC)
+
+SUITE_top_perf_long_TOP = arn_tb_top
+SUITE_top_perf_long_MODULES = test_throughput_long
+SUITE_top_perf_long_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_perf_long_SRC = $(SUITE_top_SRC)
+LONG_SUITES += top_perf_long
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator sim-verilator coverage-verilator $(addprefix sim-,$(SUITES) $(LONG_SUITES)) $(addprefix sim-verilator-,$(SUITES))
 
