@@ -1728,7 +1728,14 @@ the README with the make target that produced them.
    * - KV read utilization at least 85% of 128 B per cycle
      - FP8 decode of 32 sequences, half local (``W`` = 1,024, ``S`` = 4) and half
        global (``t`` up to 4,096), read latency uniform from 100 to 400 cycles, 10%
-       random ready backpressure. Live KV bytes landed per cycle, steady state
+       random ready backpressure. Live KV bytes landed per cycle, steady state.
+       Because the engine holds ``RREADY`` high, the memory applies the
+       backpressure by holding ``ARREADY`` and ``RVALID`` (and the ready and
+       valid signals it drives on the KV write channels) low in a random 10% of
+       cycles, which caps the two ports at 90% of 128 B per cycle. Live bytes are
+       the R beats of rows that a job attends, so the dead row of an FP8 pair is
+       left out. Steady state is the window from the cycle by which 5% of the
+       run's live bytes have landed to the cycle by which 95% have
    * - Job latency within 1,500 cycles
      - One sink page and 128 window tokens, 200-cycle read and write-response
        latency, BF16 and FP8, warm and cold. From acceptance of the doorbell write to
