@@ -320,23 +320,26 @@ class EngineModel:
         return expected
 
     def fail_job(self, seq, layer, kv_head, pos, status):
-        """A job that passed admission ended with a read or write error.
+        """A job that passed its block-table stage ended with a read or write error.
 
-        It maps nothing, its token stays unwritten, and the sequence is faulted.
+        On a global layer its new page stays mapped and counts in pages_new,
+        until the CLOSE of the sequence removes it. Its token stays unwritten,
+        and the sequence is faulted.
         """
         sequence = self.sequences[seq]
         table = sequence.tables[(layer, kv_head)]
         table.keys.pop(pos, None)
         table.values.pop(pos, None)
+        expected = Expected(status, OP_JOB, seq=seq, arg=pos, epoch=self.epoch)
         if self.layers[layer].kind == 1:
             from model import local
 
             local.unrun_job(self, sequence, layer, kv_head, pos)
-        elif pos % TOKENS_PER_PAGE == 0:
-            page = table.pages.pop(pos // TOKENS_PER_PAGE)
-            self.global_pool.decref(page)
+        else:
+            expected.pages_new = 1 if pos % TOKENS_PER_PAGE == 0 else 0
+            expected.pages_freed = 0
         sequence.faulted = True
-        return Expected(status, OP_JOB, seq=seq, arg=pos, epoch=self.epoch)
+        return expected
 
     def fill_history(self, seq, key, pos, key_row, value_row):
         table = self.sequences[seq].tables[key]

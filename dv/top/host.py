@@ -505,6 +505,13 @@ class Host:
         assert record.seq == expected.seq, f"{name}: seq {record.seq}, expected {expected.seq}"
         assert record.epoch == expected.epoch, f"{name}: epoch {record.epoch}, expected {expected.epoch}"
         assert record.arg == expected.arg, f"{name}: arg {record.arg}, expected {expected.arg}"
+        # A job that fails after its block-table stage counts its pages as for ST_OK, but for pages_read
+        if expected.status in (engine.ST_READ_ERR, engine.ST_WRITE_ERR) and expected.opcode == engine.OP_JOB:
+            for field_name in ("pages_new", "pages_freed"):
+                want = getattr(expected, field_name)
+                if want is not None:
+                    seen = getattr(record, field_name)
+                    assert seen == want, f"{name}: {field_name} {seen}, expected {want}"
         if expected.status == engine.ST_OK:
             for field_name in ("pages_read", "pages_new", "pages_freed"):
                 want = getattr(expected, field_name)
