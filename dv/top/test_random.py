@@ -206,7 +206,7 @@ class RandomRun:
         seq.state = "faulting"
         seq.in_flight += 1
         self.env.log.info("injecting a %s error into job tag %d of seq %d at t=%d", kind, submission.tag, seq.number, pos)
-        self.track(submission, "error_job", seq.ring, seq.number, pending_free=1 if new_page else 0)
+        self.track(submission, "error_job", seq.ring, seq.number)
         sample_error(kind)
         await self.host.doorbell(seq.ring)
         return True
