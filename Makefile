@@ -11,7 +11,7 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = unit_alloc_hz unit_qk_smx top top_local top_fp8 top_rings top_random top_epochs top_fork
+SUITES = unit_alloc_hz unit_qk_smx top top_local top_fp8 top_rings top_random top_epochs top_fork top_perf
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -58,6 +58,11 @@ SUITE_top_fork_MODULES = test_fork
 SUITE_top_fork_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_fork_SRC = $(SUITE_top_SRC)
 
+SUITE_top_perf_TOP = arn_tb_top
+SUITE_top_perf_MODULES = test_throughput
+SUITE_top_perf_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_perf_SRC = $(SUITE_top_SRC)
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
@@ -65,6 +70,12 @@ SUITE_top_local_long_TOP = arn_tb_top
 SUITE_top_local_long_MODULES = test_local_long
 SUITE_top_local_long_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_local_long_SRC = $(SUITE_top_SRC)
+
+SUITE_top_perf_long_TOP = arn_tb_top
+SUITE_top_perf_long_MODULES = test_throughput_long
+SUITE_top_perf_long_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_perf_long_SRC = $(SUITE_top_SRC)
+LONG_SUITES += top_perf_long
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator sim-verilator coverage-verilator $(addprefix sim-,$(SUITES) $(LONG_SUITES)) $(addprefix sim-verilator-,$(SUITES))
 
