@@ -166,7 +166,8 @@ async def test_fork_holds_parent_and_child(dut):
         await run(host, [opened])
         expect_status(opened, engine.ST_OK)
         reservation = await host.read_reg(host_module.REG_POOL_LOCAL_COMMITTED) - committed_before
-        assert reservation > 0, "OPEN with a local layer reserved nothing"
+        # One local table of W = 64: R = ceil(64/32) + 1
+        assert reservation == 3, f"OPEN reserved {reservation} local pages, expected 3"
 
         # A slow job of the parent, the FORK behind it, then jobs and an OPEN of the child on ring 1
         first = post_free_job(host, 9, 0, heads=8)
