@@ -620,6 +620,7 @@ async def test_abort_in_flight(dut):
         taken = await gather(host.collect(0, len(jobs) + 1, check=False), host.collect(1, len(beside)))
         ended = {s.record.status for s in jobs}
         env.log.info("jobs in flight at the ABORT ended with %s", sorted(engine.status_name(s) for s in ended))
+        assert engine.ST_ABORTED in ended, "no job was cancelled, so the ABORT met no job in flight"
         references = abort_outcome(env.log, jobs, abort, base)
         assert all(job.record.status != engine.ST_SEQ_NOT_OPEN for job in jobs), "a job ahead of the ABORT found the sequence closed"
         await check_closed(host, 40, abort, references)
@@ -679,6 +680,8 @@ async def test_r6_abort_races_close(dut):
         assert loser.record_cycle > winner.record_cycle, "the refused command completed first"
         assert (loser.record.pages_read, loser.record.pages_new, loser.record.pages_freed) == (0, 0, 0)
         references = abort_outcome(env.log, jobs + late, winner, base)
+        turned_away = [s for s in late if s.record.status != engine.ST_OK]
+        assert turned_away, "every late job ran, so no job met the closing flag"
         await check_closed(host, 50, winner, references)
         host.outstanding.pop(other.tag, None)
         other.job["not_before"] = abort.record_cycle
