@@ -18,8 +18,8 @@ SM_SCALE = 1.0 / np.sqrt(128.0)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
 
 
-def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE):
-    return LayerConfig(kind=1, fmt=0, kv_heads=kv_heads, sinks=sinks, window=window, sm_scale=sm_scale)
+def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE, fmt=0):
+    return LayerConfig(kind=1, fmt=fmt, kv_heads=kv_heads, sinks=sinks, window=window, sm_scale=sm_scale)
 
 
 COUNTS = ("pages_read", "pages_new", "pages_freed")
@@ -67,9 +67,9 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause
     return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
 
 
-async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,)):
+async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,), page_16k=True):
     await env.reset()
-    host = LocalHost(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed)
+    host = LocalHost(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed, page_16k=page_16k)
     env.host = host
     await host.configure(layers)
     for ring in rings:
@@ -767,13 +767,14 @@ async def test_ring_halt_record_write_error(dut):
     await run_logged(env, body(), 200_000, "test_ring_halt_record_write_error")
 
 
-async def measure_local_latency(dut, seed, warm):
+async def measure_local_latency(dut, seed, warm, fmt=0):
     """A local job with one sink page and 128 window tokens at 200-cycle memory latency."""
     env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
     latency = {}
 
     async def body():
-        host = await start(env, seed, [local_layer(4, 128)])
+        # FP8 pages are 8 KB, BF16 pages 16 KB
+        host = await start(env, seed, [local_layer(4, 128, fmt=fmt)], page_16k=not fmt)
         await open_sequence(host, 70, 160)
         if warm:
             await run_jobs(host, [(70, 160, 8, 0, 0)])
@@ -820,3 +821,19 @@ async def test_local_latency_cold(dut):
     env, latency = await measure_local_latency(dut, 51, False)
     env.log.info("LATENCY cold local BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold local job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_local_latency_fp8_warm(dut):
+    """Local FP8 job at t = 161 (S = 4, W = 128, 8 KB pages) right after a job of the same table."""
+    env, latency = await measure_local_latency(dut, 57, True, fmt=1)
+    env.log.info("LATENCY warm local FP8 t=161 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"warm local FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_local_latency_fp8_cold(dut):
+    """Local FP8 job at t = 160 (S = 4, W = 128, 8 KB pages) as the first job after OPEN."""
+    env, latency = await measure_local_latency(dut, 58, False, fmt=1)
+    env.log.info("LATENCY cold local FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"cold local FP8 job latency {latency['record']} cycles exceeds 1500"
