@@ -6,9 +6,7 @@ import numpy as np
 
 from model import fp8, numerics
 from model.engine import (
-    OP_ABORT,
     OP_CLOSE,
-    OP_JOB,
     OP_OPEN,
     PASS_HEADS,
     ST_BAD_PARAM,
@@ -27,7 +25,6 @@ HEADER_ENTRY = 0
 SINK_ENTRY = 1
 RING_ENTRY = 3
 LPAGE_MASK = 0x3FFF
-MAX_RING = 1025
 
 
 def ring_length(window):
