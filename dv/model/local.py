@@ -54,10 +54,6 @@ def ring_entry(lpage, ring_len):
     return RING_ENTRY + lpage % ring_len
 
 
-def entry_word(page, lpage):
-    return 1 << 31 | (lpage & LPAGE_MASK) << 17 | page
-
-
 def header_word(ring_len, newest):
     return 1 << 31 | ring_len << 16 | newest
 
@@ -81,15 +77,6 @@ class LocalTable(Table):
     sink_count: int = 0
     window: int = 1
 
-    def entries(self):
-        """Expected table contents as {entry: word}, pages as the model knows them."""
-        words = {HEADER_ENTRY: header_word(self.ring_len, self.newest)}
-        for index, page in self.sinks.items():
-            words[SINK_ENTRY + index] = entry_word(page, index)
-        for lpage, page in self.pages.items():
-            words[ring_entry(lpage, self.ring_len)] = entry_word(page, lpage)
-        return words
-
     def ring_slot(self, lpage):
         """Logical page that the ring entry of lpage maps, or None."""
         slot = lpage % self.ring_len
@@ -97,10 +84,6 @@ class LocalTable(Table):
             if other % self.ring_len == slot:
                 return other
         return None
-
-
-def is_local(model, layer):
-    return model.layers[layer].kind == 1
 
 
 def reservation(model):
@@ -315,15 +298,3 @@ def example_keys():
         (4, 1024, 1100, list(range(0, 4)) + list(range(77, 1101)), [("sink", 0)] + [("ring", p) for p in range(2, 35)]),
     ]
 
-
-def bind_sink(model, table, index, page):
-    """Take the page ID the engine chose for a sink entry."""
-    predicted = table.sinks[index]
-    if predicted == page:
-        return
-    pool = model.global_pool
-    assert pool.owns(page), f"sink page {page} is outside the global pool"
-    del pool.count[predicted]
-    pool.take(page)
-    pool.stack.append(predicted)
-    table.sinks[index] = page
