@@ -93,6 +93,14 @@ module arn_bt #(
     I_HEADER
   } issue_state_e;
 
+  // Register the global settings, which change only while the engine is idle
+  glb_cfg_t glb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) glb_q <= '0;
+    else glb_q <= glb_cfg_i;
+  end
+
   // Hold every ready low until reset has been released
   logic live_q;
 
@@ -352,7 +360,7 @@ module arn_bt #(
               if (job_in_ready) begin
                 cur_q <= req_job;
                 table_q <= req.job.bt_base +
-                    (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_cfg_i.bt_table_log2);
+                    (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
                 step_q <= '0;
                 pass_q <= 1'b0;
                 issue_q <= req_job.local_job ? I_LOCAL_START : I_RUN;
@@ -590,6 +598,7 @@ module arn_bt #(
       .wr_err_clear_i(cache_wr_err_clear),
       .wr_done_o     (cache_wr_done),
       .wr_done_err_o (cache_wr_done_err),
+      .wr_err_mark_i (!walk_busy),
       .sys_rd_req_o  (sys_rd_req_o),
       .sys_rd_rsp_i  (sys_rd_rsp_i),
       .sys_wr_req_o  (sys_wr_req_o),
@@ -602,7 +611,7 @@ module arn_bt #(
   ) u_walk (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .glb_cfg_i           (glb_cfg_i),
+      .glb_cfg_i           (glb_q),
       .start_i             (walk_start),
       .start_req_i         (req),
       .busy_o              (walk_busy),

@@ -37,6 +37,7 @@ module arn_bt_cache #(
     input  logic                                      wr_err_clear_i,
     output logic                                      wr_done_o,
     output logic                                      wr_done_err_o,
+    input  logic                                      wr_err_mark_i,
     // Fills and entry writes
     output sys_rd_req_t                               sys_rd_req_o,
     input  sys_rd_rsp_t                               sys_rd_rsp_i,
@@ -541,6 +542,12 @@ module arn_bt_cache #(
         if (fill_last && (fill_idx == IDX_W'(i))) begin
           state_q[i] <= (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY)) ? LN_ERR : LN_VAL;
           mask_q[i]  <= '0;
+        end
+
+        // A line whose entry write failed is read again from memory, so it never names a dropped page
+        if (b_fire && (sys_wr_rsp_i.b_resp != RESP_OKAY) && wr_err_mark_i && (wline_idx == IDX_W'(i)) &&
+            (state_q[i] == LN_VAL)) begin
+          state_q[i] <= LN_ERR;
         end
 
         // Drop the lines of a sequence that opens or closes, so a table rewritten while it was closed

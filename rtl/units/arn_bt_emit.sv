@@ -116,6 +116,8 @@ module arn_bt_emit #(
   emit_state_e settle_next;
   logic [1:0] writes_q;
   logic [31:0] read_count_q;
+  logic named_q;
+  logic [PAGE_ID_W-1:0] named_page_q;
   logic ref_in_ready;
   logic ref_push;
   page_ref_t ref_in;
@@ -123,6 +125,7 @@ module arn_bt_emit #(
   logic app_fire;
   logic end_go;
   logic sts_in_ready;
+  logic fsm_alloc_fire;
   logic job_res_fire;
 
   // Classify a lookup result
@@ -168,6 +171,9 @@ module arn_bt_emit #(
   end
 
   assign job_res_fire = res_valid_i && res_ready_o;
+  assign fsm_alloc_fire = alloc_req_ready_i && !drop_req_q && !drop_wait_q &&
+      ((emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) || (emit_q == B_REL) ||
+       (emit_q == B_SPARE));
 
   // A shared job copies a ring page into a page of the reservation, any other page into its spare
   assign ring_cow = job_local_i && !job_sink_i;
@@ -204,7 +210,15 @@ module arn_bt_emit #(
       src_page_q <= '0;
       writes_q <= '0;
       read_count_q <= '0;
+      named_q <= 1'b0;
+      named_page_q <= '0;
     end else begin
+      // Keep the page that the new entry names, in case its write fails
+      if (dec_post_o) begin
+        named_q <= dec_write_o && dec_entry_o.valid;
+        named_page_q <= dec_entry_o.page;
+      end
+
       if (ref_push && !ref_in.end_mark) read_count_q <= read_count_q + 32'd1;
 
       unique case (emit_q)
@@ -219,6 +233,7 @@ module arn_bt_emit #(
             spare_used_q <= 1'b0;
             writes_q <= '0;
             read_count_q <= '0;
+            named_q <= 1'b0;
             emit_q <= B_RES;
           end
         end
@@ -291,22 +306,22 @@ module arn_bt_emit #(
 
         // Release the page whose tokens have left the window, then take the new one
         B_OLD: begin
-          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_OLD_RSP;
+          if (fsm_alloc_fire) emit_q <= B_OLD_RSP;
         end
 
         B_OLD_RSP: begin
-          if (alloc_rsp_valid_i) begin
+          if (alloc_rsp_valid_i && !drop_wait_q) begin
             released_q <= 1'b1;
             emit_q <= job_sink_i ? B_POST : B_NEW;
           end
         end
 
         B_NEW: begin
-          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_NEW_RSP;
+          if (fsm_alloc_fire) emit_q <= B_NEW_RSP;
         end
 
         B_NEW_RSP: begin
-          if (alloc_rsp_valid_i) begin
+          if (alloc_rsp_valid_i && !drop_wait_q) begin
             tail_page_q <= alloc_rsp_i.pages[0];
             if (!alloc_rsp_i.ok) status_q <= ST_RETRY;
             emit_q <= B_POST;
@@ -319,11 +334,11 @@ module arn_bt_emit #(
         end
 
         B_REL: begin
-          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_REL_RSP;
+          if (fsm_alloc_fire) emit_q <= B_REL_RSP;
         end
 
         B_REL_RSP: begin
-          if (alloc_rsp_valid_i) begin
+          if (alloc_rsp_valid_i && !drop_wait_q) begin
             if (alloc_rsp_i.released) begin
               released_q <= 1'b1;
               copy_q <= 1'b1;
@@ -354,20 +369,20 @@ module arn_bt_emit #(
         end
 
         B_DECREF: begin
-          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_DECREF_RSP;
+          if (fsm_alloc_fire) emit_q <= B_DECREF_RSP;
         end
 
         B_DECREF_RSP: begin
-          if (alloc_rsp_valid_i) emit_q <= settle_next;
+          if (alloc_rsp_valid_i && !drop_wait_q) emit_q <= settle_next;
         end
 
         // Return a spare that no copy took
         B_SPARE: begin
-          if (alloc_req_valid_o && alloc_req_ready_i) emit_q <= B_SPARE_RSP;
+          if (fsm_alloc_fire) emit_q <= B_SPARE_RSP;
         end
 
         B_SPARE_RSP: begin
-          if (alloc_rsp_valid_i) begin
+          if (alloc_rsp_valid_i && !drop_wait_q) begin
             spare_used_q <= 1'b1;
             emit_q <= B_APP;
           end
@@ -478,6 +493,46 @@ module arn_bt_emit #(
   end
 
   // Allocator requests
+  logic fsm_alloc_valid;
+  logic fsm_alloc_state;
+  logic drop_need_q;
+  logic drop_req_q;
+  logic drop_wait_q;
+  logic [PAGE_ID_W-1:0] drop_page_q;
+  logic drop_start;
+  logic drop_set;
+  logic [PAGE_ID_W-1:0] drop_set_page;
+
+  assign fsm_alloc_state = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) ||
+      (emit_q == B_REL) || (emit_q == B_SPARE) || (emit_q == B_DECREF_RSP) ||
+      (emit_q == B_OLD_RSP) || (emit_q == B_NEW_RSP) || (emit_q == B_REL_RSP) ||
+      (emit_q == B_SPARE_RSP);
+  assign drop_start = drop_need_q && !drop_req_q && !drop_wait_q && !fsm_alloc_state;
+
+  // Drop the reference of a page whose new entry could not be written, between the job's own requests
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_need_q <= 1'b0;
+      drop_req_q <= 1'b0;
+      drop_wait_q <= 1'b0;
+      drop_page_q <= '0;
+    end else begin
+      if (drop_set) begin
+        drop_need_q <= 1'b1;
+        drop_page_q <= drop_set_page;
+      end
+      if (drop_start) begin
+        drop_need_q <= 1'b0;
+        drop_req_q <= 1'b1;
+      end
+      if (drop_req_q && alloc_req_ready_i) begin
+        drop_req_q <= 1'b0;
+        drop_wait_q <= 1'b1;
+      end
+      if (drop_wait_q && alloc_rsp_valid_i) drop_wait_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     alloc_req_o = '0;
     alloc_req_o.op = AL_DECREF;
@@ -496,11 +551,18 @@ module arn_bt_emit #(
       alloc_req_o.count = 2'd1;
       alloc_req_o.page = '0;
     end
+    if (drop_req_q) begin
+      alloc_req_o = '0;
+      alloc_req_o.op = AL_DECREF;
+      alloc_req_o.pool = POOL_GLOBAL;
+      alloc_req_o.page = drop_page_q;
+    end
   end
 
-  assign alloc_req_valid_o = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) ||
+  assign fsm_alloc_valid = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) ||
       (emit_q == B_REL) || (emit_q == B_SPARE);
-  assign alloc_rsp_ready_o = (emit_q == B_DECREF_RSP) || (emit_q == B_OLD_RSP) ||
+  assign alloc_req_valid_o = drop_req_q || (fsm_alloc_valid && !drop_wait_q);
+  assign alloc_rsp_ready_o = drop_wait_q || (emit_q == B_DECREF_RSP) || (emit_q == B_OLD_RSP) ||
       (emit_q == B_NEW_RSP) || (emit_q == B_REL_RSP) || (emit_q == B_SPARE_RSP);
 
   // Job outcomes wait for the responses of their entry writes
@@ -510,6 +572,8 @@ module arn_bt_emit #(
   logic sts_head_valid;
   bt_sts_t sts_head;
   logic [1:0] sts_head_writes;
+  logic sts_head_named;
+  logic [PAGE_ID_W-1:0] sts_head_page;
   logic wr_res_valid;
   logic wr_res_err;
   logic wr_res_pop;
@@ -525,7 +589,7 @@ module arn_bt_emit #(
   assign sts_in.pages_freed = 16'(released_q);
 
   arn_fifo #(
-      .T    (logic [$bits(bt_sts_t)+1:0]),
+      .T    (logic [$bits(bt_sts_t)+PAGE_ID_W+2:0]),
       .DEPTH(STS_DEPTH)
   ) u_sts_fifo (
       .clk_i      (clk_i),
@@ -533,10 +597,10 @@ module arn_bt_emit #(
       .flush_i    (1'b0),
       .in_valid_i (sts_push),
       .in_ready_o (sts_in_ready),
-      .in_data_i  ({writes_q, sts_in}),
+      .in_data_i  ({named_q, named_page_q, writes_q, sts_in}),
       .out_valid_o(sts_head_valid),
       .out_ready_i(sts_valid_o && sts_ready_i),
-      .out_data_o ({sts_head_writes, sts_head}),
+      .out_data_o ({sts_head_named, sts_head_page, sts_head_writes, sts_head}),
       .count_o    ()
   );
 
@@ -557,7 +621,11 @@ module arn_bt_emit #(
   );
 
   assign sts_writes = sts_head_writes;
-  assign wr_res_pop = sts_head_valid && wr_res_valid && (seen_q != sts_writes);
+  assign wr_res_pop = sts_head_valid && wr_res_valid && (seen_q != sts_writes) && !drop_need_q;
+
+  // The first write of a job is its new entry
+  assign drop_set = wr_res_pop && wr_res_err && (seen_q == '0) && sts_head_named;
+  assign drop_set_page = sts_head_page;
   assign sts_valid_o = sts_head_valid && (seen_q == sts_writes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -603,6 +671,13 @@ module arn_bt_emit #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ref_push |-> ref_in_ready);
   a_result_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_res_fire |-> res_user_i[USER_W-1] == epass_q);
+  a_drop_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (drop_req_q || drop_wait_q) |-> !fsm_alloc_fire);
+  a_drop_between :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_start |-> !fsm_alloc_state);
+  a_drop_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_set |-> !drop_need_q);
   a_wr_res_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> wr_res_in_ready);
   a_sts_hold :

@@ -120,6 +120,8 @@ module arn_bt_walk #(
   // Chunk of pages from the allocator
   logic [2:0][PAGE_ID_W-1:0] chunk_q;
   logic [1:0] chunk_len_q;
+  logic [1:0] count_q;
+  logic count_ready_q;
   logic [1:0] chunk_pos_q;
 
   // Local table of the current layer
@@ -294,9 +296,9 @@ module arn_bt_walk #(
     alloc_req_o.pool = POOL_GLOBAL;
     alloc_req_valid_o = 1'b0;
     if (state_q == W_ALLOC) begin
-      alloc_req_valid_o = 1'b1;
+      alloc_req_valid_o = count_ready_q;
       alloc_req_o.op = AL_ALLOC;
-      alloc_req_o.count = local_q ? local_chunk : chunk_len;
+      alloc_req_o.count = count_q;
       alloc_req_o.pool = (local_q && ring_segment_q) ? POOL_LOCAL : POOL_GLOBAL;
       // Global pages of an OPEN come out of the pages that admission held for it
       alloc_req_o.from_hold = !(local_q && ring_segment_q);
@@ -341,6 +343,8 @@ module arn_bt_walk #(
       fail_page_q <= '0;
       chunk_q <= '0;
       chunk_len_q <= '0;
+      count_q <= '0;
+      count_ready_q <= 1'b0;
       chunk_pos_q <= '0;
       local_q <= 1'b0;
       sinks_q <= '0;
@@ -479,9 +483,15 @@ module arn_bt_walk #(
         end
 
         // Map fresh pages in chunks of up to three
+        // Size the chunk a cycle ahead of the request, off the port's path
         W_ALLOC: begin
+          if (!count_ready_q) begin
+            count_q <= local_q ? local_chunk : chunk_len;
+            count_ready_q <= 1'b1;
+          end
           if (alloc_req_fire) begin
-            chunk_len_q <= local_q ? local_chunk : chunk_len;
+            count_ready_q <= 1'b0;
+            chunk_len_q <= count_q;
             state_q <= W_ALLOC_RSP;
           end
         end
