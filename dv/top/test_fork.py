@@ -23,10 +23,11 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60))):
     return Env(dut, seed=seed, sys=PortSettings(rng, sys[0], sys[1], 0.0), kv=PortSettings(rng, kv[0], kv[1], 0.0))
 
 
-def post_fork(host, parent, child, ring=0):
-    """Post a FORK whose outcome the test checks itself; the child's tables are cleared first."""
+def post_fork(host, parent, child, ring=0, clear=True):
+    """Post a FORK whose outcome the test checks itself; the tables of a closed child are cleared first."""
     base = host.bt_base(child)
-    host.memory.write(base, bytes(host_module.BT_SEQ_STRIDE))
+    if clear:
+        host.memory.write(base, bytes(host_module.BT_SEQ_STRIDE))
     tag = host.tag()
     expected = Expected(engine.ST_OK, engine.OP_FORK, seq=parent, tag=tag)
     desc = descriptor(engine.OP_FORK, tag=tag, seq=parent, seq2=child, addrs=(base, 0, 0, 0))
@@ -108,7 +109,7 @@ async def test_fork_checks(dut):
         host.post_open(7, 1)
         await host.doorbell()
         await host.collect(0, 2)
-        open_child = post_fork(host, 5, 7)
+        open_child = post_fork(host, 5, 7, clear=False)
         await run(host, [open_child])
         expect_status(open_child, engine.ST_SEQ_STATE)
         await host.expect_reg(host_module.REG_POOL_GLOBAL_FREE, free_before - 3, "global free before the FORK")
@@ -135,7 +136,7 @@ async def test_fork_checks(dut):
         await host.expect_reg(host_module.REG_POOL_GLOBAL_FREE, free_before - 4, "global free after the copy")
 
         # A second FORK of the same child is refused, and closing all three gives every page back
-        again = post_fork(host, 5, 6)
+        again = post_fork(host, 5, 6, clear=False)
         await run(host, [again])
         expect_status(again, engine.ST_SEQ_STATE)
         closes = [host.post_control(engine.OP_CLOSE, seq, kind="close") for seq in (6, 5, 7)]
