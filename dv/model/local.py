@@ -72,6 +72,7 @@ class LocalTable(Table):
     """A ring table: pages holds ring pages by logical page, sinks by sink index."""
 
     sinks: dict = field(default_factory=dict)
+    slides: dict = field(default_factory=dict)
     ring_len: int = 2
     newest: int = 0
     sink_count: int = 0
@@ -234,6 +235,7 @@ def run_job(model, sequence, layer, kv_head, pos, heads, expected, key_row, valu
         assert page is not None, f"local pool empty in the model at t={pos}: reservation broken"
         table.pages[lpage] = page[0]
         table.newest = lpage % table.ring_len
+        table.slides[pos] = freed
     stored = fp8.row_format(model, layer, kv_head)
     table.keys[pos] = stored.store(key_row, "k")[1]
     table.values[pos] = stored.store(value_row, "v")[1]
@@ -249,11 +251,13 @@ def unrun_job(model, sequence, layer, kv_head, pos):
     """A job that failed after its block-table stage: its token is unwritten.
 
     Its new page stays mapped and the page its slide released stays released,
-    until the sequence closes.
+    until the sequence closes. Returns its pages_new and pages_freed.
     """
     table = sequence.tables[(layer, kv_head)]
     table.keys.pop(pos, None)
     table.values.pop(pos, None)
+    kind = new_page_kind(pos, table.sink_count)
+    return (1 if kind else 0), table.slides.get(pos, 0)
 
 
 def output(model, layer, kv_head, table, pos, queries):
