@@ -334,7 +334,7 @@ class EngineModel:
         if self.layers[layer].kind == 1:
             from model import local
 
-            local.unrun_job(self, sequence, layer, kv_head, pos)
+            expected.pages_new, expected.pages_freed = local.unrun_job(self, sequence, layer, kv_head, pos)
         else:
             expected.pages_new = 1 if pos % TOKENS_PER_PAGE == 0 else 0
             expected.pages_freed = 0
