@@ -536,6 +536,36 @@ async def test_local_random(dut):
     await run_logged(env, body(), 900_000, "test_local_random")
 
 
+@cocotb.test()
+async def test_local_read_error(dut):
+    """A query read error on a job that slides its ring: the new page stays mapped until CLOSE."""
+    env = make_env(dut, 59)
+
+    async def body():
+        host = await start(env, 59, [local_layer(4, 32)])
+        await open_sequence(host, 9, 62)
+        await run_jobs(host, [(9, 62, 2, 0, 0), (9, 63, 2, 0, 0)])
+
+        # The job at t = 64 maps ring page 2, releases page 0, then fails on its second query head
+        failing = host.post_job(9, 64, heads=2)
+        query = failing.job["q_address"]
+        host.memory.read_errors.append((query + 256, query + 272))
+        host.expect_failure(failing, engine.ST_READ_ERR)
+        assert (failing.expected.pages_new, failing.expected.pages_freed) == (1, 1), "the model's failed job does not slide"
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        await check_tables(host, [9], "after the failed job")
+
+        # The sequence is faulted, and CLOSE removes the new page with the others
+        await run_jobs(host, [(9, 65, 1, 0, 0)])
+        closed = await close_sequence(host, 9)
+        assert closed.expected.pages_freed == 3
+        await finish(env, host)
+
+    await run_logged(env, body(), 60_000, "test_local_read_error")
+
+
 def sequence_references(model, seq):
     sequence = model.sequences[seq]
     return sum(len(table.pages) + len(getattr(table, "sinks", {})) for table in sequence.tables.values())
