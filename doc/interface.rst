@@ -1137,9 +1137,6 @@ reads only the pages that hold attended keys, and only their live rows.
      - 0 to 3 and 77 to 1,100
      - Sink page 0 (0 to 3), ring pages 2 (13 to 31) to 34 (0 to 12), 33 pages
 
-.. note:: Local layers and sinks are specified but not yet built. In this release only
-   the global rule runs.
-
 A local job needs a new page when its token is the first of a page in its store.
 That is a sink page when ``t`` < ``S`` and ``t`` mod 32 = 0, and a ring page when
 ``t`` >= ``S`` and either ``t`` mod 32 = 0 or ``t`` = ``S``. A new ring page for
@@ -1504,8 +1501,6 @@ every entry that the job needs before it writes the table.
 
 Reservations
 ------------
-
-.. note:: Local layers, and with them reservations, are specified but not yet built.
 
 Local pages are promised at OPEN and FORK, not at admission. A sequence reserves
 ``R`` = ceil(``W``/32) + 1 pages for every local table, and the pool's committed
