@@ -1168,7 +1168,7 @@ module arn_cmd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i |-> (state_q == S_ALLOC_RSP) || (state_q == S_ALLOC_REQ) ||
       (state_q == S_RES_RSP) || (state_q == S_RES_REQ) || (state_q == S_UNRES_RSP) ||
-      (state_q == S_UNRES_REQ));
+      (state_q == S_UNRES_REQ) || (state_q == S_FORK_RSP) || (state_q == S_FORK_RES));
   a_release_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == S_UNRES_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);

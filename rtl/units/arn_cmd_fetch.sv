@@ -63,6 +63,23 @@ module arn_cmd_fetch #(
   logic [RING_W-1:0] pick;
   logic ar_load;
 
+  // Hold one round of turns per ring, registered because WEIGHT changes only under software
+  // control and a change taking a cycle longer is harmless
+  logic [RINGS-1:0][HOLD_W-1:0] limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        logic [HOLD_W-1:0] limit;
+        limit = HOLD_W'(MAX_BURST) * ((ring_cfg_i[r].weight == 4'd0) ? HOLD_W'(1) :
+                                                                         HOLD_W'(ring_cfg_i[r].weight));
+        limit_q[r] <= (limit > HOLD_W'(CAPACITY)) ? HOLD_W'(CAPACITY) : limit;
+      end
+    end
+  end
+
   // Size and place each ring's next burst a cycle ahead, then gate it by halt and reset. Room
   // counts every descriptor asked for and not yet taken, so several bursts of a ring can be in
   // flight at once. A ring holds at most one round of its turns (four descriptors per unit of
@@ -80,7 +97,6 @@ module arn_cmd_fetch #(
         logic [SIZE_W-1:0] to_end;
         logic [2:0] count;
         logic [HOLD_W-1:0] room;
-        logic [HOLD_W-1:0] limit;
         logic [6:0] to_page;
         logic [ADDR_W-1:0] addr;
 
@@ -88,10 +104,7 @@ module arn_cmd_fetch #(
         size = SIZE_W'(1) << ring_cfg_i[r].size_log2;
         slot = SIZE_W'(fetch_ptr_q[r]) & (size - 1'b1);
         to_end = size - slot;
-        limit = HOLD_W'(MAX_BURST) * ((ring_cfg_i[r].weight == 4'd0) ? HOLD_W'(1) :
-                                                                        HOLD_W'(ring_cfg_i[r].weight));
-        if (limit > HOLD_W'(CAPACITY)) limit = HOLD_W'(CAPACITY);
-        room = (asked_q[r] < limit) ? limit - asked_q[r] : '0;
+        room = (asked_q[r] < limit_q[r]) ? limit_q[r] - asked_q[r] : '0;
         count = (room > HOLD_W'(MAX_BURST)) ? 3'(MAX_BURST) : 3'(room);
         if (unfetched < RING_IDX_W'(count)) count = 3'(unfetched);
         if (to_end < SIZE_W'(count)) count = 3'(to_end);

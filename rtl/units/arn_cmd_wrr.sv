@@ -20,7 +20,14 @@ module arn_cmd_wrr #(
   logic [IDX_W-1:0] last_q;
   logic [N-1:0][3:0] turns_q;
   logic [N-1:0][3:0] weight_q;
+  logic [N-1:0][3:0] weight_in_q;
   logic weight_changed;
+
+  // Take the weights through a register, off the grant path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) weight_in_q <= '0;
+    else weight_in_q <= weight_i;
+  end
   logic [N-1:0][3:0] full;
   logic [N-1:0] with_turns;
   logic new_round;
@@ -29,12 +36,12 @@ module arn_cmd_wrr #(
   logic next_valid;
 
   for (genvar r = 0; r < N; r++) begin : g_turns
-    assign full[r] = (weight_i[r] == 4'd0) ? 4'd1 : weight_i[r];
+    assign full[r] = (weight_in_q[r] == 4'd0) ? 4'd1 : weight_in_q[r];
     assign with_turns[r] = req_i[r] && (turns_q[r] != 4'd0);
   end
 
   // A changed weight ends the round, so no ring keeps turns of its old weight
-  assign weight_changed = (weight_q != weight_i);
+  assign weight_changed = (weight_q != weight_in_q);
   assign new_round = (with_turns == '0) || weight_changed;
   assign candidates = new_round ? req_i : with_turns;
 
@@ -60,7 +67,7 @@ module arn_cmd_wrr #(
       turns_q  <= '0;
       weight_q <= '0;
     end else if (take_i && grant_valid_o) begin
-      weight_q <= weight_i;
+      weight_q <= weight_in_q;
       for (int r = 0; r < N; r++) begin
         if (new_round) turns_q[r] <= full[r] - 4'((IDX_W'(r) == next_idx) ? 1 : 0);
         else if (IDX_W'(r) == next_idx) turns_q[r] <= turns_q[r] - 1'b1;
@@ -68,7 +75,7 @@ module arn_cmd_wrr #(
       // Stay on the winner while it has turns, so its next grant comes first
       last_q <= next_idx - 1'b1;
     end else if (weight_changed) begin
-      weight_q <= weight_i;
+      weight_q <= weight_in_q;
       turns_q  <= '0;
     end
   end
