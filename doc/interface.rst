@@ -1042,7 +1042,9 @@ A turn of a ring reads up to four of its pending descriptors in one burst, and i
 each round every eligible ring gets up to ``WEIGHT`` turns. Over any stretch in
 which a set of rings stays eligible, the number of descriptors read from each of
 them, divided by its weight, therefore differs between any two of them by at most
-four.
+four. A ring reads ahead at most four descriptors per unit of its ``WEIGHT`` (0
+counts as 1) that it has not yet dispatched, so ``SQ_HEAD`` runs ahead of the
+descriptors dispatched by at most that many.
 
 Jobs
 ----
