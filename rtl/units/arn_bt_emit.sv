@@ -126,6 +126,8 @@ module arn_bt_emit #(
   logic end_go;
   logic sts_in_ready;
   logic fsm_alloc_fire;
+  logic drop_req_q;
+  logic drop_wait_q;
   logic job_res_fire;
 
   // Classify a lookup result
@@ -496,8 +498,6 @@ module arn_bt_emit #(
   logic fsm_alloc_valid;
   logic fsm_alloc_state;
   logic drop_need_q;
-  logic drop_req_q;
-  logic drop_wait_q;
   logic [PAGE_ID_W-1:0] drop_page_q;
   logic drop_start;
   logic drop_set;
