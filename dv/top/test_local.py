@@ -566,6 +566,38 @@ async def test_local_read_error(dut):
     await run_logged(env, body(), 60_000, "test_local_read_error")
 
 
+@cocotb.test()
+async def test_entry_write_error(dut):
+    """A write error on a job's new table entry: ST_WRITE_ERR, the new page dropped at once, the sequence faulted."""
+    env = make_env(dut, 60)
+
+    async def body():
+        host = await start(env, 60, [GLOBAL_LAYER])
+        await open_sequence(host, 12, 32)
+        await host.check_pools("after OPEN")
+
+        # Entry 1 of the table lies in its first 16 B beat
+        table = host.table_address(12, 0, 0)
+        host.memory.write_errors.append((table, table + 16))
+        failing = host.post_job(12, 32, heads=2)
+        host.expect_failure(failing, engine.ST_WRITE_ERR)
+        dropped = host.model.sequences[12].tables[(0, 0)].pages.pop(1)
+        host.model.global_pool.decref(dropped)
+        assert (failing.expected.pages_new, failing.expected.pages_freed) == (1, 0)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.write_errors.clear()
+        await host.check_pools("after the failed entry write")
+
+        # The sequence is faulted, and CLOSE removes only the page of entry 0
+        await run_jobs(host, [(12, 33, 1, 0, 0)])
+        closed = await close_sequence(host, 12)
+        assert closed.expected.pages_freed == 1
+        await finish(env, host)
+
+    await run_logged(env, body(), 60_000, "test_entry_write_error")
+
+
 def sequence_references(model, seq):
     sequence = model.sequences[seq]
     return sum(len(table.pages) + len(getattr(table, "sinks", {})) for table in sequence.tables.values())
