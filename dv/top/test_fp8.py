@@ -844,6 +844,20 @@ async def test_fp8_errors(dut):
         host.memory.write_errors.clear()
         await close_sequence(host, 18)
 
+        # A read error in a job that takes a new page: the page stays mapped until CLOSE
+        await open_sequence(host, 20, 64)
+        submission = host.post_job(20, 64, heads=2)
+        page = host.model.sequences[20].tables[(0, 0)].pages[0]
+        row = fp8.row_format(host.model, 0, 0).v_address(host.page_address(page), 3)
+        host.memory.read_errors.append((row, row + fp8.ROW_BYTES_FP8))
+        host.expect_failure(submission, engine.ST_READ_ERR)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        await host.check_pools("after a failed job that took a new page")
+        await close_sequence(host, 20)
+        await host.check_pools("after the CLOSE of the faulted sequence")
+
         # A clean FP8 job afterwards
         await open_sequence(host, 19, 10)
         host.post_job(19, 10, heads=4)
@@ -853,6 +867,40 @@ async def test_fp8_errors(dut):
         await finish_fp8(env, host)
 
     await env.run(body(), 150_000, "test_fp8_errors")
+
+
+@cocotb.test()
+async def test_fp8_local_layers(dut):
+    """FP8 local layers with sinks and windows beside a global FP8 layer, scales other than 1."""
+    env = make_env(dut, 56, kv=((20, 200), (20, 60)), kv_interleave=True)
+
+    async def body():
+        layers = [
+            LayerConfig(kind=1, fmt=1, kv_heads=2, sinks=4, window=40, sm_scale=0.1),
+            LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=40, window=16, sm_scale=0.1),
+            fp8_layer(kv_heads=1),
+        ]
+        scales = {(0, 0): (0.5, 2.0), (0, 1): (3.0, 0.75), (1, 0): (1.0, 1.0), (2, 0): (2.0, 0.5)}
+        await env.reset()
+        host = Host(env, global_size=64, local_size=128, seed=56, page_16k=False)
+        await host.configure(layers)
+        await host.wait_commit_idle()
+        for key, (k_scale, v_scale) in scales.items():
+            await host.write_scale(*key, k_scale, v_scale)
+        await host.commit()
+
+        # Histories before, inside and past the sinks; jobs cross a page and the window edge
+        for seq, length in ((40, 100), (41, 30), (42, 63)):
+            await open_sequence(host, seq, length)
+            for step in range(4):
+                for layer, kv_head in ((0, 0), (0, 1), (1, 0), (2, 0)):
+                    host.post_job(seq, length + step, heads=1 + (3 * step + layer) % 16, layer=layer, kv_head=kv_head)
+                await host.doorbell()
+                await host.collect(0, 4)
+            await close_sequence(host, seq)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 300_000, "test_fp8_local_layers")
 
 
 async def measure_latency(dut, seed, warm):
