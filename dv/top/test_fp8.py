@@ -8,10 +8,11 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverPoint
 
-from host import Host, finish
+import host as host_module
+from host import Host, descriptor, finish
 from landing import LandingMonitor, inversions
 from model import engine, fp8, numerics
-from model.engine import LayerConfig
+from model.engine import Expected, LayerConfig, Sequence, Table
 from tb_env import Env, PortSettings, cycle
 
 SM_SCALE = 1.0 / np.sqrt(128.0)
@@ -901,6 +902,85 @@ async def test_fp8_local_layers(dut):
         await finish_fp8(env, host)
 
     await env.run(body(), 300_000, "test_fp8_local_layers")
+
+
+def fork_in_model(host, parent, child):
+    """Mirror a successful FORK: the child shares every page of the parent, one reference more each."""
+    source = host.model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    for key, table in source.tables.items():
+        copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
+        for page in table.pages.values():
+            host.model.global_pool.count[page] += 1
+    host.model.sequences[child] = copy
+    return sum(len(table.pages) for table in source.tables.values())
+
+
+@cocotb.test()
+async def test_fp8_fork_copy(dut):
+    """Copy-on-write of a shared FP8 tail page: the child's job copies the live 128 B rows, the parent appends in place."""
+    env = make_env(dut, 57)
+
+    async def body():
+        host = await start(env, 57, [fp8_layer(kv_heads=1)], {(0, 0): (0.5, 2.0)}, page_16k=False)
+        parent, child, length = 21, 22, 45
+        await open_sequence(host, parent, length)
+        rows = fp8.row_format(host.model, 0, 0)
+
+        # FORK the parent; its record reports the references it added
+        base = host.bt_base(child)
+        host.memory.write(base, bytes(host_module.BT_SEQ_STRIDE))
+        tag = host.tag()
+        fork = host.post(0, descriptor(engine.OP_FORK, tag=tag, seq=parent, seq2=child, addrs=(base, 0, 0, 0)),
+                         Expected(engine.ST_OK, engine.OP_FORK, seq=parent, tag=tag), {"kind": "fork"})
+        await host.doorbell()
+        await host.collect(0, 1, check=False)
+        added = fork_in_model(host, parent, child)
+        record = fork.record
+        env.log.info("FORK %d -> %d: %s, pages_new %d", parent, child, engine.status_name(record.status), record.pages_new)
+        assert record.status == engine.ST_OK, f"FORK completed with {engine.status_name(record.status)}"
+        assert record.pages_new == added, f"FORK reports {record.pages_new} references added, expected {added}"
+
+        # The child's job at t=45 copies shared page 1 into a spare, then appends there
+        old_page = host.model.sequences[child].tables[(0, 0)].pages[1]
+        spare = host.model.global_pool.alloc(1)[0]
+        host.model.sequences[child].tables[(0, 0)].pages[1] = spare
+        host.model.global_pool.decref(old_page)
+        copy_job = host.post_job(child, length, heads=4)
+        copy_job.expected.pages_new, copy_job.expected.pages_freed = 1, 1
+        await host.doorbell()
+        await host.collect(0, 1)
+        new_page = host.confirmed[(child, (0, 0), 1)]
+        assert new_page != old_page, "the child's job appended into the shared page"
+
+        # Rows 0 to 12 of both halves are copied byte for byte
+        live = length % 32
+        for half, address in (("K", rows.k_address), ("V", rows.v_address)):
+            copied = host.memory.read(address(host.page_address(new_page), 0), live * rows.row_bytes)
+            source = host.memory.read(address(host.page_address(old_page), 0), live * rows.row_bytes)
+            assert copied == source, f"{half} rows 0 to {live - 1} of the copy differ from the shared page"
+        env.log.info("page %d copied to page %d: %d live rows of each half match", old_page, new_page, live)
+
+        # The copy writes only rows 0 to 12 of each half, and the append only row 13
+        page_low = host.page_address(new_page)
+        allowed = [(rows.k_address(page_low, 0), rows.k_address(page_low, live + 1)), (rows.v_address(page_low, 0), rows.v_address(page_low, live + 1))]
+        writes = [(low, high) for port, low, high, *_ in host.memory.writes if port.startswith("kv") and page_low <= low < page_low + host.page_bytes]
+        stray = [f"0x{low - page_low:x}-0x{high - page_low:x}" for low, high in writes if not any(a <= low and high <= b for a, b in allowed)]
+        assert writes and not stray, f"writes to the copy outside rows 0 to {live}: {stray}"
+
+        # The parent is the last sharer of page 1 now and appends in place
+        host.post_job(parent, length, heads=12)
+        host.post_job(parent, length + 1, heads=3)
+        host.post_job(child, length + 1, heads=16)
+        await host.doorbell()
+        await host.collect(0, 3)
+        assert host.confirmed[(parent, (0, 0), 1)] == old_page, "the parent's tail page moved"
+        await host.check_pools("after the copy")
+        await close_sequence(host, parent)
+        await close_sequence(host, child)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 100_000, "test_fp8_fork_copy")
 
 
 async def measure_latency(dut, seed, warm):
