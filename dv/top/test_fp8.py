@@ -47,10 +47,10 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause
     return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
 
 
-async def start(env, seed, layers, scales=None, page_16k=True, global_size=64):
+async def start(env, seed, layers, scales=None, page_16k=True, global_size=64, local_size=64):
     """Reset, configure, and commit the FP8 scales if any differ from 1."""
     await env.reset()
-    host = Host(env, global_size=global_size, seed=seed, page_16k=page_16k)
+    host = Host(env, global_size=global_size, local_size=local_size, seed=seed, page_16k=page_16k)
     await host.configure(layers)
     if scales:
         # Shadow writes during the refresh after a flip would be dropped
@@ -983,19 +983,22 @@ async def test_fp8_fork_copy(dut):
     await env.run(body(), 100_000, "test_fp8_fork_copy")
 
 
-async def measure_latency(dut, seed, warm):
-    """The global stand-in of the latency case in FP8: 161 keys, 8 heads, 200-cycle memory."""
+async def measure_latency(dut, seed, warm, local=False):
+    """The latency case in FP8, 8 heads at 200-cycle memory: a local job (S = 4, W = 128), or its global stand-in."""
     env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
     latency = {}
 
     async def body():
-        host = await start(env, seed, [fp8_layer()], page_16k=False)
+        layer = LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=4, window=128, sm_scale=SM_SCALE) if local else fp8_layer()
+        host = await start(env, seed, [layer], page_16k=False, local_size=128)
         await open_sequence(host, 14, 160)
         if warm:
             host.post_job(14, 160, heads=8)
             await host.doorbell()
             await host.collect(0, 1)
         submission = host.post_job(14, 161 if warm else 160, heads=8)
+        if local:
+            assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
         accepted = {}
 
         async def watch_doorbell():
@@ -1015,6 +1018,7 @@ async def measure_latency(dut, seed, warm):
         await host.collect(0, 1)
         latency["record"] = submission.record_cycle - begin
         latency["irq"] = submission.irq_cycle - begin
+        await close_sequence(host, 14)
         await finish_fp8(env, host)
 
     await env.run(body(), 200_000, "FP8 latency measurement")
@@ -1035,6 +1039,22 @@ async def test_fp8_latency_cold(dut):
     env, latency = await measure_latency(dut, 50, False)
     env.log.info("LATENCY cold FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_fp8_latency_local_warm(dut):
+    """FP8 local job at t = 161 (S = 4, W = 128) right after a job of the same table, 200-cycle memory."""
+    env, latency = await measure_latency(dut, 58, True, local=True)
+    env.log.info("LATENCY warm local FP8 t=161 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"warm local FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_fp8_latency_local_cold(dut):
+    """FP8 local job at t = 160 (S = 4, W = 128) as the first job after OPEN, 200-cycle memory."""
+    env, latency = await measure_latency(dut, 59, False, local=True)
+    env.log.info("LATENCY cold local FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"cold local FP8 job latency {latency['record']} cycles exceeds 1500"
 
 
 @cocotb.test()
