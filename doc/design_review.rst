@@ -110,9 +110,11 @@ First review
        of query reads, and only the burst that holds the written row is gated. The
        cold BF16 case (about 1,590 cycles) is a predicted miss and stays on the
        known-issues list with its measured figure.
-     - ``test_latency_warm`` and ``test_latency_cold`` (BF16), and
-       ``test_fp8_latency_warm`` and ``test_fp8_latency_cold`` (FP8), each as a
-       global job of the same size
+     - The local case: ``test_local_latency_warm`` and
+       ``test_local_latency_cold`` (BF16), ``test_fp8_latency_local_warm`` and
+       ``test_fp8_latency_local_cold`` (FP8). A global job of the same size:
+       ``test_latency_warm`` and ``test_latency_cold`` (BF16),
+       ``test_fp8_latency_warm`` and ``test_fp8_latency_cold`` (FP8)
    * - R10
      - The plan flushed subnormals. With V drawn from N(0, 1), about 1% of E4M3
        values are subnormal, and zeroing them misses the accuracy target about 12
