@@ -8,10 +8,11 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverPoint
 
-from host import Host, finish
+import host as host_module
+from host import Host, descriptor, finish
 from landing import LandingMonitor, inversions
 from model import engine, fp8, numerics
-from model.engine import LayerConfig
+from model.engine import Expected, LayerConfig, Sequence, Table
 from tb_env import Env, PortSettings, cycle
 
 SM_SCALE = 1.0 / np.sqrt(128.0)
@@ -46,10 +47,10 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause
     return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
 
 
-async def start(env, seed, layers, scales=None, page_16k=True, global_size=64):
+async def start(env, seed, layers, scales=None, page_16k=True, global_size=64, local_size=64):
     """Reset, configure, and commit the FP8 scales if any differ from 1."""
     await env.reset()
-    host = Host(env, global_size=global_size, seed=seed, page_16k=page_16k)
+    host = Host(env, global_size=global_size, local_size=local_size, seed=seed, page_16k=page_16k)
     await host.configure(layers)
     if scales:
         # Shadow writes during the refresh after a flip would be dropped
@@ -844,6 +845,20 @@ async def test_fp8_errors(dut):
         host.memory.write_errors.clear()
         await close_sequence(host, 18)
 
+        # A read error in a job that takes a new page: the page stays mapped until CLOSE
+        await open_sequence(host, 20, 64)
+        submission = host.post_job(20, 64, heads=2)
+        page = host.model.sequences[20].tables[(0, 0)].pages[0]
+        row = fp8.row_format(host.model, 0, 0).v_address(host.page_address(page), 3)
+        host.memory.read_errors.append((row, row + fp8.ROW_BYTES_FP8))
+        host.expect_failure(submission, engine.ST_READ_ERR)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        await host.check_pools("after a failed job that took a new page")
+        await close_sequence(host, 20)
+        await host.check_pools("after the CLOSE of the faulted sequence")
+
         # A clean FP8 job afterwards
         await open_sequence(host, 19, 10)
         host.post_job(19, 10, heads=4)
@@ -855,19 +870,135 @@ async def test_fp8_errors(dut):
     await env.run(body(), 150_000, "test_fp8_errors")
 
 
-async def measure_latency(dut, seed, warm):
-    """The global stand-in of the latency case in FP8: 161 keys, 8 heads, 200-cycle memory."""
+@cocotb.test()
+async def test_fp8_local_layers(dut):
+    """FP8 local layers with sinks and windows beside a global FP8 layer, scales other than 1."""
+    env = make_env(dut, 56, kv=((20, 200), (20, 60)), kv_interleave=True)
+
+    async def body():
+        layers = [
+            LayerConfig(kind=1, fmt=1, kv_heads=2, sinks=4, window=40, sm_scale=0.1),
+            LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=40, window=16, sm_scale=0.1),
+            fp8_layer(kv_heads=1),
+        ]
+        scales = {(0, 0): (0.5, 2.0), (0, 1): (3.0, 0.75), (1, 0): (1.0, 1.0), (2, 0): (2.0, 0.5)}
+        await env.reset()
+        host = Host(env, global_size=64, local_size=128, seed=56, page_16k=False)
+        await host.configure(layers)
+        await host.wait_commit_idle()
+        for key, (k_scale, v_scale) in scales.items():
+            await host.write_scale(*key, k_scale, v_scale)
+        await host.commit()
+
+        # Histories before, inside and past the sinks; jobs cross a page and the window edge
+        for seq, length in ((40, 100), (41, 30), (42, 63)):
+            await open_sequence(host, seq, length)
+            for step in range(4):
+                for layer, kv_head in ((0, 0), (0, 1), (1, 0), (2, 0)):
+                    host.post_job(seq, length + step, heads=1 + (3 * step + layer) % 16, layer=layer, kv_head=kv_head)
+                await host.doorbell()
+                await host.collect(0, 4)
+            await close_sequence(host, seq)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 300_000, "test_fp8_local_layers")
+
+
+def fork_in_model(host, parent, child):
+    """Mirror a successful FORK: the child shares every page of the parent, one reference more each."""
+    source = host.model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    for key, table in source.tables.items():
+        copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
+        for page in table.pages.values():
+            host.model.global_pool.count[page] += 1
+    host.model.sequences[child] = copy
+    return sum(len(table.pages) for table in source.tables.values())
+
+
+@cocotb.test()
+async def test_fp8_fork_copy(dut):
+    """Copy-on-write of a shared FP8 tail page: the child's job copies the live 128 B rows, the parent appends in place."""
+    env = make_env(dut, 57)
+
+    async def body():
+        host = await start(env, 57, [fp8_layer(kv_heads=1)], {(0, 0): (0.5, 2.0)}, page_16k=False)
+        parent, child, length = 21, 22, 45
+        await open_sequence(host, parent, length)
+        rows = fp8.row_format(host.model, 0, 0)
+
+        # FORK the parent; its record reports the references it added
+        base = host.bt_base(child)
+        host.memory.write(base, bytes(host_module.BT_SEQ_STRIDE))
+        tag = host.tag()
+        fork = host.post(0, descriptor(engine.OP_FORK, tag=tag, seq=parent, seq2=child, addrs=(base, 0, 0, 0)),
+                         Expected(engine.ST_OK, engine.OP_FORK, seq=parent, tag=tag), {"kind": "fork"})
+        await host.doorbell()
+        await host.collect(0, 1, check=False)
+        added = fork_in_model(host, parent, child)
+        record = fork.record
+        env.log.info("FORK %d -> %d: %s, pages_new %d", parent, child, engine.status_name(record.status), record.pages_new)
+        assert record.status == engine.ST_OK, f"FORK completed with {engine.status_name(record.status)}"
+        assert record.pages_new == added, f"FORK reports {record.pages_new} references added, expected {added}"
+
+        # The child's job at t=45 copies shared page 1 into a spare, then appends there
+        old_page = host.model.sequences[child].tables[(0, 0)].pages[1]
+        spare = host.model.global_pool.alloc(1)[0]
+        host.model.sequences[child].tables[(0, 0)].pages[1] = spare
+        host.model.global_pool.decref(old_page)
+        copy_job = host.post_job(child, length, heads=4)
+        copy_job.expected.pages_new, copy_job.expected.pages_freed = 1, 1
+        await host.doorbell()
+        await host.collect(0, 1)
+        new_page = host.confirmed[(child, (0, 0), 1)]
+        assert new_page != old_page, "the child's job appended into the shared page"
+
+        # Rows 0 to 12 of both halves are copied byte for byte
+        live = length % 32
+        for half, address in (("K", rows.k_address), ("V", rows.v_address)):
+            copied = host.memory.read(address(host.page_address(new_page), 0), live * rows.row_bytes)
+            source = host.memory.read(address(host.page_address(old_page), 0), live * rows.row_bytes)
+            assert copied == source, f"{half} rows 0 to {live - 1} of the copy differ from the shared page"
+        env.log.info("page %d copied to page %d: %d live rows of each half match", old_page, new_page, live)
+
+        # The copy writes only rows 0 to 12 of each half, and the append only row 13
+        page_low = host.page_address(new_page)
+        allowed = [(rows.k_address(page_low, 0), rows.k_address(page_low, live + 1)), (rows.v_address(page_low, 0), rows.v_address(page_low, live + 1))]
+        writes = [(low, high) for port, low, high, *_ in host.memory.writes if port.startswith("kv") and page_low <= low < page_low + host.page_bytes]
+        stray = [f"0x{low - page_low:x}-0x{high - page_low:x}" for low, high in writes if not any(a <= low and high <= b for a, b in allowed)]
+        assert writes and not stray, f"writes to the copy outside rows 0 to {live}: {stray}"
+
+        # The parent is the last sharer of page 1 now and appends in place
+        host.post_job(parent, length, heads=12)
+        host.post_job(parent, length + 1, heads=3)
+        host.post_job(child, length + 1, heads=16)
+        await host.doorbell()
+        await host.collect(0, 3)
+        assert host.confirmed[(parent, (0, 0), 1)] == old_page, "the parent's tail page moved"
+        await host.check_pools("after the copy")
+        await close_sequence(host, parent)
+        await close_sequence(host, child)
+        await finish_fp8(env, host)
+
+    await env.run(body(), 100_000, "test_fp8_fork_copy")
+
+
+async def measure_latency(dut, seed, warm, local=False):
+    """The latency case in FP8, 8 heads at 200-cycle memory: a local job (S = 4, W = 128), or its global stand-in."""
     env = make_env(dut, seed, sys=((200, 200), (200, 200)), kv=((200, 200), (200, 200)))
     latency = {}
 
     async def body():
-        host = await start(env, seed, [fp8_layer()], page_16k=False)
+        layer = LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=4, window=128, sm_scale=SM_SCALE) if local else fp8_layer()
+        host = await start(env, seed, [layer], page_16k=False, local_size=128)
         await open_sequence(host, 14, 160)
         if warm:
             host.post_job(14, 160, heads=8)
             await host.doorbell()
             await host.collect(0, 1)
         submission = host.post_job(14, 161 if warm else 160, heads=8)
+        if local:
+            assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
         accepted = {}
 
         async def watch_doorbell():
@@ -887,6 +1018,7 @@ async def measure_latency(dut, seed, warm):
         await host.collect(0, 1)
         latency["record"] = submission.record_cycle - begin
         latency["irq"] = submission.irq_cycle - begin
+        await close_sequence(host, 14)
         await finish_fp8(env, host)
 
     await env.run(body(), 200_000, "FP8 latency measurement")
@@ -907,6 +1039,22 @@ async def test_fp8_latency_cold(dut):
     env, latency = await measure_latency(dut, 50, False)
     env.log.info("LATENCY cold FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_fp8_latency_local_warm(dut):
+    """FP8 local job at t = 161 (S = 4, W = 128) right after a job of the same table, 200-cycle memory."""
+    env, latency = await measure_latency(dut, 58, True, local=True)
+    env.log.info("LATENCY warm local FP8 t=161 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"warm local FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_fp8_latency_local_cold(dut):
+    """FP8 local job at t = 160 (S = 4, W = 128) as the first job after OPEN, 200-cycle memory."""
+    env, latency = await measure_latency(dut, 59, False, local=True)
+    env.log.info("LATENCY cold local FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
+    assert latency["record"] <= 1500, f"cold local FP8 job latency {latency['record']} cycles exceeds 1500"
 
 
 @cocotb.test()
