@@ -376,6 +376,16 @@ class RandomRun:
                     self.env.log.info("posted %d of %d commands at cycle %d, %d checked", done, self.steps, cycle(), self.checked)
             await ClockCycles(self.env.dut.clk_i, self.rng.choice([0, 0, 1, 5, 20, 80]) + 1)
 
+        # Post every command that the draw missed, because the mix depends on timing
+        for op in names:
+            tries = 0
+            while not self.posted[op]:
+                tries += 1
+                assert tries < 2000, f"a {op} could not be posted"
+                if not await generators[op]():
+                    await ClockCycles(self.env.dut.clk_i, 20)
+            self.env.log.info("%s posted %d times", op, self.posted[op])
+
         # Drain, then close every sequence that is still open
         await self.wait_drained()
         for seq in self.sequences.values():
