@@ -383,6 +383,9 @@ class RandomRun:
                 tries += 1
                 assert tries < 2000, f"a {op} could not be posted"
                 if not await generators[op]():
+                    # Jobs and CLOSE need an open sequence
+                    if not any(seq.state in ("open", "opening") for seq in self.sequences.values()):
+                        await self.post_open(False)
                     await ClockCycles(self.env.dut.clk_i, 20)
             self.env.log.info("%s posted %d times", op, self.posted[op])
 
