@@ -10,8 +10,10 @@ interface specification. A second review of the plan settled five more cases
 (S1 to S5), which the interface specification states as rules.
 
 The last column names the test or run that covers each finding. Tests named there
-are in ``dv/top/test_main.py``, ``dv/top/test_review.py`` and
-``dv/top/test_fp8.py`` and run with ``make test``. Their current results are
+are in the modules of ``dv/top`` (``test_main.py``, ``test_review.py``,
+``test_local.py``, ``test_fp8.py``, ``test_fork.py``, ``test_epochs.py``,
+``test_throughput.py`` and their long variants) and, except the long variants,
+run with ``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
 for.
@@ -84,8 +86,10 @@ First review
      - CLOSE and ABORT set a closing flag, and FORK a forking flag, at dispatch.
        Until the command completes, the sequence's jobs from every ring complete
        at once with ``ST_ABORTED`` or ``ST_RETRY``.
-     - Not written yet. The CLOSE case can run on this release, and the FORK case
-       waits for fork
+     - ``test_r6_abort_races_close`` (ABORT on ring 1 and CLOSE on ring 2 while
+       ring 0 streams jobs of the sequence, pages conserved) and
+       ``test_abort_in_flight``. The FORK case: ``test_fork_holds_parent_and_child``
+       (jobs of the parent complete with ``ST_RETRY`` while the FORK waits)
    * - R7
      - A copy-source read returns SLVERR. The job fails, but the sequence is not
        faulted, and later jobs read the uncopied rows of the new tail page.
@@ -100,7 +104,9 @@ First review
      - Data error, or a miss of the 85% target
      - Each port collects four beats into a 256 B landing word and writes whole
        words. Compute reads whole words, and bursts sit on 256 B boundaries.
-     - Not written yet. The throughput test waits for FP8 and local layers
+     - ``test_kv_rate_short`` (``make test``) and ``test_kv_rate_full`` (``make
+       sim-top_perf_long``), the read-rate target with FP8 decode of local and
+       global sequences, and the staging store's assertions on the landing queue
    * - R9
      - The latency budget left out the cold block-table read ahead of the new K and
        V read, the query read queued ahead of it, and the gate holding the whole
@@ -135,8 +141,8 @@ First review
      - The inactive bank is the shadow, so a commit only checks and flips, and
        changed entries are copied after the flip. Records pass output bursts at
        burst boundaries, and output bursts are at most 64 beats.
-     - Not written yet. Both cases (idle, and under full output traffic) can run
-       on this release
+     - ``test_commit_ack_idle`` and ``test_commit_ack_output_traffic``, each
+       measured at the ports against 256 cycles
    * - R12
      - The accumulator loop as planned is a shift of 0 to 45 bits and a 46-bit add
        in one cycle, about 2.45 to 2.6 ns against 2.5 ns at the slow corner.
@@ -144,10 +150,10 @@ First review
      - The loop either shifts or adds in a cycle, never both, and the value array
        stalls one token per shift.
      - ``make synth`` of the whole top at the slow corner met 400 MHz by the
-       synthesis estimate, with the value array's product stage as the worst
-       path. It ran once, before the last pipelining of the score and softmax
-       paths. No layout of the value array has been run. A top-level test that
-       forces many rescales is not written yet
+       synthesis estimate, with 42 ps to spare and a path into the value array's
+       accumulators as the latest one. No layout of the value array has been run.
+       ``test_many_rescales`` forces up to 149 rises of the running maximum per
+       head
 
 Second review
 =============
@@ -170,7 +176,7 @@ Second review
        the commit completes with ``ST_CONFIG_INVALID``. The softmax scale may
        change at any time.
      - ``test_s1_scale_commit`` (an FP8 layer in the table, a sequence open, no
-       FP8 job, which waits for FP8)
+       FP8 job). FP8 jobs with scales other than 1 run in ``test_fp8_scale_values``
    * - S2
      - The interconnect interleaves the R beats of two bursts with different ARIDs,
        as AXI allows. A landing path that expects each burst whole puts a beat of
@@ -191,7 +197,7 @@ Second review
        sequence (parent or child for FORK) has another control command in
        progress. It checks the sequence's state again before it starts.
      - ``test_s3_two_closes`` and ``test_s3_two_opens`` cover the hold for two
-       commands of one sequence. The FORK case waits for FORK
+       commands of one sequence. The FORK case: ``test_fork_holds_parent_and_child``
    * - S4
      - A commit grows a window from ``R`` = 9 to 17 while an OPEN on another ring
        has reserved 9 pages per local table but has not completed. The grow counts
