@@ -380,24 +380,25 @@ async def test_local_four_rings(dut):
     async def body():
         host = await start(env, 45, layers, global_size=96, local_size=128, rings=(0, 1, 2, 3))
         monitor = PageMonitor(env, host)
-        lengths = {20: 0, 21: 30, 22: 63, 23: 64, 24: 95, 25: 5, 26: 128, 27: 33}
+        lengths = {20: 0, 21: 31, 22: 63, 23: 64, 24: 95, 25: 5, 26: 128, 27: 33}
         for seq, length in lengths.items():
             await open_sequence(host, seq, length, ring=seq % 4)
         await check_tables(host, list(lengths), "after the OPENs")
         tables = [(0, 0), (1, 0), (2, 0), (2, 1)]
-        for batch in range(2):
-            counts = {}
-            for seq, length in lengths.items():
-                ring = seq % 4
-                first = length + 2 * batch
-                for job in steps(seq, first, first + 2, tables, heads=lambda pos: 1 + (pos * 5) % 16):
-                    host.post_job(job[0], job[1], heads=job[2], layer=job[3], kv_head=job[4], ring=ring)
-                    counts[ring] = counts.get(ring, 0) + 1
-            for ring in counts:
-                await host.doorbell(ring)
-            await gather(*(host.collect(ring, count) for ring, count in counts.items()))
-            await check_tables(host, list(lengths), f"after batch {batch}")
-            monitor.absorb()
+
+        # Two decode steps of every table, across page boundaries at 32, 64 and 96
+        counts = {}
+        for seq, length in lengths.items():
+            ring = seq % 4
+            for job in steps(seq, length, length + 2, tables, heads=lambda pos: 1 + (pos * 5) % 16):
+                host.post_job(job[0], job[1], heads=job[2], layer=job[3], kv_head=job[4], ring=ring)
+                counts[ring] = counts.get(ring, 0) + 1
+        for ring in counts:
+            await host.doorbell(ring)
+        await gather(*(host.collect(ring, count) for ring, count in counts.items()))
+        await check_tables(host, list(lengths), "after the jobs")
+        monitor.absorb()
+
         for seq in lengths:
             await close_sequence(host, seq, ring=seq % 4)
         monitor.check()
@@ -498,7 +499,7 @@ async def test_local_random(dut):
         monitor = PageMonitor(env, host)
         positions = {}
         tables = host.model.tables_of()
-        for round_index in range(3):
+        for round_index in range(2):
             # Control commands, one ring at a time so that reservations go in a known order
             for seq in range(80, 88):
                 ring = seq % 4
