@@ -7,15 +7,17 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import host as host_module
-from host import Host, descriptor, ring_reg
+from host import Host, descriptor, finish, ring_reg
 from model import engine, numerics
-from model.engine import Expected, LayerConfig
-from tb_env import Env, PortSettings
+from model.engine import Expected, LayerConfig, Sequence, Table
+from page_monitor import PageMonitor
+from tb_env import Env, PortSettings, ROW_BYTES, cycle
 
 SM_SCALE = 1.0 / np.sqrt(128.0)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
 LOCAL_LAYER = LayerConfig(kind=1, fmt=0, kv_heads=1, sinks=4, window=64, sm_scale=SM_SCALE)
 ENTRY_BYTES = 4
+HALF_BYTES = 8192
 
 
 def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60))):
@@ -204,3 +206,179 @@ async def test_fork_holds_parent_and_child(dut):
         assert not host.outstanding, f"{len(host.outstanding)} descriptors never completed"
 
     await env.run(body(), 200_000, "test_fork_holds_parent_and_child")
+
+
+# Reference-model side of FORK and copy-on-write on global layers
+
+
+def fork_in_model(host, parent, child):
+    """Mirror a good FORK: the child shares every page of the parent, one reference more each."""
+    source = host.model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    added = 0
+    for key, table in source.tables.items():
+        copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
+        for lpage, page in table.pages.items():
+            host.model.global_pool.count[page] += 1
+            host.confirmed[(child, key, lpage)] = page
+            added += 1
+    host.model.sequences[child] = copy
+    host.shared.update((parent, child))
+    return added
+
+
+def close_in_model(host, seq):
+    host.shared.discard(seq)
+    return host.post_close(seq)
+
+
+async def fork(host, parent, child, ring=0):
+    """Run one FORK that must succeed, and check its record and the child's tables in memory."""
+    submission = post_fork(host, parent, child, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1, check=False)
+    check_fork(host, submission, parent, child)
+    return submission
+
+
+def check_fork(host, submission, parent, child):
+    expect_status(submission, engine.ST_OK)
+    added = fork_in_model(host, parent, child)
+    record = submission.record
+    assert record.opcode == engine.OP_FORK and record.seq == parent, f"FORK record {record}"
+    assert record.epoch == host.model.epoch, f"FORK record epoch {record.epoch}, expected {host.model.epoch}"
+    counts = (record.pages_read, record.pages_new, record.pages_freed)
+    assert counts == (0, added, 0), f"FORK {parent} -> {child}: page counts {counts}, expected (0, {added}, 0)"
+    entries = host.model.table_entries
+    for layer, kv_head in host.model.sequences[parent].tables:
+        words = []
+        for seq in (parent, child):
+            raw = host.memory.read(host.table_address(seq, layer, kv_head), entries * ENTRY_BYTES)
+            words.append(raw)
+        assert words[0] == words[1], f"FORK {parent} -> {child}: table ({layer}, {kv_head}) differs from the parent's"
+
+
+def live_rows(host, page, rows):
+    """K and V rows 0 to rows - 1 of a BF16 page, as bytes."""
+    base = host.page_address(page)
+    return host.memory.read(base, rows * ROW_BYTES), host.memory.read(base + HALF_BYTES, rows * ROW_BYTES)
+
+
+def post_shared_job(host, seq, pos, heads=2, kv_head=0, ring=0):
+    """Post a job of a possibly shared sequence; the model copies a shared partial tail page first."""
+    key = (0, kv_head)
+    table = host.model.sequences[seq].tables[key]
+    lpage = pos // engine.TOKENS_PER_PAGE
+    source = None
+    if pos % engine.TOKENS_PER_PAGE and seq in host.shared and host.model.global_pool.count[table.pages[lpage]] > 0:
+        source = table.pages[lpage]
+        spare = host.model.global_pool.alloc(1)[0]
+        host.model.global_pool.decref(source)
+        table.pages[lpage] = spare
+    submission = host.post_job(seq, pos, heads=heads, kv_head=kv_head, ring=ring)
+    if source is not None:
+        submission.expected.pages_new, submission.expected.pages_freed = 1, 1
+        submission.job["copy_source"] = source
+        submission.job["copy_rows"] = live_rows(host, source, pos % engine.TOKENS_PER_PAGE)
+    return submission
+
+
+def check_copy(host, submission):
+    """The copy holds the source's live rows byte for byte, and the source lost no row to it."""
+    job = submission.job
+    key = (job["layer"], job["kv_head"])
+    lpage = job["pos"] // engine.TOKENS_PER_PAGE
+    page = host.confirmed[(job["seq"], key, lpage)]
+    source = job["copy_source"]
+    assert page != source, f"seq {job['seq']} t {job['pos']}: appended into the shared page {source}"
+    rows = job["pos"] % engine.TOKENS_PER_PAGE
+    copied = live_rows(host, page, rows)
+    for half, seen, want in zip("KV", copied, job["copy_rows"]):
+        assert seen == want, f"seq {job['seq']} t {job['pos']}: {half} rows 0 to {rows - 1} of page {page} differ from page {source}"
+    host.log.info("seq %d t %d: page %d copied to page %d, %d rows of each half match", job["seq"], job["pos"], source, page, rows)
+    return page
+
+
+def row_untouched(host, page, row):
+    base = host.page_address(page)
+    fill = host_module.BF16_NAN * (ROW_BYTES // 2)
+    for offset in (0, HALF_BYTES):
+        seen = host.memory.read(base + offset + row * ROW_BYTES, ROW_BYTES)
+        assert seen == fill, f"row {row} of page {page} at offset 0x{offset:x} was written"
+
+
+async def run_jobs(host, submissions, ring=0):
+    await host.doorbell(ring)
+    await host.collect(ring, len(submissions))
+    for submission in submissions:
+        if "copy_source" in submission.job and submission.expected.status == engine.ST_OK:
+            check_copy(host, submission)
+
+
+def new_host(env, seed, global_size=64, local_size=64, bt_log2=8):
+    host = Host(env, global_size=global_size, local_size=local_size, seed=seed, bt_log2=bt_log2)
+    host.shared = set()
+
+    # Count a shared page once, for the host's checks of mapped pages and conservation
+    mapped = host.model.mapped_pages
+    host.model.mapped_pages = lambda: list(dict.fromkeys(mapped()))
+    return host
+
+
+async def open_global(host, seq, length, ring=0):
+    host.post_open(seq, length, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+
+
+@cocotb.test()
+async def test_fork_append_sides(dut):
+    """Appends into a shared partial page by the parent only, the child only and both: each sees its own token."""
+    env = make_env(dut, 63)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 63)
+        await host.configure([GLOBAL_LAYER])
+
+        # Three families of 40 tokens: page 1 holds rows 0 to 7
+        for parent, child in ((1, 2), (3, 4), (5, 6)):
+            await open_global(host, parent, 40)
+            await fork(host, parent, child)
+        await host.check_pools("after the FORKs")
+
+        # Parent only: it copies, and the child's page keeps row 8 unwritten
+        shared = host.model.sequences[2].tables[(0, 0)].pages[1]
+        await run_jobs(host, [post_shared_job(host, 1, 40), post_shared_job(host, 1, 41)])
+        assert host.confirmed[(2, (0, 0), 1)] == shared, "the child's page moved"
+        row_untouched(host, shared, 8)
+        await host.check_pools("after the parent's appends")
+
+        # Child only: it copies, and the parent's page keeps row 8 unwritten
+        shared = host.model.sequences[3].tables[(0, 0)].pages[1]
+        await run_jobs(host, [post_shared_job(host, 4, 40, heads=9), post_shared_job(host, 4, 41)])
+        row_untouched(host, shared, 8)
+        await host.check_pools("after the child's appends")
+
+        # Both: the first in ring order copies, the last sharer appends in place
+        shared = host.model.sequences[5].tables[(0, 0)].pages[1]
+        both = [post_shared_job(host, 5, 40), post_shared_job(host, 6, 40, heads=4)]
+        await run_jobs(host, both)
+        assert host.confirmed[(6, (0, 0), 1)] == shared, "the last sharer did not append in place"
+        await host.check_pools("after appends of both")
+
+        # The others append after the copy: each reads only its own tokens
+        later = [post_shared_job(host, 2, 40), post_shared_job(host, 3, 40, heads=16)]
+        later += [post_shared_job(host, seq, 41, heads=3) for seq in (2, 3, 5, 6)]
+        later += [post_shared_job(host, seq, 42, heads=1) for seq in range(1, 7)]
+        await run_jobs(host, later)
+        for submission in later[:2]:
+            assert submission.record.pages_new == 0, f"tag {submission.tag}: the last sharer copied"
+
+        for seq in range(1, 7):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 6)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_fork_append_sides")
