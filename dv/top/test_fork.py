@@ -227,9 +227,9 @@ def fork_in_model(host, parent, child):
     return added
 
 
-def close_in_model(host, seq):
+def close_in_model(host, seq, ring=0):
     host.shared.discard(seq)
-    return host.post_close(seq)
+    return host.post_close(seq, ring)
 
 
 async def fork(host, parent, child, ring=0):
@@ -382,3 +382,114 @@ async def test_fork_append_sides(dut):
         await finish(env, host)
 
     await env.run(body(), 300_000, "test_fork_append_sides")
+
+
+@cocotb.test()
+async def test_fork_of_fork(dut):
+    """A child forked again, appends on all three, and CLOSEs in another order give every page back once."""
+    env = make_env(dut, 64)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 64, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        await fork(host, 2, 3)
+        await host.check_pools("after two FORKs")
+        page_zero = host.model.sequences[1].tables[(0, 0)].pages[0]
+        assert host.model.global_pool.count[page_zero] == 2, "model: page 0 is not held by three tables"
+
+        # Page 1 is shared three ways: two copies, and the last sharer appends in place
+        shared = host.model.sequences[1].tables[(0, 0)].pages[1]
+        first = [post_shared_job(host, seq, 40, heads=2 + seq) for seq in (1, 2, 3)]
+        await run_jobs(host, first)
+        copies = [submission.record.pages_new for submission in first]
+        assert copies == [1, 1, 0], f"copies by seqs 1, 2 and 3: {copies}, expected [1, 1, 0]"
+        assert host.confirmed[(3, (0, 0), 1)] == shared, "the last sharer's page moved"
+        await host.check_pools("after the copies")
+
+        # A grandchild of the copied child shares its new page, and copies it again
+        await fork(host, 2, 4)
+        more = [post_shared_job(host, seq, 41) for seq in (4, 3, 2, 1)]
+        more += [post_shared_job(host, seq, 42, heads=16) for seq in (1, 2, 3, 4)]
+        await run_jobs(host, more)
+        assert more[0].record.pages_new == 1, "the grandchild did not copy the page it shares"
+        await host.check_pools("after the grandchild's copy")
+
+        # CLOSE in an order unlike the FORKs; each gives back the pages of its last references
+        for seq in (2, 4, 1, 3):
+            close = close_in_model(host, seq)
+            await host.doorbell()
+            await host.collect(0, 1)
+            host.log.info("CLOSE of seq %d removed %d references", seq, close.record.pages_freed)
+            await host.check_pools(f"after the CLOSE of seq {seq}")
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_fork_of_fork")
+
+
+@cocotb.test()
+async def test_fork_count_limit(dut):
+    """Pages of one sequence forked 255 times hold 256 references; the next FORK changes nothing, CLOSEs free each page once."""
+    env = make_env(dut, 65, sys=((4, 12), (4, 12)), kv=((4, 12), (4, 12)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 65, global_size=8, bt_log2=8)
+        # Tables of 256 B one after another, so that all 256 sequences fit below the buffers
+        host.bt_base = lambda seq: host_module.BT_AREA + seq * 256
+        await host.configure([GLOBAL_LAYER])
+        for ring in (1, 2, 3):
+            await host.setup_ring(ring)
+        await open_global(host, 0, 40)
+        pages = dict(host.model.sequences[0].tables[(0, 0)].pages)
+
+        # FORK 0 into 1 to 255 on four rings, so that FORKs of one parent wait for each other
+        batch = 60
+        for start in range(1, 256, 4 * batch):
+            posted = []
+            for child in range(start, min(start + 4 * batch, 256)):
+                host.memory.write(host.bt_base(child), bytes(256))
+                posted.append((post_fork(host, 0, child, ring=child % 4, clear=False), child))
+            for ring in range(4):
+                await host.doorbell(ring)
+            for ring in range(4):
+                await host.collect(ring, sum(1 for submission, _ in posted if submission.ring == ring), check=False)
+            for submission, child in posted:
+                check_fork(host, submission, 0, child)
+            host.log.info("FORKs up to seq %d done", posted[-1][1])
+        for page in pages.values():
+            assert host.model.global_pool.count[page] == 255, f"model: page {page} count {host.model.global_pool.count[page]}"
+        await host.check_pools("with 256 references on each page")
+
+        # Every sequence is open: a further FORK fails on its child and changes nothing
+        table_before = table_words(host, 0, 4)
+        refused = [post_fork(host, 0, 1, clear=False), post_fork(host, 200, 0, clear=False), post_fork(host, 0, 256, clear=False)]
+        await run(host, refused)
+        expect_status(refused[0], engine.ST_SEQ_STATE)
+        expect_status(refused[1], engine.ST_SEQ_STATE)
+        expect_status(refused[2], engine.ST_BAD_PARAM)
+        for submission in refused:
+            counts = (submission.record.pages_read, submission.record.pages_new, submission.record.pages_freed)
+            assert counts == (0, 0, 0), f"tag {submission.tag}: refused FORK reports page counts {counts}"
+        assert table_words(host, 0, 4) == table_before, "a refused FORK changed the parent's table"
+        await host.check_pools("after the refused FORKs")
+
+        # A sharer at the limit copies page 1, and so does the parent after it
+        await run_jobs(host, [post_shared_job(host, 77, 40, heads=4)])
+        await run_jobs(host, [post_shared_job(host, 0, 40, heads=4)])
+        await host.check_pools("after the copy from a page at the limit")
+
+        # CLOSE every sequence over four rings; the last CLOSE of each page frees it
+        for start in range(0, 256, 4 * batch):
+            closes = [close_in_model(host, seq, ring=seq % 4) for seq in range(start, min(start + 4 * batch, 256))]
+            for ring in range(4):
+                await host.doorbell(ring)
+            for ring in range(4):
+                await host.collect(ring, sum(1 for submission in closes if submission.ring == ring))
+            host.log.info("CLOSEs up to seq %d done", closes[-1].job["seq"])
+            await host.check_pools(f"after the CLOSEs up to seq {closes[-1].job['seq']}")
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 600_000, "test_fork_count_limit")
