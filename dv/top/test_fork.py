@@ -493,3 +493,194 @@ async def test_fork_count_limit(dut):
         await finish(env, host, rings=(0, 1, 2, 3))
 
     await env.run(body(), 600_000, "test_fork_count_limit")
+
+
+def fix_copy_starts(monitor, submissions):
+    """A copied page starts its use at the copy's first write, not at the append behind it."""
+    host = monitor.host
+    monitor.absorb()
+    for submission in submissions:
+        job = submission.job
+        if "copy_source" not in job or submission.record is None or submission.record.status != engine.ST_OK:
+            continue
+        page = host.confirmed[(job["seq"], (job["layer"], job["kv_head"]), job["pos"] // engine.TOKENS_PER_PAGE)]
+        low, high = host.page_address(page), host.page_address(page) + host.page_bytes
+        writes = [
+            aw for port, write_low, _, aw, _, _, _ in host.memory.writes
+            if port.startswith("kv") and low <= write_low < high and submission.doorbell_cycle <= aw <= submission.record_cycle
+        ]
+        assert writes, f"tag {submission.tag}: no write to the copy page {page}"
+        what = f"job seq {job['seq']} t {job['pos']}"
+        monitor.starts[page] = [(min(writes), what) if name == what else (when, name) for when, name in monitor.starts.get(page, [])]
+
+
+async def copy_pending(host, what):
+    """The parent's copy job on ring 0 has not completed, else the race under test did not happen."""
+    tail = await host.read_reg(ring_reg(0, host_module.RING_CQ_TAIL))
+    assert tail == host.cq_head[0], f"the copy from the slow page completed before {what}; the stimulus missed the race"
+
+
+@cocotb.test()
+async def test_r2_close_during_copy(dut):
+    """Review R2: the sibling closes while a copy from the shared page waits for slow reads; the page is not reused early."""
+    env = make_env(dut, 66)
+    two_heads = LayerConfig(kind=0, fmt=0, kv_heads=2, sinks=0, window=1, sm_scale=SM_SCALE)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 66, global_size=16)
+        monitor = PageMonitor(env, host)
+        await host.configure([two_heads])
+        for ring in (1, 2):
+            await host.setup_ring(ring)
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        source = host.model.sequences[1].tables[(0, 0)].pages[1]
+        low, high = host.page_address(source), host.page_address(source) + host.page_bytes
+
+        # Reads of the copy source take 3,000 cycles
+        env.kv_settings.read_delay = lambda port, read_low, read_high: 3000 if read_low < high and low < read_high else None
+
+        # The child copies head 1's page, then the parent copies head 0's page slowly
+        child_copy = post_shared_job(host, 2, 40, kv_head=1, ring=2)
+        await host.doorbell(2)
+        await host.collect(2, 1)
+        check_copy(host, child_copy)
+        parent_copy = post_shared_job(host, 1, 40, kv_head=0, ring=0)
+        await host.doorbell(0)
+        for _ in range(2000):
+            if any(low < read_high and read_low < high for _, _, read_low, read_high in host.memory.ar_log):
+                break
+            await ClockCycles(dut.clk_i, 1)
+        else:
+            raise AssertionError(f"no read of the copy source page {source} within 2,000 cycles")
+        await copy_pending(host, "the sibling's CLOSE")
+
+        # The child closes and drops the last other reference; an OPEN then takes all but one free page
+        close = close_in_model(host, 2, ring=1)
+        free = host.model.global_free
+        reopen = host.post_open(3, 32 * ((free - 1) // 2), ring=1)
+        await host.doorbell(1)
+        await host.collect(1, 2)
+        pending = await host.read_reg(ring_reg(0, host_module.RING_CQ_TAIL)) == host.cq_head[0]
+        opened_pages = set(host.model.sequences[3].tables[(0, 0)].pages.values()) | set(host.model.sequences[3].tables[(0, 1)].pages.values())
+        host.log.info("CLOSE at cycle %d, OPEN at cycle %d; source page %d %s", close.record_cycle, reopen.record_cycle,
+                      source, "went to the OPEN" if source in opened_pages else "was held back")
+        if pending:
+            assert source not in opened_pages, f"page {source} was handed out while the copy's reads of it were in flight"
+        await host.collect(0, 1)
+        check_copy(host, parent_copy)
+        host.log.info("copy job record at cycle %d, %s the OPEN's record at cycle %d", parent_copy.record_cycle,
+                      "after" if pending else "before", reopen.record_cycle)
+        env.kv_settings.read_delay = None
+        close_in_model(host, 3)
+        await host.doorbell()
+        await host.collect(0, 1)
+
+        # The parent appends on, in its copy and in place in the page its sibling copied
+        later = [post_shared_job(host, 1, 41, kv_head=0), post_shared_job(host, 1, 40, kv_head=1, heads=5)]
+        later += [post_shared_job(host, 1, 42, kv_head=0, heads=9), post_shared_job(host, 1, 41, kv_head=1, heads=9)]
+        await run_jobs(host, later)
+        assert later[1].record.pages_new == 0, "the parent copied a page it no longer shares"
+        await host.check_pools("after the jobs")
+        fix_copy_starts(monitor, [parent_copy, child_copy] + later)
+        checked = monitor.check()
+        assert checked, "the page monitor saw no KV read"
+
+        close_in_model(host, 1)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await finish(env, host, rings=(0, 1, 2))
+
+    await env.run(body(), 300_000, "test_r2_close_during_copy")
+
+
+@cocotb.test()
+async def test_r7_copy_source_read_error(dut):
+    """Review R7: SLVERR on the copy source fails the job and faults the sequence; its later jobs complete faulted."""
+    env = make_env(dut, 67)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 67, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        source = host.model.sequences[1].tables[(0, 0)].pages[1]
+        host.memory.read_errors.append((host.page_address(source), host.page_address(source) + host.page_bytes))
+
+        # The child's job copies page 1 and meets the error; its new page stays mapped until CLOSE
+        failed = post_shared_job(host, 2, 40, heads=3)
+        assert "copy_source" in failed.job, "model: the child's job does not copy"
+        sequence = host.model.sequences[2]
+        sequence.tables[(0, 0)].keys.pop(40)
+        sequence.tables[(0, 0)].values.pop(40)
+        sequence.faulted = True
+        failed.expected = Expected(engine.ST_READ_ERR, engine.OP_JOB, seq=2, arg=40, epoch=host.model.epoch,
+                                   tag=failed.tag, pages_new=1, pages_freed=1)
+        failed.job.pop("reference", None)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        copy_page = table_words(host, 2, 2)[1] & 0x1FFFF
+        assert copy_page != source, "the failed copy did not map a new page"
+        host.model.bind_page(2, (0, 0), 1, copy_page)
+        host.confirmed[(2, (0, 0), 1)] = copy_page
+
+        # Later jobs of the child are faulted; the parent appends in place and runs on
+        faulted = [post_shared_job(host, 2, 41), post_shared_job(host, 2, 42, heads=9)]
+        assert all(submission.expected.status == engine.ST_SEQ_FAULTED for submission in faulted)
+        parent = [post_shared_job(host, 1, 40, heads=2), post_shared_job(host, 1, 41, heads=12)]
+        await run_jobs(host, faulted + parent)
+        assert host.confirmed[(1, (0, 0), 1)] == source, "the parent did not append in place"
+        await host.check_pools("with the child faulted")
+
+        for seq in (2, 1):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_r7_copy_source_read_error")
+
+
+@cocotb.test()
+async def test_m1_open_of_child_during_fork(dut):
+    """Model finding M1: an OPEN of the child on another ring waits for the FORK, fails, and maps nothing."""
+    env = make_env(dut, 68, kv=((150, 300), (150, 300)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 68, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await host.setup_ring(1)
+        await open_global(host, 9, 40)
+
+        # A slow job of the parent holds the FORK; the OPEN of the child with a prompt comes meanwhile
+        slow = post_shared_job(host, 9, 40, heads=16)
+        submission = post_fork(host, 9, 10)
+        await host.doorbell(0)
+        await ClockCycles(dut.clk_i, 200)
+        child_open = host.post_control(engine.OP_OPEN, 10, ring=1, arg=64, base=host.bt_base(10), kind="open of the child")
+        await host.doorbell(1)
+        await host.collect(0, 1)
+        await host.collect(0, 1, check=False)
+        await host.collect(1, 1, check=False)
+        check_fork(host, submission, 9, 10)
+        expect_status(child_open, engine.ST_SEQ_STATE)
+        assert child_open.record_cycle > submission.record_cycle, "the OPEN of the child did not wait for the FORK"
+        counts = (child_open.record.pages_read, child_open.record.pages_new, child_open.record.pages_freed)
+        assert counts == (0, 0, 0), f"the refused OPEN reports page counts {counts}"
+        assert table_words(host, 10, 4) == table_words(host, 9, 4), "the child's table is not the parent's copy"
+        await host.check_pools("after the FORK and the refused OPEN")
+
+        # Both append into the shared page; the CLOSEs give every page back
+        jobs = [post_shared_job(host, 10, 41, heads=4), post_shared_job(host, 9, 41), post_shared_job(host, 10, 42)]
+        await run_jobs(host, jobs)
+        for seq in (10, 9):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_m1_open_of_child_during_fork")
