@@ -283,7 +283,7 @@ def post_shared_job(host, seq, pos, heads=2, kv_head=0, ring=0):
     return submission
 
 
-def check_copy(host, submission):
+def check_copy(host, submission, later_rows=()):
     """The copy holds the source's live rows byte for byte, and the source lost no row to it."""
     job = submission.job
     key = (job["layer"], job["kv_head"])
@@ -295,6 +295,19 @@ def check_copy(host, submission):
     copied = live_rows(host, page, rows)
     for half, seen, want in zip("KV", copied, job["copy_rows"]):
         assert seen == want, f"seq {job['seq']} t {job['pos']}: {half} rows 0 to {rows - 1} of page {page} differ from page {source}"
+
+    # The copy and the append write rows 0 to t mod 32 of each half and nothing else
+    low = host.page_address(page)
+    allowed = [(low, low + (rows + 1) * ROW_BYTES), (low + HALF_BYTES, low + HALF_BYTES + (rows + 1) * ROW_BYTES)]
+    writes = [
+        (write_low, write_high) for port, write_low, write_high, aw, *_ in host.memory.writes
+        if port.startswith("kv") and low <= write_low < low + host.page_bytes and submission.doorbell_cycle <= aw <= submission.record_cycle
+    ]
+    # Appends of later jobs of the same table may land before this job's record
+    for row in later_rows:
+        allowed += [(low + row * ROW_BYTES, low + (row + 1) * ROW_BYTES), (low + HALF_BYTES + row * ROW_BYTES, low + HALF_BYTES + (row + 1) * ROW_BYTES)]
+    stray = [f"0x{a - low:x}-0x{b - low:x}" for a, b in writes if not any(x <= a and b <= y for x, y in allowed)]
+    assert writes and not stray, f"seq {job['seq']} t {job['pos']}: writes to page {page} outside rows 0 to {rows}: {stray}"
     host.log.info("seq %d t %d: page %d copied to page %d, %d rows of each half match", job["seq"], job["pos"], source, page, rows)
     return page
 
@@ -310,9 +323,15 @@ def row_untouched(host, page, row):
 async def run_jobs(host, submissions, ring=0):
     await host.doorbell(ring)
     await host.collect(ring, len(submissions))
-    for submission in submissions:
-        if "copy_source" in submission.job and submission.expected.status == engine.ST_OK:
-            check_copy(host, submission)
+    for index, submission in enumerate(submissions):
+        job = submission.job
+        if "copy_source" in job and submission.expected.status == engine.ST_OK:
+            later_rows = [
+                other.job["pos"] % engine.TOKENS_PER_PAGE for other in submissions[index + 1 :]
+                if other.job.get("seq") == job["seq"] and other.job.get("kv_head") == job["kv_head"]
+                and other.job.get("pos", 0) // engine.TOKENS_PER_PAGE == job["pos"] // engine.TOKENS_PER_PAGE
+            ]
+            check_copy(host, submission, later_rows)
 
 
 def new_host(env, seed, global_size=64, local_size=64, bt_log2=8):
