@@ -832,9 +832,9 @@ page, or a copy-on-write page, and ``pages_freed`` counts a ring page released b
 the slide and a shared page released by a copy. A job that fails in its
 block-table stage (``ST_BT_INVALID``, ``ST_SEQ_STATE``, or a read error on a
 block-table entry) maps and releases nothing, and its admission pages return to
-the pool. A job that fails later, on a read of its queries, new K or V or pages,
-or on a write of its append, its new block-table entry or its output, has already
-mapped and released its pages, so its ``pages_new`` and ``pages_freed`` count as
+the pool. A job that fails later, on a read of its queries, new K or V, pages or
+copy source, or on a write of its append, its copy, its new block-table entry or
+its output, has already mapped and released its pages, so its ``pages_new`` and ``pages_freed`` count as
 for ``ST_OK``. Its sequence is faulted, and the CLOSE or ABORT of the sequence
 removes the new page with the others. A block-table entry whose write failed is
 the exception: the engine removes the reference of the page it named when the
@@ -1807,8 +1807,8 @@ The models found one fault in the plan, and their writer settled four points.
        ring before the fork walker runs. The walker overwrites the child's
        tables, and the pages the OPEN mapped are never freed
      - The FORK reserves the child at dispatch, and a command naming the child
-       waits for the FORK (see the table above). Top-level test: not written
-       yet, it waits for FORK
+       waits for the FORK (see the table above). Top-level test:
+       ``test_m1_open_of_child_during_fork``
    * - A line fill of the translation cache can reach memory before a
        block-table write of ``arn_bt`` that was issued earlier
      - A fill merges the engine's own block-table writes that have no B
