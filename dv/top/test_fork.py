@@ -703,3 +703,53 @@ async def test_m1_open_of_child_during_fork(dut):
         await finish(env, host, rings=(0, 1))
 
     await env.run(body(), 300_000, "test_m1_open_of_child_during_fork")
+
+
+@cocotb.test()
+async def test_copy_write_error(dut):
+    """A write error on the copy's rows fails the job with ST_WRITE_ERR, keeps its new page until CLOSE and faults the sequence."""
+    env = make_env(dut, 69)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 69, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        source = host.model.sequences[1].tables[(0, 0)].pages[1]
+
+        # Rows 0 to 7 of the K half of every page answer SLVERR, so only the copy's writes fail
+        for page in range(host.global_size):
+            low = host.page_address(page)
+            host.memory.write_errors.append((low, low + 8 * ROW_BYTES))
+        failed = post_shared_job(host, 1, 40, heads=2)
+        assert "copy_source" in failed.job, "model: the parent's job does not copy"
+        sequence = host.model.sequences[1]
+        sequence.tables[(0, 0)].keys.pop(40)
+        sequence.tables[(0, 0)].values.pop(40)
+        sequence.faulted = True
+        failed.expected = Expected(engine.ST_WRITE_ERR, engine.OP_JOB, seq=1, arg=40, epoch=host.model.epoch,
+                                   tag=failed.tag, pages_new=1, pages_freed=1)
+        failed.job.pop("reference", None)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.write_errors.clear()
+        copy_page = table_words(host, 1, 2)[1] & 0x1FFFF
+        assert copy_page != source, "the failed copy did not map a new page"
+        host.model.bind_page(1, (0, 0), 1, copy_page)
+        host.confirmed[(1, (0, 0), 1)] = copy_page
+
+        # The parent is faulted; the child appends in place
+        jobs = [post_shared_job(host, 1, 41), post_shared_job(host, 2, 40, heads=5), post_shared_job(host, 2, 41)]
+        assert jobs[0].expected.status == engine.ST_SEQ_FAULTED
+        await run_jobs(host, jobs)
+        assert host.confirmed[(2, (0, 0), 1)] == source, "the child did not append in place"
+        await host.check_pools("with the parent faulted")
+
+        for seq in (1, 2):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_copy_write_error")
