@@ -10,8 +10,8 @@ interface specification. A second review of the plan settled five more cases
 (S1 to S5), which the interface specification states as rules.
 
 The last column names the test or run that covers each finding. Tests named there
-are in ``dv/top/test_main.py``, ``dv/top/test_review.py`` and
-``dv/top/test_fp8.py`` and run with ``make test``. Their current results are
+are in ``dv/top/test_main.py``, ``dv/top/test_review.py``,
+``dv/top/test_fp8.py`` and ``dv/top/test_fork.py`` and run with ``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
 for.
@@ -48,8 +48,10 @@ First review
      - The copy source is registered in job order before its count is touched.
        An atomic release-if-shared decides the copy, and the copy's last read
        retires the registration.
-     - Not written yet. Waits for fork and copy-on-write, and for the
-       page-lifecycle protocol model (``make model``)
+     - ``test_r2_close_during_copy`` (copy-source reads 3,000 cycles late,
+       sibling's CLOSE dispatched during them, page monitor). The engine
+       completed the CLOSE only after the copy, so the window of the finding
+       was not open in the run. The hang case is not tested
    * - R3
      - A commit shrinks a window while an old-epoch job of the same ring waits
        behind a full in-flight tracker. The walker remaps the ring and frees
@@ -92,7 +94,8 @@ First review
      - Data corruption
      - A read error on a copy source faults the sequence. The specification goes
        further and faults it on any read or write error of its jobs.
-     - Not written yet. Waits for copy-on-write
+     - ``test_r7_copy_source_read_error``, and ``test_copy_write_error`` for a
+       write error on the copy
    * - R8
      - Both KV ports land a 64 B beat in the same single-port lane in one cycle,
        about one cycle in eight, with nowhere to hold the second. Landing priority
@@ -236,5 +239,5 @@ The page-lifecycle models (``make model``) found one more case in the plan.
      - The FORK reserves the child at dispatch. A command naming the child is
        held at its ring head until the FORK completes.
      - ``make model`` (message model, and its planted check that removes the
-       reservation). Top-level test not written yet, it waits for FORK
+       reservation), and ``test_m1_open_of_child_during_fork``
 
