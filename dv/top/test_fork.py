@@ -753,3 +753,67 @@ async def test_copy_write_error(dut):
         await finish(env, host)
 
     await env.run(body(), 300_000, "test_copy_write_error")
+
+
+@cocotb.test()
+async def test_fork_sharers_on_two_rings(dut):
+    """Parent and child append into their shared page from two rings at once: exactly one copies, and both see their own token."""
+    env = make_env(dut, 71)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 71, global_size=32)
+        await host.configure([GLOBAL_LAYER])
+        await host.setup_ring(1)
+        families = ((1, 2, 40), (3, 4, 50), (5, 6, 63))
+        for parent, _, length in families:
+            await open_global(host, parent, length)
+        for parent, child, _ in families:
+            await fork(host, parent, child)
+
+        winners = []
+        for index, (parent, child, length) in enumerate(families):
+            shared = host.model.sequences[parent].tables[(0, 0)].pages[length // 32]
+            rows = live_rows(host, shared, length % 32)
+
+            # Post both without a copy in the model; the records say which side copied
+            pair = [host.post_job(parent, length, heads=3, ring=0), host.post_job(child, length, heads=5, ring=1)]
+            for submission in pair:
+                submission.expected.pages_new = submission.expected.pages_freed = None
+            # Ring the child's doorbell first in the middle family
+            for ring in ((1, 0) if index == 1 else (0, 1)):
+                await host.doorbell(ring)
+            await host.collect(0, 1, check=False)
+            await host.collect(1, 1, check=False)
+            copies = [(submission.record.pages_new, submission.record.pages_freed) for submission in pair]
+            assert sorted(copies) == [(0, 0), (1, 1)], f"seqs {parent} and {child}: page counts {copies}, expected one copy"
+            copier = pair[0] if copies[0] == (1, 1) else pair[1]
+            winners.append(copier.job["seq"])
+
+            # Mirror the copy, then run the usual record, output and append checks
+            seq = copier.job["seq"]
+            table = host.model.sequences[seq].tables[(0, 0)]
+            spare = host.model.global_pool.alloc(1)[0]
+            host.model.global_pool.decref(shared)
+            table.pages[length // 32] = spare
+            copier.job["page"] = spare
+            copier.job["copy_source"], copier.job["copy_rows"] = shared, rows
+            for submission in pair:
+                submission.expected.pages_new = submission.expected.pages_freed = 1 if submission is copier else 0
+                await host.check(submission)
+            check_copy(host, copier)
+            other = pair[1] if copier is pair[0] else pair[0]
+            assert host.confirmed[(other.job["seq"], (0, 0), length // 32)] == shared, "the last sharer did not append in place"
+            await host.check_pools(f"after the appends of seqs {parent} and {child}")
+        host.log.info("copies made by seqs %s", winners)
+
+        # Each side then reads only its own tokens
+        later = [post_shared_job(host, seq, length + 1, heads=2) for parent, child, length in families for seq in (parent, child)]
+        await run_jobs(host, later)
+        for seq in range(1, 7):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 6)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_fork_sharers_on_two_rings")
