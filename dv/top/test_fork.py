@@ -7,8 +7,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import host as host_module
+import local_host
 from host import Host, descriptor, finish, ring_reg
-from model import engine, numerics
+from model import engine, local, numerics
 from model.engine import Expected, LayerConfig, Sequence, Table
 from page_monitor import PageMonitor
 from tb_env import Env, PortSettings, ROW_BYTES, cycle
@@ -264,18 +265,30 @@ def live_rows(host, page, rows):
     return host.memory.read(base, rows * ROW_BYTES), host.memory.read(base + HALF_BYTES, rows * ROW_BYTES)
 
 
-def post_shared_job(host, seq, pos, heads=2, kv_head=0, ring=0):
-    """Post a job of a possibly shared sequence; the model copies a shared partial tail page first."""
-    key = (0, kv_head)
+def tail_store(host, seq, key, pos):
+    """The dictionary and index that map the page of pos, and the pool a copy of it comes from."""
     table = host.model.sequences[seq].tables[key]
     lpage = pos // engine.TOKENS_PER_PAGE
+    if not hasattr(table, "sinks"):
+        return table.pages, lpage, host.model.global_pool
+    if pos < table.sink_count:
+        return table.sinks, lpage, host.model.global_pool
+    return table.pages, lpage, host.model.local_pool
+
+
+def post_shared_job(host, seq, pos, heads=2, kv_head=0, ring=0, layer=0):
+    """Post a job of a possibly shared sequence; the model copies a shared partial tail page first."""
+    key = (layer, kv_head)
+    store, index, pool = tail_store(host, seq, key, pos)
+    table = host.model.sequences[seq].tables[key]
+    partial = pos % engine.TOKENS_PER_PAGE and pos != getattr(table, "sink_count", -1)
     source = None
-    if pos % engine.TOKENS_PER_PAGE and seq in host.shared and host.model.global_pool.count[table.pages[lpage]] > 0:
-        source = table.pages[lpage]
-        spare = host.model.global_pool.alloc(1)[0]
-        host.model.global_pool.decref(source)
-        table.pages[lpage] = spare
-    submission = host.post_job(seq, pos, heads=heads, kv_head=kv_head, ring=ring)
+    if partial and seq in host.shared and index in store and pool.count[store[index]] > 0:
+        source = store[index]
+        spare = pool.alloc(1)[0]
+        pool.decref(source)
+        store[index] = spare
+    submission = host.post_job(seq, pos, heads=heads, layer=layer, kv_head=kv_head, ring=ring)
     if source is not None:
         submission.expected.pages_new, submission.expected.pages_freed = 1, 1
         submission.job["copy_source"] = source
@@ -288,6 +301,9 @@ def check_copy(host, submission, later_rows=()):
     job = submission.job
     key = (job["layer"], job["kv_head"])
     lpage = job["pos"] // engine.TOKENS_PER_PAGE
+    table = host.model.sequences[job["seq"]].tables[key]
+    if job["pos"] < getattr(table, "sink_count", 0):
+        lpage = ("sink", lpage)
     page = host.confirmed[(job["seq"], key, lpage)]
     source = job["copy_source"]
     assert page != source, f"seq {job['seq']} t {job['pos']}: appended into the shared page {source}"
@@ -328,7 +344,7 @@ async def run_jobs(host, submissions, ring=0):
         if "copy_source" in job and submission.expected.status == engine.ST_OK:
             later_rows = [
                 other.job["pos"] % engine.TOKENS_PER_PAGE for other in submissions[index + 1 :]
-                if other.job.get("seq") == job["seq"] and other.job.get("kv_head") == job["kv_head"]
+                if other.job.get("seq") == job["seq"] and other.job.get("kv_head") == job["kv_head"] and other.job.get("layer") == job["layer"]
                 and other.job.get("pos", 0) // engine.TOKENS_PER_PAGE == job["pos"] // engine.TOKENS_PER_PAGE
             ]
             check_copy(host, submission, later_rows)
@@ -817,3 +833,74 @@ async def test_fork_sharers_on_two_rings(dut):
         await finish(env, host, rings=(0, 1))
 
     await env.run(body(), 300_000, "test_fork_sharers_on_two_rings")
+
+
+def fork_local_in_model(host, parent, child):
+    """Mirror a good FORK of a sequence with local tables: shared pages, the header as it is, and the child's reservation."""
+    source = host.model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    added = 0
+    for key, table in source.tables.items():
+        copy.tables[key] = local.LocalTable(
+            pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
+            ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
+        )
+        for lpage, page in table.pages.items():
+            host.model.local_pool.count[page] += 1
+            host.confirmed[(child, key, lpage)] = page
+            added += 1
+        for index, page in table.sinks.items():
+            host.model.global_pool.count[page] += 1
+            host.confirmed[(child, key, ("sink", index))] = page
+            added += 1
+    copy.reserved = local.reservation(host.model)
+    host.model.local_committed += copy.reserved
+    host.model.sequences[child] = copy
+    host.shared.update((parent, child))
+    return added
+
+
+@cocotb.test()
+async def test_fork_local_copy(dut):
+    """FORK of local tables: the child's reservation, and copies of a shared ring page and a shared sink page."""
+    env = make_env(dut, 72)
+    layers = [LOCAL_LAYER, LayerConfig(kind=1, fmt=0, kv_heads=1, sinks=40, window=16, sm_scale=SM_SCALE)]
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 72, global_size=16, local_size=128)
+        await host.configure(layers)
+
+        # Layer 0 has ring pages 0 and 1, layer 1 sink pages 0 and 1, each page 1 with rows 0 to 3
+        await open_global(host, 1, 36)
+        await host.check_pools("after the OPEN")
+        submission = post_fork(host, 1, 2)
+        await host.doorbell()
+        await host.collect(0, 1, check=False)
+        expect_status(submission, engine.ST_OK)
+        added = fork_local_in_model(host, 1, 2)
+        assert submission.record.pages_new == added, f"FORK reports {submission.record.pages_new} references, expected {added}"
+        for key in host.model.sequences[1].tables:
+            assert local_host.read_table(host, 2, key) == local_host.read_table(host, 1, key), f"child table {key} differs from the parent's"
+        await host.check_pools("after the FORK, with the child's reservation")
+
+        # The child copies the ring page of layer 0 and the sink page of layer 1; the parent appends in place
+        jobs = [post_shared_job(host, 2, 36, layer=0, heads=3), post_shared_job(host, 2, 36, layer=1, heads=9)]
+        jobs += [post_shared_job(host, 1, 36, layer=0), post_shared_job(host, 1, 36, layer=1)]
+        assert all("copy_source" in job.job for job in jobs[:2]) and not any("copy_source" in job.job for job in jobs[2:])
+        await run_jobs(host, jobs)
+        for key in host.model.sequences[1].tables:
+            for seq in (1, 2):
+                local_host.check_table(host, seq, key, "after the copies")
+        await host.check_pools("after the copies")
+
+        # Each side reads only its own tokens
+        later = [post_shared_job(host, seq, pos, layer=layer, heads=4) for pos in (37, 38) for seq in (1, 2) for layer in (0, 1)]
+        await run_jobs(host, later)
+        for seq in (2, 1):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_fork_local_copy")
