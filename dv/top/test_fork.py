@@ -19,6 +19,7 @@ GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scal
 LOCAL_LAYER = LayerConfig(kind=1, fmt=0, kv_heads=1, sinks=4, window=64, sm_scale=SM_SCALE)
 ENTRY_BYTES = 4
 HALF_BYTES = 8192
+COPY_READ_DELAY = 20_000
 
 
 def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60))):
@@ -242,7 +243,7 @@ async def fork(host, parent, child, ring=0):
     return submission
 
 
-def check_fork(host, submission, parent, child):
+def check_fork(host, submission, parent, child, parent_tables=None):
     expect_status(submission, engine.ST_OK)
     added = fork_in_model(host, parent, child)
     record = submission.record
@@ -252,11 +253,12 @@ def check_fork(host, submission, parent, child):
     assert counts == (0, added, 0), f"FORK {parent} -> {child}: page counts {counts}, expected (0, {added}, 0)"
     entries = host.model.table_entries
     for layer, kv_head in host.model.sequences[parent].tables:
-        words = []
-        for seq in (parent, child):
-            raw = host.memory.read(host.table_address(seq, layer, kv_head), entries * ENTRY_BYTES)
-            words.append(raw)
-        assert words[0] == words[1], f"FORK {parent} -> {child}: table ({layer}, {kv_head}) differs from the parent's"
+        if parent_tables is None:
+            want = host.memory.read(host.table_address(parent, layer, kv_head), entries * ENTRY_BYTES)
+        else:
+            want = parent_tables[(layer, kv_head)]
+        seen = host.memory.read(host.table_address(child, layer, kv_head), entries * ENTRY_BYTES)
+        assert seen == want, f"FORK {parent} -> {child}: table ({layer}, {kv_head}) differs from the parent's"
 
 
 def live_rows(host, page, rows):
@@ -573,8 +575,8 @@ async def test_r2_close_during_copy(dut):
         source = host.model.sequences[1].tables[(0, 0)].pages[1]
         low, high = host.page_address(source), host.page_address(source) + host.page_bytes
 
-        # Reads of the copy source take 3,000 cycles
-        env.kv_settings.read_delay = lambda port, read_low, read_high: 3000 if read_low < high and low < read_high else None
+        # Reads of the copy source come back 20,000 cycles late
+        env.kv_settings.read_delay = lambda port, read_low, read_high: COPY_READ_DELAY if read_low < high and low < read_high else None
 
         # The child copies head 1's page, then the parent copies head 0's page slowly
         child_copy = post_shared_job(host, 2, 40, kv_head=1, ring=2)
@@ -597,6 +599,14 @@ async def test_r2_close_during_copy(dut):
         reopen = host.post_open(3, 32 * ((free - 1) // 2), ring=1)
         await host.doorbell(1)
         await host.collect(1, 2)
+        # The child has no job in flight, so its CLOSE need not wait for the parent's copy
+        source_reads = [read for read in monitor.reads if read["page"] == source and read["ar"] < close.record_cycle]
+        landed = [read["last"] for read in source_reads]
+        host.log.info("CLOSE record at cycle %d; copy-source reads issued %d, last beats %s", close.record_cycle, len(source_reads), landed)
+        assert source_reads and (None in landed or max(landed) > close.record_cycle), (
+            f"the sibling's CLOSE record (cycle {close.record_cycle}) came after the copy-source reads landed "
+            f"(last beats {landed}), so the window of review R2 never opened"
+        )
         pending = await host.read_reg(ring_reg(0, host_module.RING_CQ_TAIL)) == host.cq_head[0]
         opened_pages = set(host.model.sequences[3].tables[(0, 0)].pages.values()) | set(host.model.sequences[3].tables[(0, 1)].pages.values())
         host.log.info("CLOSE at cycle %d, OPEN at cycle %d; source page %d %s", close.record_cycle, reopen.record_cycle,
@@ -904,3 +914,62 @@ async def test_fork_local_copy(dut):
         await finish(env, host)
 
     await env.run(body(), 300_000, "test_fork_local_copy")
+
+
+@cocotb.test()
+async def test_s3_fork_and_close(dut):
+    """Review S3: FORK and CLOSE of one parent on two rings while its job is in flight; one waits, and no page is freed while referenced."""
+    env = make_env(dut, 73, kv=((150, 300), (150, 300)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 73, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await host.setup_ring(1)
+        outcomes = []
+        for parent, child, first_ring in ((5, 6, 0), (7, 8, 1)):
+            await open_global(host, parent, 40)
+            slow = post_shared_job(host, parent, 40, heads=16)
+            await host.doorbell(0)
+            await ClockCycles(dut.clk_i, 100)
+
+            # FORK on ring 0 and CLOSE on ring 1, doorbells in either order
+            entries = host.model.table_entries * ENTRY_BYTES
+            parent_tables = {(0, 0): host.memory.read(host.table_address(parent, 0, 0), entries)}
+            fork_submission = post_fork(host, parent, child, ring=0)
+            close = host.post_control(engine.OP_CLOSE, parent, ring=1, kind="close of the parent")
+            for ring in (first_ring, 1 - first_ring):
+                await host.doorbell(ring)
+            await host.collect(0, 1)
+            await host.collect(0, 1, check=False)
+            await host.collect(1, 1, check=False)
+            expect_status(close, engine.ST_OK)
+            assert slow.record_cycle < min(fork_submission.record_cycle, close.record_cycle), "a command completed before the parent's job"
+            if fork_submission.record.status == engine.ST_OK:
+                assert fork_submission.record_cycle < close.record_cycle, "the CLOSE ran before the FORK that succeeded"
+                check_fork(host, fork_submission, parent, child, parent_tables)
+                host.shared.discard(parent)
+                expected = host.model.close(parent)
+                outcomes.append("FORK first")
+            else:
+                expect_status(fork_submission, engine.ST_SEQ_STATE)
+                assert close.record_cycle < fork_submission.record_cycle, "the FORK failed ahead of the CLOSE"
+                host.shared.discard(parent)
+                expected = host.model.close(parent)
+                outcomes.append("CLOSE first")
+            assert close.record.pages_freed == expected.pages_freed, (
+                f"CLOSE of {parent} removed {close.record.pages_freed} references, expected {expected.pages_freed}"
+            )
+            await host.check_pools(f"after the FORK and CLOSE of seq {parent}")
+        host.log.info("outcomes: %s", outcomes)
+
+        # The children that exist run on and close
+        for seq in (6, 8):
+            if seq in host.model.sequences and host.model.sequences[seq].open:
+                await run_jobs(host, [post_shared_job(host, seq, 41, heads=2)])
+                close_in_model(host, seq)
+                await host.doorbell()
+                await host.collect(0, 1)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_s3_fork_and_close")
