@@ -48,10 +48,8 @@ First review
      - The copy source is registered in job order before its count is touched.
        An atomic release-if-shared decides the copy, and the copy's last read
        retires the registration.
-     - ``test_r2_close_during_copy`` (copy-source reads 3,000 cycles late,
-       sibling's CLOSE dispatched during them, page monitor). The engine
-       completed the CLOSE only after the copy, so the window of the finding
-       was not open in the run. The hang case is not tested
+     - ``test_r2_close_during_copy`` (copy-source reads 20,000 cycles late,
+       sibling's CLOSE during them, page monitor). The hang case is not tested
    * - R3
      - A commit shrinks a window while an old-epoch job of the same ring waits
        behind a full in-flight tracker. The walker remaps the ring and frees
@@ -194,7 +192,7 @@ Second review
        sequence (parent or child for FORK) has another control command in
        progress. It checks the sequence's state again before it starts.
      - ``test_s3_two_closes`` and ``test_s3_two_opens`` cover the hold for two
-       commands of one sequence. The FORK case waits for FORK
+       commands of one sequence, and ``test_s3_fork_and_close`` the FORK case
    * - S4
      - A commit grows a window from ``R`` = 9 to 17 while an OPEN on another ring
        has reserved 9 pages per local table but has not completed. The grow counts
