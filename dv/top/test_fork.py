@@ -611,8 +611,9 @@ async def test_r2_close_during_copy(dut):
         opened_pages = set(host.model.sequences[3].tables[(0, 0)].pages.values()) | set(host.model.sequences[3].tables[(0, 1)].pages.values())
         host.log.info("CLOSE at cycle %d, OPEN at cycle %d; source page %d %s", close.record_cycle, reopen.record_cycle,
                       source, "went to the OPEN" if source in opened_pages else "was held back")
-        if pending:
-            assert source not in opened_pages, f"page {source} was handed out while the copy's reads of it were in flight"
+        if source in opened_pages:
+            late = [read["last"] for read in source_reads if read["last"] is None or read["last"] > reopen.record_cycle]
+            assert not late, f"page {source} went to the OPEN (record at cycle {reopen.record_cycle}) before copy reads landed at {late}"
         await host.collect(0, 1)
         check_copy(host, parent_copy)
         host.log.info("copy job record at cycle %d, %s the OPEN's record at cycle %d", parent_copy.record_cycle,
