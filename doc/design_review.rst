@@ -50,8 +50,8 @@ First review
      - The copy source is registered in job order before its count is touched.
        An atomic release-if-shared decides the copy, and the copy's last read
        retires the registration.
-     - Not written yet. Waits for fork and copy-on-write, and for the
-       page-lifecycle protocol model (``make model``)
+     - ``test_r2_close_during_copy`` (copy-source reads 20,000 cycles late,
+       sibling's CLOSE during them, page monitor). The hang case is not tested
    * - R3
      - A commit shrinks a window while an old-epoch job of the same ring waits
        behind a full in-flight tracker. The walker remaps the ring and frees
@@ -96,7 +96,8 @@ First review
      - Data corruption
      - A read error on a copy source faults the sequence. The specification goes
        further and faults it on any read or write error of its jobs.
-     - Not written yet. Waits for copy-on-write
+     - ``test_r7_copy_source_read_error``, and ``test_copy_write_error`` for a
+       write error on the copy
    * - R8
      - Both KV ports land a 64 B beat in the same single-port lane in one cycle,
        about one cycle in eight, with nowhere to hold the second. Landing priority
@@ -197,7 +198,9 @@ Second review
        sequence (parent or child for FORK) has another control command in
        progress. It checks the sequence's state again before it starts.
      - ``test_s3_two_closes`` and ``test_s3_two_opens`` cover the hold for two
-       commands of one sequence. The FORK case: ``test_fork_holds_parent_and_child``
+       commands of one sequence. The FORK case: ``test_s3_fork_and_close`` (FORK
+       and CLOSE of one parent on two rings, both orders seen) and
+       ``test_fork_holds_parent_and_child``
    * - S4
      - A commit grows a window from ``R`` = 9 to 17 while an OPEN on another ring
        has reserved 9 pages per local table but has not completed. The grow counts
@@ -242,5 +245,5 @@ The page-lifecycle models (``make model``) found one more case in the plan.
      - The FORK reserves the child at dispatch. A command naming the child is
        held at its ring head until the FORK completes.
      - ``make model`` (message model, and its planted check that removes the
-       reservation). Top-level test not written yet, it waits for FORK
+       reservation), and ``test_m1_open_of_child_during_fork``
 

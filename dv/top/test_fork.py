@@ -7,15 +7,19 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import host as host_module
-from host import Host, descriptor, ring_reg
-from model import engine, numerics
-from model.engine import Expected, LayerConfig
-from tb_env import Env, PortSettings
+import local_host
+from host import Host, descriptor, finish, ring_reg
+from model import engine, local, numerics
+from model.engine import Expected, LayerConfig, Sequence, Table
+from page_monitor import PageMonitor
+from tb_env import Env, PortSettings, ROW_BYTES, cycle
 
 SM_SCALE = 1.0 / np.sqrt(128.0)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
 LOCAL_LAYER = LayerConfig(kind=1, fmt=0, kv_heads=1, sinks=4, window=64, sm_scale=SM_SCALE)
 ENTRY_BYTES = 4
+HALF_BYTES = 8192
+COPY_READ_DELAY = 20_000
 
 
 def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60))):
@@ -204,3 +208,769 @@ async def test_fork_holds_parent_and_child(dut):
         assert not host.outstanding, f"{len(host.outstanding)} descriptors never completed"
 
     await env.run(body(), 200_000, "test_fork_holds_parent_and_child")
+
+
+# Reference-model side of FORK and copy-on-write on global layers
+
+
+def fork_in_model(host, parent, child):
+    """Mirror a good FORK: the child shares every page of the parent, one reference more each."""
+    source = host.model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    added = 0
+    for key, table in source.tables.items():
+        copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
+        for lpage, page in table.pages.items():
+            host.model.global_pool.count[page] += 1
+            host.confirmed[(child, key, lpage)] = page
+            added += 1
+    host.model.sequences[child] = copy
+    host.shared.update((parent, child))
+    return added
+
+
+def close_in_model(host, seq, ring=0):
+    host.shared.discard(seq)
+    return host.post_close(seq, ring)
+
+
+async def fork(host, parent, child, ring=0):
+    """Run one FORK that must succeed, and check its record and the child's tables in memory."""
+    submission = post_fork(host, parent, child, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1, check=False)
+    check_fork(host, submission, parent, child)
+    return submission
+
+
+def check_fork(host, submission, parent, child, parent_tables=None):
+    expect_status(submission, engine.ST_OK)
+    added = fork_in_model(host, parent, child)
+    record = submission.record
+    assert record.opcode == engine.OP_FORK and record.seq == parent, f"FORK record {record}"
+    assert record.epoch == host.model.epoch, f"FORK record epoch {record.epoch}, expected {host.model.epoch}"
+    counts = (record.pages_read, record.pages_new, record.pages_freed)
+    assert counts == (0, added, 0), f"FORK {parent} -> {child}: page counts {counts}, expected (0, {added}, 0)"
+    entries = host.model.table_entries
+    for layer, kv_head in host.model.sequences[parent].tables:
+        if parent_tables is None:
+            want = host.memory.read(host.table_address(parent, layer, kv_head), entries * ENTRY_BYTES)
+        else:
+            want = parent_tables[(layer, kv_head)]
+        seen = host.memory.read(host.table_address(child, layer, kv_head), entries * ENTRY_BYTES)
+        assert seen == want, f"FORK {parent} -> {child}: table ({layer}, {kv_head}) differs from the parent's"
+
+
+def live_rows(host, page, rows):
+    """K and V rows 0 to rows - 1 of a BF16 page, as bytes."""
+    base = host.page_address(page)
+    return host.memory.read(base, rows * ROW_BYTES), host.memory.read(base + HALF_BYTES, rows * ROW_BYTES)
+
+
+def tail_store(host, seq, key, pos):
+    """The dictionary and index that map the page of pos, and the pool a copy of it comes from."""
+    table = host.model.sequences[seq].tables[key]
+    lpage = pos // engine.TOKENS_PER_PAGE
+    if not hasattr(table, "sinks"):
+        return table.pages, lpage, host.model.global_pool
+    if pos < table.sink_count:
+        return table.sinks, lpage, host.model.global_pool
+    return table.pages, lpage, host.model.local_pool
+
+
+def post_shared_job(host, seq, pos, heads=2, kv_head=0, ring=0, layer=0):
+    """Post a job of a possibly shared sequence; the model copies a shared partial tail page first."""
+    key = (layer, kv_head)
+    store, index, pool = tail_store(host, seq, key, pos)
+    table = host.model.sequences[seq].tables[key]
+    partial = pos % engine.TOKENS_PER_PAGE and pos != getattr(table, "sink_count", -1)
+    source = None
+    if partial and seq in host.shared and index in store and pool.count[store[index]] > 0:
+        source = store[index]
+        spare = pool.alloc(1)[0]
+        pool.decref(source)
+        store[index] = spare
+    submission = host.post_job(seq, pos, heads=heads, layer=layer, kv_head=kv_head, ring=ring)
+    if source is not None:
+        submission.expected.pages_new, submission.expected.pages_freed = 1, 1
+        submission.job["copy_source"] = source
+        submission.job["copy_rows"] = live_rows(host, source, pos % engine.TOKENS_PER_PAGE)
+    return submission
+
+
+def check_copy(host, submission, later_rows=()):
+    """The copy holds the source's live rows byte for byte, and the source lost no row to it."""
+    job = submission.job
+    key = (job["layer"], job["kv_head"])
+    lpage = job["pos"] // engine.TOKENS_PER_PAGE
+    table = host.model.sequences[job["seq"]].tables[key]
+    if job["pos"] < getattr(table, "sink_count", 0):
+        lpage = ("sink", lpage)
+    page = host.confirmed[(job["seq"], key, lpage)]
+    source = job["copy_source"]
+    assert page != source, f"seq {job['seq']} t {job['pos']}: appended into the shared page {source}"
+    rows = job["pos"] % engine.TOKENS_PER_PAGE
+    copied = live_rows(host, page, rows)
+    for half, seen, want in zip("KV", copied, job["copy_rows"]):
+        assert seen == want, f"seq {job['seq']} t {job['pos']}: {half} rows 0 to {rows - 1} of page {page} differ from page {source}"
+
+    # The copy and the append write rows 0 to t mod 32 of each half and nothing else
+    low = host.page_address(page)
+    allowed = [(low, low + (rows + 1) * ROW_BYTES), (low + HALF_BYTES, low + HALF_BYTES + (rows + 1) * ROW_BYTES)]
+    writes = [
+        (write_low, write_high) for port, write_low, write_high, aw, *_ in host.memory.writes
+        if port.startswith("kv") and low <= write_low < low + host.page_bytes and submission.doorbell_cycle <= aw <= submission.record_cycle
+    ]
+    # Appends of later jobs of the same table may land before this job's record
+    for row in later_rows:
+        allowed += [(low + row * ROW_BYTES, low + (row + 1) * ROW_BYTES), (low + HALF_BYTES + row * ROW_BYTES, low + HALF_BYTES + (row + 1) * ROW_BYTES)]
+    stray = [f"0x{a - low:x}-0x{b - low:x}" for a, b in writes if not any(x <= a and b <= y for x, y in allowed)]
+    assert writes and not stray, f"seq {job['seq']} t {job['pos']}: writes to page {page} outside rows 0 to {rows}: {stray}"
+    host.log.info("seq %d t %d: page %d copied to page %d, %d rows of each half match", job["seq"], job["pos"], source, page, rows)
+    return page
+
+
+def row_untouched(host, page, row):
+    base = host.page_address(page)
+    fill = host_module.BF16_NAN * (ROW_BYTES // 2)
+    for offset in (0, HALF_BYTES):
+        seen = host.memory.read(base + offset + row * ROW_BYTES, ROW_BYTES)
+        assert seen == fill, f"row {row} of page {page} at offset 0x{offset:x} was written"
+
+
+async def run_jobs(host, submissions, ring=0):
+    await host.doorbell(ring)
+    await host.collect(ring, len(submissions))
+    for index, submission in enumerate(submissions):
+        job = submission.job
+        if "copy_source" in job and submission.expected.status == engine.ST_OK:
+            later_rows = [
+                other.job["pos"] % engine.TOKENS_PER_PAGE for other in submissions[index + 1 :]
+                if other.job.get("seq") == job["seq"] and other.job.get("kv_head") == job["kv_head"] and other.job.get("layer") == job["layer"]
+                and other.job.get("pos", 0) // engine.TOKENS_PER_PAGE == job["pos"] // engine.TOKENS_PER_PAGE
+            ]
+            check_copy(host, submission, later_rows)
+
+
+def new_host(env, seed, global_size=64, local_size=64, bt_log2=8):
+    host = Host(env, global_size=global_size, local_size=local_size, seed=seed, bt_log2=bt_log2)
+    host.shared = set()
+
+    # Count a shared page once, for the host's checks of mapped pages and conservation
+    mapped = host.model.mapped_pages
+    host.model.mapped_pages = lambda: list(dict.fromkeys(mapped()))
+    return host
+
+
+async def open_global(host, seq, length, ring=0):
+    host.post_open(seq, length, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+
+
+@cocotb.test()
+async def test_fork_append_sides(dut):
+    """Appends into a shared partial page by the parent only, the child only and both: each sees its own token."""
+    env = make_env(dut, 63)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 63)
+        await host.configure([GLOBAL_LAYER])
+
+        # Three families of 40 tokens: page 1 holds rows 0 to 7
+        for parent, child in ((1, 2), (3, 4), (5, 6)):
+            await open_global(host, parent, 40)
+            await fork(host, parent, child)
+        await host.check_pools("after the FORKs")
+
+        # Parent only: it copies, and the child's page keeps row 8 unwritten
+        shared = host.model.sequences[2].tables[(0, 0)].pages[1]
+        await run_jobs(host, [post_shared_job(host, 1, 40), post_shared_job(host, 1, 41)])
+        assert host.confirmed[(2, (0, 0), 1)] == shared, "the child's page moved"
+        row_untouched(host, shared, 8)
+        await host.check_pools("after the parent's appends")
+
+        # Child only: it copies, and the parent's page keeps row 8 unwritten
+        shared = host.model.sequences[3].tables[(0, 0)].pages[1]
+        await run_jobs(host, [post_shared_job(host, 4, 40, heads=9), post_shared_job(host, 4, 41)])
+        row_untouched(host, shared, 8)
+        await host.check_pools("after the child's appends")
+
+        # Both: the first in ring order copies, the last sharer appends in place
+        shared = host.model.sequences[5].tables[(0, 0)].pages[1]
+        both = [post_shared_job(host, 5, 40), post_shared_job(host, 6, 40, heads=4)]
+        await run_jobs(host, both)
+        assert host.confirmed[(6, (0, 0), 1)] == shared, "the last sharer did not append in place"
+        await host.check_pools("after appends of both")
+
+        # The others append after the copy: each reads only its own tokens
+        later = [post_shared_job(host, 2, 40), post_shared_job(host, 3, 40, heads=16)]
+        later += [post_shared_job(host, seq, 41, heads=3) for seq in (2, 3, 5, 6)]
+        later += [post_shared_job(host, seq, 42, heads=1) for seq in range(1, 7)]
+        await run_jobs(host, later)
+        for submission in later[:2]:
+            assert submission.record.pages_new == 0, f"tag {submission.tag}: the last sharer copied"
+
+        for seq in range(1, 7):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 6)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_fork_append_sides")
+
+
+@cocotb.test()
+async def test_fork_of_fork(dut):
+    """A child forked again, appends on all three, and CLOSEs in another order give every page back once."""
+    env = make_env(dut, 64)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 64, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        await fork(host, 2, 3)
+        await host.check_pools("after two FORKs")
+        page_zero = host.model.sequences[1].tables[(0, 0)].pages[0]
+        assert host.model.global_pool.count[page_zero] == 2, "model: page 0 is not held by three tables"
+
+        # Page 1 is shared three ways: two copies, and the last sharer appends in place
+        shared = host.model.sequences[1].tables[(0, 0)].pages[1]
+        first = [post_shared_job(host, seq, 40, heads=2 + seq) for seq in (1, 2, 3)]
+        await run_jobs(host, first)
+        copies = [submission.record.pages_new for submission in first]
+        assert copies == [1, 1, 0], f"copies by seqs 1, 2 and 3: {copies}, expected [1, 1, 0]"
+        assert host.confirmed[(3, (0, 0), 1)] == shared, "the last sharer's page moved"
+        await host.check_pools("after the copies")
+
+        # A grandchild of the copied child shares its new page, and copies it again
+        await fork(host, 2, 4)
+        more = [post_shared_job(host, seq, 41) for seq in (4, 3, 2, 1)]
+        more += [post_shared_job(host, seq, 42, heads=16) for seq in (1, 2, 3, 4)]
+        await run_jobs(host, more)
+        assert more[0].record.pages_new == 1, "the grandchild did not copy the page it shares"
+        await host.check_pools("after the grandchild's copy")
+
+        # CLOSE in an order unlike the FORKs; each gives back the pages of its last references
+        for seq in (2, 4, 1, 3):
+            close = close_in_model(host, seq)
+            await host.doorbell()
+            await host.collect(0, 1)
+            host.log.info("CLOSE of seq %d removed %d references", seq, close.record.pages_freed)
+            await host.check_pools(f"after the CLOSE of seq {seq}")
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_fork_of_fork")
+
+
+@cocotb.test()
+async def test_fork_count_limit(dut):
+    """Pages of one sequence forked 255 times hold 256 references; the next FORK changes nothing, CLOSEs free each page once."""
+    env = make_env(dut, 65, sys=((4, 12), (4, 12)), kv=((4, 12), (4, 12)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 65, global_size=8, bt_log2=8)
+        # Tables of 256 B one after another, so that all 256 sequences fit below the buffers
+        host.bt_base = lambda seq: host_module.BT_AREA + seq * 256
+        await host.configure([GLOBAL_LAYER])
+        for ring in (1, 2, 3):
+            await host.setup_ring(ring)
+        await open_global(host, 0, 40)
+        pages = dict(host.model.sequences[0].tables[(0, 0)].pages)
+
+        # FORK 0 into 1 to 255 on four rings, so that FORKs of one parent wait for each other
+        batch = 60
+        for start in range(1, 256, 4 * batch):
+            posted = []
+            for child in range(start, min(start + 4 * batch, 256)):
+                host.memory.write(host.bt_base(child), bytes(256))
+                posted.append((post_fork(host, 0, child, ring=child % 4, clear=False), child))
+            for ring in range(4):
+                await host.doorbell(ring)
+            for ring in range(4):
+                await host.collect(ring, sum(1 for submission, _ in posted if submission.ring == ring), check=False)
+            for submission, child in posted:
+                check_fork(host, submission, 0, child)
+            host.log.info("FORKs up to seq %d done", posted[-1][1])
+        for page in pages.values():
+            assert host.model.global_pool.count[page] == 255, f"model: page {page} count {host.model.global_pool.count[page]}"
+        await host.check_pools("with 256 references on each page")
+
+        # Every sequence is open: a further FORK fails on its child and changes nothing
+        table_before = table_words(host, 0, 4)
+        refused = [post_fork(host, 0, 1, clear=False), post_fork(host, 200, 0, clear=False), post_fork(host, 0, 256, clear=False)]
+        await run(host, refused)
+        expect_status(refused[0], engine.ST_SEQ_STATE)
+        expect_status(refused[1], engine.ST_SEQ_STATE)
+        expect_status(refused[2], engine.ST_BAD_PARAM)
+        for submission in refused:
+            counts = (submission.record.pages_read, submission.record.pages_new, submission.record.pages_freed)
+            assert counts == (0, 0, 0), f"tag {submission.tag}: refused FORK reports page counts {counts}"
+        assert table_words(host, 0, 4) == table_before, "a refused FORK changed the parent's table"
+        await host.check_pools("after the refused FORKs")
+
+        # A sharer at the limit copies page 1, and so does the parent after it
+        await run_jobs(host, [post_shared_job(host, 77, 40, heads=4)])
+        await run_jobs(host, [post_shared_job(host, 0, 40, heads=4)])
+        await host.check_pools("after the copy from a page at the limit")
+
+        # CLOSE every sequence over four rings; the last CLOSE of each page frees it
+        for start in range(0, 256, 4 * batch):
+            closes = [close_in_model(host, seq, ring=seq % 4) for seq in range(start, min(start + 4 * batch, 256))]
+            for ring in range(4):
+                await host.doorbell(ring)
+            for ring in range(4):
+                await host.collect(ring, sum(1 for submission in closes if submission.ring == ring))
+            host.log.info("CLOSEs up to seq %d done", closes[-1].job["seq"])
+            await host.check_pools(f"after the CLOSEs up to seq {closes[-1].job['seq']}")
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 600_000, "test_fork_count_limit")
+
+
+def fix_copy_starts(monitor, submissions):
+    """A copied page starts its use at the copy's first write, not at the append behind it."""
+    host = monitor.host
+    monitor.absorb()
+    for submission in submissions:
+        job = submission.job
+        if "copy_source" not in job or submission.record is None or submission.record.status != engine.ST_OK:
+            continue
+        page = host.confirmed[(job["seq"], (job["layer"], job["kv_head"]), job["pos"] // engine.TOKENS_PER_PAGE)]
+        low, high = host.page_address(page), host.page_address(page) + host.page_bytes
+        writes = [
+            aw for port, write_low, _, aw, _, _, _ in host.memory.writes
+            if port.startswith("kv") and low <= write_low < high and submission.doorbell_cycle <= aw <= submission.record_cycle
+        ]
+        assert writes, f"tag {submission.tag}: no write to the copy page {page}"
+        what = f"job seq {job['seq']} t {job['pos']}"
+        monitor.starts[page] = [(min(writes), what) if name == what else (when, name) for when, name in monitor.starts.get(page, [])]
+
+
+async def copy_pending(host, what):
+    """The parent's copy job on ring 0 has not completed, else the race under test did not happen."""
+    tail = await host.read_reg(ring_reg(0, host_module.RING_CQ_TAIL))
+    assert tail == host.cq_head[0], f"the copy from the slow page completed before {what}; the stimulus missed the race"
+
+
+@cocotb.test()
+async def test_r2_close_during_copy(dut):
+    """Review R2: the sibling closes while a copy from the shared page waits for slow reads; the page is not reused early."""
+    env = make_env(dut, 66)
+    two_heads = LayerConfig(kind=0, fmt=0, kv_heads=2, sinks=0, window=1, sm_scale=SM_SCALE)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 66, global_size=16)
+        monitor = PageMonitor(env, host)
+        await host.configure([two_heads])
+        for ring in (1, 2):
+            await host.setup_ring(ring)
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        source = host.model.sequences[1].tables[(0, 0)].pages[1]
+        low, high = host.page_address(source), host.page_address(source) + host.page_bytes
+
+        # Reads of the copy source come back 20,000 cycles late
+        env.kv_settings.read_delay = lambda port, read_low, read_high: COPY_READ_DELAY if read_low < high and low < read_high else None
+
+        # The child copies head 1's page, then the parent copies head 0's page slowly
+        child_copy = post_shared_job(host, 2, 40, kv_head=1, ring=2)
+        await host.doorbell(2)
+        await host.collect(2, 1)
+        check_copy(host, child_copy)
+        parent_copy = post_shared_job(host, 1, 40, kv_head=0, ring=0)
+        await host.doorbell(0)
+        for _ in range(2000):
+            if any(low < read_high and read_low < high for _, _, read_low, read_high in host.memory.ar_log):
+                break
+            await ClockCycles(dut.clk_i, 1)
+        else:
+            raise AssertionError(f"no read of the copy source page {source} within 2,000 cycles")
+        await copy_pending(host, "the sibling's CLOSE")
+
+        # The child closes and drops the last other reference; an OPEN then takes all but one free page
+        close = close_in_model(host, 2, ring=1)
+        free = host.model.global_free
+        reopen = host.post_open(3, 32 * ((free - 1) // 2), ring=1)
+        await host.doorbell(1)
+        await host.collect(1, 2)
+        # The child has no job in flight, so its CLOSE need not wait for the parent's copy
+        source_reads = [read for read in monitor.reads if read["page"] == source and read["ar"] < close.record_cycle]
+        landed = [read["last"] for read in source_reads]
+        host.log.info("CLOSE record at cycle %d; copy-source reads issued %d, last beats %s", close.record_cycle, len(source_reads), landed)
+        assert source_reads and (None in landed or max(landed) > close.record_cycle), (
+            f"the sibling's CLOSE record (cycle {close.record_cycle}) came after the copy-source reads landed "
+            f"(last beats {landed}), so the window of review R2 never opened"
+        )
+        pending = await host.read_reg(ring_reg(0, host_module.RING_CQ_TAIL)) == host.cq_head[0]
+        opened_pages = set(host.model.sequences[3].tables[(0, 0)].pages.values()) | set(host.model.sequences[3].tables[(0, 1)].pages.values())
+        host.log.info("CLOSE at cycle %d, OPEN at cycle %d; source page %d %s", close.record_cycle, reopen.record_cycle,
+                      source, "went to the OPEN" if source in opened_pages else "was held back")
+        if source in opened_pages:
+            late = [read["last"] for read in source_reads if read["last"] is None or read["last"] > reopen.record_cycle]
+            assert not late, f"page {source} went to the OPEN (record at cycle {reopen.record_cycle}) before copy reads landed at {late}"
+        await host.collect(0, 1)
+        check_copy(host, parent_copy)
+        host.log.info("copy job record at cycle %d, %s the OPEN's record at cycle %d", parent_copy.record_cycle,
+                      "after" if pending else "before", reopen.record_cycle)
+        env.kv_settings.read_delay = None
+        close_in_model(host, 3)
+        await host.doorbell()
+        await host.collect(0, 1)
+
+        # The parent appends on, in its copy and in place in the page its sibling copied
+        later = [post_shared_job(host, 1, 41, kv_head=0), post_shared_job(host, 1, 40, kv_head=1, heads=5)]
+        later += [post_shared_job(host, 1, 42, kv_head=0, heads=9), post_shared_job(host, 1, 41, kv_head=1, heads=9)]
+        await run_jobs(host, later)
+        assert later[1].record.pages_new == 0, "the parent copied a page it no longer shares"
+        await host.check_pools("after the jobs")
+        fix_copy_starts(monitor, [parent_copy, child_copy] + later)
+        checked = monitor.check()
+        assert checked, "the page monitor saw no KV read"
+
+        close_in_model(host, 1)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await finish(env, host, rings=(0, 1, 2))
+
+    await env.run(body(), 300_000, "test_r2_close_during_copy")
+
+
+@cocotb.test()
+async def test_r7_copy_source_read_error(dut):
+    """Review R7: SLVERR on the copy source fails the job and faults the sequence; its later jobs complete faulted."""
+    env = make_env(dut, 67)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 67, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        source = host.model.sequences[1].tables[(0, 0)].pages[1]
+        host.memory.read_errors.append((host.page_address(source), host.page_address(source) + host.page_bytes))
+
+        # The child's job copies page 1 and meets the error; its new page stays mapped until CLOSE
+        failed = post_shared_job(host, 2, 40, heads=3)
+        assert "copy_source" in failed.job, "model: the child's job does not copy"
+        sequence = host.model.sequences[2]
+        sequence.tables[(0, 0)].keys.pop(40)
+        sequence.tables[(0, 0)].values.pop(40)
+        sequence.faulted = True
+        failed.expected = Expected(engine.ST_READ_ERR, engine.OP_JOB, seq=2, arg=40, epoch=host.model.epoch,
+                                   tag=failed.tag, pages_new=1, pages_freed=1)
+        failed.job.pop("reference", None)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.read_errors.clear()
+        copy_page = table_words(host, 2, 2)[1] & 0x1FFFF
+        assert copy_page != source, "the failed copy did not map a new page"
+        host.model.bind_page(2, (0, 0), 1, copy_page)
+        host.confirmed[(2, (0, 0), 1)] = copy_page
+
+        # Later jobs of the child are faulted; the parent appends in place and runs on
+        faulted = [post_shared_job(host, 2, 41), post_shared_job(host, 2, 42, heads=9)]
+        assert all(submission.expected.status == engine.ST_SEQ_FAULTED for submission in faulted)
+        parent = [post_shared_job(host, 1, 40, heads=2), post_shared_job(host, 1, 41, heads=12)]
+        await run_jobs(host, faulted + parent)
+        assert host.confirmed[(1, (0, 0), 1)] == source, "the parent did not append in place"
+        await host.check_pools("with the child faulted")
+
+        for seq in (2, 1):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_r7_copy_source_read_error")
+
+
+@cocotb.test()
+async def test_m1_open_of_child_during_fork(dut):
+    """Model finding M1: an OPEN of the child on another ring waits for the FORK, fails, and maps nothing."""
+    env = make_env(dut, 68, kv=((150, 300), (150, 300)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 68, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await host.setup_ring(1)
+        await open_global(host, 9, 40)
+
+        # A slow job of the parent holds the FORK; the OPEN of the child with a prompt comes meanwhile
+        slow = post_shared_job(host, 9, 40, heads=16)
+        submission = post_fork(host, 9, 10)
+        await host.doorbell(0)
+        await ClockCycles(dut.clk_i, 200)
+        child_open = host.post_control(engine.OP_OPEN, 10, ring=1, arg=64, base=host.bt_base(10), kind="open of the child")
+        await host.doorbell(1)
+        await host.collect(0, 1)
+        await host.collect(0, 1, check=False)
+        await host.collect(1, 1, check=False)
+        check_fork(host, submission, 9, 10)
+        expect_status(child_open, engine.ST_SEQ_STATE)
+        assert child_open.record_cycle > submission.record_cycle, "the OPEN of the child did not wait for the FORK"
+        counts = (child_open.record.pages_read, child_open.record.pages_new, child_open.record.pages_freed)
+        assert counts == (0, 0, 0), f"the refused OPEN reports page counts {counts}"
+        assert table_words(host, 10, 4) == table_words(host, 9, 4), "the child's table is not the parent's copy"
+        await host.check_pools("after the FORK and the refused OPEN")
+
+        # Both append into the shared page; the CLOSEs give every page back
+        jobs = [post_shared_job(host, 10, 41, heads=4), post_shared_job(host, 9, 41), post_shared_job(host, 10, 42)]
+        await run_jobs(host, jobs)
+        for seq in (10, 9):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_m1_open_of_child_during_fork")
+
+
+@cocotb.test()
+async def test_copy_write_error(dut):
+    """A write error on the copy's rows fails the job with ST_WRITE_ERR, keeps its new page until CLOSE and faults the sequence."""
+    env = make_env(dut, 69)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 69, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await open_global(host, 1, 40)
+        await fork(host, 1, 2)
+        source = host.model.sequences[1].tables[(0, 0)].pages[1]
+
+        # Rows 0 to 7 of the K half of every page answer SLVERR, so only the copy's writes fail
+        for page in range(host.global_size):
+            low = host.page_address(page)
+            host.memory.write_errors.append((low, low + 8 * ROW_BYTES))
+        failed = post_shared_job(host, 1, 40, heads=2)
+        assert "copy_source" in failed.job, "model: the parent's job does not copy"
+        sequence = host.model.sequences[1]
+        sequence.tables[(0, 0)].keys.pop(40)
+        sequence.tables[(0, 0)].values.pop(40)
+        sequence.faulted = True
+        failed.expected = Expected(engine.ST_WRITE_ERR, engine.OP_JOB, seq=1, arg=40, epoch=host.model.epoch,
+                                   tag=failed.tag, pages_new=1, pages_freed=1)
+        failed.job.pop("reference", None)
+        await host.doorbell()
+        await host.collect(0, 1)
+        host.memory.write_errors.clear()
+        copy_page = table_words(host, 1, 2)[1] & 0x1FFFF
+        assert copy_page != source, "the failed copy did not map a new page"
+        host.model.bind_page(1, (0, 0), 1, copy_page)
+        host.confirmed[(1, (0, 0), 1)] = copy_page
+
+        # The parent is faulted; the child appends in place
+        jobs = [post_shared_job(host, 1, 41), post_shared_job(host, 2, 40, heads=5), post_shared_job(host, 2, 41)]
+        assert jobs[0].expected.status == engine.ST_SEQ_FAULTED
+        await run_jobs(host, jobs)
+        assert host.confirmed[(2, (0, 0), 1)] == source, "the child did not append in place"
+        await host.check_pools("with the parent faulted")
+
+        for seq in (1, 2):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_copy_write_error")
+
+
+@cocotb.test()
+async def test_fork_sharers_on_two_rings(dut):
+    """Parent and child append into their shared page from two rings at once: exactly one copies, and both see their own token."""
+    env = make_env(dut, 71)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 71, global_size=32)
+        await host.configure([GLOBAL_LAYER])
+        await host.setup_ring(1)
+        families = ((1, 2, 40), (3, 4, 50), (5, 6, 63))
+        for parent, _, length in families:
+            await open_global(host, parent, length)
+        for parent, child, _ in families:
+            await fork(host, parent, child)
+
+        winners = []
+        for index, (parent, child, length) in enumerate(families):
+            shared = host.model.sequences[parent].tables[(0, 0)].pages[length // 32]
+            rows = live_rows(host, shared, length % 32)
+
+            # Post both without a copy in the model; the records say which side copied
+            pair = [host.post_job(parent, length, heads=3, ring=0), host.post_job(child, length, heads=5, ring=1)]
+            for submission in pair:
+                submission.expected.pages_new = submission.expected.pages_freed = None
+            # Ring the child's doorbell first in the middle family
+            for ring in ((1, 0) if index == 1 else (0, 1)):
+                await host.doorbell(ring)
+            await host.collect(0, 1, check=False)
+            await host.collect(1, 1, check=False)
+            copies = [(submission.record.pages_new, submission.record.pages_freed) for submission in pair]
+            assert sorted(copies) == [(0, 0), (1, 1)], f"seqs {parent} and {child}: page counts {copies}, expected one copy"
+            copier = pair[0] if copies[0] == (1, 1) else pair[1]
+            winners.append(copier.job["seq"])
+
+            # Mirror the copy, then run the usual record, output and append checks
+            seq = copier.job["seq"]
+            table = host.model.sequences[seq].tables[(0, 0)]
+            spare = host.model.global_pool.alloc(1)[0]
+            host.model.global_pool.decref(shared)
+            table.pages[length // 32] = spare
+            copier.job["page"] = spare
+            copier.job["copy_source"], copier.job["copy_rows"] = shared, rows
+            for submission in pair:
+                submission.expected.pages_new = submission.expected.pages_freed = 1 if submission is copier else 0
+                await host.check(submission)
+            check_copy(host, copier)
+            other = pair[1] if copier is pair[0] else pair[0]
+            assert host.confirmed[(other.job["seq"], (0, 0), length // 32)] == shared, "the last sharer did not append in place"
+            await host.check_pools(f"after the appends of seqs {parent} and {child}")
+        host.log.info("copies made by seqs %s", winners)
+
+        # Each side then reads only its own tokens
+        later = [post_shared_job(host, seq, length + 1, heads=2) for parent, child, length in families for seq in (parent, child)]
+        await run_jobs(host, later)
+        for seq in range(1, 7):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 6)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_fork_sharers_on_two_rings")
+
+
+def fork_local_in_model(host, parent, child):
+    """Mirror a good FORK of a sequence with local tables: shared pages, the header as it is, and the child's reservation."""
+    source = host.model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    added = 0
+    for key, table in source.tables.items():
+        copy.tables[key] = local.LocalTable(
+            pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
+            ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
+        )
+        for lpage, page in table.pages.items():
+            host.model.local_pool.count[page] += 1
+            host.confirmed[(child, key, lpage)] = page
+            added += 1
+        for index, page in table.sinks.items():
+            host.model.global_pool.count[page] += 1
+            host.confirmed[(child, key, ("sink", index))] = page
+            added += 1
+    copy.reserved = local.reservation(host.model)
+    host.model.local_committed += copy.reserved
+    host.model.sequences[child] = copy
+    host.shared.update((parent, child))
+    return added
+
+
+@cocotb.test()
+async def test_fork_local_copy(dut):
+    """FORK of local tables: the child's reservation, and copies of a shared ring page and a shared sink page."""
+    env = make_env(dut, 72)
+    layers = [LOCAL_LAYER, LayerConfig(kind=1, fmt=0, kv_heads=1, sinks=40, window=16, sm_scale=SM_SCALE)]
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 72, global_size=16, local_size=128)
+        await host.configure(layers)
+
+        # Layer 0 has ring pages 0 and 1, layer 1 sink pages 0 and 1, each page 1 with rows 0 to 3
+        await open_global(host, 1, 36)
+        await host.check_pools("after the OPEN")
+        submission = post_fork(host, 1, 2)
+        await host.doorbell()
+        await host.collect(0, 1, check=False)
+        expect_status(submission, engine.ST_OK)
+        added = fork_local_in_model(host, 1, 2)
+        assert submission.record.pages_new == added, f"FORK reports {submission.record.pages_new} references, expected {added}"
+        for key in host.model.sequences[1].tables:
+            assert local_host.read_table(host, 2, key) == local_host.read_table(host, 1, key), f"child table {key} differs from the parent's"
+        await host.check_pools("after the FORK, with the child's reservation")
+
+        # The child copies the ring page of layer 0 and the sink page of layer 1; the parent appends in place
+        jobs = [post_shared_job(host, 2, 36, layer=0, heads=3), post_shared_job(host, 2, 36, layer=1, heads=9)]
+        jobs += [post_shared_job(host, 1, 36, layer=0), post_shared_job(host, 1, 36, layer=1)]
+        assert all("copy_source" in job.job for job in jobs[:2]) and not any("copy_source" in job.job for job in jobs[2:])
+        await run_jobs(host, jobs)
+        for key in host.model.sequences[1].tables:
+            for seq in (1, 2):
+                local_host.check_table(host, seq, key, "after the copies")
+        await host.check_pools("after the copies")
+
+        # Each side reads only its own tokens
+        later = [post_shared_job(host, seq, pos, layer=layer, heads=4) for pos in (37, 38) for seq in (1, 2) for layer in (0, 1)]
+        await run_jobs(host, later)
+        for seq in (2, 1):
+            close_in_model(host, seq)
+        await host.doorbell()
+        await host.collect(0, 2)
+        await finish(env, host)
+
+    await env.run(body(), 300_000, "test_fork_local_copy")
+
+
+@cocotb.test()
+async def test_s3_fork_and_close(dut):
+    """Review S3: FORK and CLOSE of one parent on two rings while its job is in flight; one waits, and no page is freed while referenced."""
+    env = make_env(dut, 73, kv=((150, 300), (150, 300)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 73, global_size=16)
+        await host.configure([GLOBAL_LAYER])
+        await host.setup_ring(1)
+        outcomes = []
+        for parent, child, first_ring in ((5, 6, 0), (7, 8, 1)):
+            await open_global(host, parent, 40)
+            slow = post_shared_job(host, parent, 40, heads=16)
+            await host.doorbell(0)
+            await ClockCycles(dut.clk_i, 100)
+
+            # FORK on ring 0 and CLOSE on ring 1, doorbells in either order
+            entries = host.model.table_entries * ENTRY_BYTES
+            parent_tables = {(0, 0): host.memory.read(host.table_address(parent, 0, 0), entries)}
+            fork_submission = post_fork(host, parent, child, ring=0)
+            close = host.post_control(engine.OP_CLOSE, parent, ring=1, kind="close of the parent")
+            for ring in (first_ring, 1 - first_ring):
+                await host.doorbell(ring)
+            await host.collect(0, 1)
+            await host.collect(0, 1, check=False)
+            await host.collect(1, 1, check=False)
+            expect_status(close, engine.ST_OK)
+            assert slow.record_cycle < min(fork_submission.record_cycle, close.record_cycle), "a command completed before the parent's job"
+            if fork_submission.record.status == engine.ST_OK:
+                assert fork_submission.record_cycle < close.record_cycle, "the CLOSE ran before the FORK that succeeded"
+                check_fork(host, fork_submission, parent, child, parent_tables)
+                host.shared.discard(parent)
+                expected = host.model.close(parent)
+                outcomes.append("FORK first")
+            else:
+                expect_status(fork_submission, engine.ST_SEQ_STATE)
+                assert close.record_cycle < fork_submission.record_cycle, "the FORK failed ahead of the CLOSE"
+                host.shared.discard(parent)
+                expected = host.model.close(parent)
+                outcomes.append("CLOSE first")
+            assert close.record.pages_freed == expected.pages_freed, (
+                f"CLOSE of {parent} removed {close.record.pages_freed} references, expected {expected.pages_freed}"
+            )
+            await host.check_pools(f"after the FORK and CLOSE of seq {parent}")
+        host.log.info("outcomes: %s", outcomes)
+
+        # The children that exist run on and close
+        for seq in (6, 8):
+            if seq in host.model.sequences and host.model.sequences[seq].open:
+                await run_jobs(host, [post_shared_job(host, seq, 41, heads=2)])
+                close_in_model(host, seq)
+                await host.doorbell()
+                await host.collect(0, 1)
+        await finish(env, host, rings=(0, 1))
+
+    await env.run(body(), 300_000, "test_s3_fork_and_close")
