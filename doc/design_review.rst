@@ -50,8 +50,13 @@ First review
      - The copy source is registered in job order before its count is touched.
        An atomic release-if-shared decides the copy, and the copy's last read
        retires the registration.
-     - ``test_r2_close_during_copy`` (copy-source reads 20,000 cycles late,
-       sibling's CLOSE during them, page monitor). The hang case is not tested
+     - ``test_fork_append_sides`` and ``test_fork_of_fork`` (appends from both
+       sides, pages conserved), and the page-lifecycle model (``make model``).
+       ``test_r2_close_during_copy`` (copy-source reads 20,000 cycles late,
+       sibling's CLOSE during them, page monitor) fails and is a known issue,
+       because the block-table stage waits for the copy to finish, so the
+       sibling's CLOSE never completes inside the window. The hang case is not
+       tested
    * - R3
      - A commit shrinks a window while an old-epoch job of the same ring waits
        behind a full in-flight tracker. The walker remaps the ring and frees
