@@ -1835,8 +1835,8 @@ Implementation status
 
 This release builds global and local layers in BF16 and FP8, sinks, reservations
 and the committed count, OPEN with and without an initial length, JOB, CLOSE,
-ABORT with the cancelling of jobs in flight, COMMIT with its acknowledgement, the
-ring halt on an error, and the handoff of pages to the compute pipeline in the
+ABORT with the cancelling of jobs in flight, FORK with copy-on-write, COMMIT with
+its acknowledgement, the ring halt on an error, and the handoff of pages to the compute pipeline in the
 order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` and
 V rows on ``m_axi_kv1``, and so do the appends. The following are specified above
 but not yet built.
