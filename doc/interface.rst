@@ -1408,7 +1408,10 @@ quantized with the old scales.
 You should finish your shadow writes before you ring the doorbell of the COMMIT.
 A shadow write that the engine accepted before the check is part of the commit. A
 shadow write while ``COMMIT_BUSY`` is set is dropped and sets ``ERR_STATUS`` bit
-17. A write after that goes to the next commit.
+17. A write after that goes to the next commit. A read of a shadow entry that the
+commit changed returns, while ``COMMIT_BUSY`` is set, either its value before the
+commit or the committed one, and the committed one once ``COMMIT_BUSY`` has
+cleared.
 
 Window resize
 -------------

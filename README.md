@@ -63,30 +63,29 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
 - All eleven units at the top level, through the final ports and unit interfaces:
   register access with byte strobes, the shadow configuration bank and COMMIT with
   its acknowledgement record, four submission rings with weighted round-robin
-  fetch, admission with RETRY, OPEN with an initial length, JOB, CLOSE, and
-  completion records written only after their data's write responses
-- Global layers in BF16, with one or two passes for 1 to 16 query heads, the
-  512-entry translation cache, the append of the new token with the read gate,
-  page reads on both KV ports with interleaved read beats, and in-order handoff to
-  the compute pipeline
-- Error statuses, faulted sequences, the error log and the interrupts, as the
-  error tests exercise them (read and write error responses, a sequence that is
-  not open, invalid block-table entries, bad parameters, RETRY)
+  fetch, admission with RETRY, OPEN with an initial length, JOB, CLOSE, ABORT,
+  FORK, and completion records written only after their data's write responses
+- Global and local (sliding-window) layers, with sink tokens, ring block tables
+  indexed by page number modulo the ring length, the window slide with deferred
+  frees, and local-page reservations with the committed count
+- BF16 and FP8 E4M3 KV pages side by side, with per-KV-head scales, FP8
+  conversion of the new K and V on append, and exact FP8 subnormals
+- One or two passes for 1 to 16 query heads, the 512-entry translation cache,
+  the append of the new token with the read gate, page reads on both KV ports
+  with interleaved read beats, and staging slots handed to compute in the order
+  their data lands, with page partials merged in that order
+- FORK with copy-on-write of a shared tail page, and ABORT that cancels the
+  sequence's jobs in flight
+- Error statuses, faulted sequences, the error log and the interrupts, and the
+  ring halt on a descriptor read error or a completion-record write error, with
+  RING_CTRL.RESET to restart the ring
 
 ### Specified, not yet built
 
-- Local (sliding-window) layers, sink tokens, ring block tables and page
-  reservations
-- FP8 E4M3 KV pages with per-KV-head scales, and FP8 conversion on append
-- FORK with copy-on-write of shared tail pages (FORK completes with
-  `ST_BAD_OPCODE` in this release)
 - POOL_RESIZE (completes with `ST_BAD_OPCODE` in this release)
-- Window resize with ring remap by a background walker
-- Merging of page partials in arrival order (pages are merged in page-list
-  order)
-- Cancelling of in-flight jobs by ABORT (ABORT waits for them and closes the
-  sequence as CLOSE does)
-- Ring halt on a completion-record write error
+- Window resize with ring remap by a background walker. Until it is built, a
+  COMMIT that changes the window of a local layer while a sequence is open
+  completes with `ST_CONFIG_INVALID`
 
 Each of these features is specified in full in the interface specification,
 and its section "Implementation status" lists them.
@@ -94,53 +93,59 @@ and its section "Implementation status" lists them.
 ## Results
 
 Each figure below was measured by the make target named beside it, on the
-simulation configuration (pools of 1,024 pages, every other size at its
+simulation configuration (pools of 2,048 pages, every other size at its
 default). The requirement's latency case is a local job with one sink page and
-128 window tokens. Local layers are not built, so the figure is for a global BF16
-job of the same size (t = 160, 161 keys, 8 heads) at 200-cycle read and
-write-response latency.
+128 window tokens (S = 4, W = 128, t = 160 or 161, 8 heads) at 200-cycle read
+and write-response latency. A global job of the same size (161 keys) is measured
+beside it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Job latency, doorbell to the record's last W beat, warm translation cache | at most 1,500 cycles | 1,499 cycles (1,704 to the interrupt) | `make test` (`test_latency_warm`) |
-| Job latency, cold translation cache | at most 1,500 cycles | 1,503 cycles (1,708 to the interrupt), missed | `make test` (`test_latency_cold`) |
-| Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | 100% of 75,776 outputs over 31 top-level tests | `make test` |
-| Worst output error | at most 4 ulps | 0.50 ulp | `make test` |
-| KV read utilization, FP8 mixed decode | at least 85% of 128 B/cycle | not measured: FP8 and local layers are not built | |
-| Commit acknowledgement after the last old-epoch job | at most 256 cycles | not measured: the test is not written yet | |
+| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,390 and 1,395 cycles (1,595 and 1,600 to the interrupt) | `make test` (`test_local_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,281 and 1,281 cycles (1,486 and 1,486 to the interrupt) | `make test` (`test_local_latency_fp8_warm`, `_cold`) |
+| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,499 and 1,503 cycles (1,704 and 1,708 to the interrupt), cold missed | `make test` (`test_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,281 and 1,285 cycles | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every job of every suite meets the rule. Over the FP8 suite, 168,448 outputs, 100% | `make test` (`test_fp8_accuracy_summary`) |
+| Worst output error | at most 4 ulps | 0.50 ulp (FP8 suite, rescale and read-rate tests) | `make test` |
+| KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
+| The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
+| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 17 cycles idle, 9 to 55 cycles under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
+| Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
+
+The specification's section "Performance targets" says how each figure is
+measured at the ports. With 10% of cycles paused on the KV read ports, the ports
+themselves carry at most 115.2 B/cycle, so the read-rate figure is at that
+ceiling. The dispatch bubble of a window or pool resize is not measured, because
+neither is built.
 
 The top-level tests sample cover points of the test plan with cocotb-coverage
-(opcodes, statuses, rings, head counts, positions in the page and page counts)
-and write them to `coverage.xml` beside the results. They are reported, not yet
-gated.
+(opcodes, statuses, rings, head counts, positions in the page, page counts, FP8
+head counts, passes and landing order) and write them to `coverage.xml` beside
+the results. They are reported, not yet gated.
 
-`make mutants` runs the drawn mutants of `dv/mutants.tsv` (deliberate test bugs,
-each applied to a copy of the tree) for the units listed in the Makefile's
-`MUTANT_UNITS`. Of the 30 rows, the 27 of `arn_alloc`, `arn_app`, `arn_bt`,
-`arn_cmd`, `arn_mrg` and `arn_qk` run in CI: 21 are killed by their tests, four
-survive and are proved equivalent by eqy (`dv/mutant_proofs/`), and two survive
-and are waived with their reasons (`dv/mutant_waivers.txt`). The rows of
-`arn_csr` and `arn_pv` are held out of CI because one mutant of each survives
-(see Known issues). `arn_hz`, `arn_fch` and `arn_smx` drew no row. Two drawn
-rows did not build and were moved to `dv/mutants_removed.tsv`, and two more
-were drawn in their place.
+MUTANTS_TEXT
 
-Line and branch coverage of the RTL, from the top-level tests on Verilator
-(`make sim-top-verilator`, `test_main` only, zero start): 91.6% of the line
-points and 94.0% of the branch points in `rtl/units` and `rtl/common`. In that
-run 24 of 26 tests passed: `test_latency_cold` failed as on the simulator, and
-`test_reset_values` hung under a change to the testbench wrapper that has since
-been taken back. Coverage is not yet a CI
-gate, and no exclusion has been written.
+Line and branch coverage of the RTL comes from every suite of `make test` run
+on Verilator from a random start with assertions on (`make sim-verilator`, then
+`make coverage-verilator`): 94.2% of the line points and 97.0% of the branch
+points in `rtl/units` and `rtl/common`, with no exclusion. In that run 116 tests
+passed, none failed, and `test_latency_cold` missed as on the simulator. It ran on
+the tree before the last merge of the FORK tests and of the final fixes. Coverage
+is not a CI gate yet.
 
-`make synth` synthesizes the whole top at the ASAP7 slow corner. It ran once,
-before the last pipelining of the score and softmax paths, and met 400 MHz by the
-synthesis estimate with 40 ps to spare (2,954,389 cells). That estimate is not a
-sign-off figure. `make pnr PNR_UNIT=hz` and `PNR_UNIT=alloc` reached a routed
-layout with no router DRC violation and positive setup and hold slack at both
-corners (alloc with six max-slew violations of at most 11.6 ps, which the check
-reports but does not fail on). No other unit has been laid out, and no netlist has been checked for
-equivalence yet.
+`make synth` synthesizes the whole top at the ASAP7 slow corner. Its last run,
+on the tree before the final timing fixes of `arn_bt` and `arn_cmd`, met 400 MHz
+by the synthesis estimate with 42 ps to spare (2,955,772 cells), with a path
+into the value array's accumulators as the latest one. Before the estimate's
+repair of wires and buffers, the same run reports its worst slack as -227 ps, in
+the reciprocal of `arn_mrg`. Neither is a sign-off figure. Unit by unit
+(`make synth-<unit>`, synthesis estimate, after the final changes) the margins are
+181 ps (`csr`), 27 ps (`qk`), 24 ps (`fch`), 18 ps (`bt`), 14 ps (`app`), 13 ps
+(`cmd`), 7 ps (`hz`), and 1 ps each for `alloc`, `pv` and `mrg`. `make pnr PNR_UNIT=hz`, run on the current
+`arn_hz`, reached a routed layout with no router DRC violation, 168 ps of setup
+slack and 37 ps of hold slack. `arn_alloc` was laid out in an earlier release,
+before this release's changes to it. No other unit has been laid out, and no
+netlist has been checked for equivalence yet.
 
 ## Running
 
@@ -158,11 +163,19 @@ CI runs `bash .ci/run`, which installs the Python packages and runs `make lint`,
 | `make elab` | Elaborates the whole design in synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | Applies each drawn one-line mutant of `dv/mutants.tsv` to a copy of the tree and runs the test named in its row; every mutant must be killed |
 | `make model` | Runs the page-lifecycle protocol models with rumur and their planted checks (outside CI) |
-| `make sim-top-verilator` | The top-level tests on Verilator with line and branch coverage (outside CI) |
+| `make sim-verilator` | Every suite on Verilator from a random start, with assertions and line and branch coverage (outside CI) |
+| `make coverage-verilator` | The line and branch coverage of `rtl/units` and `rtl/common` from those runs |
 | `make synth` | Synthesis of the whole top at the ASAP7 slow corner (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | Synthesis and the OpenROAD flow for one unit, with the routed result checked (outside CI) |
 
-`make sim-<suite>` runs one suite (`unit_alloc_hz`, `unit_qk_smx` or `top`).
+`make sim-<suite>` runs one suite: `unit_alloc_hz` and `unit_qk_smx` (the unit
+testbenches), and the top-level suites `top` (main path and second-review
+cases), `top_local` (local layers, reservations, ABORT and the ring halt),
+`top_fp8` (FP8 and arrival order), `top_fork` (FORK and copy-on-write),
+`top_epochs` (commits and acknowledgements), `top_rings` (ring shares),
+`top_random` (random command mix) and `top_perf` (read rate). Two long suites
+run outside CI: `top_local_long` (a window of 32,768 tokens sliding) and
+`top_perf_long` (the full read-rate case).
 `COCOTB_TEST_FILTER=<regex>` in the environment runs only the tests it matches.
 `BUILD=<folder>` puts the build in another folder and `SEED=<n>` changes the
 random seed. A failed cocotb test does not change the simulator's exit code, so
@@ -187,47 +200,65 @@ does not list.
 
 Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
 
-- `test_latency_cold`: a cold BF16 job of 161 keys takes 1,503 cycles to its
-  record's last W beat against the 1,500-cycle target. The plan's budget
-  predicted this miss for cold BF16 jobs. The warm case passes at 1,499 cycles,
-  so no stage can be added to the job path without a miss.
+- `test_latency_cold`: a cold BF16 global job of 161 keys takes 1,503 cycles to
+  its record's last W beat against the 1,500-cycle target. The plan's budget
+  predicted this miss for cold BF16 jobs. The requirement's own case, a local
+  job with one sink page and 128 window tokens, meets the target in both
+  formats, warm and cold. The warm global case passes at 1,499 cycles, so no
+  stage can be added to the job path without a miss.
+- `test_r2_close_during_copy`: the block-table stage waits for a copy-on-write
+  to finish, so the sibling's CLOSE completes only after the copying job, and
+  the test cannot reach the race window of design-review row R2. No data error
+  is seen. A slow copy source also holds back the jobs and commands of every
+  other sequence while it lasts.
 
-Mutants held out of CI:
-
-- Mutant 31 (`arn_csr`, the reset value of the read-half flag) survives its
-  tests and looks equivalent, because every read sets the flag before it is
-  used, but its equivalence proof did not finish in the time given.
-- Mutant 16 (`arn_pv`, the FP8 hidden bit) survives because no top-level test
-  can run an FP8 job until FP8 appends are built.
+KNOWN_MUTANTS
 
 Verification gaps:
 
-- From a random start state on Verilator, concurrent assertions are sampled at
-  the clock edge that Verilator sees at time 0, before reset reaches the logic,
-  and several fail there. With the error limit raised, the tests passed from a
-  random start (30 of 31, the cold latency case excepted). The simulator itself runs
-  the tests from an all-X start.
 - Cover points are reported, not gated, and no cover-point goal is set yet.
-- The memory model interleaves read beats only in the S2 tests, and each race
-  test ran in one order only.
+- The FORK tests check FORK records and tables themselves, because the host's
+  record check expects zero page counts on a FORK record and its table read-back
+  refuses a page that two tables share.
+- The page monitor that fails on a read of a reused page knows BF16 pages only,
+  so it is not attached in the FP8 and ABORT tests. The ring-halt test halts a
+  ring that carries only NOPs.
+- The sliding window of 32,768 tokens runs only in `make sim-top_local_long`
+  (about 130,000 cycles a job). `top_local` checks the OPEN and CLOSE of such a
+  window.
+- The arrival-order tests show right results under out-of-order landing and that
+  landing was out of order, but not that partials were merged in arrival order.
+  The FP8 row-pair gate test relies on timing to see a read wait.
+- A FORK that meets a read error on the parent's table, ``ST_RETRY`` for want of
+  a spare page of a shared sequence, and the epoch counter's wrap are not tested.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- The landing write queue of each staging store has no proven bound: reads win
-  every conflict, so a long run of reads on one bank could fill it. An assertion
-  fails if it overflows, and the worst case seen was 3 of 8 entries.
+- A failed block-table entry write during a window slide leaves the entry naming
+  the page that the slide released, so a later CLOSE could release it a second
+  time. A failed write on a translation-cache line that is still filling is not
+  re-read, and the walker's own write errors keep their values in the cache.
+- Jobs take the ring length from their configuration snapshot, not from the
+  table header. This holds only while a window change of an open local layer is
+  refused, as it is in this release.
+- A local-page allocation that fails during a ring copy is only asserted, not
+  handled. The reservation rule makes it unreachable.
+- If the OPEN walker maps fewer global pages than admission held for it, the rest
+  stay held until the next `POOL_INIT`. A failed OPEN or FORK that returns its
+  whole hold after the walker drew part of it fires an assertion.
+- Admission takes one descriptor at a time (about 4 cycles a NOP), and OPEN waits
+  up to about 67 cycles after each COMMIT while the per-sequence need is summed
+  again.
+- The score unit caps a rescale step at 255 and the merge caps its sum shift at
+  63. The error that this leaves is below 2^-234 of the largest |V| by
+  reasoning, and no test reaches it.
+- Copy reads wait for any append to their page and always use `m_axi_kv0`.
 - Reads of different words of the reference counts run at half rate, because
   the count RAM is single-port.
-- The translation cache keeps a 4-bit generation per sequence, which can alias
-  after 16 OPEN and CLOSE rounds of one sequence if a line survives that long.
-- A block-table write error on a job's new tail entry is not reported in that
-  job's status. A read error during CLOSE leaves the rest of that table's pages
-  referenced.
-- OPEN that runs short of pages takes pages before it finds the pool short and
-  returns them, so the free count can dip meanwhile.
-- Timing margins by the synthesis estimate are small in several units (17 ps in
-  `arn_cmd`, 19 ps in `arn_bt`), and the tracker's ready depends on a 64-way
-  compare of its request (port to port at unit level, 20 ps short there).
+- Timing margins by the synthesis estimate are 1 ps in `arn_alloc`, `arn_pv` and
+  `arn_mrg`. `arn_cmd.sv` is about 1,180 lines and `arn_bt.sv`,
+  `arn_bt_emit.sv` and `arn_bt_walk.sv` about 690 lines each, past the
+  600-line guide for splitting a module.
 - The page-lifecycle models leave out reservations, POOL_RESIZE, a window grow,
   several jobs of one table in flight, and AXI errors.
 
