@@ -24,8 +24,8 @@ MIX = {
     "error_job": 2,
 }
 
-# Parts of the specification that the mix can take in once the engine and the
-# reference model have them. They are not built in this release, so each stays off.
+# Parts of the specification that the mix can take in later. Each stays off
+# until the mix has a generator for it, and switching one on fails the test.
 FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "pool_resize": False}
 
 ERROR_KINDS = ["query_read", "page_read", "output_write"]
