@@ -184,7 +184,22 @@ def run_one(row, build):
     row, result = run_test(row, work)
     if result == "survived" and (PROOFS / f"m{row['id']}.eqy").exists():
         result = prove(row, work)
+    elif result == "survived" and (PROOFS / f"m{row['id']}.miter").exists():
+        result = prove_miter(row, work)
     return row, result
+
+
+def prove_miter(row, work):
+    """Prove a surviving reset-value mutant equivalent with the sequential miter."""
+    args = (PROOFS / f"m{row['id']}.miter").read_text().split()
+    try:
+        proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/reset_miter.py"), row["id"],
+                               str(work / "miter"), *args], capture_output=True, text=True, timeout=2400)
+    except subprocess.TimeoutExpired:
+        return "survived (miter proof timed out)"
+    if proc.returncode == 0 and "is equivalent (proved)" in proc.stdout:
+        return "equivalent (proved by the reset miter)"
+    return "survived (miter proof failed)"
 
 
 def prove(row, work):
@@ -273,7 +288,7 @@ def run(args):
         if result == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
             killed += 1
-        elif result in ("killed", "equivalent (proved)"):
+        elif result in ("killed", "equivalent (proved)", "equivalent (proved by the reset miter)"):
             killed += 1
         else:
             survived += 1
