@@ -106,7 +106,7 @@ beside it.
 | The same in FP8 | at most 1,500 cycles | 1,281 and 1,281 cycles (1,486 and 1,486 to the interrupt) | `make test` (`test_local_latency_fp8_warm`, `_cold`) |
 | Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,499 and 1,503 cycles (1,704 and 1,708 to the interrupt), cold missed | `make test` (`test_latency_warm`, `_cold`) |
 | The same in FP8 | at most 1,500 cycles | 1,281 and 1,285 cycles | `make test` (`test_fp8_latency_warm`, `_cold`) |
-| Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every job of every suite meets the rule. Over the FP8 suite, 168,448 outputs, 100% | `make test` (`test_fp8_accuracy_summary`) |
+| Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units). Over the FP8 suite, 100% of 168,448 outputs | `make test` (`test_fp8_accuracy_summary`) |
 | Worst output error | at most 4 ulps | 0.50 ulp (FP8 suite, rescale and read-rate tests) | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
@@ -154,8 +154,8 @@ repair of wires and buffers, the same run reports its worst slack as -227 ps, in
 the reciprocal of `arn_mrg`. Neither is a sign-off figure. Unit by unit
 (`make synth-<unit>`, synthesis estimate, after the final changes) the margins are
 181 ps (`csr`), 27 ps (`qk`), 24 ps (`fch`), 18 ps (`bt`), 14 ps (`app`), 13 ps
-(`cmd`), 7 ps (`hz`), and 1 ps each for `alloc`, `pv` and `mrg`. `make pnr PNR_UNIT=hz`, run on the current
-`arn_hz`, reached a routed layout with no router DRC violation, 168 ps of setup
+(`cmd`), 7 ps (`hz`), and 1 ps each for `alloc`, `pv` and `mrg`; `smx` was not
+rerun. `make pnr PNR_UNIT=hz`, run on the current `arn_hz`, reached a routed layout with no router DRC violation, 168 ps of setup
 slack and 37 ps of hold slack. `arn_alloc` was laid out in an earlier release,
 before this release's changes to it. No other unit has been laid out, and no
 netlist has been checked for equivalence yet.
