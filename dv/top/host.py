@@ -4,7 +4,8 @@ import struct
 from dataclasses import dataclass, field
 
 import numpy as np
-from cocotb.triggers import ClockCycles
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import cover
 import local_host
@@ -295,6 +296,27 @@ class Host:
             if submission.ring == ring and not submission.doorbell_cycle:
                 submission.doorbell_cycle = start
         return start
+
+    async def timed_doorbell(self, submission, ring=0):
+        """Ring the doorbell of one job and return its latency to the record's last W beat and
+        to the interrupt, counted from the cycle in which the doorbell write was accepted."""
+        dut = self.env.dut
+        accepted = {}
+
+        async def watch():
+            while "aw" not in accepted or "w" not in accepted:
+                await RisingEdge(dut.clk_i)
+                if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                    accepted["aw"] = cycle()
+                if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                    accepted["w"] = cycle()
+
+        watcher = cocotb.start_soon(watch())
+        await self.doorbell(ring)
+        await watcher
+        begin = max(accepted["aw"], accepted["w"])
+        await self.collect(ring, 1)
+        return {"record": submission.record_cycle - begin, "irq": submission.irq_cycle - begin}
 
     def tag(self):
         self.next_tag += 1

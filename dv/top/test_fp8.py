@@ -5,7 +5,6 @@ import random
 
 import numpy as np
 import cocotb
-from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverPoint
 
 import host as host_module
@@ -13,7 +12,7 @@ from host import Host, descriptor, finish
 from landing import LandingMonitor, inversions
 from model import engine, fp8, numerics
 from model.engine import Expected, LayerConfig, Sequence, Table
-from tb_env import Env, PortSettings, cycle
+from tb_env import Env, PortSettings
 
 SM_SCALE = 1.0 / np.sqrt(128.0)
 LOG2E = 1.0 / np.log(2.0)
@@ -999,25 +998,7 @@ async def measure_latency(dut, seed, warm, local=False):
         submission = host.post_job(14, 161 if warm else 160, heads=8)
         if local:
             assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
-        accepted = {}
-
-        async def watch_doorbell():
-            while True:
-                await RisingEdge(dut.clk_i)
-                if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                    accepted["aw"] = cycle()
-                if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-                    accepted["w"] = cycle()
-                if "aw" in accepted and "w" in accepted:
-                    return
-
-        watcher = cocotb.start_soon(watch_doorbell())
-        await host.doorbell()
-        await watcher
-        begin = max(accepted["aw"], accepted["w"])
-        await host.collect(0, 1)
-        latency["record"] = submission.record_cycle - begin
-        latency["irq"] = submission.irq_cycle - begin
+        latency.update(await host.timed_doorbell(submission))
         await close_sequence(host, 14)
         await finish_fp8(env, host)
 

@@ -4,7 +4,7 @@ import random
 
 import numpy as np
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, gather
+from cocotb.triggers import ClockCycles, gather
 
 import host as host_module
 import local_host
@@ -844,25 +844,7 @@ async def measure_local_latency(dut, seed, warm, fmt=0):
         pos = 161 if warm else 160
         submission = host.post_job(70, pos, heads=8)
         assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
-        accepted = {}
-
-        async def watch_doorbell():
-            while True:
-                await RisingEdge(dut.clk_i)
-                if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                    accepted["aw"] = cycle()
-                if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-                    accepted["w"] = cycle()
-                if "aw" in accepted and "w" in accepted:
-                    return
-
-        watcher = cocotb.start_soon(watch_doorbell())
-        await host.doorbell()
-        await watcher
-        begin = max(accepted["aw"], accepted["w"])
-        await host.collect(0, 1)
-        latency["record"] = submission.record_cycle - begin
-        latency["irq"] = submission.irq_cycle - begin
+        latency.update(await host.timed_doorbell(submission))
         await close_sequence(host, 70)
         await finish(env, host)
 

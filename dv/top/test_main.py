@@ -4,7 +4,7 @@ import random
 
 import numpy as np
 import cocotb
-from cocotb.triggers import ClockCycles, Combine, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Combine, FallingEdge
 
 import host as host_module
 from host import Host, finish, ring_reg
@@ -737,25 +737,7 @@ async def measure_latency(dut, seed, warm):
             await host.collect(0, 1)
         pos = 161 if warm else 160
         submission = host.post_job(130, pos, heads=8)
-        accepted = {}
-
-        async def watch_doorbell():
-            while True:
-                await RisingEdge(dut.clk_i)
-                if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                    accepted["aw"] = cycle()
-                if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-                    accepted["w"] = cycle()
-                if "aw" in accepted and "w" in accepted:
-                    return
-
-        watcher = cocotb.start_soon(watch_doorbell())
-        await host.doorbell()
-        await watcher
-        start = max(accepted["aw"], accepted["w"])
-        await host.collect(0, 1)
-        latency["record"] = submission.record_cycle - start
-        latency["irq"] = submission.irq_cycle - start
+        latency.update(await host.timed_doorbell(submission))
         await finish(env, host)
 
     await env.run(body(), 200_000, "latency measurement")
