@@ -214,8 +214,13 @@ module arn_bt #(
   assign req_job.last = LPAGE_W'(req.job.pos >> 5);
   assign req_job.two_pass = (req.job.num_heads > HEADS_W'(PASS_HEADS));
   assign req_job.fmt = req.job.snap.fmt;
-  assign req_job.local_job = (req.job.snap.kind == KIND_LOCAL);
-  assign req_job.sink = (req.job.pos < POS_W'(req.job.snap.sinks));
+  logic req_local;
+  logic req_sink;
+
+  assign req_local = (req.job.snap.kind == KIND_LOCAL);
+  assign req_sink = (req.job.pos < POS_W'(req.job.snap.sinks));
+  assign req_job.local_job = req_local;
+  assign req_job.sink = req_sink;
   assign req_job.sinks = req.job.snap.sinks;
   assign req_job.window = req.job.snap.window;
   assign req_job.spare_valid = req.job.adm.spare_valid;
@@ -226,11 +231,11 @@ module arn_bt #(
     req_job.append = (req.job.pos[4:0] == '0);
     req_job.tail_valid = req.job.adm.tail_valid;
     req_job.tail = req.job.adm.tail;
-    if (req_job.local_job) begin
+    if (req_local) begin
       req_job.append = (req.job.pos[4:0] == '0) ||
-          (!req_job.sink && (req.job.pos == POS_W'(req.job.snap.sinks)));
-      req_job.tail_valid = req_job.sink ? req.job.adm.sink_valid : 1'b1;
-      req_job.tail = req_job.sink ? req.job.adm.sink : '0;
+          (!req_sink && (req.job.pos == POS_W'(req.job.snap.sinks)));
+      req_job.tail_valid = req_sink ? req.job.adm.sink_valid : 1'b1;
+      req_job.tail = req_sink ? req.job.adm.sink : '0;
     end
   end
 
