@@ -351,6 +351,12 @@ Global registers
      - RO
      - 1
      - No job or command is in progress and no descriptor is waiting in the engine
+   * -
+     - ``STATUS.REMAP_BUSY``
+     - [4]
+     - RO
+     - 0
+     - Rings of a local layer are still being remapped after a window change
    * - 0x010
      - ``EPOCH``
      - [15:0]
@@ -642,8 +648,9 @@ table holds. ``WINDOW`` and ``SINKS`` are ignored for a global layer.
 Rules for the global registers
 ------------------------------
 
-``KV_BASE``, ``PAGE_CFG`` and the pool sizes may be changed only while no
-sequence is open and the engine is idle. The engine does not check this, and the
+``KV_BASE``, ``PAGE_CFG`` and the pool sizes may be written only while no
+sequence is open and the engine is idle. A POOL_RESIZE changes both size registers
+at its flip, and a later ``POOL_INIT`` uses the values they then hold. The engine does not check this, and the
 result of a change at another time is not defined. ``KV_BASE`` must be a multiple
 of 16 KB.
 
@@ -1339,7 +1346,9 @@ change when
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
 acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
 job of the old epoch has completed. It does not change the active configuration.
-At the flip, both free counts and both size registers change at once. The page IDs
+At the flip, both free counts, both size registers and the limit on
+``POOL_LOCAL_COMMITTED`` change at once. The record's ``pages_new`` and
+``pages_freed`` are 0. The page IDs
 move in the background and keep their addresses. After a resize, the order in which
 a pool hands out its IDs is not specified.
 
@@ -1434,21 +1443,47 @@ it is done.
 * The flip of a window change of a layer is also held until every ring of that
   layer has been laid out with the current length.
 
-After the flip, each ring is remapped to its new length ``R_new``. Resident pages
-move to entry 3 + (``p`` mod ``R_new``), and a page with no live token in the new
-window is released. A ring is only ever remapped forward to the current length.
-The header's ``RING_LEN`` tells you which layout a table has.
+After the flip, each ring is remapped to its new length ``R_new``. A ring is only
+ever remapped forward to the current length. The header's ``RING_LEN`` tells you
+which layout a table has. Let ``N`` be the logical page mapped at entry 3 +
+``NEWEST``. A remap keeps the mapped ring pages of logical pages ``N`` - ``R_new``
++ 1 to ``N``, writes each of them to entry 3 + (``p`` mod ``R_new``), releases every
+other mapped ring page, clears the entries left over, and writes the header with
+``RING_LEN`` = ``R_new``. A grow therefore keeps every resident page, and a shrink
+keeps exactly the pages that the next token of the table can attend. Sink entries
+are not touched.
 
 * After a shrink, jobs use the ring length in the table header with their new
   ``W``. The remap and the page releases are done by a background walker, one table
   per step. A job whose table is being remapped waits for that step, and jobs of
   other tables run between steps. The walker starts on a layer only after every
-  job of the old epoch has completed. The committed count of a ring drops when the
-  ring is remapped.
+  job of the old epoch has completed. The committed count of a ring drops by
+  ``R_old`` - ``R_new`` when the ring is remapped.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
   smaller length remaps it before it builds its page list, and the walker remaps
   the rings that no job visits. No page is released by a grow. The window covers
   only the pages still resident and fills as tokens arrive.
+
+``STATUS.REMAP_BUSY`` is set from the flip of a window change until every ring of
+every open sequence in the changed layers has been remapped. The pages that a
+remap releases are counted in no record. Until the walker has remapped a table
+after a shrink, a job that maps a new ring page of that table releases the page
+in entry 3 + (``p`` mod ``RING_LEN``), which may be a page that the remap would
+have released, so the ``pages_freed`` of such a job can differ by one from the
+same job after the remap. Once ``REMAP_BUSY`` is clear, the tables, the free
+counts and ``POOL_LOCAL_COMMITTED`` do not depend on that timing.
+
+The following rules keep the committed count exact across a change.
+
+* A window-changing COMMIT that passes the check waits for its flip until no OPEN,
+  FORK, CLOSE or ABORT is in progress and ``REMAP_BUSY`` is clear. From the check
+  on, no further OPEN, FORK, CLOSE or ABORT starts, and ``COMMIT_BUSY`` is set,
+  so shadow writes are dropped.
+* A FORK waits until ``REMAP_BUSY`` is clear before it reserves for the child, so
+  that it copies tables laid out with the current length.
+* A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the sum, over the local
+  tables of the sequence, of the larger of the header's ``RING_LEN`` and the
+  current ``R`` of the layer (the current ``R`` where the header cannot be read).
 
 A released page is returned to its pool only after every read of it in flight has
 landed, so a shrink while reads of the reclaimed pages are in flight is safe.

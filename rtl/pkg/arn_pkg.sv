@@ -65,6 +65,7 @@ package arn_pkg;
   localparam int unsigned POS_W = 21;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned LAYER_W = 6;
+  localparam int unsigned LAYERS_MAX = 1 << LAYER_W;
   localparam int unsigned KVH_W = 4;
   localparam int unsigned RING_W = 2;
   localparam int unsigned JOB_W = 5;
@@ -281,6 +282,8 @@ package arn_pkg;
     logic [PAGE_ID_W-1:0] local_free;
     logic [PAGE_ID_W-1:0] global_free;
     logic [PAGE_ID_W-1:0] local_committed;
+    logic [PAGE_ID_W-1:0] local_size;
+    logic [PAGE_ID_W-1:0] global_size;
   } pool_sts_t;
 
   // Error event into the status register and the log
@@ -322,10 +325,18 @@ package arn_pkg;
     logic any_open;
   } commit_req_t;
 
+  // A window change that passes the check is held, unflipped, until cmd answers with a go
   typedef struct packed {
     logic [STATUS_W-1:0] status;
     logic [EPOCH_W-1:0] epoch;
+    logic hold;
+    logic [RES_W-1:0] grow_pages;
+    logic [LAYERS_MAX-1:0] layers;
   } commit_rsp_t;
+
+  typedef struct packed {
+    logic flip;
+  } commit_go_t;
 
   // Admission pages
   typedef struct packed {
@@ -374,6 +385,7 @@ package arn_pkg;
     logic [31:0] arg;
     logic [SEQ_W-1:0] seq2;
     logic [ADDR_W-1:0] base2;
+    logic [LAYERS_MAX-1:0] layers;
   } bt_req_t;
 
   typedef struct packed {
@@ -382,6 +394,7 @@ package arn_pkg;
     logic [7:0] opcode;
     logic [STATUS_W-1:0] status;
     logic [15:0] pages;
+    logic [RES_W-1:0] ring_pages;
   } ctrl_done_t;
 
   // Page allocator
@@ -391,7 +404,8 @@ package arn_pkg;
     AL_RELEASE_SHARED = 3'd2,
     AL_INCREF = 3'd3,
     AL_RESERVE = 3'd4,
-    AL_UNRESERVE = 3'd5
+    AL_UNRESERVE = 3'd5,
+    AL_MOVE = 3'd6
   } alloc_op_e;
 
   typedef enum logic [0:0] {

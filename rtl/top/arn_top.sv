@@ -338,6 +338,9 @@ module arn_top #(
   commit_req_t commit_req;
   logic commit_rsp_valid;
   commit_rsp_t commit_rsp;
+  logic commit_go_valid;
+  commit_go_t commit_go;
+  logic remap_busy;
 
   // Errors
   logic [1:0] err_evt_valid;
@@ -483,6 +486,9 @@ module arn_top #(
       .commit_req_i      (commit_req),
       .commit_rsp_valid_o(commit_rsp_valid),
       .commit_rsp_o      (commit_rsp),
+      .commit_go_valid_i (commit_go_valid),
+      .commit_go_i       (commit_go),
+      .remap_busy_i      (remap_busy),
       .epoch_o           (epoch),
       .seq_need_o        (seq_need),
       .err_evt_valid_i   (err_evt_valid),
@@ -512,6 +518,9 @@ module arn_top #(
       .commit_req_o      (commit_req),
       .commit_rsp_valid_i(commit_rsp_valid),
       .commit_rsp_i      (commit_rsp),
+      .commit_go_valid_o (commit_go_valid),
+      .commit_go_o       (commit_go),
+      .remap_busy_i      (remap_busy),
       .epoch_i           (epoch),
       .seq_need_i        (seq_need),
       .alloc_req_valid_o (cmd_alloc_req_valid),
@@ -559,6 +568,8 @@ module arn_top #(
       .req_i            (bt_req),
       .ctrl_done_valid_o(ctrl_done_valid),
       .ctrl_done_o      (ctrl_done),
+      .epoch_busy_i     (hz_epoch_busy),
+      .remap_busy_o     (remap_busy),
       .lcfg_req_valid_o (lcfg_req_valid),
       .lcfg_req_ready_i (lcfg_req_ready),
       .lcfg_req_layer_o (lcfg_req_layer),

@@ -16,6 +16,9 @@ module arn_bt #(
     input  arn_pkg::bt_req_t                           req_i,
     output logic                                       ctrl_done_valid_o,
     output arn_pkg::ctrl_done_t                        ctrl_done_o,
+    // Ring remap after a window change
+    input  logic                [                 1:0] epoch_busy_i,
+    output logic                                       remap_busy_o,
     // Layer look-up for the walkers
     output logic                                       lcfg_req_valid_o,
     input  logic                                       lcfg_req_ready_i,
@@ -658,9 +661,12 @@ module arn_bt #(
   assign ctrl_done_valid_o = walk_done;
   assign ctrl_done_o = walk_info;
 
+  // Rings keep their length, so nothing is ever remapped
+  assign remap_busy_o = 1'b0;
+
   // Unused fields
   logic unused;
-  assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
+  assign unused = ^{flip_q, epoch_busy_i, req.layers, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
                     job.layer, job.kv_head, job.pos[POS_W-1:ROW_W], job.sinks, job.window,
                     cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, cur_q.spare_valid,
                     cur_q.spare, local_new_page,

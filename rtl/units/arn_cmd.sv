@@ -27,6 +27,9 @@ module arn_cmd #(
     output arn_pkg::commit_req_t                        commit_req_o,
     input  logic                                        commit_rsp_valid_i,
     input  arn_pkg::commit_rsp_t                        commit_rsp_i,
+    output logic                                        commit_go_valid_o,
+    output arn_pkg::commit_go_t                         commit_go_o,
+    input  logic                                        remap_busy_i,
     input  logic                 [arn_pkg::EPOCH_W-1:0] epoch_i,
     input  arn_pkg::seq_need_t                          seq_need_i,
     // Admission pages
@@ -1129,8 +1132,14 @@ module arn_cmd #(
   end
 
   // Fields that other units act on
+  // No window change is held yet
+  assign commit_go_valid_o = 1'b0;
+  assign commit_go_o = '0;
+
   logic unused_fields;
-  assign unused_fields = ^{glb_cfg_i.kv_base, glb_cfg_i.page_16k, glb_cfg_i.num_layers,
+  assign unused_fields = ^{remap_busy_i, commit_rsp_i.hold, commit_rsp_i.grow_pages,
+                           commit_rsp_i.layers, ctrl.ring_pages,
+                           glb_cfg_i.kv_base, glb_cfg_i.page_16k, glb_cfg_i.num_layers,
                            glb_cfg_i.local_size, glb_cfg_i.global_size, alloc_rsp_i.released,
                            ctrl.seq, ctrl.opcode, cur_q.reserved, cur_q.seq2, seq_opening,
                            cpl_done_i.opcode, need_q.valid,

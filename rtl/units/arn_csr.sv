@@ -35,6 +35,9 @@ module arn_csr #(
     input  arn_pkg::commit_req_t                        commit_req_i,
     output logic                                        commit_rsp_valid_o,
     output arn_pkg::commit_rsp_t                        commit_rsp_o,
+    input  logic                                        commit_go_valid_i,
+    input  arn_pkg::commit_go_t                         commit_go_i,
+    input  logic                                        remap_busy_i,
     output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o,
     output arn_pkg::seq_need_t                          seq_need_o,
     // Errors
@@ -254,6 +257,11 @@ module arn_csr #(
   // Registers are word aligned
   logic unused_byte_offset;
   assign unused_byte_offset = ^{ar_addr_q[1:0], aw_addr_q[1:0]};
+
+  // Window changes are not held yet, so no go is awaited
+  logic unused_go;
+  assign unused_go = ^{commit_go_valid_i, commit_go_i, remap_busy_i, pool_sts_i.local_size,
+                       pool_sts_i.global_size};
   assign rd_go = ar_full_q && !r_valid_q && (rd_state_q == RD_IDLE);
 
   // The write merge owns the shadow read port when both ask
