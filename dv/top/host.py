@@ -139,6 +139,7 @@ class Host:
         self.accuracy = numerics.Accuracy()
         self.errors_seen = 0
         self.confirmed = {}
+        self.page_use = {}
 
     # Register access
     async def write_reg(self, address, value):
@@ -603,20 +604,18 @@ class Host:
         predicted = table.pages[lpage]
         if predicted == page:
             return
-        for other_seq, sequence in self.model.sequences.items():
-            for other_key, other_table in sequence.tables.items():
-                for other_lpage, other_page in other_table.pages.items():
-                    if other_page != page or (other_seq, other_key, other_lpage) == (seq, key, lpage):
-                        continue
-                    if self.confirmed.get((other_seq, other_key, other_lpage)) == page:
-                        return
-                    other_table.pages[other_lpage] = predicted
-                    table.pages[lpage] = page
-                    self.log.info(
-                        "page %d went to seq %d table %s page %d ahead of seq %d table %s page %d; predictions swapped",
-                        page, seq, key, lpage, other_seq, other_key, other_lpage,
-                    )
-                    return
+        # Sink entries of local tables hold global pages too
+        for other_name, other_store, other_index in local_host.stores(self.model):
+            if other_store[other_index] != page or other_name == (seq, key, lpage):
+                continue
+            if self.confirmed.get(other_name) == page:
+                return
+            other_store[other_index] = predicted
+            table.pages[lpage] = page
+            self.log.info(
+                "page %d went to seq %d table %s page %d ahead of %s; predictions swapped", page, seq, key, lpage, other_name,
+            )
+            return
 
     def read_back_tables(self, seq, length, history=None):
         """Learn the pages OPEN mapped, then write the prompt's K and V into them.
@@ -703,12 +702,16 @@ class Host:
                 if port.startswith("kv") and low <= row_address < high and aw_cycle >= submission.doorbell_cycle:
                     b_cycle, append_cycle = b_done, aw_cycle
             assert b_cycle is not None, f"{name}: no {what} append write seen"
+            # The previous owner of a reused page may read it until the first append of its new use
+            if expected.pages_new and what == "K":
+                self.page_use[page] = append_cycle
+            start = max(window_start, self.page_use.get(page, 0))
             for ar_cycle, port, low, high in self.memory.ar_log:
                 # The previous job may read an FP8 pair whose odd row is still dead, before this append starts
                 dead_pair = rows.fmt and row % 2 and high == row_address + row_bytes and ar_cycle < append_cycle
                 if dead_pair:
                     continue
-                if window_start <= ar_cycle < b_cycle and low < row_address + row_bytes and row_address < high:
+                if start <= ar_cycle < b_cycle and low < row_address + row_bytes and row_address < high:
                     raise AssertionError(
                         f"{name}: {port} read 0x{low:x}-0x{high:x} at cycle {ar_cycle} covers the {what} row "
                         f"of token {pos} before its B at cycle {b_cycle}"
