@@ -1,5 +1,6 @@
 """Constrained-random top-level tests over the four rings."""
 
+import os
 import random
 from dataclasses import dataclass, field
 
@@ -8,13 +9,16 @@ import cocotb
 from cocotb.triggers import ClockCycles, gather
 from cocotb_coverage.coverage import CoverCross, CoverPoint
 
+import cover
 import host as host_module
-from host import Host, finish
-from model import engine, numerics
-from model.engine import LayerConfig
+import local_host
+from host import descriptor, finish
+from model import engine, fp8, local, numerics, resize
+from model.engine import Expected, LayerConfig, Sequence, Table
 from tb_env import Env, PortSettings, cycle
+from test_fork import new_host, post_fork, post_shared_job
 
-# Commands of the mix and their relative weights
+# Commands of the global mix and their relative weights
 MIX = {
     "job": 12,
     "open_empty": 2,
@@ -24,9 +28,32 @@ MIX = {
     "error_job": 2,
 }
 
-# Parts of the specification that the mix can take in later. Each stays off
-# until the mix has a generator for it, and switching one on fails the test.
-FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "pool_resize": False}
+# Commands of the full mix, each behind the feature that it needs
+FULL_MIX = {
+    "job": 16,
+    "open_empty": 1,
+    "open_history": 2,
+    "close": 2,
+    "commit_scale": 1,
+    "error_job": 3,
+    "abort": 1,
+    "fork": 4,
+    "commit_fp8": 1,
+    "commit_window": 1,
+    "pool_resize": 1,
+}
+NEEDS = {"abort": "abort", "fork": "fork", "commit_fp8": "fp8", "commit_window": "window_resize", "pool_resize": "pool_resize"}
+
+# Parts of the specification in the random mix. The global seeds run with all
+# of them off. Window resize and POOL_RESIZE stay off in the full mix until the
+# engine builds them; RANDOM_FEATURES (names joined by commas) switches them on.
+FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "window_resize": False, "pool_resize": False}
+FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": False, "pool_resize": False}
+STATUS_REMAP_BUSY = 1 << 4
+NOT_BUILT = {
+    "window_resize": "a COMMIT that changes WINDOW while a sequence is open completes with ST_CONFIG_INVALID in this release",
+    "pool_resize": "POOL_RESIZE completes with ST_BAD_OPCODE in this release",
+}
 
 ERROR_KINDS = ["query_read", "page_read", "output_write"]
 HEAD_CHOICES = [1, 2, 3, 4, 5, 8, 9, 12, 16]
@@ -35,30 +62,76 @@ GLOBAL_PAGES = 256
 PAGE_MARGIN = 8
 RING_OUTSTANDING = 10
 HISTORY_MAX = 96
+WINDOW_CHOICES = [(4, 64), (0, 40), (40, 16), (32, 100), (1, 33), (64, 32)]
+SCALE_CHOICES = [0.5, 1.0, 3.0, 0.75, 0.1, 2.0**-4, 12.0]
+SEQUENCES_OPEN = 8
+STALL_CYCLES = 40_000
+PAUSE_TRIES = 300
+RETRY_SHARE = 0.25
+SAVED_FOR = {"fork": "fork", "close": "close", "error": "error_job"}
+LAYER_CLASSES = ["global BF16", "global FP8", "local BF16", "local FP8"]
+JOB_COMMANDS = ["job", "error_job"]
+CONTROL_COMMANDS = [name for name in FULL_MIX if name not in JOB_COMMANDS]
+ABORT_OUTCOMES = ["ran", "cancelled", "turned away", "not open", "faulted"]
+FORK_OUTCOMES = [engine.ST_OK, engine.ST_RETRY, engine.ST_SEQ_STATE, engine.ST_SEQ_FAULTED]
 
 
-def layer_set(features):
-    """Layers the run commits at the start: global BF16 layers, one with two KV heads."""
-    for name, enabled in features.items():
-        if enabled:
-            raise NotImplementedError(
-                f"feature '{name}' is switched on, but the random mix has no generator or model for it yet"
-            )
-    return [
-        LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=float(np.float32(1.0 / np.sqrt(128.0)))),
-        LayerConfig(kind=0, fmt=0, kv_heads=2, sinks=0, window=1, sm_scale=0.125),
-    ]
+def layer_set(features, rng=None):
+    """Layers the run commits at the start.
+
+    With every feature off these are two global BF16 layers, one with two KV
+    heads. The full mix adds a local BF16 layer, a global FP8 layer of two KV
+    heads and a local FP8 layer, with sinks and windows drawn per seed.
+    """
+    unknown = set(features) - set(FULL_FEATURES)
+    if unknown:
+        raise NotImplementedError(f"features {sorted(unknown)} have no generator in the random mix")
+    if not features.get("local") and not features.get("fp8"):
+        return [
+            LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=float(np.float32(1.0 / np.sqrt(128.0)))),
+            LayerConfig(kind=0, fmt=0, kv_heads=2, sinks=0, window=1, sm_scale=0.125),
+        ]
+    windows = rng.sample(WINDOW_CHOICES, 2)
+    layers = [LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=float(np.float32(1.0 / np.sqrt(128.0))))]
+    if features.get("local"):
+        sinks, window = windows[0]
+        layers.append(LayerConfig(kind=1, fmt=0, kv_heads=1, sinks=sinks, window=window, sm_scale=0.125))
+    if features.get("fp8"):
+        layers.append(LayerConfig(kind=0, fmt=1, kv_heads=2, sinks=0, window=1, sm_scale=0.0625))
+    if features.get("local") and features.get("fp8"):
+        sinks, window = windows[1]
+        layers.append(LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=sinks, window=window, sm_scale=0.09375))
+    return layers
 
 
 def heads_class(heads):
     return "one pass" if heads <= engine.PASS_HEADS else "two passes"
 
 
-@CoverPoint("random.command", xf=lambda op, ring, detail: op, bins=list(MIX))
-@CoverPoint("random.ring", xf=lambda op, ring, detail: ring, bins=[0, 1, 2, 3])
+def layer_class(config):
+    return f"{'local' if config.kind else 'global'} {'FP8' if config.fmt else 'BF16'}"
+
+
+@CoverPoint("random.command", xf=lambda op, ring, layers: op, bins=list(FULL_MIX))
+@CoverPoint("random.ring", xf=lambda op, ring, layers: ring, bins=[0, 1, 2, 3])
 @CoverCross("random.command_by_ring", items=["random.command", "random.ring"])
-def sample_command(op, ring, detail):
+def sample_command(op, ring, layers):
     """Every posted command of the mix."""
+
+
+@CoverPoint("random.job_command", xf=lambda op, ring, kind: op, bins=JOB_COMMANDS)
+@CoverPoint("random.job_ring", xf=lambda op, ring, kind: ring, bins=[0, 1, 2, 3])
+@CoverPoint("random.job_layer", xf=lambda op, ring, kind: kind, bins=LAYER_CLASSES)
+@CoverCross("random.job_by_layer_and_ring", items=["random.job_command", "random.job_layer", "random.job_ring"])
+def sample_job_command(op, ring, kind):
+    """Every posted job, by its layer's kind and format."""
+
+
+@CoverPoint("random.control_command", xf=lambda op, ring, kinds: op, bins=CONTROL_COMMANDS)
+@CoverPoint("random.control_layers", xf=lambda op, ring, kinds: kinds, bins=["global BF16 only", "every kind and format"])
+@CoverCross("random.control_by_layers", items=["random.control_command", "random.control_layers"])
+def sample_control(op, ring, kinds):
+    """Every posted control command, by the layer set it acts on."""
 
 
 @CoverPoint("random.error", xf=lambda kind: kind, bins=ERROR_KINDS)
@@ -72,6 +145,26 @@ def sample_job(heads, new_page):
     """Every posted job."""
 
 
+@CoverPoint("random.abort_outcome", xf=lambda outcome: outcome, bins=ABORT_OUTCOMES)
+def sample_abort_outcome(outcome):
+    """Every job in flight at an ABORT, by how it ended."""
+
+
+@CoverPoint("random.fork_outcome", xf=lambda status: status, bins=FORK_OUTCOMES)
+def sample_fork(status):
+    """Every FORK record."""
+
+
+@CoverPoint("random.shared_append", xf=lambda copied: copied, bins=["copy", "in place"])
+def sample_shared_append(copied):
+    """Every job of a shared sequence into a partly filled page."""
+
+
+@CoverPoint("random.open_outcome", xf=lambda status: status, bins=[engine.ST_OK, engine.ST_RETRY])
+def sample_open(status):
+    """Every OPEN record."""
+
+
 @dataclass
 class SequenceState:
     number: int
@@ -79,40 +172,123 @@ class SequenceState:
     ring: int = 0
     next_pos: dict = field(default_factory=dict)
     in_flight: int = 0
+    family: int = 0
+    refs: int = 0
+    held: bool = False
+    saved_for: str = ""
+
+
+def attended_rows(model, seq, key, pos):
+    """Stored K and V rows a job attends and the scales it applies, for the output under any epoch."""
+    table = model.sequences[seq].tables[key]
+    if hasattr(table, "sinks"):
+        (sink_first, sink_end), (window_first, window_end) = local.attended(pos, table.sink_count, table.window)
+        positions = [p for p in range(sink_first, sink_end) if p // engine.TOKENS_PER_PAGE in table.sinks]
+        positions += [p for p in range(window_first, window_end) if p // engine.TOKENS_PER_PAGE in table.pages]
+    else:
+        positions = range(pos + 1)
+    keys = np.stack([table.keys[p] for p in positions])
+    values = np.stack([table.values[p] for p in positions])
+    config = model.layers[key[0]]
+    k_scale, v_scale = model.scales.get(key, (1.0, 1.0)) if config.fmt else (1.0, 1.0)
+    return keys, values, k_scale, v_scale
+
+
+def fork_in_model(host, parent, child):
+    """Mirror a good FORK of global and local tables: shared pages, headers as they are, the child's reservation."""
+    model = host.model
+    source = model.sequences[parent]
+    copy = Sequence(base=host.bt_base(child))
+    added = 0
+    for key, table in source.tables.items():
+        if hasattr(table, "sinks"):
+            copy.tables[key] = local.LocalTable(
+                pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
+                ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
+            )
+            named = [(lpage, page) for lpage, page in table.pages.items()]
+            named += [(("sink", index), page) for index, page in table.sinks.items()]
+        else:
+            copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
+            named = list(table.pages.items())
+        for name, page in named:
+            pool = model.global_pool if model.global_pool.owns(page) else model.local_pool
+            pool.count[page] += 1
+            host.confirmed[(child, key, name)] = page
+            added += 1
+    copy.reserved = local.reservation(model)
+    model.local_committed += copy.reserved
+    model.sequences[child] = copy
+    host.shared.update((parent, child))
+    return added
+
+
+def sequence_pages(model, seq):
+    sequence = model.sequences[seq]
+    return sum(len(table.pages) + len(getattr(table, "sinks", {})) for table in sequence.tables.values())
 
 
 class RandomRun:
     """Posts a random command mix on four rings and checks every record against the model."""
 
-    def __init__(self, env, host, rng, steps, mix):
+    def __init__(self, env, host, rng, steps, mix, features=None, phases=1):
         self.env = env
         self.host = host
         self.rng = rng
         self.steps = steps
-        self.mix = mix
+        self.features = features or FEATURES
+        self.mix = {op: weight for op, weight in mix.items() if op not in NEEDS or self.features.get(NEEDS[op])}
+        self.phases = phases
         self.sequences = {number: SequenceState(number) for number in SEQUENCES}
         self.outstanding = [0] * 4
         self.commit_ring = None
+        self.commit_flips = True
+        self.commit_blocks = False
+        self.jobs_blocked = False
+        self.error_forks = 0
+        self.saving = {}
+        self.stall = None
+        self.paused_op = None
+        self.paused_tries = 0
         self.error_pending = False
         self.pending_free = 0
-        self.scales = {host.model.epoch: {index: config.sm_scale for index, config in host.model.layers.items()}}
+        self.pending_reserve = 0
+        self.controls = 0
+        self.scales = {host.model.epoch: self.epoch_scales()}
         self.error_bits = set()
-        self.posted = {op: 0 for op in mix}
+        self.posted = {op: 0 for op in self.mix}
         self.checked = 0
         self.stopping = False
+        self.aborts = []
+        self.full = any(self.features.get(name) for name in ("local", "fp8"))
+
+    def epoch_scales(self):
+        model = self.host.model
+        return {index: config.sm_scale for index, config in model.layers.items()}
 
     # Bookkeeping around each post
-    def track(self, submission, op, ring, seq=None, pending_free=0):
+    def track(self, submission, op, ring, seq=None, pending_free=0, control=False, pending_reserve=0):
         job = submission.job
         job["op"] = op
         job["random_seq"] = seq
         job["pending_free"] = pending_free
-        job["epoch_low"] = self.host.model.epoch - (1 if self.commit_ring not in (None, ring) else 0)
+        job["pending_reserve"] = pending_reserve
+        job["control"] = control
+        low = self.host.model.epoch
+        if self.commit_ring not in (None, ring) and self.commit_flips:
+            low -= 1
+        job["epoch_low"] = low
         job["epoch_cap"] = None
+        if self.paused_op == op:
+            self.paused_op = None
         self.pending_free += pending_free
+        self.pending_reserve += pending_reserve
+        self.controls += int(control)
         self.outstanding[ring] += 1
         self.posted[op] += 1
         sample_command(op, ring, job.get("kind"))
+        if op not in JOB_COMMANDS:
+            sample_control(op, ring, "every kind and format" if self.full else "global BF16 only")
 
     def ring_room(self, ring):
         size = 1 << self.host.ring_log2
@@ -122,52 +298,153 @@ class RandomRun:
     def pages_available(self, needed):
         return self.host.model.global_free - self.pending_free - PAGE_MARGIN >= needed
 
+    def reservation_fits(self, reserve):
+        """The reservation fits even if no CLOSE in flight has released its own yet."""
+        model = self.host.model
+        return model.local_committed + self.pending_reserve + reserve <= local.local_capacity(model)
+
     def tables(self):
         return self.host.model.tables_of()
 
-    def choose(self, state, idle=False):
+    def family(self, seq):
+        return [other for other in self.sequences.values() if other.family == seq.family and other.state != "closed"]
+
+    def family_busy(self, seq):
+        """A CLOSE, ABORT or FORK of a sharer changes which of its jobs copy, so they wait for it."""
+        return any(other.state in ("closing", "forking") or other.held for other in self.family(seq))
+
+    def family_idle(self, seq):
+        return all(other.in_flight == 0 for other in self.family(seq))
+
+    def choose(self, state, idle=False, where=None):
         names = [
             seq.number
             for seq in self.sequences.values()
-            if seq.state in state and (not idle or seq.in_flight == 0)
+            if seq.state in state and (not idle or seq.in_flight == 0) and not seq.held
+            and (where is None or where(seq))
         ]
         return self.sequences[self.rng.choice(names)] if names else None
 
+    def idle_sequence(self, purpose, states, where=None, ready=None):
+        """Stop posting jobs of one sequence until it is ready, then hand it over.
+
+        Commands that need an idle sequence would seldom find one while jobs
+        flow, so the full mix keeps one sequence apart per purpose until its
+        jobs have completed.
+        """
+        where = where or (lambda seq: True)
+        ready = ready or (lambda seq: seq.in_flight == 0)
+        seq = self.saving.get(purpose)
+        if seq is not None and (seq.state not in states or seq.held or not where(seq)):
+            seq.saved_for = ""
+            del self.saving[purpose]
+            seq = None
+        if seq is None:
+            seq = self.choose(states, where=lambda other: not other.saved_for and where(other))
+            if seq is None:
+                return None
+            seq.saved_for = purpose
+            self.saving[purpose] = seq
+        if not ready(seq):
+            return None
+        seq.saved_for = ""
+        del self.saving[purpose]
+        return seq
+
+    def ready_saved(self):
+        """The command whose sequence, kept apart by idle_sequence, has no job left in flight."""
+        for purpose, seq in self.saving.items():
+            if self.family_idle(seq) if purpose == "close" else seq.in_flight == 0:
+                return SAVED_FOR[purpose]
+        return None
+
+    def job_pages(self, seq, key, pos):
+        """Global pages that admission takes for a job: a new page, and a spare when the sequence is shared."""
+        table = self.host.model.sequences[seq.number].tables[key]
+        if hasattr(table, "sinks"):
+            kind = local.new_page_kind(pos, table.sink_count)
+            needed = int(kind == "sink")
+            partial = kind is None and pos < table.sink_count
+        else:
+            needed = int(pos % engine.TOKENS_PER_PAGE == 0)
+            partial = not needed
+        if partial and seq.number in self.host.shared:
+            needed += 1
+        return needed
+
+    def open_pages(self, length):
+        """Global pages an OPEN of length tokens maps: global-table pages and sink pages."""
+        model = self.host.model
+        needed = 0
+        for layer, _ in self.tables():
+            config = model.layers[layer]
+            if config.kind:
+                needed += len(local.pages_of(0, min(config.sinks, length)))
+            else:
+                needed += -(-length // engine.TOKENS_PER_PAGE)
+        return needed
+
     # Command generators; each returns False when the command cannot be posted now
     async def post_job(self):
-        seq = self.choose(("open", "faulted"))
-        if seq is None or not self.ring_room(seq.ring):
+        seq = self.choose(("open", "faulted"), where=lambda seq: not self.family_busy(seq) and not seq.saved_for)
+        if seq is None or not self.ring_room(seq.ring) or self.jobs_blocked:
             return False
         key = self.rng.choice(self.tables())
         pos = seq.next_pos[key]
-        new_page = pos % engine.TOKENS_PER_PAGE == 0 and seq.state == "open"
-        if new_page and not self.pages_available(1):
+        needed = self.job_pages(seq, key, pos) if seq.state == "open" else 0
+        if needed and not self.pages_available(needed):
             return False
         heads = self.rng.choice(HEAD_CHOICES)
-        submission = self.host.post_job(seq.number, pos, heads=heads, layer=key[0], kv_head=key[1], ring=seq.ring)
-        if submission.expected.status == engine.ST_OK:
-            table = self.host.model.sequences[seq.number].tables[key]
-            submission.job["history"] = (
-                np.stack([table.keys[i] for i in range(pos + 1)]),
-                np.stack([table.values[i] for i in range(pos + 1)]),
-            )
-            seq.next_pos[key] = pos + 1
+        model = self.host.model
+        shared = seq.number in self.host.shared and seq.state == "open"
+        if shared:
+            submission = post_shared_job(self.host, seq.number, pos, heads=heads, kv_head=key[1], ring=seq.ring, layer=key[0])
         else:
-            self.expect_error_bit(submission.expected.status)
+            submission = self.host.post_job(seq.number, pos, heads=heads, layer=key[0], kv_head=key[1], ring=seq.ring)
+        job = submission.job
+        if submission.expected.status == engine.ST_OK:
+            job["inputs"] = attended_rows(model, seq.number, key, pos)
+            seq.next_pos[key] = pos + 1
+            table = model.sequences[seq.number].tables[key]
+            partial = pos % engine.TOKENS_PER_PAGE and pos != getattr(table, "sink_count", -1)
+            if shared and partial:
+                sample_shared_append("copy" if "copy_source" in job else "in place")
         seq.in_flight += 1
         self.env.log.info(
-            "job tag %d: seq %d table %s t=%d heads %d on ring %d, expect %s",
+            "job tag %d: seq %d table %s t=%d heads %d on ring %d, expect %s%s",
             submission.tag, seq.number, key, pos, heads, seq.ring, engine.status_name(submission.expected.status),
+            f", copy of page {job['copy_source']}" if "copy_source" in job else "",
         )
         self.track(submission, "job", seq.ring, seq.number)
-        sample_job(heads, new_page)
+        sample_job(heads, needed > 0)
+        sample_job_command("job", seq.ring, layer_class(model.layers[key[0]]))
         await self.host.doorbell(seq.ring)
         return True
 
+    def error_page(self, seq, key, pos):
+        """Address of a stored K row that the job attends, in a page no other sequence holds, or None."""
+        model = self.host.model
+        table = model.sequences[seq.number].tables[key]
+        if not hasattr(table, "sinks"):
+            return self.host.page_address(table.pages[0])
+        rows = fp8.row_format(model, *key)
+        for candidate in local.attended_keys(pos, table.sink_count, table.window):
+            if candidate >= pos:
+                break
+            lpage = candidate // engine.TOKENS_PER_PAGE
+            store = table.sinks if candidate < table.sink_count else table.pages
+            if lpage in store:
+                return rows.k_address(self.host.page_address(store[lpage]), candidate % engine.TOKENS_PER_PAGE)
+        return None
+
     async def post_error_job(self):
-        if self.error_pending:
+        if self.error_pending or self.commit_blocks or self.jobs_blocked or self.error_forks:
             return False
-        seq = self.choose(("open",), idle=True)
+        where = lambda seq: seq.number not in self.host.shared and not self.family_busy(seq)
+        if self.full:
+            seq = self.idle_sequence("error", ("open",), where)
+        else:
+            seq = self.choose(("open",), idle=True, where=where)
         if seq is None or not self.ring_room(seq.ring):
             return False
         key = self.rng.choice(self.tables())
@@ -175,9 +452,12 @@ class RandomRun:
         kind = self.rng.choice(ERROR_KINDS)
         if kind == "page_read" and pos == 0:
             kind = "query_read"
-        new_page = pos % engine.TOKENS_PER_PAGE == 0
-        if new_page and not self.pages_available(1):
+        needed = self.job_pages(seq, key, pos)
+        if needed and not self.pages_available(needed):
             return False
+        page_row = self.error_page(seq, key, pos) if kind == "page_read" else None
+        if kind == "page_read" and page_row is None:
+            kind = "query_read"
         heads = self.rng.choice(HEAD_CHOICES)
         submission = self.host.post_job(seq.number, pos, heads=heads, layer=key[0], kv_head=key[1], ring=seq.ring)
         if submission.expected.status != engine.ST_OK:
@@ -189,9 +469,7 @@ class RandomRun:
             self.host.memory.read_errors.append(span)
             status = engine.ST_READ_ERR
         elif kind == "page_read":
-            page = self.host.model.sequences[seq.number].tables[key].pages[0]
-            low = self.host.page_address(page)
-            span = (low, low + 16)
+            span = (page_row, page_row + 16)
             self.host.memory.read_errors.append(span)
             status = engine.ST_READ_ERR
         else:
@@ -201,46 +479,189 @@ class RandomRun:
             status = engine.ST_WRITE_ERR
         self.host.expect_failure(submission, status)
         job["injected"] = (kind, span)
-        self.expect_error_bit(status)
         self.error_pending = True
         seq.state = "faulting"
         seq.in_flight += 1
-        self.env.log.info("injecting a %s error into job tag %d of seq %d at t=%d", kind, submission.tag, seq.number, pos)
+        self.env.log.info("injecting a %s error into job tag %d of seq %d table %s at t=%d", kind, submission.tag, seq.number, key, pos)
         self.track(submission, "error_job", seq.ring, seq.number)
         sample_error(kind)
+        sample_job_command("error_job", seq.ring, layer_class(self.host.model.layers[key[0]]))
         await self.host.doorbell(seq.ring)
         return True
 
     async def post_open(self, history):
-        seq = self.choose(("closed",))
+        seq = self.choose(("closed",), idle=True)
         ring = self.rng.randrange(4)
-        if seq is None or not self.ring_room(ring):
+        op = "open_history" if history else "open_empty"
+        if seq is None or not self.ring_room(ring) or self.commit_blocks or self.controls_paused(op):
             return False
         length = self.rng.randint(1, HISTORY_MAX) if history else 0
-        needed = -(-length // engine.TOKENS_PER_PAGE) * len(self.tables())
+        needed = self.open_pages(length)
         if not self.pages_available(needed):
             return False
+        model = self.host.model
+        reserve = local.reservation(model)
+        if not self.reservation_fits(reserve):
+            # Try a refused OPEN now and then, and leave room for FORK otherwise
+            if self.rng.random() > RETRY_SHARE:
+                return False
+            if self.controls:
+                # Whether it fits depends on commands in flight
+                return self.quiet_wait(op)
         submission = self.host.post_open(seq.number, length, ring)
-        if submission.expected.status != engine.ST_OK:
-            raise AssertionError(f"OPEN of seq {seq.number} predicted {engine.status_name(submission.expected.status)}")
-        seq.state = "opening"
-        seq.ring = self.rng.randrange(4)
-        self.env.log.info("OPEN tag %d: seq %d with %d tokens on ring %d, jobs on ring %d", submission.tag, seq.number, length, ring, seq.ring)
-        seq.next_pos = {key: length for key in self.tables()}
-        self.track(submission, "open_history" if history else "open_empty", ring, seq.number)
+        status = submission.expected.status
+        if status not in (engine.ST_OK, engine.ST_RETRY) or (status == engine.ST_RETRY and self.reservation_fits(reserve)):
+            raise AssertionError(f"OPEN of seq {seq.number} predicted {engine.status_name(status)}")
+        if status == engine.ST_RETRY:
+            seq.held = True
+        if status == engine.ST_OK:
+            seq.state = "opening"
+            seq.ring = self.rng.randrange(4)
+            seq.family = seq.number
+            seq.next_pos = {key: length for key in self.tables()}
+        self.env.log.info(
+            "OPEN tag %d: seq %d with %d tokens on ring %d, jobs on ring %d, expect %s",
+            submission.tag, seq.number, length, ring, seq.ring, engine.status_name(status),
+        )
+        self.track(submission, op, ring, seq.number, control=True)
         await self.host.doorbell(ring)
         return True
 
+    def closable(self, seq):
+        return self.family_idle(seq) and not self.family_busy(seq)
+
     async def post_close(self):
-        seq = self.choose(("open", "faulted"), idle=True)
+        if self.full:
+            seq = self.idle_sequence("close", ("open", "faulted"), lambda seq: not self.family_busy(seq), self.family_idle)
+        else:
+            seq = self.choose(("open", "faulted"), idle=True, where=self.closable)
         ring = self.rng.randrange(4)
-        if seq is None or not self.ring_room(ring):
+        if seq is None or not self.ring_room(ring) or self.commit_blocks or self.controls_paused("close"):
             return False
-        mapped = sum(len(table.pages) for table in self.host.model.sequences[seq.number].tables.values())
+        await self.close(seq, ring)
+        return True
+
+    async def close(self, seq, ring):
+        model = self.host.model
+        free_before = model.global_free
+        reserved = getattr(model.sequences[seq.number], "reserved", 0)
         submission = self.host.post_close(seq.number, ring)
+        self.forget(seq)
         seq.state = "closing"
         self.env.log.info("CLOSE tag %d: seq %d on ring %d", submission.tag, seq.number, ring)
-        self.track(submission, "close", ring, seq.number, pending_free=mapped)
+        self.track(
+            submission, "close", ring, seq.number, pending_free=model.global_free - free_before, control=True,
+            pending_reserve=reserved,
+        )
+        await self.host.doorbell(ring)
+
+    def forget(self, seq):
+        """The sequence's pages are no longer known to the host once it closes."""
+        self.host.shared.discard(seq.number)
+        if seq.saved_for:
+            del self.saving[seq.saved_for]
+            seq.saved_for = ""
+        for name in [name for name in self.host.confirmed if name[0] == seq.number]:
+            del self.host.confirmed[name]
+
+    async def post_abort(self):
+        def abortable(seq):
+            others = [other for other in self.family(seq) if other is not seq]
+            return all(other.in_flight == 0 for other in others) and not self.family_busy(seq)
+
+        busy = self.choose(("open", "faulted"), where=lambda seq: seq.in_flight > 0 and abortable(seq) and not seq.saved_for)
+        seq = busy or self.choose(("open", "faulted"), where=lambda seq: abortable(seq) and not seq.saved_for)
+        if seq is None or self.commit_blocks or self.controls_paused("abort"):
+            return False
+        ring = seq.ring if self.rng.random() < 0.5 else self.rng.randrange(4)
+        if not self.ring_room(ring):
+            return False
+        model = self.host.model
+        free_before = model.global_free
+        reserved = getattr(model.sequences[seq.number], "reserved", 0)
+        in_flight = [
+            submission for submission in self.host.outstanding.values()
+            if submission.job.get("random_seq") == seq.number and submission.job.get("op") == "job"
+        ]
+        submission = local_host.post_abort(self.host, seq.number, ring)
+        submission.expected.pages_freed = None
+        info = {
+            "closer": submission, "jobs": in_flight, "base": seq.refs, "waiting": [], "retired": False, "settled": False,
+            "seq": seq.number,
+        }
+        submission.job["abort_info"] = info
+        for other in in_flight:
+            other.job["abort"] = info
+        self.aborts.append(info)
+        self.forget(seq)
+        seq.state = "closing"
+        self.env.log.info(
+            "ABORT tag %d: seq %d on ring %d with %d jobs in flight on ring %d",
+            submission.tag, seq.number, ring, len(in_flight), seq.ring,
+        )
+        self.track(
+            submission, "abort", ring, seq.number, pending_free=model.global_free - free_before, control=True,
+            pending_reserve=reserved,
+        )
+        await self.host.doorbell(ring)
+        return True
+
+    async def post_fork(self):
+        if self.commit_blocks or self.controls_paused("fork"):
+            return False
+        choice = self.rng.random()
+        where = lambda seq: not self.family_busy(seq)
+        if choice < 0.05:
+            parent = self.choose(("faulted",), idle=True, where=where)
+            child = self.choose(("closed",), idle=True)
+            status = engine.ST_SEQ_FAULTED
+        elif choice < 0.1:
+            if not self.host.errors_seen and (self.error_pending or self.commit_blocks):
+                # The error log must hold the first error record that the host checks
+                return False
+            parent = self.choose(("open",), idle=True, where=where)
+            child = self.choose(("open", "faulted"), idle=True, where=lambda seq: seq is not parent and where(seq))
+            status = engine.ST_SEQ_STATE
+        else:
+            parent = None
+            child = self.choose(("closed",), idle=True)
+            status = engine.ST_OK
+        ring = self.rng.randrange(4)
+        model = self.host.model
+        reserve = local.reservation(model)
+        if status == engine.ST_OK and not self.reservation_fits(reserve):
+            if self.rng.random() > RETRY_SHARE:
+                return False
+            if self.controls:
+                return self.quiet_wait("fork")
+            status = engine.ST_RETRY
+        if status in (engine.ST_OK, engine.ST_RETRY) and child is not None and self.ring_room(ring):
+            # Hand the parent over only when the FORK can be posted at once
+            parent = self.idle_sequence("fork", ("open",), where)
+        if parent is None or child is None or not self.ring_room(ring):
+            return False
+        submission = post_fork(self.host, parent.number, child.number, ring, clear=child.state == "closed")
+        expected = Expected(status, engine.OP_FORK, seq=parent.number, epoch=model.epoch, tag=submission.tag)
+        expected.pages_read, expected.pages_new, expected.pages_freed = 0, 0, 0
+        submission.expected = expected
+        submission.job["parent_state"] = parent.state
+        submission.job["child_state"] = child.state
+        if status == engine.ST_OK:
+            expected.pages_new = fork_in_model(self.host, parent.number, child.number)
+            parent.state = "forking"
+            child.state = "opening"
+            child.ring = parent.ring
+            child.family = parent.family
+            child.next_pos = dict(parent.next_pos)
+        else:
+            parent.held = child.held = True
+            self.error_forks += int(status == engine.ST_SEQ_STATE)
+            submission.job["error_fork"] = status == engine.ST_SEQ_STATE
+        self.env.log.info(
+            "FORK tag %d: seq %d into seq %d on ring %d, expect %s",
+            submission.tag, parent.number, child.number, ring, engine.status_name(status),
+        )
+        self.track(submission, "fork", ring, parent.number, control=True)
         await self.host.doorbell(ring)
         return True
 
@@ -254,28 +675,154 @@ class RandomRun:
         scale = float(np.float32(self.rng.choice([0.03125, 0.0625, 0.125, 0.25]) * self.rng.uniform(0.75, 1.5)))
         await self.host.write_layer(layer, LayerConfig(config.kind, config.fmt, config.kv_heads, config.sinks, config.window, scale))
         submission = self.host.post_commit(ring)
-        epoch = self.host.model.epoch
-        self.scales[epoch] = {index: layer_config.sm_scale for index, layer_config in self.host.model.layers.items()}
-        # Anything already on this ring runs before the flip
-        for other in self.host.outstanding.values():
-            if other.ring == ring and other is not submission and other.job.get("epoch_cap") is None:
-                other.job["epoch_cap"] = epoch - 1
-        self.commit_ring = ring
-        self.env.log.info("COMMIT on ring %d: layer %d softmax scale %.6f, epoch %d", ring, layer, scale, epoch)
+        if submission.expected.status != engine.ST_OK:
+            raise AssertionError(f"softmax-scale COMMIT predicted {engine.status_name(submission.expected.status)}")
+        self.start_commit(submission, ring, flips=True)
+        self.env.log.info("COMMIT on ring %d: layer %d softmax scale %.6f, epoch %d", ring, layer, scale, self.host.model.epoch)
         self.track(submission, "commit_scale", ring)
         await self.host.doorbell(ring)
         return True
 
-    def expect_error_bit(self, status):
-        if status not in (engine.ST_OK, engine.ST_RETRY, engine.ST_ABORTED):
-            self.error_bits.add(status)
+    def start_commit(self, submission, ring, flips):
+        """Note a COMMIT in flight: a flip splits the jobs of other rings between two epochs."""
+        epoch = self.host.model.epoch
+        if flips:
+            self.scales[epoch] = self.epoch_scales()
+            # Anything already on this ring runs before the flip
+            for other in self.host.outstanding.values():
+                if other.ring == ring and other is not submission and other.job.get("epoch_cap") is None:
+                    other.job["epoch_cap"] = epoch - 1
+        self.commit_ring = ring
+        self.commit_flips = flips
+
+    async def post_commit_fp8(self):
+        """Change one FP8 scale: refused while a sequence is open, taken when none is."""
+        ring = self.rng.randrange(4)
+        if self.commit_ring is not None or not self.ring_room(ring):
+            return False
+        if self.controls or self.error_pending:
+            return self.quiet_wait("commit_fp8")
+        model = self.host.model
+        layers = [index for index in range(model.num_layers) if model.layers[index].fmt]
+        if not layers:
+            return False
+        await self.host.wait_commit_idle()
+        layer = self.rng.choice(layers)
+        kv_head = self.rng.randrange(model.layers[layer].kv_heads)
+        before = model.shadow_scales[(layer, kv_head)]
+        scales = (float(self.rng.choice(SCALE_CHOICES)), float(self.rng.choice(SCALE_CHOICES)))
+        if scales == before:
+            scales = (scales[0] * 2.0, scales[1])
+        await self.host.write_scale(layer, kv_head, *scales)
+        submission = self.host.post_commit(ring)
+        flips = submission.expected.status == engine.ST_OK
+        if not flips:
+            submission.job["restore"] = (layer, kv_head, before)
+        self.start_commit(submission, ring, flips)
+        self.commit_blocks = True
+        self.env.log.info(
+            "COMMIT on ring %d: FP8 scales of (%d, %d) %s -> %s with %s open, expect %s",
+            ring, layer, kv_head, before, scales, "a sequence" if model.any_open() else "no sequence",
+            engine.status_name(submission.expected.status),
+        )
+        self.track(submission, "commit_fp8", ring, control=True)
+        await self.host.doorbell(ring)
+        return True
+
+    async def post_commit_window(self):
+        """Change the window of a local layer with sequences open; jobs wait until every ring is remapped."""
+        ring = self.rng.randrange(4)
+        if self.commit_ring is not None or self.controls or self.error_pending or not self.ring_room(ring):
+            return False
+        host = self.host
+        model = host.model
+        layers = [index for index in range(model.num_layers) if model.layers[index].kind]
+        if not layers:
+            return False
+        layer = self.rng.choice(layers)
+        config = model.layers[layer]
+        window = self.rng.choice([choice for _, choice in WINDOW_CHOICES if choice != config.window] + [config.window * 2])
+        await host.wait_commit_idle()
+        await host.write_layer(layer, LayerConfig(config.kind, config.fmt, config.kv_heads, config.sinks, window, config.sm_scale))
+        tag = host.tag()
+        expected, released = resize.commit_window(model)
+        expected.tag = tag
+        submission = host.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected, {"kind": "window commit"})
+        if expected.status != engine.ST_OK:
+            submission.job["restore_layer"] = (layer, config)
+        self.start_commit(submission, ring, expected.status == engine.ST_OK)
+        self.commit_blocks = self.jobs_blocked = True
+        self.env.log.info(
+            "COMMIT on ring %d: window of layer %d %d -> %d, %d ring pages released by the remap, expect %s",
+            ring, layer, config.window, window, released, engine.status_name(expected.status),
+        )
+        self.track(submission, "commit_window", ring, control=True)
+        await host.doorbell(ring)
+        return True
+
+    async def window_done(self, submission):
+        """After a window change: wait for REMAP_BUSY to clear, then compare every local table and the pools."""
+        host = self.host
+        restore = submission.job.get("restore_layer")
+        if restore is not None:
+            await host.write_layer(*restore)
+            return
+        if submission.record.status != engine.ST_OK:
+            return
+        for _ in range(2000):
+            if not await host.read_reg(host_module.REG_STATUS) & STATUS_REMAP_BUSY:
+                break
+            await ClockCycles(self.env.dut.clk_i, 20)
+        else:
+            raise AssertionError("REMAP_BUSY still set 40,000 cycles after the window change")
+        for number, sequence in host.model.sequences.items():
+            if sequence.open:
+                for key, table in sequence.tables.items():
+                    if hasattr(table, "sinks"):
+                        local_host.check_table(host, number, key, "after the window change")
+        await host.check_pools("after the window change")
+
+    async def post_pool_resize(self):
+        """Move free pages between the pools with every ring drained, so that the free counts are exact."""
+        ring = self.rng.randrange(4)
+        if self.commit_ring is not None or self.controls or self.error_pending or not self.ring_room(ring):
+            return False
+        self.commit_blocks = self.jobs_blocked = True
+        await self.wait_drained()
+        host = self.host
+        model = host.model
+        to_local = self.rng.random() < 0.5
+        free = model.global_free - PAGE_MARGIN if to_local else model.local_free
+        count = self.rng.choice([1, 4, max(free // 2, 1), max(free, 0) + 1])
+        tag = host.tag()
+        expected = resize.resize_pools(model, count, to_local)
+        expected.tag = tag
+        arg = count | int(to_local) << 31
+        submission = host.post(ring, descriptor(engine.OP_POOL_RESIZE, tag=tag, arg=arg), expected, {"kind": "pool resize"})
+        self.start_commit(submission, ring, expected.status == engine.ST_OK)
+        self.env.log.info(
+            "POOL_RESIZE on ring %d: %d pages to the %s pool, expect %s",
+            ring, count, "local" if to_local else "global", engine.status_name(expected.status),
+        )
+        self.track(submission, "pool_resize", ring, control=True)
+        await host.doorbell(ring)
+        return True
+
+    async def pool_done(self, submission):
+        host = self.host
+        model = host.model
+        if submission.record.status == engine.ST_OK:
+            host.global_size, host.local_size = model.global_pool.size, model.local_pool.size
+        await host.expect_reg(host_module.REG_POOL_GLOBAL_SIZE, host.global_size, "global pool size after POOL_RESIZE")
+        await host.expect_reg(host_module.REG_POOL_LOCAL_SIZE, host.local_size, "local pool size after POOL_RESIZE")
+        await host.check_pools("after POOL_RESIZE")
 
     # Records
     def resolve_epoch(self, submission):
         """Settle which epoch a record may carry, and recompute the output for it."""
         record = submission.record
         job = submission.job
-        if job["op"] == "commit_scale":
+        if job["op"].startswith("commit") or job["op"] == "pool_resize":
             return
         low = job["epoch_low"]
         high = self.host.model.epoch if job["epoch_cap"] is None else job["epoch_cap"]
@@ -285,26 +832,40 @@ class RandomRun:
         )
         submission.expected.epoch = record.epoch
         if job.get("kind") == "job" and "reference" in job:
-            keys, values = job["history"]
+            keys, values, k_scale, v_scale = job["inputs"]
             scale = self.scales[record.epoch][job["layer"]]
-            job["reference"] = numerics.attention(job["queries"], keys, values, scale)
+            job["reference"] = numerics.attention(job["queries"], keys, values, scale, k_scale, v_scale)
 
     async def retire(self, submission):
         job = submission.job
         record = submission.record
         self.outstanding[submission.ring] -= 1
         self.pending_free -= job["pending_free"]
+        self.pending_reserve -= job["pending_reserve"]
+        self.controls -= int(job["control"])
         self.resolve_epoch(submission)
+        op = job["op"]
         try:
-            await self.host.check(submission)
+            if "abort" in job:
+                self.defer_aborted_job(submission)
+            elif op == "fork":
+                self.check_fork(submission)
+            else:
+                await self.host.check(submission)
+                if job["control"] and record.status != engine.ST_OK:
+                    counts = (record.pages_read, record.pages_new, record.pages_freed)
+                    assert counts == (0, 0, 0), f"tag {submission.tag} ({op}): page counts {counts} on a refused command"
         except AssertionError:
             self.explain(submission)
             raise
         self.checked += 1
-        op = job["op"]
+        if record.status not in (engine.ST_OK, engine.ST_RETRY, engine.ST_ABORTED):
+            self.error_bits.add(record.status)
         seq = self.sequences.get(job["random_seq"])
         if op in ("job", "error_job"):
             seq.in_flight -= 1
+            if "abort" not in job and record.status in (engine.ST_OK, engine.ST_READ_ERR, engine.ST_WRITE_ERR):
+                seq.refs += record.pages_new - record.pages_freed
         if op == "error_job":
             kind, span = job["injected"]
             errors = self.host.memory.write_errors if kind == "output_write" else self.host.memory.read_errors
@@ -312,21 +873,180 @@ class RandomRun:
             self.error_pending = False
             seq.state = "faulted"
         elif op.startswith("open"):
-            seq.state = "open"
+            sample_open(record.status)
+            seq.held = False
+            if record.status == engine.ST_OK:
+                seq.state = "open"
+                seq.refs = record.pages_new
         elif op == "close":
             seq.state = "closed"
-        elif op == "commit_scale":
+        elif op == "abort":
+            seq.state = "closed"
+            info = job["abort_info"]
+            info["retired"] = True
+            for waiting in info["waiting"]:
+                self.check_aborted_job(waiting, info)
+            info["waiting"] = []
+            self.settle_abort(info)
+        elif op == "fork":
+            self.fork_done(submission)
+        elif op.startswith("commit") or op == "pool_resize":
+            restore = job.get("restore")
+            if restore is not None:
+                layer, kv_head, scales = restore
+                await self.host.write_scale(layer, kv_head, *scales)
+            if op == "commit_window":
+                await self.window_done(submission)
+            if op == "pool_resize":
+                await self.pool_done(submission)
             self.commit_ring = None
+            self.commit_blocks = self.jobs_blocked = False
         self.env.log.info(
             "checked tag %d (%s, ring %d): %s, epoch %d", submission.tag, op, submission.ring,
             engine.status_name(record.status), record.epoch,
         )
 
+    # FORK
+    def check_fork(self, submission):
+        record = submission.record
+        expected = submission.expected
+        job = submission.job
+        parent, child = job["seq"], job["child"]
+        name = f"FORK tag {submission.tag} of seq {parent} into seq {child}"
+        assert record.status == expected.status, (
+            f"{name}: status {engine.status_name(record.status)}, expected {engine.status_name(expected.status)}"
+        )
+        assert record.opcode == engine.OP_FORK and record.tag == submission.tag, f"{name}: record {record}"
+        assert record.seq == parent and record.arg == 0, f"{name}: seq {record.seq} arg {record.arg}"
+        assert record.epoch == expected.epoch, f"{name}: epoch {record.epoch}, expected {expected.epoch}"
+        counts = (record.pages_read, record.pages_new, record.pages_freed)
+        want = (0, expected.pages_new, 0)
+        assert counts == want, f"{name}: page counts {counts}, expected {want}"
+        if record.status == engine.ST_OK:
+            size = 1 << self.host.bt_log2
+            for layer, kv_head in self.tables():
+                theirs = self.host.memory.read(self.host.table_address(parent, layer, kv_head), size)
+                ours = self.host.memory.read(self.host.table_address(child, layer, kv_head), size)
+                assert ours == theirs, f"{name}: table ({layer}, {kv_head}) of the child differs from the parent's"
+        if record.status not in (engine.ST_OK, engine.ST_RETRY):
+            self.host.errors_seen += 1
+        sample_fork(record.status)
+        cover.sample(record, job)
+
+    def fork_done(self, submission):
+        job = submission.job
+        parent = self.sequences[job["seq"]]
+        child = self.sequences[job["child"]]
+        parent.held = child.held = False
+        self.error_forks -= int(job.get("error_fork", False))
+        if submission.record.status == engine.ST_OK:
+            parent.state = job["parent_state"]
+            child.state = "open"
+            child.refs = submission.record.pages_new
+
+    # ABORT
+    def defer_aborted_job(self, submission):
+        info = submission.job["abort"]
+        if not info["retired"]:
+            info["waiting"].append(submission)
+            return
+        self.check_aborted_job(submission, info)
+        self.settle_abort(info)
+
+    def check_aborted_job(self, submission, info):
+        """A job in flight at an ABORT: it ran, was cancelled, or met the closing or closed sequence."""
+        record = submission.record
+        expected = submission.expected
+        job = submission.job
+        closer = info["closer"]
+        name = f"job tag {submission.tag} seq {job['seq']} t={job['pos']} on ring {submission.ring}"
+        assert record.opcode == engine.OP_JOB and record.tag == submission.tag, f"{name}: record {record}"
+        assert record.seq == job["seq"] and record.arg == job["pos"], f"{name}: seq {record.seq} arg {record.arg}"
+        allowed = {expected.status, engine.ST_ABORTED}
+        if closer.ring != submission.ring:
+            allowed.add(engine.ST_SEQ_NOT_OPEN)
+        assert record.status in allowed, (
+            f"{name}: {engine.status_name(record.status)} with an ABORT in flight, expected one of "
+            f"{sorted(engine.status_name(status) for status in allowed)}"
+        )
+        counts = (record.pages_new, record.pages_freed)
+        predicted = (expected.pages_new or 0, expected.pages_freed or 0)
+        if record.status == engine.ST_OK:
+            assert submission.record_cycle < closer.record_cycle, (
+                f"{name}: ST_OK at cycle {submission.record_cycle}, after the ABORT record at {closer.record_cycle}"
+            )
+            assert counts == predicted and record.pages_read == expected.pages_read, (
+                f"{name}: counts {record.pages_read, *counts}, expected {expected.pages_read, *predicted}"
+            )
+            self.check_output(submission)
+            outcome = "ran"
+        elif record.status == engine.ST_SEQ_NOT_OPEN:
+            assert submission.record_cycle > closer.record_cycle, f"{name}: ST_SEQ_NOT_OPEN before the ABORT completed"
+            assert counts == (0, 0) and record.pages_read == 0, f"{name}: counts {counts} for a job of a closed sequence"
+            outcome = "not open"
+        elif record.status == engine.ST_ABORTED:
+            assert counts in (predicted, (0, 0)), f"{name}: cancelled with counts {counts}, expected {predicted} or none"
+            assert record.pages_read <= (expected.pages_read or 0), f"{name}: pages_read {record.pages_read}"
+            if counts == (0, 0) and predicted != (0, 0):
+                # Jobs ahead of the ABORT on its own ring were admitted before the closing flag
+                assert submission.ring != closer.ring, f"{name}: ahead of the ABORT on its ring, but its pages were not mapped"
+                outcome = "turned away"
+            elif predicted != (0, 0) or submission.ring == closer.ring:
+                outcome = "cancelled"
+            else:
+                outcome = None
+        else:
+            assert counts == (0, 0) and record.pages_read == 0, f"{name}: counts {counts} for {engine.status_name(record.status)}"
+            outcome = "faulted"
+        job["admitted"] = record.status == engine.ST_OK or (record.status == engine.ST_ABORTED and counts == predicted and predicted != (0, 0))
+        job["ambiguous"] = record.status == engine.ST_ABORTED and predicted == (0, 0)
+        if outcome is not None:
+            sample_abort_outcome(outcome)
+        cover.sample(record, job)
+        job["checked"] = True
+
+    def check_output(self, submission):
+        """Output of a job that completed ST_OK beside an ABORT: complete, within the limits, nothing around it."""
+        job = submission.job
+        host = self.host
+        name = f"job tag {submission.tag} seq {job['seq']} t={job['pos']}"
+        host.check_output_writes(name, job["out"], job["out_bytes"], True)
+        data = host.memory.read(job["out"] - host_module.GUARD_BYTES, job["out_bytes"] + 2 * host_module.GUARD_BYTES)
+        guard = bytes([host_module.GUARD_FILL]) * host_module.GUARD_BYTES
+        assert data[: host_module.GUARD_BYTES] == guard and data[-host_module.GUARD_BYTES :] == guard, f"{name}: guard bytes changed"
+        got = numerics.bf16_from_bytes(data[host_module.GUARD_BYTES : -host_module.GUARD_BYTES]).reshape(job["heads"], numerics.HEAD_DIM)
+        worst = host.accuracy.add(name, got, job["reference"], job["max_v"])
+        assert worst <= numerics.Accuracy.WORST_LIMIT, f"{name}: output off by {worst:.1f} ulp"
+
+    def settle_abort(self, info):
+        """Once the ABORT and all its jobs are in: admitted jobs lead in ring order, and the references add up."""
+        closer = info["closer"]
+        if info["settled"] or closer.record is None or any(not job.job.get("checked") for job in info["jobs"]):
+            return
+        jobs = sorted(info["jobs"], key=lambda submission: submission.tag)
+        last = max((index for index, job in enumerate(jobs) if job.job["admitted"]), default=-1)
+        references = info["base"]
+        for index, submission in enumerate(jobs):
+            job = submission.job
+            if index < last and not job["admitted"] and not job["ambiguous"]:
+                raise AssertionError(
+                    f"ABORT of seq {info['seq']}: job tag {submission.tag} was not admitted, but a later job of its ring was"
+                )
+            if job["admitted"]:
+                references += submission.record.pages_new - submission.record.pages_freed
+        freed = closer.record.pages_freed
+        assert freed == references, f"ABORT of seq {info['seq']} removed {freed} references, expected {references}"
+        self.env.log.info(
+            "ABORT of seq %d: %d of %d jobs in flight were admitted, %d references removed",
+            info["seq"], sum(job.job["admitted"] for job in jobs), len(jobs), freed,
+        )
+        info["settled"] = True
+
     def explain(self, submission):
         """Log what the memory holds for a job whose check failed."""
         job = submission.job
         self.env.log.error("failed check of tag %d: %s", submission.tag, self.host.accuracy.worst_where)
-        if job.get("kind") != "job":
+        if job.get("kind") != "job" or job.get("local") or job.get("rows") is None or job["rows"].fmt:
             return
         out = numerics.bf16_from_bytes(self.host.memory.read(job["out"], job["out_bytes"]))
         heads = out.reshape(job["heads"], numerics.HEAD_DIM)
@@ -351,29 +1071,102 @@ class RandomRun:
             for submission in await self.host.collect(ring, 1, check=False):
                 await self.retire(submission)
 
+    # Hang report
+    async def stall_monitor(self):
+        """Note the ring and engine state when no record arrives for STALL_CYCLES while commands are owed."""
+        last = -1
+        while not self.stopping:
+            await ClockCycles(self.env.dut.clk_i, STALL_CYCLES)
+            if self.checked == last and any(self.outstanding):
+                self.stall = await self.stall_report()
+                self.env.log.error("%s", self.stall)
+                return
+            last = self.checked
+
+    async def stall_report(self):
+        host = self.host
+        rings = []
+        for ring in range(4):
+            head = await host.read_reg(host_module.ring_reg(ring, host_module.RING_SQ_HEAD))
+            tail = await host.read_reg(host_module.ring_reg(ring, host_module.RING_CQ_TAIL))
+            halted = await host.read_reg(host_module.ring_reg(ring, host_module.RING_STATUS))
+            rings.append(f"ring {ring} SQ_TAIL {host.sq_tail[ring]} SQ_HEAD {head} CQ_TAIL {tail} RING_STATUS 0x{halted:x}")
+        registers = {
+            name: await host.read_reg(address)
+            for name, address in (
+                ("STATUS", host_module.REG_STATUS), ("EPOCH", host_module.REG_EPOCH),
+                ("ERR_STATUS", host_module.REG_ERR_STATUS), ("POOL_LOCAL_COMMITTED", host_module.REG_POOL_LOCAL_COMMITTED),
+                ("POOL_GLOBAL_FREE", host_module.REG_POOL_GLOBAL_FREE), ("POOL_LOCAL_FREE", host_module.REG_POOL_LOCAL_FREE),
+            )
+        }
+        owed = [
+            f"tag {submission.tag} {submission.job.get('op')} seq {submission.job.get('random_seq')} ring {submission.ring}"
+            for submission in host.outstanding.values()
+        ]
+        return (
+            f"hang: no record for {STALL_CYCLES} cycles up to cycle {cycle()}, {len(owed)} owed ({'; '.join(owed)}); "
+            f"{'; '.join(rings)}; " + ", ".join(f"{name} 0x{value:x}" for name, value in registers.items())
+        )
+
+    def quiet_wait(self, op):
+        """Hold back other control commands until none is in flight, so that the outcome of op is known."""
+        if self.paused_op is None:
+            self.paused_op = op
+            self.paused_tries = 0
+        return False
+
+    def controls_paused(self, op):
+        return self.paused_op not in (None, op)
+
+    def count_pause(self):
+        """Give up a wait for quiet that lasts too long, for example when its sequence has gone."""
+        if self.paused_op is not None:
+            self.paused_tries += 1
+            if self.paused_tries > PAUSE_TRIES:
+                self.paused_op = None
+
+    def check_stall(self):
+        if self.stall:
+            raise AssertionError(self.stall)
+
     # Main loop
-    async def run(self):
-        collectors = [cocotb.start_soon(self.collector(ring)) for ring in range(4)]
-        generators = {
+    def generators(self):
+        return {
             "job": self.post_job,
             "open_empty": lambda: self.post_open(False),
             "open_history": lambda: self.post_open(True),
             "close": self.post_close,
             "commit_scale": self.post_commit,
             "error_job": self.post_error_job,
+            "abort": self.post_abort,
+            "fork": self.post_fork,
+            "commit_fp8": self.post_commit_fp8,
+            "commit_window": self.post_commit_window,
+            "pool_resize": self.post_pool_resize,
         }
+
+    async def run(self):
+        collectors = [cocotb.start_soon(self.collector(ring)) for ring in range(4)]
+        monitor = cocotb.start_soon(self.stall_monitor())
+        generators = self.generators()
         names = list(self.mix)
         weights = [self.mix[name] for name in names]
         done = 0
         attempts = 0
+        phase_steps = -(-self.steps // self.phases)
         while done < self.steps:
             attempts += 1
+            self.check_stall()
             assert attempts < 50 * self.steps, f"only {done} of {self.steps} commands could be posted"
-            op = self.rng.choices(names, weights)[0]
+            # A command that waits for quiet goes first, so that control commands do not wait long
+            op = self.paused_op or self.ready_saved() or self.rng.choices(names, weights)[0]
+            self.count_pause()
             if await generators[op]():
                 done += 1
                 if done % 10 == 0:
                     self.env.log.info("posted %d of %d commands at cycle %d, %d checked", done, self.steps, cycle(), self.checked)
+                if done % phase_steps == 0 and done < self.steps:
+                    await self.new_scales()
             await ClockCycles(self.env.dut.clk_i, self.rng.choice([0, 0, 1, 5, 20, 80]) + 1)
 
         # Post every command that the draw missed, because the mix depends on timing
@@ -381,7 +1174,11 @@ class RandomRun:
             tries = 0
             while not self.posted[op]:
                 tries += 1
+                self.check_stall()
                 assert tries < 2000, f"a {op} could not be posted"
+                self.count_pause()
+                if self.paused_op and await generators[self.paused_op]():
+                    continue
                 if not await generators[op]():
                     # Jobs and CLOSE need an open sequence
                     if not any(seq.state in ("open", "opening") for seq in self.sequences.values()):
@@ -390,23 +1187,41 @@ class RandomRun:
             self.env.log.info("%s posted %d times", op, self.posted[op])
 
         # Drain, then close every sequence that is still open
+        await self.close_all()
+        self.stopping = True
+        await gather(*collectors)
+        monitor.cancel()
+
+    async def close_all(self):
         await self.wait_drained()
         for seq in self.sequences.values():
             if seq.state in ("open", "faulted"):
                 ring = self.rng.randrange(4)
                 while not self.ring_room(ring):
                     await ClockCycles(self.env.dut.clk_i, 16)
-                mapped = sum(len(table.pages) for table in self.host.model.sequences[seq.number].tables.values())
-                submission = self.host.post_close(seq.number, ring)
-                seq.state = "closing"
-                self.track(submission, "close", ring, seq.number, pending_free=mapped)
-                await self.host.doorbell(ring)
+                await self.close(seq, ring)
         await self.wait_drained()
-        self.stopping = True
-        await gather(*collectors)
+
+    async def new_scales(self):
+        """Close every sequence, then change FP8 scales, which only a COMMIT with nothing open takes."""
+        if not self.features.get("fp8"):
+            return
+        self.env.log.info("closing every sequence for a change of FP8 scales at cycle %d", cycle())
+        await self.close_all()
+        for _ in range(200):
+            if await self.post_commit_fp8():
+                break
+            await ClockCycles(self.env.dut.clk_i, 20)
+        else:
+            raise AssertionError("the COMMIT of new FP8 scales could not be posted")
+        await self.wait_drained()
+        accepted = [s for s in self.host.done if s.job.get("op") == "commit_fp8"][-1]
+        assert accepted.record.status == engine.ST_OK, "the COMMIT of new FP8 scales with no sequence open was refused"
+        self.env.log.info("FP8 scales changed, epoch %d", accepted.record.epoch)
 
     async def wait_drained(self):
         while any(self.outstanding):
+            self.check_stall()
             await ClockCycles(self.env.dut.clk_i, 32)
 
     async def final_checks(self):
@@ -414,8 +1229,13 @@ class RandomRun:
         host = self.host
         for op, count in self.posted.items():
             assert count > 0, f"the mix never posted a {op}"
+        unsettled = [info["seq"] for info in self.aborts if not info["settled"]]
+        assert not unsettled, f"ABORTs of seqs {unsettled} never had all their jobs checked"
         assert host.model.global_free == host.global_size, (
             f"model holds {host.global_size - host.model.global_free} global pages after every CLOSE"
+        )
+        assert host.model.local_free == host.local_size and host.model.local_committed == 0, (
+            f"model holds {host.local_size - host.model.local_free} local pages and {host.model.local_committed} committed after every CLOSE"
         )
         await host.check_pools("after every sequence closed")
         for number in SEQUENCES:
@@ -450,22 +1270,57 @@ def make_env(dut, seed):
     return env
 
 
-async def random_test(dut, seed, steps, mix=None, features=None):
+def switched_features(features):
+    """The feature table with the switches named in RANDOM_FEATURES turned on."""
+    chosen = dict(features)
+    for name in filter(None, os.environ.get("RANDOM_FEATURES", "").split(",")):
+        if name not in chosen:
+            raise NotImplementedError(f"RANDOM_FEATURES names '{name}', which the random mix does not know")
+        chosen[name] = True
+    return chosen
+
+
+async def random_test(dut, seed, steps, mix=None, features=None, phases=1, cycles_per_step=3_000):
     env = make_env(dut, seed)
-    layers = layer_set(features or FEATURES)
+    features = features or FEATURES
+    layer_rng = random.Random(seed * 31)
+    layers = layer_set(features, layer_rng)
 
     async def body():
         await env.reset()
-        host = Host(env, global_size=GLOBAL_PAGES, local_size=64, ring_log2=5, seed=seed)
+        full = any(features.get(name) for name in ("local", "fp8"))
+        reserve = sum(config.kv_heads * local.ring_length(config.window) for config in layers if config.kind)
+        local_size = local.HZ_ENTRIES + SEQUENCES_OPEN * reserve if full else 64
+        host = new_host(env, seed, global_size=GLOBAL_PAGES, local_size=local_size)
+        host.ring_log2 = 5
         await host.configure(layers)
+        scales = {}
+        for index, config in enumerate(layers):
+            if config.fmt:
+                for kv_head in range(config.kv_heads):
+                    scales[(index, kv_head)] = (float(layer_rng.choice(SCALE_CHOICES)), float(layer_rng.choice(SCALE_CHOICES)))
+        if scales:
+            await host.wait_commit_idle()
+            for (layer, kv_head), (k_scale, v_scale) in scales.items():
+                await host.write_scale(layer, kv_head, k_scale, v_scale)
+            await host.commit()
         for ring in range(1, 4):
             await host.setup_ring(ring, weight=1 + ring)
-        run = RandomRun(env, host, random.Random(seed * 7919), steps, mix or MIX)
+        for index, config in enumerate(layers):
+            env.log.info(
+                "layer %d: %s, S %d, W %d, KV heads %d, softmax scale %.5f",
+                index, layer_class(config), config.sinks, config.window, config.kv_heads, config.sm_scale,
+            )
+        env.log.info("FP8 scales %s; local pool %d pages, reservation %d per sequence", scales or "none", local_size, reserve)
+        for name, reason in NOT_BUILT.items():
+            if full and not features.get(name):
+                env.log.info("switch %s is off: %s; set RANDOM_FEATURES=%s once the engine builds it", name, reason, name)
+        run = RandomRun(env, host, random.Random(seed * 7919), steps, mix or MIX, features, phases)
         await run.run()
         await run.final_checks()
         await finish(env, host, rings=(0, 1, 2, 3))
 
-    await env.run(body(), 3_000 * steps + 100_000, f"random test seed {seed}")
+    await env.run(body(), cycles_per_step * steps + 100_000, f"random test seed {seed}")
 
 
 @cocotb.test()
@@ -484,3 +1339,25 @@ async def test_random_seed_202(dut):
 async def test_random_seed_303(dut):
     """Random mix over four rings, seed 303."""
     await random_test(dut, 303, 60)
+
+
+async def full_test(dut, seed, steps):
+    await random_test(dut, seed, steps, FULL_MIX, switched_features(FULL_FEATURES), phases=2, cycles_per_step=6_000)
+
+
+@cocotb.test()
+async def test_random_full_seed_404(dut):
+    """Full mix over four rings: local and FP8 layers, ABORT, FORK with copy-on-write and FP8 scale commits, seed 404."""
+    await full_test(dut, 404, 100)
+
+
+@cocotb.test()
+async def test_random_full_seed_505(dut):
+    """Full mix over four rings, seed 505."""
+    await full_test(dut, 505, 100)
+
+
+@cocotb.test()
+async def test_random_full_seed_606(dut):
+    """Full mix over four rings, seed 606."""
+    await full_test(dut, 606, 100)
