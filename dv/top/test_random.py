@@ -792,8 +792,9 @@ class RandomRun:
         host = self.host
         model = host.model
         to_local = self.rng.random() < 0.5
-        free = model.global_free - PAGE_MARGIN if to_local else model.local_free
-        count = self.rng.choice([1, 4, max(free // 2, 1), max(free, 0) + 1])
+        free = model.global_free if to_local else model.local_free
+        # The last choice is one page more than the source pool has free
+        count = self.rng.choice([1, 4, max(free // 4, 1), free + 1])
         tag = host.tag()
         expected = resize.resize_pools(model, count, to_local)
         expected.tag = tag
@@ -1361,3 +1362,15 @@ async def test_random_full_seed_505(dut):
 async def test_random_full_seed_606(dut):
     """Full mix over four rings, seed 606."""
     await full_test(dut, 606, 100)
+
+
+@cocotb.test()
+async def test_random_full_seed_808(dut):
+    """Full mix over four rings, seed 808."""
+    await full_test(dut, 808, 100)
+
+
+@cocotb.test()
+async def test_random_full_seed_909(dut):
+    """Full mix over four rings, seed 909."""
+    await full_test(dut, 909, 100)
