@@ -1100,6 +1100,19 @@ class RandomRun:
                 ("POOL_GLOBAL_FREE", host_module.REG_POOL_GLOBAL_FREE), ("POOL_LOCAL_FREE", host_module.REG_POOL_LOCAL_FREE),
             )
         }
+        ports = [
+            f"{port} {len(read.pending)} read bursts queued in the memory" for port, (read, _) in self.env.ports.items()
+        ]
+        ports.append(f"{len(host.memory.pending_writes)} writes waiting for B")
+        reads = [f"0x{low:x}+{high - low} at {ar_cycle}" for ar_cycle, port, low, high in host.memory.ar_log if port == "sys"]
+        writes = [f"0x{low:x}+{high - low} at {aw_cycle}" for port, low, high, aw_cycle, *_ in host.memory.writes if port == "sys"]
+        ports.append(f"last sys reads {', '.join(reads[-6:])}")
+        ports.append(f"last sys writes {', '.join(writes[-6:])}")
+        dut = self.env.dut
+        for port in ("sys", "kv0", "kv1"):
+            names = ("arvalid", "arready", "rvalid", "rready", "awvalid", "awready", "wvalid", "wready", "bvalid", "bready")
+            levels = "".join(str(getattr(dut, f"m_axi_{port}_{name}").value) for name in names)
+            ports.append(f"{port} AR/R/AW/W/B valid and ready {levels}")
         owed = [
             f"tag {submission.tag} {submission.job.get('op')} seq {submission.job.get('random_seq')} ring {submission.ring}"
             for submission in host.outstanding.values()
@@ -1107,6 +1120,7 @@ class RandomRun:
         return (
             f"hang: no record for {STALL_CYCLES} cycles up to cycle {cycle()}, {len(owed)} owed ({'; '.join(owed)}); "
             f"{'; '.join(rings)}; " + ", ".join(f"{name} 0x{value:x}" for name, value in registers.items())
+            + f"; {', '.join(ports)}"
         )
 
     def quiet_wait(self, op):
