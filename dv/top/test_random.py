@@ -1081,6 +1081,7 @@ class RandomRun:
             if self.checked == last and any(self.outstanding):
                 self.stall = await self.stall_report()
                 self.env.log.error("%s", self.stall)
+                self.env.log.error("posted before the hang: %s; %d records checked", self.posted, self.checked)
                 return
             last = self.checked
 
