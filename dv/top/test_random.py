@@ -13,7 +13,7 @@ import cover
 import host as host_module
 import local_host
 from host import descriptor, finish
-from model import engine, fp8, local, numerics, resize
+from model import engine, fp8, local, numerics
 from model.engine import Expected, LayerConfig, Sequence, Table
 from tb_env import Env, PortSettings, cycle
 from test_fork import new_host, post_fork, post_shared_job
@@ -744,17 +744,17 @@ class RandomRun:
         window = self.rng.choice([choice for _, choice in WINDOW_CHOICES if choice != config.window] + [config.window * 2])
         await host.wait_commit_idle()
         await host.write_layer(layer, LayerConfig(config.kind, config.fmt, config.kv_heads, config.sinks, window, config.sm_scale))
-        tag = host.tag()
-        expected, released = resize.commit_window(model)
-        expected.tag = tag
-        submission = host.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected, {"kind": "window commit"})
+        # The model refuses a grow that does not fit, and remaps every ring of the layer at the flip
+        submission = host.post_commit(ring)
+        expected = submission.expected
+        released = getattr(model, "remap_released", []) if expected.status == engine.ST_OK else []
         if expected.status != engine.ST_OK:
             submission.job["restore_layer"] = (layer, config)
         self.start_commit(submission, ring, expected.status == engine.ST_OK)
         self.commit_blocks = self.jobs_blocked = True
         self.env.log.info(
             "COMMIT on ring %d: window of layer %d %d -> %d, %d ring pages released by the remap, expect %s",
-            ring, layer, config.window, window, released, engine.status_name(expected.status),
+            ring, layer, config.window, window, len(released), engine.status_name(expected.status),
         )
         self.track(submission, "commit_window", ring, control=True)
         await host.doorbell(ring)
@@ -795,8 +795,11 @@ class RandomRun:
         free = model.global_free if to_local else model.local_free
         # The last choice is one page more than the source pool has free
         count = self.rng.choice([1, 4, max(free // 4, 1), free + 1])
+        # The reference model of pool moves comes with the engine's POOL_RESIZE
+        from model import resize
+
         tag = host.tag()
-        expected = resize.resize_pools(model, count, to_local)
+        expected = resize.pool_resize(model, count, to_local)
         expected.tag = tag
         arg = count | int(to_local) << 31
         submission = host.post(ring, descriptor(engine.OP_POOL_RESIZE, tag=tag, arg=arg), expected, {"kind": "pool resize"})
