@@ -1,15 +1,32 @@
 #!/usr/bin/env python3
 """Prove a drawn mutant equivalent to the original unit by a sequential miter.
 
-Usage: reset_miter.py MUTANT_ID WORK_DIR [--cut MODULE ...] [--source FILE ...]
+Usage: reset_miter.py MUTANT_ID WORK_DIR
+
+The proof file dv/mutant_proofs/m<ID>.miter holds one setting a line:
+
+  engine dprove | pdr   the unbounded proof to run (required)
+  cut MODULE ...        modules whose instances are removed from the unit
+
+Every source of rtl/arn.f is read, with black boxes for the RAM macros, so a
+unit finds its submodules wherever they are.
 
 The unit of the mutant's row in dv/mutants.tsv and its mutated copy are read
-side by side. Every instance of a --cut module is removed and its pins become
-ports of the unit, so both copies see the same values there and the proof stays
-within the one module. A wrapper holds the shared reset low in the first cycle,
-starts every register without a reset value from a free value in each copy, and
-asserts that every output of the two copies is equal in every later cycle. The
-proof runs to an unbounded result (PDR), and only a pass counts.
+side by side. Every instance of a cut module is removed and its pins become
+ports of the unit, so both copies see the same values from it while the values
+each copy sends to it are compared. A wrapper holds the shared reset low in the
+first cycle. Every register without a reset value starts from a free value that
+is the same in both copies (the same power-on state), matched by its name, and
+a register with no match starts free in each copy. Undefined constants become
+zero in both copies. It compares every output of the two copies in every cycle after
+that one, and the pins towards a cut instance from the reset cycle on, because
+a cut instance can hold state that no reset clears (a RAM).
+
+Both engines are unbounded. pdr runs property-directed reachability (IC3) in
+SymbiYosys until it finds an inductive invariant. dprove runs ABC's sequential
+equivalence flow: it proves the corresponding registers of the two copies equal
+by induction, merges them, and proves the rest of the miter by induction and
+PDR. Only a proof counts; a failed, undecided or timed-out run is a failure.
 """
 
 import json
@@ -20,6 +37,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
+PROOFS = ROOT / "dv" / "mutant_proofs"
+ENGINES = ("dprove", "pdr")
+TIMEOUT = 1800
 
 
 def read_row(mutant):
@@ -29,6 +49,24 @@ def read_row(mutant):
             header = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
             return dict(zip(header, fields))
     raise SystemExit(f"reset_miter: mutant {mutant} is not in dv/mutants.tsv")
+
+
+def read_proof(mutant):
+    """Engine and cut modules of the mutant's proof file."""
+    path = PROOFS / f"m{mutant}.miter"
+    if not path.exists():
+        raise SystemExit(f"reset_miter: no proof file m{mutant}.miter")
+    settings = {"engine": [], "cut": []}
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        words = line.split("#")[0].split()
+        if not words:
+            continue
+        if words[0] not in settings or len(words) < 2:
+            raise SystemExit(f"reset_miter: m{mutant}.miter line {number} is not understood: {line}")
+        settings[words[0]] += words[1:]
+    if len(settings["engine"]) != 1 or settings["engine"][0] not in ENGINES:
+        raise SystemExit(f"reset_miter: m{mutant}.miter must name one engine of {', '.join(ENGINES)}")
+    return settings["engine"][0], settings["cut"]
 
 
 def mutate(row, work):
@@ -67,76 +105,189 @@ def escape(name):
     return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
 
 
-def wrapper(ports, gold, gate):
-    """Shared inputs, reset held low in the first cycle, every output compared."""
-    lines = ["module reset_miter ("]
+def wrapper(ports, unit_ports, gold, gate):
+    """Shared inputs, reset held low in the first cycle, one output flags any difference."""
+    lines = ["module reset_miter (", "    output logic differ,"]
     inputs = [
         f"    input logic [{len(port['bits']) - 1}:0] {escape('in_' + name)}"
         for name, port in ports.items()
         if port["direction"] == "input"
     ]
     lines += [",\n".join(inputs), ");", "  logic started = 1'b0;", "  always @(posedge in_clk_i) started <= 1'b1;"]
-    gold_pins, gate_pins, checks = [], [], []
+    gold_pins, gate_pins, after_reset, always = [], [], [], []
     for name, port in ports.items():
         width = len(port["bits"]) - 1
         if port["direction"] == "output":
             for side, pins in (("gold", gold_pins), ("gate", gate_pins)):
                 lines.append(f"  logic [{width}:0] {escape(side + '_' + name)};")
                 pins.append(f"      .{escape(name)}({escape(side + '_' + name)})")
-            checks.append(f"      assert ({escape('gold_' + name)} == {escape('gate_' + name)});")
+            check = f"({escape('gold_' + name)} != {escape('gate_' + name)})"
+            (after_reset if name in unit_ports else always).append(check)
         else:
             value = "started && in_rst_ni" if name == "rst_ni" else escape("in_" + name)
             gold_pins.append(f"      .{escape(name)}({value})")
             gate_pins.append(f"      .{escape(name)}({value})")
     lines.append(f"  {gold} u_gold (\n" + ",\n".join(gold_pins) + "\n  );")
     lines.append(f"  {gate} u_gate (\n" + ",\n".join(gate_pins) + "\n  );")
-    lines += ["  always @(posedge in_clk_i) begin", "    if (started) begin", *checks, "    end", "  end", "endmodule"]
+    outputs = " ||\n      ".join(after_reset) or "1'b0"
+    cut_pins = " ||\n      ".join(always) or "1'b0"
+    lines.append(f"  assign differ = (started && (\n      {outputs})) ||\n      {cut_pins};")
+    lines.append("  always @* assert (!differ);")
+    lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
 
+def share_start(netlist):
+    """Start each mutant register without reset from its original's start value.
+
+    Each such register of the mutant copy gets a multiplexer on its output that
+    shows the original copy's register of the same name until the wrapper's
+    first cycle has passed. Returns the number of bits matched and not matched.
+    """
+    module = netlist["modules"]["reset_miter"]
+    cells, names = module["cells"], module["netnames"]
+    started = names["started"]["bits"][0]
+    named = {}
+    for name, net in names.items():
+        if net.get("hide_name") or not name.startswith(("u_gold.", "u_gate.")):
+            continue
+        for index, bit in enumerate(net["bits"]):
+            if isinstance(bit, int):
+                named.setdefault(bit, (name, index))
+    gold_starts = {bit for cell in cells.values() if cell["type"] == "$anyinit"
+                   for bit in cell["connections"]["Q"] if isinstance(bit, int)}
+    next_bit = 1 + max(bit for net in names.values() for bit in net["bits"] if isinstance(bit, int))
+    next_bit = max(next_bit, 1 + max(bit for cell in cells.values() for pins in cell["connections"].values()
+                                     for bit in pins if isinstance(bit, int)))
+    matched = unmatched = 0
+    for cell_name, cell in list(cells.items()):
+        if cell["type"] != "$anyinit":
+            continue
+        q = cell["connections"]["Q"]
+        if not all(isinstance(bit, int) and named.get(bit, ("",))[0].startswith("u_gate.") for bit in q):
+            continue
+        pairs = []
+        for position, bit in enumerate(q):
+            name, index = named[bit]
+            gold = names.get("u_gold." + name[len("u_gate."):])
+            gold_bit = gold["bits"][index] if gold and index < len(gold["bits"]) else None
+            if gold_bit in gold_starts:
+                pairs.append((position, gold_bit))
+        unmatched += len(q) - len(pairs)
+        if not pairs:
+            continue
+        matched += len(pairs)
+        raw = list(q)
+        for position, _ in pairs:
+            raw[position] = next_bit
+            next_bit += 1
+        cell["connections"]["Q"] = raw
+        cells[cell_name + "$start"] = {
+            "hide_name": 1, "type": "$mux", "parameters": {"WIDTH": format(len(pairs), "032b")},
+            "attributes": {}, "port_directions": {"A": "input", "B": "input", "S": "input", "Y": "output"},
+            "connections": {"A": [gold_bit for _, gold_bit in pairs], "B": [raw[p] for p, _ in pairs],
+                            "S": [started], "Y": [q[p] for p, _ in pairs]},
+        }
+    return matched, unmatched
+
+
+def prepare(work):
+    """Flatten the miter, turn registers without reset into free starts, and share them."""
+    (work / "miter_prep.ys").write_text(
+        "read_rtlil units.il\nread_verilog -sv -formal reset_miter.sv\nhierarchy -top reset_miter\nproc\n"
+        "flatten\nasync2sync\nsetundef -zero\nopt_clean\nmemory_map -formal\nopt -fast\n"
+        "formalff -clk2ff -ff2anyinit\nopt_clean\nwrite_json miter_prep.json\n"
+    )
+    subprocess.run(["yosys", "-q", "-l", "miter_prep.log", "miter_prep.ys"], cwd=work, check=True,
+                   capture_output=True)
+    netlist = json.loads((work / "miter_prep.json").read_text())
+    matched, unmatched = share_start(netlist)
+    (work / "miter_shared.json").write_text(json.dumps(netlist))
+    print(f"reset_miter: {matched} register bits without reset start alike in both copies, "
+          f"{unmatched} start free in the mutant", flush=True)
+
+
+def run_dprove(work):
+    """Write the miter as an AIG and run ABC's dprove on it."""
+    (work / "miter_aig.ys").write_text(
+        "read_json miter_shared.json\nhierarchy -top reset_miter\nchformal -remove\nsetundef -undriven -anyseq\n"
+        "techmap\nsetundef -zero\nopt -fast\ndffunmap\naigmap\nopt_clean\n"
+        "write_aiger -zinit -map miter.aim miter.aig\n"
+    )
+    subprocess.run(["yosys", "-q", "-l", "miter_aig.log", "miter_aig.ys"], cwd=work, check=True,
+                   capture_output=True)
+    header = (work / "miter.aig").read_bytes().split(b"\n", 1)[0].decode()
+    print(f"reset_miter: miter AIG {header}", flush=True)
+    fields = header.split()
+    if len(fields) < 6 or fields[4] != "1" or any(f != "0" for f in fields[6:]):
+        print("reset_miter: the miter AIG must have exactly one output and no other property")
+        return False
+    try:
+        proc = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"], cwd=work,
+                              capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        print(f"reset_miter: dprove did not finish in {TIMEOUT} s")
+        return False
+    (work / "dprove.log").write_text(proc.stdout + proc.stderr)
+    verdicts = re.findall(r"Networks are (\w+)", proc.stdout)
+    print("\n".join(l for l in proc.stdout.splitlines() if "Networks are" in l or "i/o =" in l))
+    return proc.returncode == 0 and verdicts == ["equivalent"]
+
+
+def run_pdr(work):
+    """Prove every comparison with PDR in SymbiYosys."""
+    (work / "reset_miter.sby").write_text(
+        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_json miter_shared.json\n"
+        "hierarchy -top reset_miter\n\n[files]\nmiter_shared.json\n"
+    )
+    try:
+        proc = subprocess.run(["sby", "-f", "-d", "proof", "reset_miter.sby"], cwd=work, capture_output=True,
+                              text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        print(f"reset_miter: pdr did not finish in {TIMEOUT} s")
+        return False
+    print("\n".join(line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line))
+    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+
+
 def main():
-    if len(sys.argv) < 3:
+    if len(sys.argv) != 3:
         print(__doc__)
         return 2
     mutant, work = sys.argv[1], Path(sys.argv[2]).resolve()
-    args = sys.argv[3:]
-    cuts, sources = [], []
-    target = None
-    for arg in args:
-        if arg in ("--cut", "--source"):
-            target = cuts if arg == "--cut" else sources
-        elif target is not None:
-            target.append(arg)
+    engine, cuts = read_proof(mutant)
     work.mkdir(parents=True, exist_ok=True)
     row = read_row(mutant)
     print(f"reset_miter: mutant {mutant} of {row['file']}: '{row['old']}' -> '{row['new']}'", flush=True)
     top, gold, gate = mutate(row, work)
     boxes = [stub(module, work) for module in cuts]
-    files = [RTL / "pkg" / "arn_pkg.sv", *[RTL / source for source in sources], *boxes, gold, gate]
+    cut_files = {f"{module}.sv" for module in cuts}
+    design = [RTL / name for name in (RTL / "arn.f").read_text().split()
+              if Path(name).name not in cut_files and RTL / name != gold]
+    files = [*design, PROOFS / "macro_stubs.sv", *boxes, gold, gate]
 
-    # Read both copies, turn each cut instance into ports, and list the ports
+    # Read both copies, list the unit's own ports, then turn each cut instance into ports
     evert = " ".join(f"t:{module}" for module in cuts)
     script = (
         f"read_slang -DSYNTHESIS {' '.join(map(str, files))} --top {top} --top {top}_mutant; proc; "
+        "write_json unit_ports.json; "
         + (f"expose -evert {evert}; " if cuts else "")
         + "opt_clean; write_rtlil units.il; write_json units.json"
     )
     subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
+    unit_ports = json.loads((work / "unit_ports.json").read_text())["modules"][top]["ports"]
     modules = json.loads((work / "units.json").read_text())["modules"]
     ports = modules[top]["ports"]
     if ports.keys() != modules[f"{top}_mutant"]["ports"].keys():
         raise SystemExit("reset_miter: the two copies have different ports")
-    (work / "reset_miter.sv").write_text(wrapper(ports, top, f"{top}_mutant"))
-    (work / "reset_miter.sby").write_text(
-        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil units.il\n"
-        "read_verilog -sv -formal reset_miter.sv\nhierarchy -top reset_miter\nproc\nflatten\nasync2sync\n"
-        "setundef -zero\nopt_clean\n\n[files]\nunits.il\nreset_miter.sv\n"
-    )
-    print(f"reset_miter: proving {top} against its mutant, {len(ports)} ports compared or shared", flush=True)
-    proc = subprocess.run(["sby", "-f", "-d", "proof", "reset_miter.sby"], cwd=work, capture_output=True, text=True)
-    summary = [line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line]
-    print("\n".join(summary))
-    if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
+    if cuts and len(ports) == len(unit_ports):
+        raise SystemExit(f"reset_miter: no instance of {', '.join(cuts)} was cut")
+    (work / "reset_miter.sv").write_text(wrapper(ports, unit_ports, top, f"{top}_mutant"))
+    print(f"reset_miter: proving {top} against its mutant with {engine}, {len(ports)} ports "
+          f"({len(ports) - len(unit_ports)} of them at cut instances)", flush=True)
+    prepare(work)
+    proved = run_dprove(work) if engine == "dprove" else run_pdr(work)
+    if proved:
         print(f"reset_miter: mutant {mutant} is equivalent (proved)")
         return 0
     print(f"reset_miter: mutant {mutant} is not proved equivalent")
