@@ -15,6 +15,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -157,6 +158,13 @@ def write_table(rows):
 
 
 def run_one(row, build):
+    """Run one row and return it with its result and the seconds it took."""
+    begin = time.monotonic()
+    row, result = run_row(row, build)
+    return row, result, time.monotonic() - begin
+
+
+def run_row(row, build):
     work = build / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -191,10 +199,9 @@ def run_one(row, build):
 
 def prove_miter(row, work):
     """Prove a surviving reset-value mutant equivalent with the sequential miter."""
-    args = (PROOFS / f"m{row['id']}.miter").read_text().split()
     try:
         proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/reset_miter.py"), row["id"],
-                               str(work / "miter"), *args], capture_output=True, text=True, timeout=2400)
+                               str(work / "miter")], capture_output=True, text=True, timeout=2400)
     except subprocess.TimeoutExpired:
         return "survived (miter proof timed out)"
     if proc.returncode == 0 and "is equivalent (proved)" in proc.stdout:
@@ -251,6 +258,7 @@ def run_test(row, work):
 
 
 def run(args):
+    began = time.monotonic()
     rows = read_table()
     enabled = set(args.units.split(",")) if args.units else set()
     todo = [r for r in rows if r["unit"] in enabled]
@@ -258,7 +266,8 @@ def run(args):
         print("mutants: no unit enabled, nothing to run")
         print("0 passed, 0 failed")
         return 0
-    build = ROOT / "build" / "mutants"
+    # Work below the caller's build folder, which make passes down as BUILD
+    build = ROOT / os.environ.get("BUILD", "build") / "mutants"
     build.mkdir(parents=True, exist_ok=True)
     waived = {}
     waiver_file = ROOT / "dv" / "mutant_waivers.txt"
@@ -274,8 +283,8 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         base = list(pool.map(lambda r: run_one(dict(r, id="baseline"), build / f"base_{tests.index(r['test'])}"),
                              baselines))
-    for row, result in base:
-        print(f"baseline {row['test']}: {'passes' if result == 'survived' else result}")
+    for row, result, seconds in base:
+        print(f"baseline {row['test']}: {'passes' if result == 'survived' else result} ({seconds:.0f} s)")
         if result != "survived":
             print("mutants: the unmutated design fails a mutant test, so no mutant result counts")
             print("0 passed, 1 failed")
@@ -283,16 +292,18 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, build), todo))
     killed = survived = 0
-    for row, result in results:
+    for row, result, seconds in results:
         note = ""
-        if result == "survived" and row["id"] in waived:
+        if result.startswith("survived") and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
             killed += 1
         elif result in ("killed", "equivalent (proved)", "equivalent (proved by the reset miter)"):
             killed += 1
         else:
             survived += 1
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {result}{note}")
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {result}{note} "
+              f"({seconds:.0f} s)")
+    print(f"mutants: units {args.units} took {time.monotonic() - began:.0f} s with {args.jobs} jobs")
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
 
