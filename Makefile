@@ -114,7 +114,7 @@ test: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)
 
 # Units whose drawn mutants are all killed, proved equivalent or waived; their share runs in CI
-MUTANT_UNITS = alloc,hz,qk,smx,app,bt,cmd,fch,mrg,pv
+MUTANT_UNITS = alloc,hz,qk,smx,app,bt,cmd,csr,fch,mrg,pv
 MUTANT_JOBS ?= 6
 
 mutants:
