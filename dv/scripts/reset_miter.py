@@ -42,6 +42,14 @@ ENGINES = ("dprove", "pdr")
 TIMEOUT = 1800
 
 
+def yosys(args, work, step):
+    """Run Yosys and stop the proof with the log's last lines if it fails."""
+    proc = subprocess.run(["yosys", *args], cwd=work, capture_output=True, text=True)
+    if proc.returncode != 0:
+        print("\n".join((proc.stdout + proc.stderr).splitlines()[-10:]))
+        raise SystemExit(f"reset_miter: {step} failed, so the mutant is not proved equivalent")
+
+
 def read_row(mutant):
     for line in (ROOT / "dv" / "mutants.tsv").read_text().splitlines():
         fields = line.split("\t")
@@ -142,7 +150,10 @@ def share_start(netlist):
 
     Each such register of the mutant copy gets a multiplexer on its output that
     shows the original copy's register of the same name until the wrapper's
-    first cycle has passed. Returns the number of bits matched and not matched.
+    first cycle has passed. A register with a reset shows its reset value in the
+    first cycle through the reset multiplexer, and its own output has no name, so
+    it is left free. Returns the number of bits matched, the number of named bits
+    left free in the mutant copy, and the number of registers without a name.
     """
     module = netlist["modules"]["reset_miter"]
     cells, names = module["cells"], module["netnames"]
@@ -159,21 +170,26 @@ def share_start(netlist):
     next_bit = 1 + max(bit for net in names.values() for bit in net["bits"] if isinstance(bit, int))
     next_bit = max(next_bit, 1 + max(bit for cell in cells.values() for pins in cell["connections"].values()
                                      for bit in pins if isinstance(bit, int)))
-    matched = unmatched = 0
+    matched = unmatched = nameless = 0
     for cell_name, cell in list(cells.items()):
         if cell["type"] != "$anyinit":
             continue
         q = cell["connections"]["Q"]
-        if not all(isinstance(bit, int) and named.get(bit, ("",))[0].startswith("u_gate.") for bit in q):
+        owners = {named.get(bit, ("",))[0].split(".")[0] for bit in q} - {""}
+        if not owners:
+            nameless += 1
+        if owners != {"u_gate"}:
             continue
         pairs = []
         for position, bit in enumerate(q):
-            name, index = named[bit]
+            name, index = named.get(bit, ("", 0))
+            if not name.startswith("u_gate."):
+                continue
             gold = names.get("u_gold." + name[len("u_gate."):])
             gold_bit = gold["bits"][index] if gold and index < len(gold["bits"]) else None
             if gold_bit in gold_starts:
                 pairs.append((position, gold_bit))
-        unmatched += len(q) - len(pairs)
+        unmatched += sum(1 for bit in q if named.get(bit, ("",))[0].startswith("u_gate.")) - len(pairs)
         if not pairs:
             continue
         matched += len(pairs)
@@ -188,7 +204,7 @@ def share_start(netlist):
             "connections": {"A": [gold_bit for _, gold_bit in pairs], "B": [raw[p] for p, _ in pairs],
                             "S": [started], "Y": [q[p] for p, _ in pairs]},
         }
-    return matched, unmatched
+    return matched, unmatched, nameless
 
 
 def prepare(work):
@@ -198,13 +214,12 @@ def prepare(work):
         "flatten\nasync2sync\nsetundef -zero\nopt_clean\nmemory_map -formal\nopt -fast\n"
         "formalff -clk2ff -ff2anyinit\nopt_clean\nwrite_json miter_prep.json\n"
     )
-    subprocess.run(["yosys", "-q", "-l", "miter_prep.log", "miter_prep.ys"], cwd=work, check=True,
-                   capture_output=True)
+    yosys(["-q", "-l", "miter_prep.log", "miter_prep.ys"], work, "flattening the miter")
     netlist = json.loads((work / "miter_prep.json").read_text())
-    matched, unmatched = share_start(netlist)
+    matched, unmatched, nameless = share_start(netlist)
     (work / "miter_shared.json").write_text(json.dumps(netlist))
-    print(f"reset_miter: {matched} register bits without reset start alike in both copies, "
-          f"{unmatched} start free in the mutant", flush=True)
+    print(f"reset_miter: {matched} register bits without reset start alike in both copies, {unmatched} "
+          f"named bits start free in the mutant copy, {nameless} registers have no name (reset)", flush=True)
 
 
 def run_dprove(work):
@@ -214,8 +229,7 @@ def run_dprove(work):
         "techmap\nsetundef -zero\nopt -fast\ndffunmap\naigmap\nopt_clean\n"
         "write_aiger -zinit -map miter.aim miter.aig\n"
     )
-    subprocess.run(["yosys", "-q", "-l", "miter_aig.log", "miter_aig.ys"], cwd=work, check=True,
-                   capture_output=True)
+    yosys(["-q", "-l", "miter_aig.log", "miter_aig.ys"], work, "writing the miter AIG")
     header = (work / "miter.aig").read_bytes().split(b"\n", 1)[0].decode()
     print(f"reset_miter: miter AIG {header}", flush=True)
     fields = header.split()
@@ -274,7 +288,7 @@ def main():
         + (f"expose -evert {evert}; " if cuts else "")
         + "opt_clean; write_rtlil units.il; write_json units.json"
     )
-    subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
+    yosys(["-q", "-p", script], work, "reading the two copies")
     unit_ports = json.loads((work / "unit_ports.json").read_text())["modules"][top]["ports"]
     modules = json.loads((work / "units.json").read_text())["modules"]
     ports = modules[top]["ports"]
