@@ -5,8 +5,14 @@ Usage: reset_miter.py MUTANT_ID WORK_DIR
 
 The proof file dv/mutant_proofs/m<ID>.miter holds one setting a line:
 
-  engine dprove | pdr   the unbounded proof to run (required)
+  engine dprove          the unbounded proof to run, one of these three
+  engine pdr
+  engine induction K    (K is the depth of the k-induction)
   cut MODULE ...        modules whose instances are removed from the unit
+  differ REGISTER ...   registers of the unit that the induction lets differ
+  invariant EXPRESSION  a relation over gold_NAME and gate_NAME that the
+                        induction proves as well (for example between the
+                        registers that may differ and those that may not)
 
 Every source of rtl/arn.f is read, with black boxes for the RAM macros, so a
 unit finds its submodules wherever they are.
@@ -22,11 +28,18 @@ zero in both copies. It compares every output of the two copies in every cycle a
 that one, and the pins towards a cut instance from the reset cycle on, because
 a cut instance can hold state that no reset clears (a RAM).
 
-Both engines are unbounded. pdr runs property-directed reachability (IC3) in
-SymbiYosys until it finds an inductive invariant. dprove runs ABC's sequential
-equivalence flow: it proves the corresponding registers of the two copies equal
-by induction, merges them, and proves the rest of the miter by induction and
-PDR. Only a proof counts; a failed, undecided or timed-out run is a failure.
+All three engines are unbounded. pdr runs property-directed reachability
+(IC3) in SymbiYosys until it finds an inductive invariant. dprove runs ABC's
+sequential equivalence flow: it proves the corresponding registers of the two
+copies equal by induction, merges them, and proves the rest of the miter by
+induction and PDR. induction K makes every register of the unit an output too
+and runs k-induction of depth K in SymbiYosys on the whole set: the outputs,
+every register pair but those named by differ, and each invariant, which must
+hold in every cycle after the reset cycle. A base case and an induction step
+that both pass prove every one of them in all reachable states. A mutant whose
+registers are equal only under a condition needs it, because register
+correspondence alone cannot hold there. Only a proof counts; a failed,
+undecided or timed-out run is a failure.
 """
 
 import json
@@ -38,7 +51,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 PROOFS = ROOT / "dv" / "mutant_proofs"
-ENGINES = ("dprove", "pdr")
+ENGINES = ("dprove", "pdr", "induction")
 TIMEOUT = 1800
 
 
@@ -64,17 +77,29 @@ def read_proof(mutant):
     path = PROOFS / f"m{mutant}.miter"
     if not path.exists():
         raise SystemExit(f"reset_miter: no proof file m{mutant}.miter")
-    settings = {"engine": [], "cut": []}
+    settings = {"engine": [], "cut": [], "differ": [], "invariant": []}
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         words = line.split("#")[0].split()
         if not words:
             continue
         if words[0] not in settings or len(words) < 2:
             raise SystemExit(f"reset_miter: m{mutant}.miter line {number} is not understood: {line}")
-        settings[words[0]] += words[1:]
-    if len(settings["engine"]) != 1 or settings["engine"][0] not in ENGINES:
+        if words[0] == "invariant":
+            settings["invariant"].append(" ".join(words[1:]))
+        else:
+            settings[words[0]] += words[1:]
+    engine = settings["engine"]
+    if not engine or engine[0] not in ENGINES:
         raise SystemExit(f"reset_miter: m{mutant}.miter must name one engine of {', '.join(ENGINES)}")
-    return settings["engine"][0], settings["cut"]
+    if engine[0] == "induction":
+        if len(engine) != 2 or not engine[1].isdigit() or int(engine[1]) < 1:
+            raise SystemExit(f"reset_miter: m{mutant}.miter must give the induction its depth")
+        depth = int(engine[1])
+    elif len(engine) != 1 or settings["differ"] or settings["invariant"]:
+        raise SystemExit(f"reset_miter: m{mutant}.miter gives {engine[0]} settings of the induction")
+    else:
+        depth = 0
+    return engine[0], depth, settings["cut"], settings["differ"], settings["invariant"]
 
 
 def mutate(row, work):
@@ -113,7 +138,7 @@ def escape(name):
     return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
 
 
-def wrapper(ports, unit_ports, gold, gate):
+def wrapper(ports, unit_ports, gold, gate, registers=(), differ=(), invariants=()):
     """Shared inputs, reset held low in the first cycle, one output flags any difference."""
     lines = ["module reset_miter (", "    output logic differ,"]
     inputs = [
@@ -130,7 +155,9 @@ def wrapper(ports, unit_ports, gold, gate):
                 lines.append(f"  logic [{width}:0] {escape(side + '_' + name)};")
                 pins.append(f"      .{escape(name)}({escape(side + '_' + name)})")
             check = f"({escape('gold_' + name)} != {escape('gate_' + name)})"
-            (after_reset if name in unit_ports else always).append(check)
+            if name in differ:
+                continue
+            (after_reset if name in unit_ports or name in registers else always).append(check)
         else:
             value = "started && in_rst_ni" if name == "rst_ni" else escape("in_" + name)
             gold_pins.append(f"      .{escape(name)}({value})")
@@ -141,6 +168,8 @@ def wrapper(ports, unit_ports, gold, gate):
     cut_pins = " ||\n      ".join(always) or "1'b0"
     lines.append(f"  assign differ = (started && (\n      {outputs})) ||\n      {cut_pins};")
     lines.append("  always @* assert (!differ);")
+    for invariant in invariants:
+        lines.append(f"  always @* if (started) assert ({invariant});")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
@@ -264,12 +293,28 @@ def run_pdr(work):
     return proc.returncode == 0 and "DONE (PASS" in proc.stdout
 
 
+def run_induction(work, depth):
+    """Prove every comparison and invariant by k-induction in SymbiYosys."""
+    (work / "reset_miter.sby").write_text(
+        f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc yices\n\n[script]\n"
+        "read_json miter_shared.json\nhierarchy -top reset_miter\n\n[files]\nmiter_shared.json\n"
+    )
+    try:
+        proc = subprocess.run(["sby", "-f", "-d", "proof", "reset_miter.sby"], cwd=work, capture_output=True,
+                              text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        print(f"reset_miter: induction did not finish in {TIMEOUT} s")
+        return False
+    print("\n".join(line for line in proc.stdout.splitlines() if "summary" in line or "DONE" in line))
+    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+
+
 def main():
     if len(sys.argv) != 3:
         print(__doc__)
         return 2
     mutant, work = sys.argv[1], Path(sys.argv[2]).resolve()
-    engine, cuts = read_proof(mutant)
+    engine, depth, cuts, differ, invariants = read_proof(mutant)
     work.mkdir(parents=True, exist_ok=True)
     row = read_row(mutant)
     print(f"reset_miter: mutant {mutant} of {row['file']}: '{row['old']}' -> '{row['new']}'", flush=True)
@@ -286,7 +331,10 @@ def main():
         f"read_slang -DSYNTHESIS {' '.join(map(str, files))} --top {top} --top {top}_mutant; proc; "
         "write_json unit_ports.json; "
         + (f"expose -evert {evert}; " if cuts else "")
-        + "opt_clean; write_rtlil units.il; write_json units.json"
+        + "opt_clean; write_json units_cut.json; "
+        + ("setattr -mod -unset top; flatten; memory_map; opt_clean; expose -dff; opt_clean; "
+           if engine == "induction" else "")
+        + "write_rtlil units.il; write_json units.json"
     )
     yosys(["-q", "-p", script], work, "reading the two copies")
     unit_ports = json.loads((work / "unit_ports.json").read_text())["modules"][top]["ports"]
@@ -294,13 +342,25 @@ def main():
     ports = modules[top]["ports"]
     if ports.keys() != modules[f"{top}_mutant"]["ports"].keys():
         raise SystemExit("reset_miter: the two copies have different ports")
-    if cuts and len(ports) == len(unit_ports):
+    cut_ports = json.loads((work / "units_cut.json").read_text())["modules"][top]["ports"]
+    if cuts and len(cut_ports) == len(unit_ports):
         raise SystemExit(f"reset_miter: no instance of {', '.join(cuts)} was cut")
-    (work / "reset_miter.sv").write_text(wrapper(ports, unit_ports, top, f"{top}_mutant"))
-    print(f"reset_miter: proving {top} against its mutant with {engine}, {len(ports)} ports "
-          f"({len(ports) - len(unit_ports)} of them at cut instances)", flush=True)
+    registers = set(ports) - set(cut_ports)
+    missing = set(differ) - registers
+    if missing:
+        raise SystemExit(f"reset_miter: no register {', '.join(sorted(missing))} in {top}")
+    (work / "reset_miter.sv").write_text(
+        wrapper(ports, unit_ports, top, f"{top}_mutant", registers, differ, invariants))
+    print(f"reset_miter: proving {top} against its mutant with {engine}, {len(unit_ports)} ports, "
+          f"{len(cut_ports) - len(unit_ports)} pins of cut instances, {len(registers)} registers compared, "
+          f"{len(differ)} left to {len(invariants)} invariants", flush=True)
     prepare(work)
-    proved = run_dprove(work) if engine == "dprove" else run_pdr(work)
+    if engine == "dprove":
+        proved = run_dprove(work)
+    elif engine == "pdr":
+        proved = run_pdr(work)
+    else:
+        proved = run_induction(work, depth)
     if proved:
         print(f"reset_miter: mutant {mutant} is equivalent (proved)")
         return 0
