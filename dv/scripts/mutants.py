@@ -275,7 +275,12 @@ def run(args):
         for line in waiver_file.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 mid, _, reason = line.partition(" ")
-                waived[mid] = reason
+                waived[mid] = reason.strip()
+    # The rules allow two waivers at most, each with its reason
+    if len(waived) > 2 or not all(waived.values()):
+        print(f"mutants: {len(waived)} waivers, or a waiver without its reason, in {waiver_file.name}")
+        print("0 passed, 1 failed")
+        return 1
     # The unmutated tree must pass every test that the mutants run against
     tests = sorted({r["test"] for r in todo})
     baselines = [{"id": "baseline", "unit": "-", "file": "-", "line": "0", "operator": "none",

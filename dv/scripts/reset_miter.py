@@ -24,9 +24,10 @@ each copy sends to it are compared. A wrapper holds the shared reset low in the
 first cycle. Every register without a reset value starts from a free value that
 is the same in both copies (the same power-on state), matched by its name, and
 a register with no match starts free in each copy. Undefined constants become
-zero in both copies. It compares every output of the two copies in every cycle after
-that one, and the pins towards a cut instance from the reset cycle on, because
-a cut instance can hold state that no reset clears (a RAM).
+zero in both copies. The wrapper compares every output of the two copies in
+every cycle after the reset cycle, and the pins towards a cut instance from the
+reset cycle on, because a cut instance can hold state that no reset clears (a
+RAM).
 
 All three engines are unbounded. pdr runs property-directed reachability
 (IC3) in SymbiYosys until it finds an inductive invariant. dprove runs ABC's
@@ -38,7 +39,7 @@ every register pair but those named by differ, and each invariant, which must
 hold in every cycle after the reset cycle. A base case and an induction step
 that both pass prove every one of them in all reachable states. A mutant whose
 registers are equal only under a condition needs it, because register
-correspondence alone cannot hold there. Only a proof counts; a failed,
+correspondence alone cannot hold there. Only a proof counts, and a failed,
 undecided or timed-out run is a failure.
 """
 
