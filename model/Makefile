@@ -3,7 +3,7 @@
 BUILD ?= build
 CFLAGS = -O2 -mcx16 -std=gnu11
 RUMUR_FLAGS = --deadlock-detection stuck
-MODELS = lifecycle pipeline
+MODELS = lifecycle pipeline reconfig
 TIME_LIMIT = 300
 
 .PHONY: all run planted clean

@@ -33,6 +33,49 @@ PLANTED = [
     ("pipeline", "deferred free never pushed back",
      "        if hz[i].deferred then\n          push_page(hz[i].page);",
      "        if false then\n          push_page(hz[i].page);"),
+    ("reconfig", "slide takes the new ring page before it releases the old one",
+     "      -- Release the slot's page before the new one is taken\n"
+     "      if seqs[s].ring[k].page != 0 then\n"
+     "        assert seqs[s].ring[k].lp != jobs[s][j].t \"logical page mapped twice\";\n"
+     "        decref(seqs[s].ring[k].page);\n"
+     "        seqs[s].ring[k].page := 0;\n"
+     "      endif;\n"
+     "      pop(PLocal, p);\n",
+     "      pop(PLocal, p);\n"
+     "      if seqs[s].ring[k].page != 0 then\n"
+     "        decref(seqs[s].ring[k].page);\n"
+     "      endif;\n"),
+    ("reconfig", "local to global resize checks only the free count",
+     "& lfree >= NMOVE & lsize - NMOVE >= committed + HZN", "& lfree >= NMOVE"),
+    ("reconfig", "grow flip not checked against the limit",
+     "  & committed + (RMAX - rcur()) * open_count() <= lsize - HZN\n", ""),
+    ("reconfig", "CLOSE returns RING_LEN instead of max(RING_LEN, R)",
+     "committed := committed - maxlen(seqs[s].hdr, rcur());",
+     "committed := committed - seqs[s].hdr;"),
+    ("reconfig", "grow flip not held while an OPEN is in progress",
+     "rcur() < RMAX\n  & !command_busy() & !remap_busy()", "rcur() < RMAX\n  & !remap_busy()"),
+    ("reconfig", "shrink remap frees a page without the tracker",
+     "      else\n        decref(seqs[s].ring[k].page);",
+     "      elsif pages[seqs[s].ring[k].page].cnt = 0 then\n"
+     "        pages[seqs[s].ring[k].page].cnt := -1;\n"
+     "        push(seqs[s].ring[k].page);\n"
+     "      else\n        decref(seqs[s].ring[k].page);"),
+    ("reconfig", "job after a shrink attends the header's ring length",
+     "& seqs[s].ring[m].lp + jobs[s][j].rj > jobs[s][j].t",
+     "& seqs[s].ring[m].lp + seqs[s].hdr > jobs[s][j].t"),
+    ("reconfig", "next job releases a page before the job ahead has registered it",
+     "      & !listing()\n", ""),
+    ("reconfig", "walker starts before the old epoch has retired",
+     "seqs[s].hdr != rcur() & !oldjobs(1 - cur)\n", "seqs[s].hdr != rcur()\n"),
+    ("reconfig", "receiving pool pops from its own stack while IDs are owed",
+     "    if owedg > 0 then\n      take(OnLocal, p);",
+     "    if false then\n      take(OnLocal, p);"),
+    ("reconfig", "opposite resize does not cancel the IDs still owed",
+     "  if owedl >= NMOVE then\n    owedl := owedl - NMOVE;\n  else\n"
+     "    owedg := owedg + NMOVE - owedl;\n    owedl := 0;\n  endif;",
+     "  owedg := owedg + NMOVE;"),
+    ("reconfig", "page from the giving stack keeps its old pool",
+     "  pages[p].pool := l;\n", ""),
 ]
 
 
@@ -64,13 +107,17 @@ def run(build, model, old, new, index):
 
 def main():
     build = sys.argv[1] if len(sys.argv) > 1 else "build"
+    only = sys.argv[2:]
     missed = 0
     for index, (model, what, old, new) in enumerate(PLANTED):
+        if only and model not in only:
+            continue
         result = run(build, model, old, new, index)
         print(f"planted {index} [{model}] {what}: {result}")
         if not result.startswith("caught"):
             missed += 1
-    print(f"planted: {len(PLANTED) - missed} caught, {missed} missed")
+    total = sum(1 for row in PLANTED if not only or row[0] in only)
+    print(f"planted: {total - missed} caught, {missed} missed")
     return 1 if missed else 0
 
 
