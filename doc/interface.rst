@@ -1349,8 +1349,13 @@ job of the old epoch has completed. It does not change the active configuration.
 At the flip, both free counts, both size registers and the limit on
 ``POOL_LOCAL_COMMITTED`` change at once. The record's ``pages_new`` and
 ``pages_freed`` are 0. The page IDs
-move in the background and keep their addresses. After a resize, the order in which
-a pool hands out its IDs is not specified.
+move in the background and keep their addresses. Until they have moved, the
+receiving pool takes its pages from the giving pool's stack, and a page taken there
+belongs to the receiving pool and returns to it when it is freed. A resize that
+flips while IDs of an earlier resize in the other direction are still owed cancels
+up to ``N`` of them and owes only the rest, so IDs are only ever owed in one
+direction. After a resize,
+the order in which a pool hands out its IDs is not specified.
 
 NOP
 ---
@@ -1486,7 +1491,10 @@ The following rules keep the committed count exact across a change.
   current ``R`` of the layer (the current ``R`` where the header cannot be read).
 
 A released page is returned to its pool only after every read of it in flight has
-landed, so a shrink while reads of the reclaimed pages are in flight is safe.
+landed, so a shrink while reads of the reclaimed pages are in flight is safe. A
+page that a job has listed for reading counts as in flight from then on, because
+the engine registers every page of a job with its tracker before it releases a
+page for any later job.
 
 
 Admission and reservations
