@@ -71,9 +71,9 @@ PLANTED = [
      "    if owedg > 0 then\n      take(OnLocal, p);",
      "    if false then\n      take(OnLocal, p);"),
     ("reconfig", "opposite resize does not cancel the IDs still owed",
-     "  if owedl >= NMOVE then\n    owedl := owedl - NMOVE;\n  else\n"
-     "    owedg := owedg + NMOVE - owedl;\n    owedl := 0;\n  endif;",
-     "  owedg := owedg + NMOVE;"),
+     "  if owedg >= NMOVE then\n    owedg := owedg - NMOVE;\n  else\n"
+     "    owedl := owedl + NMOVE - owedg;\n    owedg := 0;\n  endif;",
+     "  owedl := owedl + NMOVE;"),
     ("reconfig", "page from the giving stack keeps its old pool",
      "  pages[p].pool := l;\n", ""),
 ]

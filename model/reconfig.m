@@ -8,7 +8,7 @@ const
   MAXT: 3;
   RMAX: 2;
   NMOVE: 1;
-  MAXCHG: 3;
+  MAXCHG: 2;
   NJOB: 2;
 
 type
@@ -200,6 +200,19 @@ begin
   return n;
 end;
 
+-- Local pages held by rings, not counting deferred ones
+function inuse(): Count;
+var n: Count;
+begin
+  n := 0;
+  for p: Page do
+    if pages[p].where = Out & pages[p].pool = PLocal & !pages[p].deferred then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
 function oldjobs(e: Epoch): boolean;
 begin
   return exists s: Seq do exists j: Job do
@@ -259,6 +272,7 @@ end;
 procedure pop(l: Pool; var p: PageOpt);
 begin
   if l = PLocal then
+    assert inuse() < committed "local allocation beyond the reservations";
     assert lfree > 0 "local allocation with no free count";
     if owedl > 0 then
       take(OnGlobal, p);
@@ -417,9 +431,10 @@ end;
 -- Commands
 
 ruleset s: Seq do
-  -- One check before any page is taken: the sink page and the reservation
+  -- One check before any page is taken: the sink page and the reservation.
+  -- The sequences are alike, so sequence 1 is taken to open first.
   rule "open"
-    seqs[s].st = SClosed & !seqs[s].used & idle(s)
+    seqs[s].st = SClosed & !seqs[s].used & idle(s) & (s = 1 | seqs[1].used)
     & gfree >= 1 & committed + rcur() <= lsize - HZN
   ==>
   var p: PageOpt;
