@@ -1815,9 +1815,9 @@ the README with the make target that produced them.
 Protocol models
 ===============
 
-Two Murphi models check the page lifecycle, and ``make model`` runs them with
+Three Murphi models check the page lifecycle, and ``make model`` runs them with
 rumur. Each run must end with no error, and a model that runs past five minutes
-fails. The same target then applies ten deliberate test bugs, one at a time, to
+fails. The same target then applies 22 deliberate test bugs, one at a time, to
 copies of the models and expects each to be caught, so that a check that cannot
 fail is noticed.
 
@@ -1841,7 +1841,34 @@ count, that a page goes back to its stack only with no reference and no pending
 read, that no freed page is lost, and that a cached entry always equals the
 last block-table write.
 
-The models found one fault in the plan, and their writer settled four points.
+The pool model (``model/reconfig.m``) covers what a change of configuration does
+to page ownership. It has two sequences of one local table each, five pages split
+four local and one global, a tracker of one entry with a margin (``HZ_ENTRIES``)
+of one, one token per page, three tokens per sequence, two jobs of one table in
+flight, and ring lengths of one and two pages. A run allows two epoch changes,
+each a window grow, a window shrink or a POOL_RESIZE of one page in either
+direction. Because the two sequences are alike, sequence 1 is the first to open.
+Its rules are OPEN with its sink page and reservation, the OPEN walker that writes
+the header, CLOSE and its walk, FORK with its reservation and walker, admission,
+the block-table stage with the grow remap and the slide, registration and landing
+of reads, the background walker with its wait for the old epoch, the flips and the
+acknowledgement, and the move of owed IDs. It checks the following.
+
+* Every page is on exactly one stack, deferred by the tracker, or referenced with
+  a count equal to its references minus one.
+* The free counts match the stacks and the IDs owed, ring pages belong to the
+  local pool and sink pages to the global pool.
+* ``POOL_LOCAL_COMMITTED`` stays at or below ``POOL_LOCAL_SIZE`` -
+  ``HZ_ENTRIES``, and at every step it equals the sum over the reserved sequences
+  of max(``RING_LEN``, ``R``), or of the reservation of an OPEN or FORK that has
+  not written its header yet. With every sequence closed it is 0.
+* A ring takes a local page only while the pages that the rings hold are fewer
+  than the committed count, and every allocation finds a page on its stack, so a
+  local job never waits.
+* No page is taken while a read of it is in flight or listed by a job, and every
+  pending read is registered with the tracker.
+
+The models found two faults in the plan, and their writer settled five points.
 
 .. list-table::
    :header-rows: 1
@@ -1865,15 +1892,31 @@ The models found one fault in the plan, and their writer settled four points.
    * - A free and the last retirement of the same page in one cycle
      - The page returns to its stack in that cycle, and no deferred entry is left
    * - Jobs of one table
-     - The models allow one job of a table in flight at a time, as a host that
-       submits decode steps in order does. Several tables of one sequence are
-       not modelled
+     - The message model allows one job of a table in flight at a time, as a
+       host that submits decode steps in order does. The pool model allows two.
+       Several tables of one sequence are not modelled
+   * - With every global page in use, POOL_RESIZE from local to global is
+       acknowledged while its IDs still move, and POOL_RESIZE from global to
+       local follows. One ID is owed in each direction and the global stack is
+       empty, so the ID owed to the local pool cannot be moved, and a local
+       allocation that pops the global stack for it finds no page
+     - A resize cancels the IDs still owed in the other direction first (see
+       `POOL_RESIZE`_). Top-level test: not written yet, it waits for
+       POOL_RESIZE
+   * - The next job of a table slides out a page that the job ahead has
+       listed but not yet registered with the tracker, because the tracker was
+       full. The page goes back to the stack and is taken again at once
+     - The engine registers every page of a job before it releases a page for
+       a later job (see `Window resize`_)
 
-What the models leave out: the split between the local and the global pool,
-reservations and the committed count, POOL_RESIZE, a window grow, multiple
-jobs of one table in flight, AXI interleaving and error responses, and the
-walker guard against old-epoch jobs of the same table, which needs two jobs of
-one table in flight. Each sequence opens at most once per run.
+Removing the FORK's wait for ``REMAP_BUSY`` breaks no check of the pool model,
+because the fork walker brings the parent's rings to the current length before it
+copies them.
+
+What the models leave out: AXI interleaving and error responses, the cancelling
+part of ABORT, several tables, heads or layers of one sequence, global-layer
+jobs and copy-on-write in the pool model, a resize of more than one page, and an
+epoch change that fails its check. Each sequence opens at most once per run.
 
 
 Implementation status
