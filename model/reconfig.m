@@ -268,7 +268,7 @@ begin
   endfor;
 end;
 
--- Pop for a pool; while IDs are owed to it, pop from the giving stack
+-- Pop for a pool, from the giving stack while IDs are owed to it
 procedure pop(l: Pool; var p: PageOpt);
 begin
   if l = PLocal then
@@ -386,7 +386,7 @@ begin
   endfor;
 end;
 
--- Flip an epoch change; the new bank starts as a copy of the old
+-- Flip an epoch change to ring length r
 procedure flip(r: RLen);
 begin
   cur := 1 - cur;
