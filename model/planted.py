@@ -76,6 +76,8 @@ PLANTED = [
      "  owedl := owedl + NMOVE;"),
     ("reconfig", "page from the giving stack keeps its old pool",
      "  pages[p].pool := l;\n", ""),
+    ("reconfig", "global to local resize takes pages held for an OPEN",
+     "& gfree - held >= NMOVE", "& gfree >= NMOVE"),
 ]
 
 

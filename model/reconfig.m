@@ -83,6 +83,7 @@ var
   gfree: Count;
   owedg: Count;
   owedl: Count;
+  held: 0..NSEQ;
   committed: Commit;
 
 -- Helpers
@@ -425,33 +426,36 @@ begin
   gfree := NPAGE - LOCAL_INIT;
   owedg := 0;
   owedl := 0;
+  held := 0;
   committed := 0;
 end;
 
 -- Commands
 
 ruleset s: Seq do
-  -- One check before any page is taken: the sink page and the reservation.
+  -- One check before any page is taken: hold the sink page, take the reservation.
   -- The sequences are alike, so sequence 1 is taken to open first.
   rule "open"
     seqs[s].st = SClosed & !seqs[s].used & idle(s) & (s = 1 | seqs[1].used)
-    & gfree >= 1 & committed + rcur() <= lsize - HZN
+    & gfree - held >= 1 & committed + rcur() <= lsize - HZN
   ==>
-  var p: PageOpt;
   begin
     seqs[s].used := true;
     seqs[s].st := SOpening;
     seqs[s].resr := rcur();
     committed := committed + rcur();
-    pop(PGlobal, p);
-    seqs[s].sink := p;
+    held := held + 1;
   end;
 
-  -- The OPEN walker writes the header with the current length
+  -- The OPEN walker maps the held page and writes the header
   rule "open header"
     seqs[s].st = SOpening
   ==>
+  var p: PageOpt;
   begin
+    pop(PGlobal, p);
+    held := held - 1;
+    seqs[s].sink := p;
     seqs[s].hdr := rcur();
     seqs[s].resr := 0;
     seqs[s].st := SOpen;
@@ -690,7 +694,7 @@ end;
 
 rule "pool resize global to local"
   !ackpending & changes < MAXCHG
-  & gfree >= NMOVE & lsize + NMOVE <= NPAGE
+  & gfree - held >= NMOVE & lsize + NMOVE <= NPAGE
 ==>
 begin
   gfree := gfree - NMOVE;
@@ -761,6 +765,9 @@ invariant "free counts match the stacks and the IDs owed"
   & outof(PLocal) + lfree = lsize
   & outof(PGlobal) + gfree = gsize
   & lsize + gsize = NPAGE;
+
+invariant "pages held for an OPEN are free"
+  held <= gfree;
 
 invariant "committed count within its limit"
   committed + HZN <= lsize;
