@@ -1238,8 +1238,11 @@ If the pools cannot supply every page, or the reservation does not fit, OPEN
 completes with ``ST_RETRY`` and leaves no page mapped, no reservation taken and the
 sequence closed. The check is made once, before any page is taken, against the
 global pages the OPEN maps (every global-table page and every sink page) and its
-``RES``. A global table too small for ``n`` is found before that check, so such an
-OPEN completes with ``ST_BAD_PARAM`` and changes nothing. ``pages_new`` is the
+``RES``. From the check until the OPEN maps them, its global pages are held. They
+stay on the free list and in ``POOL_GLOBAL_FREE``, but no admission and no
+POOL_RESIZE can take them. A global table too small for ``n`` is found before that
+check, so such an OPEN completes with ``ST_BAD_PARAM`` and changes nothing.
+``pages_new`` is the
 number of pages mapped. The first job of the
 sequence is then at ``t`` = ``n``.
 
@@ -1340,7 +1343,8 @@ change when
 * local to global: fewer than ``N`` local pages are free,
   ``POOL_LOCAL_SIZE`` - ``N`` < ``POOL_LOCAL_COMMITTED`` + ``HZ_ENTRIES``, or
   ``POOL_GLOBAL_SIZE`` + ``N`` > ``POOL_PAGES``,
-* global to local: fewer than ``N`` global pages are free, or
+* global to local: fewer than ``N`` global pages are free and not held for an
+  OPEN, or
   ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
 
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
@@ -1536,7 +1540,8 @@ decides the record, which is written at once without any change of state.
 
 The pages of check 6 are a new page for position ``t`` (``t`` mod 32 = 0 on a
 global layer, or a new sink page on a local layer), and a spare for a copy when the
-sequence is shared. A job that passes takes a job slot and a completion credit and
+sequence is shared. Global pages held for an OPEN do not count as free for this
+check. A job that passes takes a job slot and a completion credit and
 is dispatched. A job waits, and is not failed, while no job slot or credit is free.
 
 A job that passes admission can still fail in the block-table stage. It completes
@@ -1817,7 +1822,7 @@ Protocol models
 
 Three Murphi models check the page lifecycle, and ``make model`` runs them with
 rumur. Each run must end with no error, and a model that runs past five minutes
-fails. The same target then applies 22 deliberate test bugs, one at a time, to
+fails. The same target then applies 23 deliberate test bugs, one at a time, to
 copies of the models and expects each to be caught, so that a check that cannot
 fail is noticed.
 
@@ -1848,16 +1853,17 @@ of one, one token per page, three tokens per sequence, two jobs of one table in
 flight, and ring lengths of one and two pages. A run allows two epoch changes,
 each a window grow, a window shrink or a POOL_RESIZE of one page in either
 direction. Because the two sequences are alike, sequence 1 is the first to open.
-Its rules are OPEN with its sink page and reservation, the OPEN walker that writes
-the header, CLOSE and its walk, FORK with its reservation and walker, admission,
+Its rules are OPEN with its reservation and the hold of its sink page, the OPEN
+walker that maps the sink page and writes the header, CLOSE and its walk, FORK with its reservation and walker, admission,
 the block-table stage with the grow remap and the slide, registration and landing
 of reads, the background walker with its wait for the old epoch, the flips and the
 acknowledgement, and the move of owed IDs. It checks the following.
 
 * Every page is on exactly one stack, deferred by the tracker, or referenced with
   a count equal to its references minus one.
-* The free counts match the stacks and the IDs owed, ring pages belong to the
-  local pool and sink pages to the global pool.
+* The free counts match the stacks and the IDs owed, the global pages held for
+  OPEN commands are free, ring pages belong to the local pool and sink pages to
+  the global pool.
 * ``POOL_LOCAL_COMMITTED`` stays at or below ``POOL_LOCAL_SIZE`` -
   ``HZ_ENTRIES``, and at every step it equals the sum over the reserved sequences
   of max(``RING_LEN``, ``R``), or of the reservation of an OPEN or FORK that has
@@ -1904,8 +1910,9 @@ The models found two faults in the plan, and their writer settled five points.
        `POOL_RESIZE`_). Top-level test: not written yet, it waits for
        POOL_RESIZE
    * - The next job of a table slides out a page that the job ahead has
-       listed but not yet registered with the tracker, because the tracker was
-       full. The page goes back to the stack and is taken again at once
+       listed but not yet registered with the tracker, which makes a
+       registration wait while it is full. The page goes back to the stack and
+       is taken again at once
      - The engine registers every page of a job before it releases a page for
        a later job (see `Window resize`_)
 
@@ -1916,7 +1923,13 @@ copies them.
 What the models leave out: AXI interleaving and error responses, the cancelling
 part of ABORT, several tables, heads or layers of one sequence, global-layer
 jobs and copy-on-write in the pool model, a resize of more than one page, and an
-epoch change that fails its check. Each sequence opens at most once per run.
+epoch change that fails its check. Each sequence opens at most once per run. In
+the pool model a walker step, a CLOSE walk and the block-table stage of a job up
+to its page list are each one step, so it does not check a CLOSE or a job that
+meets a table halfway through its remap. Its ring of ``R`` pages holds a window
+of ``R`` pages, one fewer than the engine's ceil(``W``/32) + 1 allows for, so its
+slide releases a page that the job ahead still reads. In the engine that needs
+three or more jobs of one table in flight.
 
 
 Implementation status
