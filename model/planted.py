@@ -78,6 +78,10 @@ PLANTED = [
      "  pages[p].pool := l;\n", ""),
     ("reconfig", "global to local resize takes pages held for an OPEN",
      "& gfree - held >= NMOVE", "& gfree >= NMOVE"),
+    ("reconfig", "job passes a table halfway through its remap",
+     "      & !listing() & wseq != s\n", "      & !listing()\n"),
+    ("reconfig", "CLOSE walks a table halfway through its remap",
+     "seqs[s].st = SClosing & idle(s) & wseq != s\n", "seqs[s].st = SClosing & idle(s)\n"),
 ]
 
 

@@ -85,6 +85,11 @@ var
   owedl: Count;
   held: 0..NSEQ;
   committed: Commit;
+  -- Background walker: the table of its step and what it read
+  wseq: SeqOpt;
+  wring: array [Slot] of Entry;
+  whdr: HdrLen;
+  wlen: Len;
 
 -- Helpers
 
@@ -428,6 +433,10 @@ begin
   owedl := 0;
   held := 0;
   committed := 0;
+  wseq := 0;
+  undefine wring;
+  undefine whdr;
+  undefine wlen;
 end;
 
 -- Commands
@@ -469,7 +478,7 @@ ruleset s: Seq do
   end;
 
   rule "close walk"
-    seqs[s].st = SClosing & idle(s)
+    seqs[s].st = SClosing & idle(s) & wseq != s
   ==>
   begin
     for k: Slot do
@@ -516,7 +525,7 @@ ruleset s: Seq do
 
   -- Bring the parent to the current length, then share every page
   rule "fork walk"
-    seqs[s].st = SForking & seqs[seqs[s].child].resr != 0
+    seqs[s].st = SForking & seqs[seqs[s].child].resr != 0 & wseq != s
   ==>
   var c: Seq;
   begin
@@ -563,7 +572,7 @@ ruleset s: Seq do
     -- Block-table stage in job order: grow remap, slide, page list
     rule "translate"
       jobs[s][j].phase = JAdmitted & (j = 1 | jobs[s][1].phase != JAdmitted)
-      & !listing()
+      & !listing() & wseq != s
     ==>
     var k: Slot;
     var p: PageOpt;
@@ -644,14 +653,34 @@ ruleset s: Seq do
   endruleset;
 
   -- Background walker, after the old epoch has retired
-  rule "walker step"
-    seqs[s].hdr != 0 & seqs[s].hdr != rcur() & !oldjobs(1 - cur)
+  rule "walker read"
+    wseq = 0 & seqs[s].hdr != 0 & seqs[s].hdr != rcur() & !oldjobs(1 - cur)
     & (seqs[s].st = SOpen | seqs[s].st = SClosing | seqs[s].st = SForking)
   ==>
   begin
-    remap(s, rcur());
+    wseq := s;
+    wring := seqs[s].ring;
+    whdr := seqs[s].hdr;
+    wlen := seqs[s].len;
   end;
 endruleset;
+
+-- Write the table back laid out with the current length
+rule "walker write"
+  wseq != 0
+==>
+var s: Seq;
+begin
+  s := wseq;
+  seqs[s].ring := wring;
+  seqs[s].hdr := whdr;
+  seqs[s].len := wlen;
+  remap(s, rcur());
+  wseq := 0;
+  undefine wring;
+  undefine whdr;
+  undefine wlen;
+end;
 
 -- Epoch changes
 
