@@ -1464,8 +1464,9 @@ are not touched.
 
 * After a shrink, jobs use the ring length in the table header with their new
   ``W``. The remap and the page releases are done by a background walker, one table
-  per step. A job whose table is being remapped waits for that step, and jobs of
-  other tables run between steps. The walker starts on a layer only after every
+  per step. A job whose table is being remapped waits for that step, and so does
+  the walk of a CLOSE, ABORT or FORK of its sequence. Jobs of other tables run
+  between steps. The walker starts on a layer only after every
   job of the old epoch has completed. The committed count of a ring drops by
   ``R_old`` - ``R_new`` when the ring is remapped.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
@@ -1822,7 +1823,7 @@ Protocol models
 
 Three Murphi models check the page lifecycle, and ``make model`` runs them with
 rumur. Each run must end with no error, and a model that runs past five minutes
-fails. The same target then applies 23 deliberate test bugs, one at a time, to
+fails. The same target then applies 25 deliberate test bugs, one at a time, to
 copies of the models and expects each to be caught, so that a check that cannot
 fail is noticed.
 
@@ -1856,8 +1857,9 @@ direction. Because the two sequences are alike, sequence 1 is the first to open.
 Its rules are OPEN with its reservation and the hold of its sink page, the OPEN
 walker that maps the sink page and writes the header, CLOSE and its walk, FORK with its reservation and walker, admission,
 the block-table stage with the grow remap and the slide, registration and landing
-of reads, the background walker with its wait for the old epoch, the flips and the
-acknowledgement, and the move of owed IDs. It checks the following.
+of reads, the background walker, which waits for the old epoch and reads a table
+in one step and writes it back in the next, the flips and the acknowledgement,
+and the move of owed IDs. It checks the following.
 
 * Every page is on exactly one stack, deferred by the tracker, or referenced with
   a count equal to its references minus one.
@@ -1874,7 +1876,7 @@ acknowledgement, and the move of owed IDs. It checks the following.
 * No page is taken while a read of it is in flight or listed by a job, and every
   pending read is registered with the tracker.
 
-The models found two faults in the plan, and their writer settled five points.
+The models found two faults in the plan, and their writer settled six points.
 
 .. list-table::
    :header-rows: 1
@@ -1915,6 +1917,12 @@ The models found two faults in the plan, and their writer settled five points.
        is taken again at once
      - The engine registers every page of a job before it releases a page for
        a later job (see `Window resize`_)
+   * - The walker reads a table for its remap after a shrink, and the CLOSE of
+       the sequence walks the same table before the walker writes it back. Both
+       return the shrink's pages of reservation, and the walker writes a ring
+       into the table of a closed sequence
+     - The walk of a CLOSE, ABORT or FORK waits for a walker step on a table of
+       its sequence (see `Window resize`_)
 
 Removing the FORK's wait for ``REMAP_BUSY`` breaks no check of the pool model,
 because the fork walker brings the parent's rings to the current length before it
@@ -1924,9 +1932,8 @@ What the models leave out: AXI interleaving and error responses, the cancelling
 part of ABORT, several tables, heads or layers of one sequence, global-layer
 jobs and copy-on-write in the pool model, a resize of more than one page, and an
 epoch change that fails its check. Each sequence opens at most once per run. In
-the pool model a walker step, a CLOSE walk and the block-table stage of a job up
-to its page list are each one step, so it does not check a CLOSE or a job that
-meets a table halfway through its remap. Its ring of ``R`` pages holds a window
+the pool model a CLOSE walk, a FORK walk and the block-table stage of a job up to
+its page list are each one step. Its ring of ``R`` pages holds a window
 of ``R`` pages, one fewer than the engine's ceil(``W``/32) + 1 allows for, so its
 slide releases a page that the job ahead still reads. In the engine that needs
 three or more jobs of one table in flight.
