@@ -64,7 +64,7 @@ PLANTED = [
      "& seqs[s].ring[m].lp + jobs[s][j].rj > jobs[s][j].t",
      "& seqs[s].ring[m].lp + seqs[s].hdr > jobs[s][j].t"),
     ("reconfig", "next job releases a page before the job ahead has registered it",
-     "      & !listing()\n", ""),
+     "      & !listing() & wseq != s\n", "      & wseq != s\n"),
     ("reconfig", "walker starts before the old epoch has retired",
      "seqs[s].hdr != rcur() & !oldjobs(1 - cur)\n", "seqs[s].hdr != rcur()\n"),
     ("reconfig", "receiving pool pops from its own stack while IDs are owed",

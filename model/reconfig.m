@@ -24,7 +24,6 @@ type
   Slot: 0..RMAX-1;
   Item: 0..RMAX-1;
   Cnt: -1..NSEQ-1;
-  Pend: 0..NSEQ;
   Epoch: 0..1;
   Changes: 0..MAXCHG;
   Job: 1..NJOB;
