@@ -1855,11 +1855,12 @@ flight, and ring lengths of one and two pages. A run allows two epoch changes,
 each a window grow, a window shrink or a POOL_RESIZE of one page in either
 direction. Because the two sequences are alike, sequence 1 is the first to open.
 Its rules are OPEN with its reservation and the hold of its sink page, the OPEN
-walker that maps the sink page and writes the header, CLOSE and its walk, FORK with its reservation and walker, admission,
-the block-table stage with the grow remap and the slide, registration and landing
-of reads, the background walker, which waits for the old epoch and reads a table
-in one step and writes it back in the next, the flips and the acknowledgement,
-and the move of owed IDs. It checks the following.
+walker that maps the sink page and writes the header, CLOSE and its walk, FORK
+with its reservation and walker, admission, the block-table stage with the grow
+remap and the slide, registration and landing of reads, the background walker,
+which waits for the old epoch and reads a table in one step and writes it back
+in the next, the flips and the acknowledgement, and the move of owed IDs. It
+checks the following.
 
 * Every page is on exactly one stack, deferred by the tracker, or referenced with
   a count equal to its references minus one.
@@ -1876,7 +1877,7 @@ and the move of owed IDs. It checks the following.
 * No page is taken while a read of it is in flight or listed by a job, and every
   pending read is registered with the tracker.
 
-The models found two faults in the plan, and their writer settled six points.
+The models found two faults in the plan, and their writer settled seven points.
 
 .. list-table::
    :header-rows: 1
@@ -1912,9 +1913,9 @@ The models found two faults in the plan, and their writer settled six points.
        `POOL_RESIZE`_). Top-level test: not written yet, it waits for
        POOL_RESIZE
    * - The next job of a table slides out a page that the job ahead has
-       listed but not yet registered with the tracker, which makes a
-       registration wait while it is full. The page goes back to the stack and
-       is taken again at once
+       listed but not yet registered with the tracker (a registration waits
+       while the tracker is full). The page goes back to the stack and is taken
+       again at once
      - The engine registers every page of a job before it releases a page for
        a later job (see `Window resize`_)
    * - The walker reads a table for its remap after a shrink, and the CLOSE of
@@ -1923,6 +1924,11 @@ The models found two faults in the plan, and their writer settled six points.
        into the table of a closed sequence
      - The walk of a CLOSE, ABORT or FORK waits for a walker step on a table of
        its sequence (see `Window resize`_)
+   * - An OPEN checks its global pages, and a POOL_RESIZE from global to local
+       flips before the OPEN has mapped them and moves them away. The OPEN
+       walker then finds no free page
+     - An OPEN holds its global pages from its check until it maps them, and a
+       resize counts only pages that are not held (see `OPEN`_)
 
 Removing the FORK's wait for ``REMAP_BUSY`` breaks no check of the pool model,
 because the fork walker brings the parent's rings to the current length before it
