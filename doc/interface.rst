@@ -1358,8 +1358,8 @@ receiving pool takes its pages from the giving pool's stack, and a page taken th
 belongs to the receiving pool and returns to it when it is freed. A resize that
 flips while IDs of an earlier resize in the other direction are still owed cancels
 up to ``N`` of them and owes only the rest, so IDs are only ever owed in one
-direction. After a resize,
-the order in which a pool hands out its IDs is not specified.
+direction. After a resize, the order in which a pool hands out its IDs is not
+specified.
 
 NOP
 ---
