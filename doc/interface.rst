@@ -1238,8 +1238,11 @@ If the pools cannot supply every page, or the reservation does not fit, OPEN
 completes with ``ST_RETRY`` and leaves no page mapped, no reservation taken and the
 sequence closed. The check is made once, before any page is taken, against the
 global pages the OPEN maps (every global-table page and every sink page) and its
-``RES``. A global table too small for ``n`` is found before that check, so such an
-OPEN completes with ``ST_BAD_PARAM`` and changes nothing. ``pages_new`` is the
+``RES``. From the check until the OPEN maps them, its global pages are held. They
+stay on the free list and in ``POOL_GLOBAL_FREE``, but no admission and no
+POOL_RESIZE can take them. A global table too small for ``n`` is found before that
+check, so such an OPEN completes with ``ST_BAD_PARAM`` and changes nothing.
+``pages_new`` is the
 number of pages mapped. The first job of the
 sequence is then at ``t`` = ``n``.
 
@@ -1340,7 +1343,8 @@ change when
 * local to global: fewer than ``N`` local pages are free,
   ``POOL_LOCAL_SIZE`` - ``N`` < ``POOL_LOCAL_COMMITTED`` + ``HZ_ENTRIES``, or
   ``POOL_GLOBAL_SIZE`` + ``N`` > ``POOL_PAGES``,
-* global to local: fewer than ``N`` global pages are free, or
+* global to local: fewer than ``N`` global pages are free and not held for an
+  OPEN, or
   ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
 
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
@@ -1349,8 +1353,13 @@ job of the old epoch has completed. It does not change the active configuration.
 At the flip, both free counts, both size registers and the limit on
 ``POOL_LOCAL_COMMITTED`` change at once. The record's ``pages_new`` and
 ``pages_freed`` are 0. The page IDs
-move in the background and keep their addresses. After a resize, the order in which
-a pool hands out its IDs is not specified.
+move in the background and keep their addresses. Until they have moved, the
+receiving pool takes its pages from the giving pool's stack, and a page taken there
+belongs to the receiving pool and returns to it when it is freed. A resize that
+flips while IDs of an earlier resize in the other direction are still owed cancels
+up to ``N`` of them and owes only the rest, so IDs are only ever owed in one
+direction. After a resize, the order in which a pool hands out its IDs is not
+specified.
 
 NOP
 ---
@@ -1455,8 +1464,9 @@ are not touched.
 
 * After a shrink, jobs use the ring length in the table header with their new
   ``W``. The remap and the page releases are done by a background walker, one table
-  per step. A job whose table is being remapped waits for that step, and jobs of
-  other tables run between steps. The walker starts on a layer only after every
+  per step. A job whose table is being remapped waits for that step, and so does
+  the walk of a CLOSE, ABORT or FORK of its sequence. Jobs of other tables run
+  between steps. The walker starts on a layer only after every
   job of the old epoch has completed. The committed count of a ring drops by
   ``R_old`` - ``R_new`` when the ring is remapped.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
@@ -1486,7 +1496,10 @@ The following rules keep the committed count exact across a change.
   current ``R`` of the layer (the current ``R`` where the header cannot be read).
 
 A released page is returned to its pool only after every read of it in flight has
-landed, so a shrink while reads of the reclaimed pages are in flight is safe.
+landed, so a shrink while reads of the reclaimed pages are in flight is safe. A
+page that a job has listed for reading counts as in flight from then on, because
+the engine registers every page of a job with its tracker before it releases a
+page for any later job.
 
 
 Admission and reservations
@@ -1528,7 +1541,8 @@ decides the record, which is written at once without any change of state.
 
 The pages of check 6 are a new page for position ``t`` (``t`` mod 32 = 0 on a
 global layer, or a new sink page on a local layer), and a spare for a copy when the
-sequence is shared. A job that passes takes a job slot and a completion credit and
+sequence is shared. Global pages held for an OPEN do not count as free for this
+check. A job that passes takes a job slot and a completion credit and
 is dispatched. A job waits, and is not failed, while no job slot or credit is free.
 
 A job that passes admission can still fail in the block-table stage. It completes
@@ -1807,9 +1821,9 @@ the README with the make target that produced them.
 Protocol models
 ===============
 
-Two Murphi models check the page lifecycle, and ``make model`` runs them with
+Three Murphi models check the page lifecycle, and ``make model`` runs them with
 rumur. Each run must end with no error, and a model that runs past five minutes
-fails. The same target then applies ten deliberate test bugs, one at a time, to
+fails. The same target then applies 25 deliberate test bugs, one at a time, to
 copies of the models and expects each to be caught, so that a check that cannot
 fail is noticed.
 
@@ -1833,7 +1847,37 @@ count, that a page goes back to its stack only with no reference and no pending
 read, that no freed page is lost, and that a cached entry always equals the
 last block-table write.
 
-The models found one fault in the plan, and their writer settled four points.
+The pool model (``model/reconfig.m``) covers what a change of configuration does
+to page ownership. It has two sequences of one local table each, five pages split
+four local and one global, a tracker of one entry with a margin (``HZ_ENTRIES``)
+of one, one token per page, three tokens per sequence, two jobs of one table in
+flight, and ring lengths of one and two pages. A run allows two epoch changes,
+each a window grow, a window shrink or a POOL_RESIZE of one page in either
+direction. Because the two sequences are alike, sequence 1 is the first to open.
+Its rules are OPEN with its reservation and the hold of its sink page, the OPEN
+walker that maps the sink page and writes the header, CLOSE and its walk, FORK
+with its reservation and walker, admission, the block-table stage with the grow
+remap and the slide, registration and landing of reads, the background walker,
+which waits for the old epoch and reads a table in one step and writes it back
+in the next, the flips and the acknowledgement, and the move of owed IDs. It
+checks the following.
+
+* Every page is on exactly one stack, deferred by the tracker, or referenced with
+  a count equal to its references minus one.
+* The free counts match the stacks and the IDs owed, the global pages held for
+  OPEN commands are free, ring pages belong to the local pool and sink pages to
+  the global pool.
+* ``POOL_LOCAL_COMMITTED`` stays at or below ``POOL_LOCAL_SIZE`` -
+  ``HZ_ENTRIES``, and at every step it equals the sum over the reserved sequences
+  of max(``RING_LEN``, ``R``), or of the reservation of an OPEN or FORK that has
+  not written its header yet. With every sequence closed it is 0.
+* A ring takes a local page only while the pages that the rings hold are fewer
+  than the committed count, and every allocation finds a page on its stack, so a
+  local job never waits.
+* No page is taken while a read of it is in flight or listed by a job, and every
+  pending read is registered with the tracker.
+
+The models found two faults in the plan, and their writer settled seven points.
 
 .. list-table::
    :header-rows: 1
@@ -1857,15 +1901,48 @@ The models found one fault in the plan, and their writer settled four points.
    * - A free and the last retirement of the same page in one cycle
      - The page returns to its stack in that cycle, and no deferred entry is left
    * - Jobs of one table
-     - The models allow one job of a table in flight at a time, as a host that
-       submits decode steps in order does. Several tables of one sequence are
-       not modelled
+     - The message model allows one job of a table in flight at a time, as a
+       host that submits decode steps in order does. The pool model allows two.
+       Several tables of one sequence are not modelled
+   * - With every global page in use, POOL_RESIZE from local to global is
+       acknowledged while its IDs still move, and POOL_RESIZE from global to
+       local follows. One ID is owed in each direction and the global stack is
+       empty, so the ID owed to the local pool cannot be moved, and a local
+       allocation that pops the global stack for it finds no page
+     - A resize cancels the IDs still owed in the other direction first (see
+       `POOL_RESIZE`_). Top-level test: not written yet, it waits for
+       POOL_RESIZE
+   * - The next job of a table slides out a page that the job ahead has
+       listed but not yet registered with the tracker (a registration waits
+       while the tracker is full). The page goes back to the stack and is taken
+       again at once
+     - The engine registers every page of a job before it releases a page for
+       a later job (see `Window resize`_)
+   * - The walker reads a table for its remap after a shrink, and the CLOSE of
+       the sequence walks the same table before the walker writes it back. Both
+       return the shrink's pages of reservation, and the walker writes a ring
+       into the table of a closed sequence
+     - The walk of a CLOSE, ABORT or FORK waits for a walker step on a table of
+       its sequence (see `Window resize`_)
+   * - An OPEN checks its global pages, and a POOL_RESIZE from global to local
+       flips before the OPEN has mapped them and moves them away. The OPEN
+       walker then finds no free page
+     - An OPEN holds its global pages from its check until it maps them, and a
+       resize counts only pages that are not held (see `OPEN`_)
 
-What the models leave out: the split between the local and the global pool,
-reservations and the committed count, POOL_RESIZE, a window grow, multiple
-jobs of one table in flight, AXI interleaving and error responses, and the
-walker guard against old-epoch jobs of the same table, which needs two jobs of
-one table in flight. Each sequence opens at most once per run.
+Removing the FORK's wait for ``REMAP_BUSY`` breaks no check of the pool model,
+because the fork walker brings the parent's rings to the current length before it
+copies them.
+
+What the models leave out: AXI interleaving and error responses, the cancelling
+part of ABORT, several tables, heads or layers of one sequence, global-layer
+jobs and copy-on-write in the pool model, a resize of more than one page, and an
+epoch change that fails its check. Each sequence opens at most once per run. In
+the pool model a CLOSE walk, a FORK walk and the block-table stage of a job up to
+its page list are each one step. Its ring of ``R`` pages holds a window
+of ``R`` pages, one fewer than the engine's ceil(``W``/32) + 1 allows for, so its
+slide releases a page that the job ahead still reads. In the engine that needs
+three or more jobs of one table in flight.
 
 
 Implementation status
