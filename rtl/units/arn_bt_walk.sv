@@ -53,6 +53,7 @@ module arn_bt_walk #(
 
   localparam int unsigned CNT_W = LPAGE_W + 1;
   localparam int unsigned WINDOW = 16;
+  localparam int unsigned FORK_WINDOW = 4;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
   localparam int unsigned DEC_W = 8;
   localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
@@ -232,9 +233,15 @@ module arn_bt_walk #(
   logic want_write;
   logic new_read;
 
+  // A fork's child line can share a cache index with a parent line that its reads pin, and the
+  // child write then waits for those pins. Keep no more parent reads in flight than the cache can
+  // answer without this walker taking a result, so the pins always drain.
+  logic [OUT_W-1:0] read_window;
+
+  assign read_window = fork_q ? OUT_W'(FORK_WINDOW) : OUT_W'(WINDOW);
   assign want_write = (state_q == W_SCAN) && (scan_q == P_CLEAR);
   assign new_read = (state_q == W_SCAN) && !want_write && !stop_q && (issue_q < limit_q) &&
-      (out_q < OUT_W'(WINDOW));
+      (out_q < read_window);
   assign scan_issue = read_held_q || new_read;
   assign scan_write = want_write && !read_held_q;
   assign table_done = (state_q == W_SCAN) && (scan_q == P_RES) && (stop_q || (proc_q == limit_q)) &&
@@ -692,6 +699,8 @@ module arn_bt_walk #(
   a_fork_scan_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fork_q |-> !release_q && (state_q != W_ALLOC) && (state_q != W_MAP) && (state_q != W_HEADER));
+  a_fork_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fork_q |-> out_q <= OUT_W'(FORK_WINDOW));
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
