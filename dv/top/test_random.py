@@ -129,7 +129,11 @@ def sample_job_command(op, ring, kind):
 
 @CoverPoint("random.control_command", xf=lambda op, ring, kinds: op, bins=CONTROL_COMMANDS)
 @CoverPoint("random.control_layers", xf=lambda op, ring, kinds: kinds, bins=["global BF16 only", "every kind and format"])
-@CoverCross("random.control_by_layers", items=["random.control_command", "random.control_layers"])
+@CoverCross(
+    "random.control_by_layers",
+    items=["random.control_command", "random.control_layers"],
+    ign_bins=[(op, "global BF16 only") for op in CONTROL_COMMANDS if op not in MIX],
+)
 def sample_control(op, ring, kinds):
     """Every posted control command, by the layer set it acts on."""
 
