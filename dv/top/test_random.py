@@ -577,7 +577,8 @@ class RandomRun:
         seq = busy or self.choose(("open", "faulted"), where=lambda seq: abortable(seq) and not seq.saved_for)
         if seq is None or self.commit_blocks or self.controls_paused("abort"):
             return False
-        ring = seq.ring if self.rng.random() < 0.5 else self.rng.randrange(4)
+        # Mostly on another ring, where jobs behind the closing flag meet it at admission
+        ring = seq.ring if self.rng.random() < 0.3 else self.rng.choice([other for other in range(4) if other != seq.ring])
         if not self.ring_room(ring):
             return False
         model = self.host.model
