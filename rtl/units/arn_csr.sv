@@ -136,6 +136,8 @@ module arn_csr #(
   logic [5:0] wr_ring_reg;
   logic [7:0] wr_global_reg;
   logic copy_busy;
+  logic shadow_lock;
+  logic resize_flip;
   logic commit_hold;
   logic commit_take;
 
@@ -152,8 +154,8 @@ module arn_csr #(
   // Commit takes precedence over a write that would start in the same cycle, and a
   // snapshot over the active-bank read of a scale write
   assign wr_start = aw_full_q && w_full_q && !b_valid_q && (wr_state_q == WR_IDLE) &&
-      !commit_hold && !commit_take && !((wr_area == AREA_SCALE) && !copy_busy && !act_free);
-  assign wr_drop = wr_start && wr_shadow_target && copy_busy;
+      !commit_hold && !commit_take && !((wr_area == AREA_SCALE) && !shadow_lock && !act_free);
+  assign wr_drop = wr_start && wr_shadow_target && shadow_lock;
   assign wr_now = wr_start && !wr_drop && (wr_area != AREA_SCALE);
 
   // Accept address and data
@@ -258,10 +260,6 @@ module arn_csr #(
   logic unused_byte_offset;
   assign unused_byte_offset = ^{ar_addr_q[1:0], aw_addr_q[1:0]};
 
-  // Window changes are not held yet, so no go is awaited
-  logic unused_go;
-  assign unused_go = ^{commit_go_valid_i, commit_go_i, remap_busy_i, pool_sts_i.local_size,
-                       pool_sts_i.global_size};
   assign rd_go = ar_full_q && !r_valid_q && (rd_state_q == RD_IDLE);
 
   // The write merge owns the shadow read port when both ask
@@ -427,6 +425,12 @@ module arn_csr #(
           default: ;
         endcase
       end
+
+      // Take the sizes that a pool resize left
+      if (resize_flip) begin
+        pool_local_size_q  <= pool_sts_i.local_size;
+        pool_global_size_q <= pool_sts_i.global_size;
+      end
       if (wr_now && (wr_area == AREA_RING)) begin
         unique case (wr_ring_reg)
           RING_SQ_BASE_LO[5:0]: sq_base_q[wr_ring][31:0] <= wr_value;
@@ -490,6 +494,8 @@ module arn_csr #(
       .copy_busy_o        (copy_busy),
       .commit_busy_o      (commit_busy),
       .commit_hold_o      (commit_hold),
+      .shadow_lock_o      (shadow_lock),
+      .resize_flip_o      (resize_flip),
       .snap_req_valid_i   (snap_req_valid_i),
       .snap_req_ready_o   (snap_req_ready_o),
       .snap_req_i         (snap_req_i),
@@ -505,6 +511,8 @@ module arn_csr #(
       .commit_req_i       (commit_req_i),
       .commit_rsp_valid_o (commit_rsp_valid_o),
       .commit_rsp_o       (commit_rsp_o),
+      .commit_go_valid_i  (commit_go_valid_i),
+      .commit_go_i        (commit_go_i),
       .epoch_o            (epoch_o),
       .seq_need_o         (seq_need_o)
   );
@@ -593,7 +601,14 @@ module arn_csr #(
           REG_VERSION[7:0]: rd_value = VERSION_VALUE;
           REG_CTRL[7:0]: rd_value = {31'b0, ctrl_enable_q};
           REG_STATUS[7:0]: begin
-            rd_value = {28'b0, engine_idle_i, commit_busy, pool_sts_i.init_busy, pool_sts_i.ready};
+            rd_value = {
+              27'b0,
+              remap_busy_i,
+              engine_idle_i,
+              commit_busy,
+              pool_sts_i.init_busy,
+              pool_sts_i.ready
+            };
           end
           REG_EPOCH[7:0]: rd_value = 32'(epoch_o);
           REG_KV_BASE_LO[7:0]: rd_value = kv_base_q[31:0];
@@ -676,8 +691,10 @@ module arn_csr #(
   a_no_shadow_write_while_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_busy |-> !(layer_write || num_layers_write || merge_write));
-  a_drop_only_while_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_drop |-> copy_busy);
+  a_drop_only_while_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_drop |-> shadow_lock);
+  a_resize_not_with_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resize_flip |-> !wr_now);
   a_commit_beats_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_take |-> !wr_start);
   a_ring_reset_pulse :

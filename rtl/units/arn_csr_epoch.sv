@@ -32,6 +32,8 @@ module arn_csr_epoch (
     output logic                                        copy_busy_o,
     output logic                                        commit_busy_o,
     output logic                                        commit_hold_o,
+    output logic                                        shadow_lock_o,
+    output logic                                        resize_flip_o,
     // Snapshot for dispatch
     input  logic                                        snap_req_valid_i,
     output logic                                        snap_req_ready_o,
@@ -50,6 +52,8 @@ module arn_csr_epoch (
     input  arn_pkg::commit_req_t                        commit_req_i,
     output logic                                        commit_rsp_valid_o,
     output arn_pkg::commit_rsp_t                        commit_rsp_o,
+    input  logic                                        commit_go_valid_i,
+    input  arn_pkg::commit_go_t                         commit_go_i,
     output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o,
     // Pages a sequence needs under the active bank
     output arn_pkg::seq_need_t                          seq_need_o
@@ -74,6 +78,7 @@ module arn_csr_epoch (
   typedef enum logic [1:0] {
     CM_IDLE,
     CM_CHECK,
+    CM_HELD,
     CM_RESP
   } cm_state_e;
 
@@ -203,6 +208,7 @@ module arn_csr_epoch (
   cm_state_e cm_state_q;
   logic commit_take;
   logic commit_any_open_q;
+  logic commit_resize_q;
   logic shape_diff;
   logic shape_diff_q;
   logic flipped_q;
@@ -215,9 +221,32 @@ module arn_csr_epoch (
   assign commit_take = commit_req_valid_i && commit_req_ready_o;
   assign copy_layers = (cm_state_q == CM_RESP) && flipped_q;
 
-  // Only the open flag matters to the check
+  // The check reads only the open flag and the opcode
   logic unused_commit_fields;
-  assign unused_commit_fields = ^{commit_req_i.ring, commit_req_i.opcode, commit_req_i.arg};
+  assign unused_commit_fields = ^{commit_req_i.ring, commit_req_i.arg};
+
+  // Grow and changed layers of a window change, summed again after every change of a bank
+  logic grow_restart;
+  logic [LAYER_W-1:0] grow_layer;
+  logic grow_valid;
+  logic [RES_W-1:0] grow_pages;
+  logic [LAYERS-1:0] grow_layers;
+
+  assign grow_restart = layer_we_i || num_layers_we_i || copy_layers;
+
+  arn_csr_grow u_grow (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .restart_i          (grow_restart),
+      .layer_o            (grow_layer),
+      .active_i           (active_cfg[grow_layer]),
+      .shadow_i           (shadow_cfg[grow_layer]),
+      .num_layers_active_i(num_layers_q[active_q]),
+      .num_layers_shadow_i(num_layers_q[shadow]),
+      .valid_o            (grow_valid),
+      .grow_pages_o       (grow_pages),
+      .layers_o           (grow_layers)
+  );
 
   // Check the shadow every cycle. A commit reads the result one cycle after it is taken.
   // Values must be in range in every layer below NUM_LAYERS, and with a sequence open
@@ -247,10 +276,6 @@ module arn_csr_epoch (
         if ((shadow_cfg[l].kind == KIND_LOCAL) && (20'(ring_need) > table_entries))
           shadow_bad = 1'b1;
         if (layer_shape(bank0_q[l]) != layer_shape(bank1_q[l])) shape_diff = 1'b1;
-        // Windows of local layers stay fixed while sequences are open, because the ring remap is
-        // not built
-        if ((shadow_cfg[l].kind == KIND_LOCAL) && (bank0_q[l].window != bank1_q[l].window))
-          shape_diff = 1'b1;
         if ((shadow_cfg[l].fmt == FMT_FP8) && ((scale_diff_q[l] & head_mask(
                 shadow_cfg[l].kv_heads
             )) != '0))
@@ -263,6 +288,7 @@ module arn_csr_epoch (
     if (!rst_ni) begin
       cm_state_q <= CM_IDLE;
       commit_any_open_q <= 1'b0;
+      commit_resize_q <= 1'b0;
       shape_diff_q <= 1'b0;
       shadow_bad_q <= 1'b0;
       flipped_q <= 1'b0;
@@ -279,16 +305,38 @@ module arn_csr_epoch (
           if (commit_take) begin
             cm_state_q <= CM_CHECK;
             commit_any_open_q <= commit_req_i.any_open;
+            commit_resize_q <= (commit_req_i.opcode == OP_POOL_RESIZE);
           end
         end
+
+        // A pool resize only steps the epoch. A window change waits for its grow sum, then
+        // holds until cmd has reserved the grow.
         CM_CHECK: begin
-          cm_state_q <= CM_RESP;
-          commit_rsp_valid_q <= 1'b1;
-          if (shadow_bad_q || (commit_any_open_q && shape_diff_q)) begin
+          commit_rsp_q <= '0;
+          if (commit_resize_q) begin
+            cm_state_q <= CM_RESP;
+            commit_rsp_valid_q <= 1'b1;
+            flipped_q <= 1'b0;
+            epoch_q <= epoch_q + 1'b1;
+            commit_rsp_q.status <= ST_OK;
+            commit_rsp_q.epoch <= epoch_q + 1'b1;
+          end else if (shadow_bad_q || (commit_any_open_q && shape_diff_q)) begin
+            cm_state_q <= CM_RESP;
+            commit_rsp_valid_q <= 1'b1;
             flipped_q <= 1'b0;
             commit_rsp_q.status <= ST_CONFIG_INVALID;
             commit_rsp_q.epoch <= epoch_q;
-          end else begin
+          end else if (grow_valid && (grow_layers != '0)) begin
+            cm_state_q <= CM_HELD;
+            commit_rsp_valid_q <= 1'b1;
+            commit_rsp_q.status <= ST_OK;
+            commit_rsp_q.epoch <= epoch_q;
+            commit_rsp_q.hold <= 1'b1;
+            commit_rsp_q.grow_pages <= grow_pages;
+            commit_rsp_q.layers <= grow_layers;
+          end else if (grow_valid) begin
+            cm_state_q <= CM_RESP;
+            commit_rsp_valid_q <= 1'b1;
             flipped_q <= 1'b1;
             active_q <= !active_q;
             epoch_q <= epoch_q + 1'b1;
@@ -296,6 +344,27 @@ module arn_csr_epoch (
             commit_rsp_q.epoch <= epoch_q + 1'b1;
           end
         end
+
+        // Flip on a go, or give up the commit when cmd could not reserve the grow
+        CM_HELD: begin
+          if (commit_go_valid_i) begin
+            cm_state_q <= CM_RESP;
+            commit_rsp_valid_q <= 1'b1;
+            commit_rsp_q <= '0;
+            if (commit_go_i.flip) begin
+              flipped_q <= 1'b1;
+              active_q <= !active_q;
+              epoch_q <= epoch_q + 1'b1;
+              commit_rsp_q.status <= ST_OK;
+              commit_rsp_q.epoch <= epoch_q + 1'b1;
+            end else begin
+              flipped_q <= 1'b0;
+              commit_rsp_q.status <= ST_RETRY;
+              commit_rsp_q.epoch <= epoch_q;
+            end
+          end
+        end
+
         CM_RESP: cm_state_q <= CM_IDLE;
         default: cm_state_q <= CM_IDLE;
       endcase
@@ -304,7 +373,12 @@ module arn_csr_epoch (
 
   assign commit_take_o = commit_take;
   assign commit_busy_o = copy_busy_q || (cm_state_q != CM_IDLE);
-  assign commit_hold_o = (cm_state_q != CM_IDLE);
+
+  // Host writes pause through the check and the flip, and shadow writes are dropped while a
+  // window change is held, so the shadow that passed the check is the one that flips
+  assign commit_hold_o = (cm_state_q == CM_CHECK) || (cm_state_q == CM_RESP);
+  assign shadow_lock_o = copy_busy_q || (cm_state_q == CM_HELD);
+  assign resize_flip_o = (cm_state_q == CM_CHECK) && commit_resize_q;
   assign copy_busy_o = copy_busy_q;
   assign commit_rsp_valid_o = commit_rsp_valid_q;
   assign commit_rsp_o = commit_rsp_q;
@@ -610,6 +684,15 @@ module arn_csr_epoch (
   a_no_host_write_while_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_busy_q |-> !(layer_we_i || num_layers_we_i || scale_we_i));
+  a_go_only_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_go_valid_i |-> cm_state_q == CM_HELD);
+  a_resize_keeps_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cm_state_q == CM_CHECK) && commit_resize_q |=> $stable(active_q));
+  a_held_shadow_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cm_state_q == CM_HELD) |-> !grow_restart);
   a_no_host_write_during_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (cm_state_q != CM_IDLE) |-> !(layer_we_i || num_layers_we_i || scale_we_i));
