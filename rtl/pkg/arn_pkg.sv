@@ -434,6 +434,12 @@ package arn_pkg;
     logic [PAGE_ID_W-1:0] page;
   } hz_page_t;
 
+  // A freed page and the pool it was allocated from
+  typedef struct packed {
+    pool_e pool;
+    logic [PAGE_ID_W-1:0] page;
+  } hz_free_t;
+
   // Append request and gate entry
   typedef struct packed {
     logic [JOB_W-1:0] job;
