@@ -17,12 +17,15 @@ units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
 units/arn_cmd.sv
 units/arn_bt_slot.sv
+units/arn_bt_remap.sv
+units/arn_bt_sweep.sv
 units/arn_bt_local.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
 units/arn_bt_emit.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv
+units/arn_alloc_move.sv
 units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app_recip.sv

@@ -361,10 +361,10 @@ module arn_top #(
   alloc_rsp_t bt_alloc_rsp;
   logic free_req_valid;
   logic free_req_ready;
-  hz_page_t free_req;
+  hz_free_t free_req;
   logic free_push_valid;
   logic free_push_ready;
-  hz_page_t free_push;
+  hz_free_t free_push;
 
   // Dispatch
   logic bt_req_valid;

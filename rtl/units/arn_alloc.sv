@@ -25,10 +25,10 @@ module arn_alloc #(
     // Frees pass through the in-flight tracker
     output logic                free_req_valid_o,
     input  logic                free_req_ready_i,
-    output arn_pkg::hz_page_t   free_req_o,
+    output arn_pkg::hz_free_t   free_req_o,
     input  logic                free_push_valid_i,
     output logic                free_push_ready_o,
-    input  arn_pkg::hz_page_t   free_push_i
+    input  arn_pkg::hz_free_t   free_push_i
 );
 
   import arn_pkg::*;
@@ -37,6 +37,7 @@ module arn_alloc #(
   localparam int unsigned TOTAL_W = $clog2(POOL + 1);
   localparam int unsigned SPACE_W = TOTAL_W + 1;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned LANE_W = COUNT_W + 1;
   localparam int unsigned LANES = 4;
   localparam int unsigned COUNT_WORDS = 2 * POOL / LANES;
   localparam int unsigned COUNT_AW = $clog2(COUNT_WORDS);
@@ -49,11 +50,14 @@ module arn_alloc #(
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned AMOUNT_W = RES_W + 1;
+  localparam int unsigned MOVE_W = RES_W + 2;
+  localparam int unsigned ENTRY_W = PAGE_ID_W + 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   typedef logic [PAGE_ID_W-1:0] id_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [COUNT_AW-1:0] word_t;
-  typedef logic [LANES*COUNT_W-1:0] count_word_t;
+  typedef logic [LANES*LANE_W-1:0] count_word_t;
 
   // Leave reset before any ready rises
   logic alive_q;
@@ -93,10 +97,7 @@ module arn_alloc #(
     );
   end
 
-  // Latch the pool sizes at initialization
-  logic [TOTAL_W-1:0] global_size_q;
-  logic [SPACE_W-1:0] space_q;
-  logic [TOTAL_W-1:0] limit_q;
+  // Clamp the configured pool sizes
   logic [TOTAL_W-1:0] global_size_in;
   logic [TOTAL_W-1:0] local_size_in;
   glb_cfg_t glb_cfg_unused;
@@ -110,6 +111,8 @@ module arn_alloc #(
       TOTAL_W'(glb_cfg_i.local_size);
 
   // Sequence the initialization
+  logic [SPACE_W-1:0] space_q;
+  logic [TOTAL_W-1:0] init_global_q;
   logic init_req_q;
   logic init_start;
   logic init_run_q;
@@ -130,9 +133,8 @@ module arn_alloc #(
       clear_busy_q <= 1'b0;
       clear_word_q <= '0;
       ready_q <= 1'b0;
-      global_size_q <= '0;
       space_q <= '0;
-      limit_q <= '0;
+      init_global_q <= '0;
     end else begin
       if (init_i) init_req_q <= 1'b1;
       if (init_start) begin
@@ -140,10 +142,8 @@ module arn_alloc #(
         clear_busy_q <= 1'b1;
         clear_word_q <= '0;
         ready_q <= 1'b0;
-        global_size_q <= global_size_in;
         space_q <= SPACE_W'(global_size_in) + SPACE_W'(local_size_in);
-        limit_q <= (32'(local_size_in) > CFG.HZ_ENTRIES) ?
-            local_size_in - TOTAL_W'(CFG.HZ_ENTRIES) : '0;
+        init_global_q <= global_size_in;
       end else if (clear_busy_q) begin
         clear_word_q <= clear_word_q + 1'b1;
         if (clear_word_q == CLEAR_W'(COUNT_WORDS - 1)) clear_busy_q <= 1'b0;
@@ -156,31 +156,41 @@ module arn_alloc #(
   end
 
   // Keep one stack per pool
-  id_t [1:0][2:0] pop_ids;
+  entry_t [1:0][2:0] pop_entries;
   logic [1:0][3:0] stack_avail;
   logic [1:0][TOTAL_W-1:0] stack_total;
   logic [1:0][1:0] pop_count;
   logic [1:0] push_valid;
-  id_t push_id;
+  entry_t [1:0] push_entry;
+  logic [1:0] stack_ram_want;
+  logic [1:0] stack_has_word;
+  logic [1:0] take;
+  logic [1:0] hold;
+  logic [1:0][2*ENTRY_W-1:0] take_word;
 
   for (genvar p = 0; p < 2; p++) begin : g_stack
     arn_alloc_stack #(
         .DEPTH(POOL)
     ) u_stack (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .init_start_i(init_start),
-        .init_base_i ((p == POOL_LOCAL) ? PAGE_ID_W'(global_size_in) : '0),
-        .init_size_i ((p == POOL_LOCAL) ? local_size_in : global_size_in),
-        .init_busy_o (stack_busy[p]),
-        .pop_count_i (pop_count[p]),
-        .pop_ids_o   (pop_ids[p]),
-        .avail_o     (stack_avail[p]),
-        .total_o     (stack_total[p]),
-        .push_valid_i(push_valid[p]),
-        .push_id_i   (push_id),
-        // Reserved for the pool resize mover
-        .hold_i      (1'b0)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .init_start_i (init_start),
+        .init_pool_i  (1'(p)),
+        .init_base_i  ((p == POOL_LOCAL) ? PAGE_ID_W'(global_size_in) : '0),
+        .init_size_i  ((p == POOL_LOCAL) ? local_size_in : global_size_in),
+        .init_busy_o  (stack_busy[p]),
+        .pop_count_i  (pop_count[p]),
+        .pop_entries_o(pop_entries[p]),
+        .avail_o      (stack_avail[p]),
+        .total_o      (stack_total[p]),
+        .push_valid_i (push_valid[p]),
+        .push_entry_i (push_entry[p]),
+        .ram_want_o   (stack_ram_want[p]),
+        .has_word_o   (stack_has_word[p]),
+        .take_i       (take[p]),
+        .take_word_o  (take_word[p]),
+        .hold_i       (hold[p]),
+        .hold_word_i  (take_word[1-p])
     );
   end
 
@@ -225,9 +235,11 @@ module arn_alloc #(
   logic flush_forced;
   logic free_room;
   logic stall;
+  logic fix_pending;
   logic [FREE_CNT_W-1:0] free_count;
 
   logic sel_pool;
+  logic [1:0][TOTAL_W-1:0] free_q;
   logic [TOTAL_W-1:0] held_q;
   logic [TOTAL_W-1:0] sel_free;
   logic alloc_ok;
@@ -237,7 +249,7 @@ module arn_alloc #(
 
   // Global pages held for an OPEN are not free to anyone else
   assign sel_free = ((sel_pool == POOL_GLOBAL) && !sel.from_hold) ?
-      stack_total[POOL_GLOBAL] - held_q : stack_total[sel_pool];
+      free_q[POOL_GLOBAL] - held_q : free_q[sel_pool];
   assign is_alloc = (sel.op == AL_ALLOC);
   assign is_count_op = (sel.op == AL_DECREF) || (sel.op == AL_RELEASE_SHARED) ||
       (sel.op == AL_INCREF);
@@ -245,16 +257,30 @@ module arn_alloc #(
   assign sel_word = word_t'(sel.page >> 2);
   assign need = 3'(sel.count);
   assign alloc_fail = (sel.count == '0) || (sel_free < TOTAL_W'(need));
-  assign alloc_wait = !alloc_fail && (stack_avail[sel_pool] < 4'(need));
   assign count_go = ready_q && is_count_op && in_range;
   assign free_room = (32'(free_count) + 2) <= FREE_DEPTH;
   assign stall = (ready_q && is_alloc && alloc_wait) || (count_go && !hit && flush_forced);
-  assign s1_fire = (eligible != '0) && !init_active && free_room && !stall;
+  assign s1_fire = (eligible != '0) && !init_active && free_room && !stall && !fix_pending;
+
+  // Borrow from the giving stack while this pool is owed pages it does not hold yet
+  logic [TOTAL_W-1:0] owed;
+  pool_e owed_pool;
+  logic [TOTAL_W-1:0] owed_avail;
+  logic flight;
+  pool_e flight_pool;
+  logic borrow;
+  logic pop_src;
+
+  assign borrow = (owed_pool == pool_e'(sel_pool)) && (stack_total[sel_pool] < TOTAL_W'(need)) &&
+      (owed_avail >= TOTAL_W'(need));
+  assign pop_src = borrow ? !sel_pool : sel_pool;
+  assign alloc_wait = !alloc_fail && (stack_avail[pop_src] < 4'(need));
 
   // Account local reservations and global holds
   // A reservation takes the local amount and holds the global pages of an OPEN in one step, so
   // an OPEN that cannot be served in full changes nothing.
   logic [TOTAL_W-1:0] committed_q;
+  logic [TOTAL_W-1:0] limit_q;
   logic [AMOUNT_W-1:0] reserve_sum;
   logic [AMOUNT_W-1:0] hold_sum;
   logic reserve_ok;
@@ -264,7 +290,7 @@ module arn_alloc #(
   assign reserve_sum = AMOUNT_W'(committed_q) + AMOUNT_W'(sel.amount);
   assign hold_sum = AMOUNT_W'(held_q) + AMOUNT_W'(sel.hold_amount);
   assign reserve_ok = ready_q && (reserve_sum <= AMOUNT_W'(limit_q)) &&
-      (hold_sum <= AMOUNT_W'(stack_total[POOL_GLOBAL]));
+      (hold_sum <= AMOUNT_W'(free_q[POOL_GLOBAL]));
   assign unreserve_ok = ready_q && (AMOUNT_W'(sel.amount) <= AMOUNT_W'(committed_q)) &&
       (AMOUNT_W'(sel.hold_amount) <= AMOUNT_W'(held_q));
   assign hold_take = s1_fire && alloc_ok && sel.from_hold && (sel_pool == POOL_GLOBAL);
@@ -287,14 +313,65 @@ module arn_alloc #(
     end
   end
 
-  // Pop the pages of an allocation. A free page always holds count 0, because only a
-  // decrement at 0 frees it and initialization clears every count, so nothing is written here.
+  // Check a move of free pages between the pools
+  // The giving pool must have the pages free beyond its holds, the receiving pool must stay
+  // within the configuration, and local pages may leave only while the committed count fits.
+  logic [TOTAL_W-1:0] local_size_q;
+  logic [TOTAL_W-1:0] global_size_q;
+  logic [MOVE_W-1:0] move_amount;
+  logic [MOVE_W-1:0] give_free;
+  logic [MOVE_W-1:0] take_size;
+  logic [MOVE_W-1:0] keep_local;
+  logic move_ok;
+  logic move_fire;
+
+  assign move_amount = MOVE_W'(sel.amount);
+  assign give_free = (sel_pool == POOL_LOCAL) ?
+      MOVE_W'(free_q[POOL_GLOBAL]) - MOVE_W'(held_q) : MOVE_W'(free_q[POOL_LOCAL]);
+  assign take_size = ((sel_pool == POOL_LOCAL) ? MOVE_W'(local_size_q) : MOVE_W'(global_size_q)) +
+      move_amount;
+  assign keep_local = MOVE_W'(committed_q) + MOVE_W'(CFG.HZ_ENTRIES) + move_amount;
+  assign move_ok = ready_q && (move_amount <= give_free) && (take_size <= MOVE_W'(POOL)) &&
+      ((sel_pool == POOL_LOCAL) || (keep_local <= MOVE_W'(local_size_q)));
+  assign move_fire = s1_fire && (sel.op == AL_MOVE) && move_ok;
+
+  // Track the live pool sizes and the committed-count limit
+  logic [TOTAL_W-1:0] local_size_next;
+
+  assign local_size_next = (sel_pool == POOL_LOCAL) ? local_size_q + TOTAL_W'(sel.amount) :
+      local_size_q - TOTAL_W'(sel.amount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_size_q <= '0;
+      global_size_q <= '0;
+      limit_q <= '0;
+    end else if (init_start) begin
+      local_size_q <= local_size_in;
+      global_size_q <= global_size_in;
+      limit_q <= (32'(local_size_in) > CFG.HZ_ENTRIES) ?
+          local_size_in - TOTAL_W'(CFG.HZ_ENTRIES) : '0;
+    end else if (move_fire) begin
+      local_size_q <= local_size_next;
+      global_size_q <= (sel_pool == POOL_GLOBAL) ? global_size_q + TOTAL_W'(sel.amount) :
+          global_size_q - TOTAL_W'(sel.amount);
+      limit_q <= (32'(local_size_next) > CFG.HZ_ENTRIES) ?
+          local_size_next - TOTAL_W'(CFG.HZ_ENTRIES) : '0;
+    end
+  end
+
+  // Pop the pages of an allocation, from the giving stack when borrowing. A free page always
+  // holds count 0, because only a decrement at 0 frees it and initialization clears every count.
   alloc_rsp_t s1_rsp;
+  logic alloc_pop;
+  logic [1:0] single_pop;
+  logic [1:0] single_push;
 
   assign alloc_ok = ready_q && is_alloc && !alloc_fail;
+  assign alloc_pop = s1_fire && alloc_ok;
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
-    assign pop_count[p] = (s1_fire && alloc_ok && sel.pool == pool_e'(p)) ? sel.count : 2'd0;
+    assign pop_count[p] = (alloc_pop && pop_src == 1'(p)) ? sel.count : 2'(single_pop[p]);
   end
 
   always_comb begin
@@ -303,17 +380,112 @@ module arn_alloc #(
       AL_ALLOC: begin
         s1_rsp.ok = alloc_ok;
         for (int unsigned i = 0; i < 3; i++) begin
-          if (alloc_ok && i < 32'(sel.count)) s1_rsp.pages[i] = pop_ids[sel_pool][i];
+          if (alloc_ok && i < 32'(sel.count)) begin
+            s1_rsp.pages[i] = pop_entries[pop_src][i][PAGE_ID_W-1:0];
+          end
         end
       end
       AL_RESERVE: s1_rsp.ok = reserve_ok;
       AL_UNRESERVE: s1_rsp.ok = unreserve_ok;
+      AL_MOVE: s1_rsp.ok = move_ok;
       default: s1_rsp.ok = 1'b0;
     endcase
   end
 
+  // Count the free pages of each pool. A move changes the counts at once, while its IDs follow.
+  logic [1:0] free_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else if (init_start) begin
+      free_q[POOL_GLOBAL] <= global_size_in;
+      free_q[POOL_LOCAL] <= local_size_in;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        logic [TOTAL_W-1:0] free;
+        free = free_q[p] + TOTAL_W'(free_in[p]);
+        if (alloc_pop && sel_pool == 1'(p)) free = free - TOTAL_W'(need);
+        if (move_fire) begin
+          if (sel_pool == 1'(p)) free = free + TOTAL_W'(sel.amount);
+          else free = free - TOTAL_W'(sel.amount);
+        end
+        free_q[p] <= free;
+      end
+    end
+  end
+
+  // Move the owed IDs in the background
+  arn_alloc_move #(
+      .DEPTH(POOL)
+  ) u_move (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_start_i    (init_start),
+      .move_valid_i    (move_fire),
+      .move_pool_i     (pool_e'(sel_pool)),
+      .move_amount_i   (TOTAL_W'(sel.amount)),
+      .borrow_valid_i  (alloc_pop && borrow),
+      .borrow_count_i  (sel.count),
+      .alloc_pop_i     (alloc_pop),
+      .free_push_i     (free_in),
+      .stack_avail_i   (stack_avail),
+      .stack_ram_want_i(stack_ram_want),
+      .stack_has_word_i(stack_has_word),
+      .owed_o          (owed),
+      .owed_pool_o     (owed_pool),
+      .owed_avail_o    (owed_avail),
+      .flight_o        (flight),
+      .flight_pool_o   (flight_pool),
+      .take_o          (take),
+      .hold_o          (hold),
+      .single_pop_o    (single_pop),
+      .single_push_o   (single_push)
+  );
+
+  // Queue the pool-bit fixes of the pages just allocated
+  // An entry whose pool bit names the other pool was moved or borrowed, so its count word is
+  // rewritten before any later request can free it. Fixes take the count path ahead of clients.
+  logic [2:0] fix_valid_q;
+  id_t [2:0] fix_page_q;
+  logic fix_pool_q;
+  logic [2:0] fix_first;
+  logic fix_go;
+  logic fix_hit;
+  word_t fix_word;
+  id_t fix_page;
+
+  assign fix_pending = (fix_valid_q != '0);
+  assign fix_first = fix_valid_q & ~(fix_valid_q << 1) & ~(fix_valid_q << 2);
+  assign fix_page = fix_valid_q[0] ? fix_page_q[0] : (fix_valid_q[1] ? fix_page_q[1] : fix_page_q[2]);
+  assign fix_word = word_t'(fix_page >> 2);
+  assign fix_go = fix_pending && !init_active && !(!fix_hit && flush_forced);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_valid_q <= '0;
+    end else if (init_start) begin
+      fix_valid_q <= '0;
+    end else if (alloc_pop) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        fix_valid_q[i] <= (i < 32'(sel.count)) && (pop_entries[pop_src][i][PAGE_ID_W] != sel_pool);
+      end
+    end else if (fix_go) begin
+      fix_valid_q <= fix_valid_q & ~fix_first;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_pop) begin
+      for (int unsigned i = 0; i < 3; i++) fix_page_q[i] <= pop_entries[pop_src][i][PAGE_ID_W-1:0];
+      fix_pool_q <= sel_pool;
+    end
+  end
+
   // Hold the response stage
   logic s2_count_q;
+  logic s2_fix_q;
+  logic s2_fix_pool_q;
   logic s2_from_wb_q;
   alloc_op_e s2_op_q;
   id_t s2_page_q;
@@ -324,14 +496,21 @@ module arn_alloc #(
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_count_q <= 1'b0;
+      s2_fix_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_fire;
-      s2_count_q <= s1_fire && count_go;
+      s2_count_q <= (s1_fire && count_go) || fix_go;
+      s2_fix_q <= fix_go;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_fire) begin
+    if (fix_go) begin
+      s2_from_wb_q <= fix_hit;
+      s2_page_q <= fix_page;
+      s2_word_q <= fix_word;
+      s2_fix_pool_q <= fix_pool_q;
+    end else if (s1_fire) begin
       s2_client_q <= grant_idx;
       s2_from_wb_q <= hit;
       s2_op_q <= sel.op;
@@ -354,6 +533,7 @@ module arn_alloc #(
   assign next_wb_valid = s2_count_q || wb_valid_q;
   assign next_wb_word = s2_count_q ? s2_word_q : wb_word_q;
   assign hit = next_wb_valid && (next_wb_word == sel_word);
+  assign fix_hit = next_wb_valid && (next_wb_word == fix_word);
 
   // A different word entering the holding register forces the old one out first
   assign flush_forced = s2_count_q && wb_valid_q && wb_dirty_q && (wb_word_q != s2_word_q);
@@ -364,22 +544,31 @@ module arn_alloc #(
   word_t cnt_addr;
   count_word_t cnt_wdata;
   count_word_t cnt_rdata;
+  count_word_t clear_data;
   logic count_read;
   logic idle_flush;
 
-  assign count_read = s1_fire && count_go && !hit;
+  assign count_read = (s1_fire && count_go && !hit) || (fix_go && !fix_hit);
   assign idle_flush = !clear_busy_q && !flush_forced && !count_read && wb_valid_q && wb_dirty_q;
+
+  // Clear every count and mark each page with the pool that initialization gives it
+  always_comb begin
+    clear_data = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      clear_data[l*LANE_W+COUNT_W] = ({clear_word_q, 2'(l)} >= (CLEAR_W + 2)'(init_global_q));
+    end
+  end
 
   always_comb begin
     cnt_en = 1'b0;
     cnt_we = 1'b0;
-    cnt_addr = sel_word;
+    cnt_addr = fix_pending ? fix_word : sel_word;
     cnt_wdata = wb_data_q;
     if (clear_busy_q) begin
       cnt_en = 1'b1;
       cnt_we = 1'b1;
       cnt_addr = word_t'(clear_word_q);
-      cnt_wdata = '0;
+      cnt_wdata = clear_data;
     end else if (flush_forced || idle_flush) begin
       cnt_en   = 1'b1;
       cnt_we   = 1'b1;
@@ -391,7 +580,7 @@ module arn_alloc #(
 
   arn_ram_sp #(
       .WORDS(COUNT_WORDS),
-      .WIDTH(LANES * COUNT_W)
+      .WIDTH(LANES * LANE_W)
   ) u_count_ram (
       .clk_i  (clk_i),
       .en_i   (cnt_en),
@@ -406,6 +595,8 @@ module arn_alloc #(
   count_word_t new_word;
   logic [COUNT_W-1:0] old_count;
   logic [COUNT_W-1:0] new_count;
+  logic old_pool;
+  logic new_pool;
   logic [1:0] lane;
   logic count_ok;
   logic released;
@@ -414,37 +605,43 @@ module arn_alloc #(
 
   assign lane = s2_page_q[1:0];
   assign old_word = s2_from_wb_q ? wb_data_q : cnt_rdata;
-  assign old_count = old_word[lane*COUNT_W+:COUNT_W];
+  assign old_count = old_word[lane*LANE_W+:COUNT_W];
+  assign old_pool = old_word[lane*LANE_W+COUNT_W];
 
   always_comb begin
     new_count = old_count;
+    new_pool = old_pool;
     count_ok = 1'b1;
     released = 1'b0;
     freed = 1'b0;
-    unique case (s2_op_q)
-      AL_DECREF: begin
-        if (old_count == '0) begin
-          freed = 1'b1;
-          released = 1'b1;
-        end else begin
-          new_count = old_count - 1'b1;
+    if (s2_fix_q) begin
+      new_pool = s2_fix_pool_q;
+    end else begin
+      unique case (s2_op_q)
+        AL_DECREF: begin
+          if (old_count == '0) begin
+            freed = 1'b1;
+            released = 1'b1;
+          end else begin
+            new_count = old_count - 1'b1;
+          end
         end
-      end
-      AL_RELEASE_SHARED: begin
-        if (old_count != '0) begin
-          new_count = old_count - 1'b1;
-          released  = 1'b1;
+        AL_RELEASE_SHARED: begin
+          if (old_count != '0) begin
+            new_count = old_count - 1'b1;
+            released  = 1'b1;
+          end
         end
-      end
-      // Refuse an increment at the limit and keep the count
-      AL_INCREF: begin
-        if (old_count == COUNT_MAX) count_ok = 1'b0;
-        else new_count = old_count + 1'b1;
-      end
-      default: count_ok = 1'b0;
-    endcase
+        // Refuse an increment at the limit and keep the count
+        AL_INCREF: begin
+          if (old_count == COUNT_MAX) count_ok = 1'b0;
+          else new_count = old_count + 1'b1;
+        end
+        default: count_ok = 1'b0;
+      endcase
+    end
     new_word = old_word;
-    new_word[lane*COUNT_W+:COUNT_W] = new_count;
+    new_word[lane*LANE_W+:LANE_W] = {new_pool, new_count};
   end
 
   always_comb begin
@@ -511,16 +708,17 @@ module arn_alloc #(
     );
   end
 
-  // Send freed pages to the tracker
+  // Send freed pages to the tracker with the pool they were allocated from
   logic free_push_in;
   logic free_in_ready;
-  hz_page_t free_page;
+  hz_free_t free_page;
 
   assign free_push_in   = s2_count_q && freed;
   assign free_page.page = s2_page_q;
+  assign free_page.pool = pool_e'(old_pool);
 
   arn_fifo #(
-      .T    (hz_page_t),
+      .T    (hz_free_t),
       .DEPTH(FREE_DEPTH)
   ) u_free_fifo (
       .clk_i      (clk_i),
@@ -535,16 +733,19 @@ module arn_alloc #(
       .count_o    (free_count)
   );
 
-  // Pages back from the tracker join their pool by ID range against the size latched at
-  // initialization. The pool resize will need a pool bit per page instead, which fits beside each
-  // count (four 9-bit lanes still fit one 39-bit macro word).
-  logic push_global;
+  // Pages back from the tracker join the pool named by their pool bit; a single move of the
+  // resize goes into the receiving stack only in a cycle that brings it no freed page
+  logic free_accept;
 
   assign free_push_ready_o = alive_q && ready_q && !init_active;
-  assign push_global = (32'(free_push_i.page) < 32'(global_size_q));
-  assign push_id = free_push_i.page;
-  assign push_valid[POOL_GLOBAL] = free_push_valid_i && free_push_ready_o && push_global;
-  assign push_valid[POOL_LOCAL] = free_push_valid_i && free_push_ready_o && !push_global;
+  assign free_accept = free_push_valid_i && free_push_ready_o;
+
+  for (genvar p = 0; p < 2; p++) begin : g_push
+    assign free_in[p] = free_accept && (free_push_i.pool == pool_e'(p));
+    assign push_valid[p] = free_in[p] || single_push[p];
+    assign push_entry[p] = free_in[p] ? {free_push_i.pool, free_push_i.page} :
+        pop_entries[1-p][0];
+  end
 
   // Report pool state
   pool_sts_t pool_sts_q;
@@ -555,9 +756,11 @@ module arn_alloc #(
     end else begin
       pool_sts_q.ready <= ready_q;
       pool_sts_q.init_busy <= init_active;
-      pool_sts_q.local_free <= PAGE_ID_W'(stack_total[POOL_LOCAL]);
-      pool_sts_q.global_free <= PAGE_ID_W'(stack_total[POOL_GLOBAL]);
+      pool_sts_q.local_free <= PAGE_ID_W'(free_q[POOL_LOCAL]);
+      pool_sts_q.global_free <= PAGE_ID_W'(free_q[POOL_GLOBAL]);
       pool_sts_q.local_committed <= PAGE_ID_W'(committed_q);
+      pool_sts_q.local_size <= PAGE_ID_W'(local_size_q);
+      pool_sts_q.global_size <= PAGE_ID_W'(global_size_q);
     end
   end
 
@@ -587,7 +790,7 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> committed_q <= limit_q);
   a_held_within_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_q |-> held_q <= stack_total[POOL_GLOBAL]);
+      ready_q |-> held_q <= free_q[POOL_GLOBAL]);
   a_hold_take_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_take |-> held_q >= TOTAL_W'(need));
   a_push_in_range :
@@ -597,6 +800,30 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_forced && count_read));
   a_no_fire_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_active |-> !s1_fire);
+  a_sizes_fill_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_q |-> 32'(local_size_q) + 32'(global_size_q) == 32'(space_q));
+  a_free_within_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_q |-> free_q[POOL_LOCAL] <= local_size_q && free_q[POOL_GLOBAL] <= global_size_q);
+  a_fix_free_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fix_q |-> old_count == '0);
+  a_fix_before_clients :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_pending |-> !s1_fire);
+  a_move_no_pop_clash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (single_pop != '0) |-> !alloc_pop && (single_push & free_in) == '0);
+
+  // Every free ID sits on a stack or in the mover, and the owed ones are the difference
+  for (genvar p = 0; p < 2; p++) begin : g_conserve
+    int signed owed_in;
+    assign owed_in = (owed_pool == pool_e'(p)) ? int'(owed) : -int'(owed);
+    a_stack_matches_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ready_q && !init_active |->
+        int'(stack_total[p]) + ((flight && flight_pool == pool_e'(p)) ? 2 : 0) + owed_in ==
+        int'(free_q[p]));
+  end
 `endif
 
 endmodule

@@ -2,29 +2,37 @@
 
 module arn_alloc_stack #(
     parameter int unsigned DEPTH = 65536,
-    localparam int unsigned ID_W = arn_pkg::PAGE_ID_W,
+    localparam int unsigned ENTRY_W = arn_pkg::PAGE_ID_W + 1,
     localparam int unsigned WORDS = DEPTH / 2,
     localparam int unsigned WORD_AW = $clog2(WORDS),
     localparam int unsigned TOTAL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Initialization
-    input  logic                         init_start_i,
-    input  logic [   ID_W-1:0]           init_base_i,
-    input  logic [TOTAL_W-1:0]           init_size_i,
-    output logic                         init_busy_o,
+    input  logic                            init_start_i,
+    input  logic                            init_pool_i,
+    input  logic [arn_pkg::PAGE_ID_W-1:0]   init_base_i,
+    input  logic [TOTAL_W-1:0]              init_size_i,
+    output logic                            init_busy_o,
     // Pops from the top, up to three a cycle
-    input  logic [        1:0]           pop_count_i,
-    output logic [        2:0][ID_W-1:0] pop_ids_o,
-    output logic [        3:0]           avail_o,
-    output logic [TOTAL_W-1:0]           total_o,
+    input  logic [        1:0]              pop_count_i,
+    output logic [        2:0][ENTRY_W-1:0] pop_entries_o,
+    output logic [        3:0]              avail_o,
+    output logic [TOTAL_W-1:0]              total_o,
     // One push a cycle
-    input  logic                         push_valid_i,
-    input  logic [   ID_W-1:0]           push_id_i,
-    // Gives the RAM port to the pool resize mover
-    input  logic                         hold_i
+    input  logic                            push_valid_i,
+    input  logic [ENTRY_W-1:0]              push_entry_i,
+    // Whole words for the pool resize mover, below the register part
+    output logic                            ram_want_o,
+    output logic                            has_word_o,
+    input  logic                            take_i,
+    output logic [2*ENTRY_W-1:0]            take_word_o,
+    input  logic                            hold_i,
+    input  logic [2*ENTRY_W-1:0]            hold_word_i
 );
+
+  import arn_pkg::*;
 
   localparam int unsigned CACHE_N = 8;
   localparam int unsigned CNT_W = 4;
@@ -32,10 +40,12 @@ module arn_alloc_stack #(
   localparam logic [CNT_W-1:0] REFILL_LEVEL = CNT_W'(4);
   localparam logic [CNT_W-1:0] SPILL_LEVEL = CNT_W'(7);
 
-  typedef logic [ID_W-1:0] id_t;
+  // An entry is a page ID and the pool that its count word names
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [PAGE_ID_W-1:0] id_t;
 
   // Top of stack in registers, entry 0 next to the RAM
-  id_t [CACHE_N-1:0] cache_q;
+  entry_t [CACHE_N-1:0] cache_q;
   logic [CNT_W-1:0] cache_count_q;
   logic [WORDS_W-1:0] mem_words_q;
   logic arriving_q;
@@ -46,16 +56,16 @@ module arn_alloc_stack #(
   logic [WORDS_W-1:0] init_words_q;
   id_t init_id_q;
   id_t init_base_q;
+  logic init_pool_q;
   logic init_odd_q;
-  logic [TOTAL_W-1:0] size_q;
   logic init_last;
 
   // RAM port
   logic ram_en;
   logic ram_we;
   logic [WORD_AW-1:0] ram_addr;
-  logic [2*ID_W-1:0] ram_wdata;
-  logic [2*ID_W-1:0] ram_rdata;
+  logic [2*ENTRY_W-1:0] ram_wdata;
+  logic [2*ENTRY_W-1:0] ram_rdata;
   logic refill;
   logic spill;
   logic [CNT_W-1:0] level;
@@ -64,6 +74,12 @@ module arn_alloc_stack #(
   assign refill = !init_busy_q && !hold_i && (mem_words_q != '0) && (level <= REFILL_LEVEL);
   assign spill = !init_busy_q && !hold_i && (cache_count_q >= SPILL_LEVEL);
   assign init_last = (init_word_q + 1'b1 >= init_words_q);
+
+  // The mover gets the port only in a cycle that needs no spill or refill
+  assign ram_want_o = !init_busy_q && ((cache_count_q >= SPILL_LEVEL) ||
+      ((mem_words_q != '0) && (level <= REFILL_LEVEL)));
+  assign has_word_o = (mem_words_q != '0);
+  assign take_word_o = ram_rdata;
 
   // Select the RAM access
   always_comb begin
@@ -75,7 +91,12 @@ module arn_alloc_stack #(
       ram_en = (init_word_q < init_words_q);
       ram_we = 1'b1;
       ram_addr = WORD_AW'(init_word_q);
-      ram_wdata = {init_id_q - 1'b1, init_id_q};
+      ram_wdata = {init_pool_q, init_id_q - 1'b1, init_pool_q, init_id_q};
+    end else if (hold_i) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = WORD_AW'(mem_words_q);
+      ram_wdata = hold_word_i;
     end else if (spill) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
@@ -83,12 +104,15 @@ module arn_alloc_stack #(
     end else if (refill) begin
       ram_en   = 1'b1;
       ram_addr = WORD_AW'(mem_words_q - 1'b1);
+    end else if (take_i) begin
+      ram_en   = 1'b1;
+      ram_addr = WORD_AW'(mem_words_q - 1'b1);
     end
   end
 
   arn_ram_sp #(
       .WORDS(WORDS),
-      .WIDTH(2 * ID_W)
+      .WIDTH(2 * ENTRY_W)
   ) u_ram (
       .clk_i  (clk_i),
       .en_i   (ram_en),
@@ -102,7 +126,7 @@ module arn_alloc_stack #(
   for (genvar i = 0; i < 3; i++) begin : g_pop
     logic [2:0] index;
     assign index = cache_count_q[2:0] - 3'(i + 1);
-    assign pop_ids_o[i] = cache_q[index];
+    assign pop_entries_o[i] = cache_q[index];
   end
 
   assign avail_o = cache_count_q;
@@ -111,8 +135,8 @@ module arn_alloc_stack #(
   assign init_busy_o = init_busy_q;
 
   // Shift, refill, pop and push the register part
-  id_t  [CACHE_N-1:0] cache_next;
-  logic [  CNT_W-1:0] count_next;
+  entry_t [CACHE_N-1:0] cache_next;
+  logic   [  CNT_W-1:0] count_next;
 
   always_comb begin
     cache_next = cache_q;
@@ -123,13 +147,13 @@ module arn_alloc_stack #(
     end
     if (arriving_q) begin
       for (int unsigned i = CACHE_N - 1; i >= 2; i--) cache_next[i] = cache_next[i-2];
-      cache_next[0] = ram_rdata[ID_W-1:0];
-      cache_next[1] = ram_rdata[2*ID_W-1:ID_W];
+      cache_next[0] = ram_rdata[ENTRY_W-1:0];
+      cache_next[1] = ram_rdata[2*ENTRY_W-1:ENTRY_W];
       count_next = count_next + CNT_W'(2);
     end
     count_next = count_next - CNT_W'(pop_count_i);
     if (push_valid_i) begin
-      cache_next[count_next[2:0]] = push_id_i;
+      cache_next[count_next[2:0]] = push_entry_i;
       count_next = count_next + 1'b1;
     end
   end
@@ -150,7 +174,8 @@ module arn_alloc_stack #(
       end
     end else begin
       cache_count_q <= count_next;
-      mem_words_q <= mem_words_q - WORDS_W'(refill) + WORDS_W'(spill);
+      mem_words_q <= mem_words_q - WORDS_W'(refill) + WORDS_W'(spill) - WORDS_W'(take_i) +
+          WORDS_W'(hold_i);
       arriving_q <= refill;
     end
   end
@@ -158,7 +183,7 @@ module arn_alloc_stack #(
   // Entry data needs no reset; the odd bottom entry is the base ID
   always_ff @(posedge clk_i) begin
     if (init_busy_q && init_last) begin
-      cache_q[0] <= init_base_q;
+      cache_q[0] <= {init_pool_q, init_base_q};
     end else if (!init_busy_q) begin
       cache_q <= cache_next;
     end
@@ -172,19 +197,19 @@ module arn_alloc_stack #(
       init_words_q <= '0;
       init_id_q <= '0;
       init_base_q <= '0;
+      init_pool_q <= 1'b0;
       init_odd_q <= 1'b0;
-      size_q <= '0;
     end else if (init_start_i) begin
-      size_q <= init_size_i;
       init_busy_q <= 1'b1;
       init_word_q <= '0;
       init_words_q <= WORDS_W'(init_size_i >> 1);
-      init_id_q <= init_base_i + ID_W'(init_size_i) - 1'b1;
+      init_id_q <= init_base_i + PAGE_ID_W'(init_size_i) - 1'b1;
       init_base_q <= init_base_i;
+      init_pool_q <= init_pool_i;
       init_odd_q <= init_size_i[0];
     end else if (init_busy_q) begin
       init_word_q <= init_word_q + 1'b1;
-      init_id_q   <= init_id_q - ID_W'(2);
+      init_id_q   <= init_id_q - PAGE_ID_W'(2);
       if (init_last) init_busy_q <= 1'b0;
     end
   end
@@ -197,12 +222,24 @@ module arn_alloc_stack #(
   a_pop_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) CNT_W'(pop_count_i) <= cache_count_q);
   a_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> total_o < size_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i |-> 32'(total_o) < DEPTH);
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i |-> 32'(cache_count_q) - 32'(pop_count_i) < CACHE_N || spill);
   a_no_traffic_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      init_busy_q |-> !push_valid_i && pop_count_i == '0);
+      init_busy_q |-> !push_valid_i && pop_count_i == '0 && !take_i && !hold_i);
   a_spill_refill_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(spill && arriving_q));
+  a_take_idle_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_i |-> !ram_want_o && !hold_i && mem_words_q != '0);
+  a_hold_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_i |-> 32'(mem_words_q) < WORDS && !arriving_q);
+  a_hold_not_twice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i && ram_want_o |=> !hold_i);
 `endif
 
 endmodule

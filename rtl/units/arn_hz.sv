@@ -19,10 +19,10 @@ module arn_hz #(
     // Frees from alloc, deferred while a read is pending
     input  logic                    free_req_valid_i,
     output logic                    free_req_ready_o,
-    input  arn_pkg::hz_page_t       free_req_i,
+    input  arn_pkg::hz_free_t       free_req_i,
     output logic                    free_push_valid_o,
     input  logic                    free_push_ready_i,
-    output arn_pkg::hz_page_t       free_push_o,
+    output arn_pkg::hz_free_t       free_push_o,
     // Jobs per epoch
     input  logic                    job_start_i,
     input  logic                    job_start_epoch_i,
@@ -56,6 +56,7 @@ module arn_hz #(
   id_t [ENTRIES-1:0] page_q;
   logic [ENTRIES-1:0][PEND_W-1:0] pending_q;
   logic [ENTRIES-1:0] deferred_q;
+  pool_e [ENTRIES-1:0] pool_q;
 
   // Compare every entry against the four requests
   logic [ENTRIES-1:0] reg_match;
@@ -175,20 +176,26 @@ module arn_hz #(
     end
   end
 
-  // Entry pages need no reset
+  // Entry pages need no reset; a deferred free keeps the pool of its page
   always_ff @(posedge clk_i) begin
     if (alloc_new) page_q[free_idx] <= reg_i.page;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (free_fire && (free_match[i] || (new_deferred && free_idx == IDX_W'(i)))) begin
+        pool_q[i] <= free_req_i.pool;
+      end
+    end
   end
 
   // Return freed pages to alloc one a cycle
   logic out_push;
-  hz_page_t out_page;
+  hz_free_t out_page;
 
   assign out_push = release_fire || free_now;
   assign out_page.page = release_fire ? page_q[release_idx] : free_req_i.page;
+  assign out_page.pool = release_fire ? pool_q[release_idx] : free_req_i.pool;
 
   arn_fifo #(
-      .T    (hz_page_t),
+      .T    (hz_free_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk_i      (clk_i),

@@ -15,6 +15,8 @@ module arn_alloc_hz_tb #(
     output logic [ID_W-1:0] pool_local_free_o,
     output logic [ID_W-1:0] pool_global_free_o,
     output logic [ID_W-1:0] pool_local_committed_o,
+    output logic [ID_W-1:0] pool_local_size_o,
+    output logic [ID_W-1:0] pool_global_size_o,
     // Admission client
     input  logic            cmd_req_valid_i,
     output logic            cmd_req_ready_o,
@@ -68,9 +70,11 @@ module arn_alloc_hz_tb #(
     output logic            free_req_valid_o,
     output logic            free_req_ready_o,
     output logic [ID_W-1:0] free_req_page_o,
+    output logic            free_req_pool_o,
     output logic            free_push_valid_o,
     output logic            free_push_ready_o,
-    output logic [ID_W-1:0] free_push_page_o
+    output logic [ID_W-1:0] free_push_page_o,
+    output logic            free_push_pool_o
 );
 
   import arn_pkg::*;
@@ -100,8 +104,8 @@ module arn_alloc_hz_tb #(
   hz_page_t reg_page;
   hz_page_t fch_ret_page;
   hz_page_t app_ret_page;
-  hz_page_t free_req;
-  hz_page_t free_push;
+  hz_free_t free_req;
+  hz_free_t free_push;
   logic free_req_valid;
   logic free_req_ready;
   logic free_push_valid;
@@ -136,6 +140,8 @@ module arn_alloc_hz_tb #(
   assign pool_local_free_o = pool_sts.local_free;
   assign pool_global_free_o = pool_sts.global_free;
   assign pool_local_committed_o = pool_sts.local_committed;
+  assign pool_local_size_o = pool_sts.local_size;
+  assign pool_global_size_o = pool_sts.global_size;
   assign cmd_rsp_ok_o = cmd_rsp.ok;
   assign cmd_rsp_released_o = cmd_rsp.released;
   assign cmd_rsp_page0_o = cmd_rsp.pages[0];
@@ -149,9 +155,11 @@ module arn_alloc_hz_tb #(
   assign free_req_valid_o = free_req_valid;
   assign free_req_ready_o = free_req_ready;
   assign free_req_page_o = free_req.page;
+  assign free_req_pool_o = free_req.pool;
   assign free_push_valid_o = free_push_valid;
   assign free_push_ready_o = free_push_ready;
   assign free_push_page_o = free_push.page;
+  assign free_push_pool_o = free_push.pool;
 
   arn_alloc #(
       .CFG(CFG)
