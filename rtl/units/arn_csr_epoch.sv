@@ -232,7 +232,8 @@ module arn_csr_epoch (
   logic [RES_W-1:0] grow_pages;
   logic [LAYERS-1:0] grow_layers;
 
-  assign grow_restart = layer_we_i || num_layers_we_i || copy_layers;
+  // Softmax-scale writes leave the sum alone, so that a rescale commit does not wait for it
+  assign grow_restart = (layer_we_i && !layer_wfield_i[1]) || num_layers_we_i || copy_layers;
 
   arn_csr_grow u_grow (
       .clk_i              (clk_i),
