@@ -84,8 +84,9 @@ module arn_cmd #(
   localparam int unsigned OPEN_PAGES_W = 19;
   localparam int unsigned OPEN_PROD_W = 30;
   localparam int unsigned GLOBAL_HEADS_W = 11;
+  localparam int unsigned GROW_PROD_W = RES_W + SEQ_W + 1;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     S_IDLE,
     S_DECODE,
     S_SNAP_REQ,
@@ -114,7 +115,13 @@ module arn_cmd #(
     S_FORK_RES,
     S_FORK_RSP,
     S_FORK_SEND,
-    S_FORK_FAIL
+    S_FORK_FAIL,
+    S_GROW_MUL,
+    S_GROW_REQ,
+    S_GROW_RSP,
+    S_GO,
+    S_MOVE_REQ,
+    S_MOVE_RSP
   } state_e;
 
   // What a ring waits for while its control command holds it
@@ -125,7 +132,8 @@ module arn_cmd #(
     P_CLOSE,
     P_EPOCH,
     P_REC,
-    P_FORK
+    P_FORK,
+    P_FENCE
   } park_e;
 
   // What changes once the record of a control command is written
@@ -155,6 +163,16 @@ module arn_cmd #(
   function automatic logic is_control(input logic [7:0] opcode);
     return (opcode == OP_OPEN) || (opcode == OP_FORK) || (opcode == OP_CLOSE) ||
         (opcode == OP_ABORT) || (opcode == OP_POOL_RESIZE) || (opcode == OP_COMMIT);
+  endfunction
+
+  // Commands that change the set of sequences or their reservations
+  function automatic logic is_seq_control(input logic [7:0] opcode);
+    return (opcode == OP_OPEN) || (opcode == OP_FORK) || (opcode == OP_CLOSE) ||
+        (opcode == OP_ABORT);
+  endfunction
+
+  function automatic logic is_epoch_change(input logic [7:0] opcode);
+    return (opcode == OP_POOL_RESIZE) || (opcode == OP_COMMIT);
   endfunction
 
   if ((CFG.NUM_SEQ != SEQS) || (CFG.JOB_SLOTS != SLOTS) || (CFG.NUM_RINGS != RINGS)) begin : g_check
@@ -287,7 +305,6 @@ module arn_cmd #(
   logic [SEQ_W-1:0] base_waddr;
   logic [ADDR_W-1:0] base_wdata;
   logic [ADDR_W-1:0] base_rdata;
-  logic [RES_W-1:0] res_rdata;
   logic [RES_W-1:0] reserve_q;
   logic [RES_W-1:0] hold_q;
   logic abort_park;
@@ -295,6 +312,7 @@ module arn_cmd #(
   logic [RINGS-1:0][SEQ_W-1:0] drain_seq;
   logic [RINGS-1:0] drained;
   logic any_open;
+  logic [SEQ_W:0] open_count;
   logic slot_free_any;
   logic [JOB_W-1:0] slot_free_idx;
   logic slots_idle;
@@ -339,8 +357,6 @@ module arn_cmd #(
       .base_we_i      (base_we),
       .base_waddr_i   (base_waddr),
       .base_wdata_i   (base_wdata),
-      .res_rdata_o    (res_rdata),
-      .res_wdata_i    (reserve_q),
       .open_start_i   (open_send),
       .close_start_i  (close_park),
       .abort_start_i  (abort_park),
@@ -359,6 +375,7 @@ module arn_cmd #(
       .drain_seq_i    (drain_seq),
       .drained_o      (drained),
       .any_open_o     (any_open),
+      .open_count_o   (open_count),
       .slot_free_any_o(slot_free_any),
       .slot_free_idx_o(slot_free_idx),
       .slots_idle_o   (slots_idle),
@@ -397,6 +414,7 @@ module arn_cmd #(
   logic [RINGS-1:0] eligible;
   logic [RINGS-1:0][3:0] weights;
   logic commit_active_q;
+  logic fence_q;
   logic [RINGS-1:0] head_busy_q;
   logic [RINGS-1:0] head_busy2_q;
   logic [RINGS-1:0] head_seen_q;
@@ -426,7 +444,9 @@ module arn_cmd #(
            ((head[r].opcode == OP_FORK) && (head[r].seq2 < 16'(SEQS)) && head_busy2_q[r]) ||
            busy_set_q || !head_seen_q[r]);
       eligible[r] = head_valid[r] && pool_ready_i && (park_q[r] == P_NONE) && credit_ok[r] &&
-          !ring_cfg_i[r].reset_req && !held && !((head[r].opcode == OP_COMMIT) && commit_active_q);
+          !ring_cfg_i[r].reset_req && !held &&
+          !(is_epoch_change(head[r].opcode) && commit_active_q) &&
+          !(is_seq_control(head[r].opcode) && fence_q);
       weights[r] = ring_cfg_i[r].weight;
     end
   end
@@ -450,11 +470,18 @@ module arn_cmd #(
   logic [RINGS-1:0] ack_ready;
   logic [RING_W-1:0] close_ring;
   logic [RING_W-1:0] ack_ring;
+  logic [RINGS-1:0] seq_busy;
+  logic seq_busy_q;
+  logic remap_wait;
+  logic fence_ready;
+  logic [RING_W-1:0] fence_ring_q;
 
   // hz counts a job a cycle or two after its start pulse, so the epoch check after a flip waits
   // EPOCH_GUARD cycles before it trusts the busy flag
+  // A FORK reserves for its child only once the rings it copies have the current length
   for (genvar r = 0; r < RINGS; r++) begin : g_ready
-    assign close_ready[r] = (park_q[r] == P_DRAIN) && park_drained_q[r];
+    assign close_ready[r] = (park_q[r] == P_DRAIN) && park_drained_q[r] &&
+        !((park_info_q[r].opcode == OP_FORK) && remap_wait);
     assign ack_ready[r] = (park_q[r] == P_EPOCH) && (park_guard_q[r] == '0) &&
         !hz_epoch_busy_i[!park_info_q[r].epoch[0]];
   end
@@ -468,8 +495,21 @@ module arn_cmd #(
     end
   end
 
+  // A held window change goes on once no OPEN, FORK, CLOSE or ABORT is parked on any ring. The
+  // fence keeps new ones at their ring heads, so the flag only falls while it waits.
+  for (genvar r = 0; r < RINGS; r++) begin : g_seq_busy
+    assign seq_busy[r] = (park_q[r] != P_NONE) && is_seq_control(park_info_q[r].opcode);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) seq_busy_q <= 1'b0;
+    else seq_busy_q <= (seq_busy != '0);
+  end
+
+  assign fence_ready = fence_q && (park_q[fence_ring_q] == P_FENCE) && !seq_busy_q && !remap_wait;
+
   assign adm_take = (state_q == S_IDLE) && !ctrl_valid && (close_ready == '0) &&
-      (ack_ready == '0) && adm_valid;
+      (ack_ready == '0) && !fence_ready && adm_valid;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_pop
     assign head_pop[r] = adm_take && (adm_ring == RING_W'(r));
@@ -506,6 +546,13 @@ module arn_cmd #(
   logic ctrl_keeps_open;
   logic [RES_W-1:0] ctrl_release_amount;
   logic [RES_W-1:0] ctrl_release_hold;
+  logic [RES_W-1:0] grow_q;
+  logic [LAYERS_MAX-1:0] layers_q;
+  logic [GROW_PROD_W-1:0] grow_prod_q;
+  logic [RES_W-1:0] grow_amount;
+  logic go_flip_q;
+  logic fence_park;
+  logic move_too_big;
 
   // A global job's page must fall inside its block table
   assign entries_log2 = (glb_cfg_i.bt_table_log2 < 5'd2) ? 5'd0 : glb_cfg_i.bt_table_log2 - 5'd2;
@@ -535,15 +582,26 @@ module arn_cmd #(
   assign need_spare = seq_shared && (cur_q.arg[4:0] != 5'd0) &&
       ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
 
-  // Give back the reservation when CLOSE is done, or when OPEN leaves its sequence closed
+  // Give back the reservation when CLOSE is done, or when OPEN leaves its sequence closed. A
+  // CLOSE gives back what bt found in the tables, which a window change may have moved away from
+  // what the OPEN reserved.
   assign ctrl_keeps_open = (ctrl.status == ST_OK) || (ctrl.status == ST_READ_ERR) ||
       (ctrl.status == ST_WRITE_ERR);
-  assign ctrl_release_amount = park_info_q[ctrl.ring].reserved;
+  assign ctrl_release_amount = (park_q[ctrl.ring] == P_CLOSE) ? ctrl.ring_pages :
+      park_info_q[ctrl.ring].reserved;
   assign ctrl_release_hold = (park_q[ctrl.ring] == P_OPEN) ? park_info_q[ctrl.ring].held : '0;
   assign ctrl_release = ((park_q[ctrl.ring] == P_CLOSE) ||
                          (((park_q[ctrl.ring] == P_OPEN) || (park_q[ctrl.ring] == P_FORK)) &&
                           !ctrl_keeps_open)) &&
       ((ctrl_release_amount != '0) || (ctrl_release_hold != '0));
+
+  // The grow of every open sequence, saturated so that an overflow fails the reservation
+  assign grow_amount = ((grow_prod_q >> RES_W) != '0) ? '1 : RES_W'(grow_prod_q);
+
+  // A move past the amount field cannot find that many free pages
+  assign move_too_big = (cur_q.arg[30:RES_W] != '0);
+
+  assign fence_park = (state_q == S_COMMIT_RSP) && commit_rsp_valid_i && commit_rsp_i.hold;
 
   // The first check that fails decides the record
   always_comb begin
@@ -602,6 +660,11 @@ module arn_cmd #(
       hold_q <= '0;
       release_amount_q <= '0;
       release_hold_q <= '0;
+      grow_q <= '0;
+      layers_q <= '0;
+      grow_prod_q <= '0;
+      go_flip_q <= 1'b0;
+      fence_ring_q <= '0;
     end else begin
       unique case (state_q)
         S_IDLE: begin
@@ -616,6 +679,16 @@ module arn_cmd #(
           end else if (ack_ready != '0) begin
             state_q <= S_ACK;
             cur_ring_q <= ack_ring;
+          end else if (fence_ready) begin
+            state_q <= S_GROW_MUL;
+            cur_ring_q <= fence_ring_q;
+            cur_q <= '0;
+            cur_q.opcode <= park_info_q[fence_ring_q].opcode;
+            cur_q.seq <= 16'(park_info_q[fence_ring_q].seq);
+            cur_q.seq2 <= 16'(park_info_q[fence_ring_q].seq2);
+            cur_q.tag <= park_info_q[fence_ring_q].tag;
+            cur_q.arg <= park_info_q[fence_ring_q].arg;
+            cur_q.addr0 <= 64'(park_info_q[fence_ring_q].base2);
           end else if (adm_take) begin
             state_q <= S_DECODE;
             cur_ring_q <= adm_ring;
@@ -669,6 +742,14 @@ module arn_cmd #(
               end
             end
             OP_COMMIT: state_q <= S_COMMIT_REQ;
+            OP_POOL_RESIZE: begin
+              if (move_too_big) begin
+                status_q <= ST_RETRY;
+                state_q  <= S_REC;
+              end else begin
+                state_q <= S_MOVE_REQ;
+              end
+            end
             OP_NOP: state_q <= S_REC;
             default: begin
               status_q <= ST_BAD_OPCODE;
@@ -822,9 +903,15 @@ module arn_cmd #(
           if (commit_req_ready_i) state_q <= S_COMMIT_RSP;
         end
 
+        // A held window change parks its ring until the fence has settled
         S_COMMIT_RSP: begin
           if (commit_rsp_valid_i) begin
-            if (commit_rsp_i.status == ST_OK) begin
+            if (commit_rsp_i.hold) begin
+              grow_q <= commit_rsp_i.grow_pages;
+              layers_q <= commit_rsp_i.layers;
+              fence_ring_q <= cur_ring_q;
+              state_q <= S_IDLE;
+            end else if (commit_rsp_i.status == ST_OK) begin
               new_epoch_q <= commit_rsp_i.epoch;
               state_q <= S_FLIP;
             end else begin
@@ -835,7 +922,53 @@ module arn_cmd #(
         end
 
         S_FLIP: begin
-          if (flip_send) state_q <= S_IDLE;
+          if (flip_send) begin
+            layers_q <= '0;
+            state_q  <= S_IDLE;
+          end
+        end
+
+        // Reserve the grow of every open sequence, then tell csr whether to flip
+        S_GROW_MUL: begin
+          grow_prod_q <= GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count);
+          state_q <= S_GROW_REQ;
+        end
+
+        S_GROW_REQ: begin
+          if (grow_prod_q == '0) begin
+            go_flip_q <= 1'b1;
+            state_q <= S_GO;
+          end else if (alloc_req_ready_i) begin
+            state_q <= S_GROW_RSP;
+          end
+        end
+
+        S_GROW_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            go_flip_q <= alloc_rsp_i.ok;
+            state_q <= S_GO;
+          end
+        end
+
+        S_GO: begin
+          if (!go_flip_q) layers_q <= '0;
+          state_q <= S_COMMIT_RSP;
+        end
+
+        // Move the pages, then step the epoch as a commit does
+        S_MOVE_REQ: begin
+          if (alloc_req_ready_i) state_q <= S_MOVE_RSP;
+        end
+
+        S_MOVE_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            if (alloc_rsp_i.ok) begin
+              state_q <= S_COMMIT_REQ;
+            end else begin
+              status_q <= ST_RETRY;
+              state_q  <= S_REC;
+            end
+          end
         end
 
         S_CTRL: begin
@@ -866,9 +999,13 @@ module arn_cmd #(
   assign commit_req_o.any_open = any_open;
   assign alloc_req_valid_o = (state_q == S_ALLOC_REQ) || (state_q == S_UNRES_REQ) ||
       ((state_q == S_RES_REQ) && ((reserve_q != '0) || (hold_q != '0))) ||
-      ((state_q == S_FORK_RES) && (reserve_q != '0));
+      ((state_q == S_FORK_RES) && (reserve_q != '0)) ||
+      ((state_q == S_GROW_REQ) && (grow_prod_q != '0)) || (state_q == S_MOVE_REQ);
   assign alloc_rsp_ready_o = (state_q == S_ALLOC_RSP) || (state_q == S_RES_RSP) ||
-      (state_q == S_UNRES_RSP) || (state_q == S_FORK_RSP);
+      (state_q == S_UNRES_RSP) || (state_q == S_FORK_RSP) || (state_q == S_GROW_RSP) ||
+      (state_q == S_MOVE_RSP);
+  assign commit_go_valid_o = (state_q == S_GO);
+  assign commit_go_o.flip = go_flip_q;
 
   always_comb begin
     alloc_req_o = '0;
@@ -885,6 +1022,17 @@ module arn_cmd #(
         alloc_req_o.pool = POOL_LOCAL;
         alloc_req_o.amount = release_amount_q;
         alloc_req_o.hold_amount = release_hold_q;
+      end
+      S_GROW_REQ: begin
+        alloc_req_o.op = AL_RESERVE;
+        alloc_req_o.pool = POOL_LOCAL;
+        alloc_req_o.amount = grow_amount;
+      end
+      // The pool named is the one that receives the pages
+      S_MOVE_REQ: begin
+        alloc_req_o.op = AL_MOVE;
+        alloc_req_o.pool = cur_q.arg[31] ? POOL_LOCAL : POOL_GLOBAL;
+        alloc_req_o.amount = cur_q.arg[RES_W-1:0];
       end
       default: begin
         alloc_req_o.op = AL_ALLOC;
@@ -949,6 +1097,7 @@ module arn_cmd #(
       bt_in.op = BT_FLIP;
       bt_in.job.epoch = new_epoch_q;
       bt_in.job.tag = cur_q.tag;
+      bt_in.layers = layers_q;
     end
   end
 
@@ -1045,6 +1194,7 @@ module arn_cmd #(
       park_guard_q <= '0;
       park_drained_q <= '0;
       commit_active_q <= 1'b0;
+      fence_q <= 1'b0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         park_drained_q[r] <= (park_q[r] == P_DRAIN) && drained[r];
@@ -1052,7 +1202,7 @@ module arn_cmd #(
       end
 
       // Set aside the command that holds its ring
-      if (open_send || close_park || fork_park || flip_send ||
+      if (open_send || close_park || fork_park || flip_send || fence_park ||
           (rec_send && is_control(cur_q.opcode))) begin
         park_info_q[cur_ring_q].opcode <= cur_q.opcode;
         park_info_q[cur_ring_q].seq <= cur_seq;
@@ -1064,8 +1214,8 @@ module arn_cmd #(
             cur_q.addr0[ADDR_W-1:0];
         park_info_q[cur_ring_q].epoch <= flip_send ? new_epoch_q : epoch_i;
         park_info_q[cur_ring_q].status <= status_q;
-        park_info_q[cur_ring_q].act <= (cur_q.opcode == OP_COMMIT) ? ACT_COMMIT : ACT_NONE;
-        park_info_q[cur_ring_q].reserved <= close_park ? res_rdata : reserve_q;
+        park_info_q[cur_ring_q].act <= is_epoch_change(cur_q.opcode) ? ACT_COMMIT : ACT_NONE;
+        park_info_q[cur_ring_q].reserved <= close_park ? '0 : reserve_q;
         park_info_q[cur_ring_q].held <= (close_park || fork_park) ? '0 : hold_q;
       end
       if (open_send) park_q[cur_ring_q] <= P_OPEN;
@@ -1080,6 +1230,7 @@ module arn_cmd #(
         park_info_q[cur_ring_q].act <= ACT_FORK;
       end
       if (close_send) park_q[cur_ring_q] <= P_CLOSE;
+      if (fence_park) park_q[cur_ring_q] <= P_FENCE;
       if (flip_send) begin
         park_q[cur_ring_q] <= P_EPOCH;
         park_guard_q[cur_ring_q] <= 2'(EPOCH_GUARD);
@@ -1097,10 +1248,36 @@ module arn_cmd #(
       end
       if (fin_valid) park_q[fin_ring] <= P_NONE;
 
-      if ((state_q == S_DECODE) && (cur_q.opcode == OP_COMMIT)) commit_active_q <= 1'b1;
+      if ((state_q == S_DECODE) && is_epoch_change(cur_q.opcode)) commit_active_q <= 1'b1;
       if (fin_valid && (park_info_q[fin_ring].act == ACT_COMMIT)) commit_active_q <= 1'b0;
+
+      // No OPEN, FORK, CLOSE or ABORT starts from the hold of a window change to its go
+      if (fence_park) fence_q <= 1'b1;
+      if (state_q == S_GO) fence_q <= 1'b0;
     end
   end
+
+  // Remap after a window flip
+  // bt raises remap_busy only once it has taken the flip marker, so the marker counts as a remap
+  // from its push until the cycle after bt takes it.
+  logic flip_queued_q;
+  logic flip_taken_q;
+  logic flip_taken;
+
+  assign flip_taken = bt_valid_o && bt_ready_i && (bt_req_o.op == BT_FLIP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_queued_q <= 1'b0;
+      flip_taken_q  <= 1'b0;
+    end else begin
+      flip_taken_q <= flip_taken;
+      if (flip_send && (layers_q != '0)) flip_queued_q <= 1'b1;
+      else if (flip_taken_q) flip_queued_q <= 1'b0;
+    end
+  end
+
+  assign remap_wait = remap_busy_i || flip_queued_q;
 
   // Epoch tracking and idle
   logic hz_start_q;
@@ -1132,14 +1309,8 @@ module arn_cmd #(
   end
 
   // Fields that other units act on
-  // No window change is held yet
-  assign commit_go_valid_o = 1'b0;
-  assign commit_go_o = '0;
-
   logic unused_fields;
-  assign unused_fields = ^{remap_busy_i, commit_rsp_i.hold, commit_rsp_i.grow_pages,
-                           commit_rsp_i.layers, ctrl.ring_pages,
-                           glb_cfg_i.kv_base, glb_cfg_i.page_16k, glb_cfg_i.num_layers,
+  assign unused_fields = ^{glb_cfg_i.kv_base, glb_cfg_i.page_16k, glb_cfg_i.num_layers,
                            glb_cfg_i.local_size, glb_cfg_i.global_size, alloc_rsp_i.released,
                            ctrl.seq, ctrl.opcode, cur_q.reserved, cur_q.seq2, seq_opening,
                            cpl_done_i.opcode, need_q.valid,
@@ -1177,7 +1348,20 @@ module arn_cmd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i |-> (state_q == S_ALLOC_RSP) || (state_q == S_ALLOC_REQ) ||
       (state_q == S_RES_RSP) || (state_q == S_RES_REQ) || (state_q == S_UNRES_RSP) ||
-      (state_q == S_UNRES_REQ) || (state_q == S_FORK_RSP) || (state_q == S_FORK_RES));
+      (state_q == S_UNRES_REQ) || (state_q == S_FORK_RSP) || (state_q == S_FORK_RES) ||
+      (state_q == S_GROW_RSP) || (state_q == S_GROW_REQ) || (state_q == S_MOVE_RSP) ||
+      (state_q == S_MOVE_REQ));
+  a_fence_holds_seq_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_q && adm_take |-> !is_seq_control(head[adm_ring].opcode));
+  a_grow_with_no_seq_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == S_GROW_MUL) |-> (seq_busy == '0) && !remap_busy_i);
+  a_one_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_park |-> !fence_q);
+  a_flip_layers_only_from_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flip_send && (layers_q != '0) |-> cur_q.opcode == OP_COMMIT);
   a_release_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == S_UNRES_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);

@@ -30,9 +30,6 @@ module arn_cmd_ctx #(
     input  logic                                             base_we_i,
     input  logic [   arn_pkg::SEQ_W-1:0]                     base_waddr_i,
     input  logic [  arn_pkg::ADDR_W-1:0]                     base_wdata_i,
-    // Local pages reserved at OPEN, read and written beside the base
-    output logic [   arn_pkg::RES_W-1:0]                     res_rdata_o,
-    input  logic [   arn_pkg::RES_W-1:0]                     res_wdata_i,
     // State changes of the sequence under admission
     input  logic                                             open_start_i,
     input  logic                                             close_start_i,
@@ -56,6 +53,7 @@ module arn_cmd_ctx #(
     output logic [            RINGS-1:0]                     drained_o,
     // Summary
     output logic                                             any_open_o,
+    output logic [     arn_pkg::SEQ_W:0]                     open_count_o,
     output logic                                             slot_free_any_o,
     output logic [   arn_pkg::JOB_W-1:0]                     slot_free_idx_o,
     output logic                                             slots_idle_o,
@@ -88,6 +86,7 @@ module arn_cmd_ctx #(
   assign open2_o = open_q[seq2_i];
   assign child_busy_o = opening_q[seq2_i] || closing_q[seq2_i] || forking_q[seq2_i];
   assign any_open_o = (open_count_q != '0);
+  assign open_count_o = open_count_q;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_lookup
     assign drained_o[r] = (inflight_q[drain_seq_i[r]] == '0);
@@ -115,19 +114,6 @@ module arn_cmd_ctx #(
       .re_i   (base_re_i),
       .raddr_i(base_raddr_i),
       .rdata_o(base_rdata_o)
-  );
-
-  arn_ram_1r1w #(
-      .WORDS(SEQS),
-      .WIDTH(RES_W)
-  ) u_reserved (
-      .clk_i  (clk_i),
-      .we_i   (base_we_i),
-      .waddr_i(base_waddr_i),
-      .wdata_i(res_wdata_i),
-      .re_i   (base_re_i),
-      .raddr_i(base_raddr_i),
-      .rdata_o(res_rdata_o)
   );
 
   // Track flags. A sequence counts as open from its OPEN until its CLOSE record is written. A
