@@ -810,7 +810,8 @@ Completion record
    * - 10
      - 2
      - ``epoch``
-     - Epoch the job ran under. COMMIT and POOL_RESIZE: the new epoch. Other
+     - Epoch the job ran under. COMMIT and POOL_RESIZE: the new epoch, or the
+       current one when they change nothing. Other
        commands and jobs completed at admission: the epoch at admission
    * - 12
      - 4
@@ -1343,6 +1344,10 @@ change when
 * global to local: fewer than ``N`` global pages are free, or
   ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
 
+``N`` may be any value of the field. A count above ``POOL_PAGES`` can never find
+enough free pages, so it completes with ``ST_RETRY`` too. A POOL_RESIZE with ``N``
+= 0 that passes these checks is an epoch change that moves nothing.
+
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
 acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
 job of the old epoch has completed. It does not change the active configuration.
@@ -1428,7 +1433,10 @@ Window resize
 .. note:: Window resize is specified but not yet built.
 
 A window resize is a COMMIT whose shadow changes ``WINDOW`` of a local layer.
-Sequences stay open through it. The engine follows the discipline of the
+Sequences stay open through it. Only a change of the ring length ``R`` =
+ceil(``W``/32) + 1 of a layer below ``NUM_LAYERS`` that is local in both banks
+is held and remapped as below. A change of ``W`` that keeps ``R`` takes effect at
+the flip like a softmax scale. The engine follows the discipline of the
 "Reconfigurable cache architecture study", section 5: it keeps resident data across
 the change and reorders it rather than invalidating it, and it tells the host when
 it is done.
@@ -1479,6 +1487,10 @@ The following rules keep the committed count exact across a change.
   FORK, CLOSE or ABORT is in progress and ``REMAP_BUSY`` is clear. From the check
   on, no further OPEN, FORK, CLOSE or ABORT starts, and ``COMMIT_BUSY`` is set,
   so shadow writes are dropped.
+* The grow is counted for every open sequence, faulted ones included, once the
+  wait is over. If it does not fit, the COMMIT completes with ``ST_RETRY``,
+  ``COMMIT_BUSY`` clears and the shadow keeps its values, so you can submit the
+  COMMIT again.
 * A FORK waits until ``REMAP_BUSY`` is clear before it reserves for the child, so
   that it copies tables laid out with the current length.
 * A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the sum, over the local
