@@ -80,13 +80,14 @@ class PagePool:
         self.size = size
         self.stack = list(range(first + size - 1, first - 1, -1))
         self.count = {}
+        self.members = set(range(first, first + size))
 
     @property
     def free(self):
         return len(self.stack)
 
     def owns(self, page):
-        return self.first <= page < self.first + self.size
+        return page in self.members
 
     def alloc(self, number):
         if number > len(self.stack):
@@ -159,11 +160,7 @@ class EngineModel:
 
     def commit(self):
         def shape(table, count):
-            # WINDOW of a local layer stays fixed too, until window resize is built
-            return [
-                (table[i].kind, table[i].fmt, table[i].kv_heads, table[i].sinks, table[i].window if table[i].kind else 0)
-                for i in range(count)
-            ]
+            return [(table[i].kind, table[i].fmt, table[i].kv_heads, table[i].sinks) for i in range(count)]
 
         changed_shape = shape(self.shadow, self.shadow_num_layers) != shape(
             self.layers, self.num_layers
@@ -177,10 +174,16 @@ class EngineModel:
         )
         if (changed_shape or changed_scales) and self.any_open():
             return Expected(ST_CONFIG_INVALID, OP_COMMIT, epoch=self.epoch)
+        # A window grow that does not fit the committed limit changes nothing
+        from model import resize
+
+        if not resize.grow_fits(self):
+            return Expected(ST_RETRY, OP_COMMIT, epoch=self.epoch)
         self.layers = dict(self.shadow)
         self.num_layers = self.shadow_num_layers
         self.scales = dict(self.shadow_scales)
         self.epoch = (self.epoch + 1) & 0xFFFF
+        resize.apply_windows(self)
         return Expected(ST_OK, OP_COMMIT, epoch=self.epoch)
 
     def tables_of(self):
@@ -230,6 +233,11 @@ class EngineModel:
         table = self.sequences[seq].tables[key]
         predicted = table.pages[lpage]
         if predicted == page:
+            return
+        if getattr(self, "loose", False):
+            from model import resize
+
+            resize.relabel(self, predicted, page)
             return
         pool = self.global_pool if self.global_pool.owns(predicted) else self.local_pool
         assert pool.owns(page), f"page {page} is outside the pool of predicted page {predicted}"
