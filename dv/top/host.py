@@ -587,7 +587,9 @@ class Host:
                 f"writes to it: {writes or 'none'}; still waiting for B: {pending or 'none'}"
             )
         assert lpage_low == lpage & 0x3FFF, f"seq {seq} table {key} entry {lpage} names logical page {lpage_low}"
-        self.swap_prediction(seq, key, lpage, page)
+        # After a POOL_RESIZE the model relabels page IDs across both pools instead
+        if not getattr(self.model, "loose", False):
+            self.swap_prediction(seq, key, lpage, page)
         self.model.bind_page(seq, key, lpage, page)
         self.confirmed[(seq, key, lpage)] = page
         return page

@@ -2,7 +2,7 @@
 
 import struct
 
-from model import engine, fp8, local, numerics
+from model import engine, fp8, local, numerics, resize
 
 PAGE_MASK = 0x1FFFF
 
@@ -36,7 +36,11 @@ def claim(host, name, store, index, page):
     """
     model = host.model
     predicted = store[index]
-    if predicted != page:
+    if predicted != page and getattr(model, "loose", False):
+        taken = [other for other, other_store, other_index in stores(model) if other != name and other_store[other_index] == page]
+        assert not taken or host.confirmed.get(taken[0]) != page, f"{name}: page {page} is already mapped by {taken[0]}"
+        resize.relabel(model, predicted, page)
+    elif predicted != page:
         pool = model.global_pool if model.global_pool.owns(predicted) else model.local_pool
         assert pool.owns(page), f"{name}: page {page} is not in the pool of the expected page {predicted}"
         for other_name, other_store, other_index in stores(model):
