@@ -50,10 +50,26 @@ def sample_job(rec, job):
     """Every job record."""
 
 
+@CoverPoint("top.resize.change", xf=lambda rec, job: job["change"],
+            bins=["grow", "shrink", "window keeps R", "pool to local", "pool to global"])
+@CoverPoint("top.resize.status", xf=lambda rec, job: rec.status, bins=[engine.ST_OK, engine.ST_RETRY])
+def sample_resize(rec, job):
+    """Every window COMMIT and POOL_RESIZE record."""
+
+
+@CoverPoint("top.resize.job_side", xf=lambda rec, job: job["side"], bins=["old epoch", "new epoch"])
+def sample_side(rec, job):
+    """Every job that could run on either side of an epoch change."""
+
+
 def sample(record, job):
     sample_record(record, job)
     if record.opcode == engine.OP_JOB and "heads" in job and "pos" in job:
         sample_job(record, job)
+    if "change" in job:
+        sample_resize(record, job)
+    if "side" in job:
+        sample_side(record, job)
 
 
 def report(log, path="coverage.xml"):
