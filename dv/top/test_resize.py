@@ -1,0 +1,988 @@
+"""Top-level tests of window resize and pool resize."""
+
+import random
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ClockCycles, SimTimeoutError, gather, with_timeout
+
+import host as host_module
+import local_host
+from host import descriptor, finish
+from model import engine, fp8, local, numerics, resize
+from model.engine import LayerConfig
+from page_monitor import PageMonitor
+from tb_env import CLOCK_PS, Env, PortSettings, cycle
+from test_epochs import SysMonitor, dispatch_cycle, post_at
+from test_local import LocalHost, log_reads
+
+SM_SCALE = 1.0 / np.sqrt(128.0)
+RING_LOG2 = 8
+STATUS_REMAP_BUSY = 1 << 4
+ACK_TARGET = 256
+BUBBLE_SLACK = 8
+SLOW_WRITE = 3000
+
+
+def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE):
+    return LayerConfig(kind=1, fmt=0, kv_heads=kv_heads, sinks=sinks, window=window, sm_scale=sm_scale)
+
+
+def global_layer(kv_heads=1, sm_scale=SM_SCALE):
+    return LayerConfig(kind=0, fmt=0, kv_heads=kv_heads, sinks=0, window=1, sm_scale=sm_scale)
+
+
+def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause=(0.0, 0.0)):
+    rng = random.Random(seed)
+    sys_settings = PortSettings(rng, sys[0], sys[1], pause[0])
+    kv_settings = PortSettings(rng, kv[0], kv[1], pause[1])
+    return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
+
+
+class ResizeHost(LocalHost):
+    """Host that checks each job under the epoch its record names.
+
+    A job posted with several epochs carries one prediction (pages read,
+    output, largest |V|) per epoch. A job that maps a ring page while the
+    shrink remap of its table may still be pending has its pages_freed left
+    unchecked, because the specification lets that one count differ by one.
+    The tables, free counts and committed count are checked once REMAP_BUSY
+    has cleared.
+    """
+
+    async def check(self, submission):
+        job = submission.job
+        record = submission.record
+        options = job.get("epochs")
+        if options and record is not None:
+            assert record.epoch in options, (
+                f"tag {submission.tag} ({job.get('kind')}) on ring {submission.ring}: record epoch {record.epoch}, "
+                f"expected one of {sorted(options)}"
+            )
+            submission.expected.epoch = record.epoch
+            if len(options) > 1:
+                job["side"] = "old epoch" if record.epoch == min(options) else "new epoch"
+            if submission.expected.status == engine.ST_OK:
+                pages_read, reference, max_v = options[record.epoch]
+                submission.expected.pages_read = pages_read
+                job["reference"], job["max_v"] = reference, max_v
+        if job.get("freed_loose"):
+            submission.expected.pages_freed = None
+        await super().check(submission)
+
+
+async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,)):
+    await env.reset()
+    host = ResizeHost(env, global_size=global_size, local_size=local_size, bt_log2=bt_log2, seed=seed, ring_log2=RING_LOG2)
+    env.host = host
+    await host.configure(layers)
+    for ring in rings:
+        if ring:
+            await host.setup_ring(ring)
+    env.log.info(
+        "configured %d layers, pools %d global and %d local, reservation %d pages per sequence",
+        len(layers), global_size, local_size, local.reservation(host.model),
+    )
+    return host
+
+
+def predict(model, seq, layer, kv_head, pos, heads, queries, window):
+    """Pages read, output and largest |V| of a posted job of a local table under another window."""
+    table = model.sequences[seq].tables[(layer, kv_head)]
+    saved = table.window
+    table.window = window
+    try:
+        sinks, ring = local.pages_attended(table, pos)
+        reference, max_v = local.output(model, layer, kv_head, table, pos, queries)
+    finally:
+        table.window = saved
+    passes = 2 if heads > engine.PASS_HEADS else 1
+    return (len(sinks) + len(ring)) * passes, reference, max_v
+
+
+def post_job(host, seq, pos, layer=0, ring=0, heads=4, kv_head=0, also=None):
+    """Post a job; also maps each further epoch it may run in to {layer: window} of the changed layers then."""
+    submission = post_at(host, ring, lambda: host.post_job(seq, pos, heads=heads, layer=layer, kv_head=kv_head, ring=ring))
+    job = submission.job
+    if submission.expected.status != engine.ST_OK:
+        return submission
+    here = (submission.expected.pages_read, job["reference"], job["max_v"])
+    job["epochs"] = {host.model.epoch: here}
+    for epoch, windows in (also or {}).items():
+        window = (windows or {}).get(layer)
+        if window is None or not host.model.layers[layer].kind:
+            job["epochs"][epoch] = here
+        else:
+            job["epochs"][epoch] = predict(host.model, seq, layer, kv_head, pos, heads, job["queries"], window)
+    return submission
+
+
+def post_window_commit(host, ring=0):
+    changes = resize.window_changes(host.model)
+    submission = post_at(host, ring, lambda: host.post_commit(ring))
+    if changes:
+        grows = any(new > old for old, new in changes.values())
+        shrinks = any(new < old for old, new in changes.values())
+        submission.job["change"] = "grow" if grows else "shrink" if shrinks else "window keeps R"
+    return submission
+
+
+def post_pool_resize(host, count, to_local, ring=0):
+    expected = resize.pool_resize(host.model, count, to_local)
+    tag = host.tag()
+    expected.tag = tag
+    desc = descriptor(engine.OP_POOL_RESIZE, tag=tag, arg=expected.arg)
+    job = {"kind": "pool resize", "change": "pool to local" if to_local else "pool to global"}
+    submission = post_at(host, ring, lambda: host.post(ring, desc, expected, job))
+    host.global_size = host.model.global_pool.size
+    host.local_size = host.model.local_pool.size
+    return submission
+
+
+async def check_sizes(host, when):
+    await host.expect_reg(host_module.REG_POOL_GLOBAL_SIZE, host.model.global_pool.size, f"global size {when}")
+    await host.expect_reg(host_module.REG_POOL_LOCAL_SIZE, host.model.local_pool.size, f"local size {when}")
+    await host.check_pools(when)
+
+
+async def wait_remap(host, limit=400_000):
+    """Poll STATUS until REMAP_BUSY is clear; returns the cycle."""
+    begin = cycle()
+    while True:
+        status = await host.read_reg(host_module.REG_STATUS)
+        if not status & STATUS_REMAP_BUSY:
+            return cycle()
+        assert cycle() - begin < limit, f"REMAP_BUSY still set {limit} cycles after cycle {begin}"
+        await ClockCycles(host.env.dut.clk_i, 20)
+
+
+async def write_window(host, layer, config):
+    """Write a layer entry once the last flip's shadow refresh is done."""
+    await host.wait_commit_idle(limit=2000)
+    await host.write_layer(layer, config)
+    await host.expect_reg(host_module.REG_LAYER_BASE + host_module.REG_LAYER_STRIDE * layer + 4, config.window,
+                          f"WINDOW of layer {layer} read back")
+
+
+def fill_gaps(host, seq):
+    """Write every unwritten row of the resident ring pages below the newest stored token.
+
+    OPEN stores only the tokens of the old window, so the first ring page can
+    start with rows that no one wrote. A grow makes those rows attended.
+    """
+    model = host.model
+    rows_written = 0
+    for key, table in model.sequences[seq].tables.items():
+        if not hasattr(table, "sinks") or not table.pages:
+            continue
+        top = max(table.keys) if table.keys else -1
+        rows = fp8.row_format(model, *key)
+        for lpage, page in table.pages.items():
+            for pos in range(max(table.sink_count, lpage * 32), min(lpage * 32 + 32, top + 1)):
+                if pos in table.keys:
+                    continue
+                key_row = numerics.to_bf16(host.rng.standard_normal(numerics.HEAD_DIM)).astype(np.float64)
+                value_row = numerics.to_bf16(host.rng.standard_normal(numerics.HEAD_DIM)).astype(np.float64)
+                base = host.page_address(page)
+                k_bytes, k_stored = rows.store(key_row, "k")
+                v_bytes, v_stored = rows.store(value_row, "v")
+                host.memory.write(rows.k_address(base, pos % 32), k_bytes)
+                host.memory.write(rows.v_address(base, pos % 32), v_bytes)
+                model.fill_history(seq, key, pos, k_stored, v_stored)
+                rows_written += 1
+    return rows_written
+
+
+async def open_all(host, plan):
+    """OPEN every (seq, length, ring), check the records and fill the rows a grow would attend."""
+    counts = {}
+    for seq, length, ring in plan:
+        host.post_open(seq, length, ring)
+        counts[ring] = counts.get(ring, 0) + 1
+    for ring in counts:
+        await host.doorbell(ring)
+    await gather(*(host.collect(ring, count) for ring, count in counts.items()))
+    for seq, _, _ in plan:
+        fill_gaps(host, seq)
+
+
+async def close_all(host, plan):
+    counts = {}
+    for seq, ring in plan:
+        host.post_close(seq, ring)
+        counts[ring] = counts.get(ring, 0) + 1
+    for ring in counts:
+        await host.doorbell(ring)
+    await gather(*(host.collect(ring, count) for ring, count in counts.items()))
+
+
+async def collect_unchecked(host, counts, limit=200_000):
+    """Take the records of the listed rings without checking; the checks run once the remap is done."""
+    collectors = [cocotb.start_soon(host.collect(ring, count, check=False)) for ring, count in counts.items() if count]
+    try:
+        await with_timeout(cocotb.start_soon(gather(*collectors)), limit * CLOCK_PS, "ps")
+    except SimTimeoutError:
+        for collector in collectors:
+            collector.cancel()
+        status = await host.read_reg(host_module.REG_STATUS)
+        missing = [f"tag {s.tag} ring {s.ring} ({s.job.get('kind')})" for s in host.outstanding.values()]
+        raise AssertionError(f"records missing after {limit} cycles, STATUS 0x{status:x}: {', '.join(missing[:12])}") from None
+
+
+async def check_done(host, submissions):
+    for submission in submissions:
+        assert submission.record is not None, f"tag {submission.tag} has no record"
+        await host.check(submission)
+
+
+async def check_tables(host, seqs, what):
+    for seq in seqs:
+        for key, table in host.model.sequences[seq].tables.items():
+            if hasattr(table, "sinks"):
+                local_host.check_table(host, seq, key, what)
+    await host.check_pools(what)
+
+
+def counts_of(submissions):
+    counts = {}
+    for submission in submissions:
+        counts[submission.ring] = counts.get(submission.ring, 0) + 1
+    return counts
+
+
+async def run_checked(env, body, cycles, name):
+    try:
+        await env.run(body, cycles, name)
+        host = getattr(env, "host", None)
+        if host is not None:
+            host.check_counts()
+    except AssertionError:
+        host = getattr(env, "host", None)
+        if host is not None and host.done:
+            since = host.done[-1].doorbell_cycle
+            env.log.info("KV reads since cycle %d:", since)
+            log_reads(env, since)
+        raise
+
+
+def ack_figure(monitor, command, jobs):
+    """Acknowledgement of an epoch change, measured at the ports as the performance targets define it."""
+    records = monitor.records()
+    ack = records[command.tag]
+    new_epoch = ack["epoch"]
+    old = [records[s.tag] for s in jobs if s.tag in records and records[s.tag]["epoch"] < new_epoch]
+    fetched = monitor.descriptor_read(command.ring, command.job["index"])["last_r"]
+    last_old = max((record["b"] for record in old), default=None)
+    previous = [
+        record["b"] for record in records.values()
+        if record["opcode"] in (engine.OP_COMMIT, engine.OP_POOL_RESIZE) and record["status"] == engine.ST_OK
+        and record["epoch"] == new_epoch - 1 and record["b"] is not None
+    ]
+    begin = max([fetched] + ([last_old] if last_old is not None else []) + previous)
+    return {
+        "epoch": new_epoch,
+        "old_jobs": len(old),
+        "start": begin,
+        "to_last_w": ack["last_w"] - begin,
+        "to_b": ack["b"] - begin,
+    }
+
+
+def log_ack(env, what, figure):
+    env.log.info(
+        "ACK %s: epoch %d, %d old-epoch jobs, start at cycle %d, record last W after %d cycles, its B after %d "
+        "(target %d to the last W)",
+        what, figure["epoch"], figure["old_jobs"], figure["start"], figure["to_last_w"], figure["to_b"], ACK_TARGET,
+    )
+
+
+@cocotb.test()
+async def test_resize_model_rules(dut):
+    """The reference model's remap rule, committed count and POOL_RESIZE refusals on worked cases."""
+    log = dut._log
+
+    # Shrink from R = 5 to 3 keeps N - 2 to N, grow from 3 to 6 keeps every page
+    model = engine.EngineModel(64, 256)
+    model.write_layer(0, local_layer(0, 128))
+    model.write_num_layers(1)
+    model.commit()
+    model.open(1, 0, 470)
+    table = model.sequences[1].tables[(0, 0)]
+    assert sorted(table.pages) == [10, 11, 12, 13, 14] and model.local_committed == 5
+    before = (model.local_pool.free, model.local_committed)
+    model.write_layer(0, local_layer(0, 64))
+    assert model.commit().status == engine.ST_OK
+    assert sorted(table.pages) == [12, 13, 14] and table.ring_len == 3 and table.newest == 14 % 3
+    assert (model.local_pool.free, model.local_committed) == (before[0] + 2, before[1] - 2)
+    assert len(model.remap_released) == 2
+    model.write_layer(0, local_layer(0, 160))
+    assert model.commit().status == engine.ST_OK
+    assert sorted(table.pages) == [12, 13, 14] and table.ring_len == 6 and table.newest == 14 % 6
+    assert model.local_committed == 6 and model.remap_released == []
+    sinks, ring = local.pages_attended(table, 470)
+    assert ring == [12, 13, 14], f"after the grow the job at t=470 reads ring pages {ring}, expected only the resident 12 to 14"
+    log.info("remap: shrink 5 to 3 keeps pages 12 to 14, grow 3 to 6 keeps them and attends only them")
+
+    # A grow that does not fit changes nothing
+    small = engine.EngineModel(16, local.HZ_ENTRIES + 9)
+    small.write_layer(0, local_layer(0, 64))
+    small.write_num_layers(1)
+    small.commit()
+    for seq in (1, 2, 3):
+        assert small.open(seq, 0, 40).status == engine.ST_OK
+    small.write_layer(0, local_layer(0, 96))
+    epoch = small.epoch
+    refused = small.commit()
+    assert refused.status == engine.ST_RETRY and refused.epoch == epoch and small.epoch == epoch
+    assert small.local_committed == 9 and small.layers[0].window == 64
+    small.close(3)
+    assert small.commit().status == engine.ST_OK and small.local_committed == 8
+    assert small.close(1).pages_freed is not None and small.local_committed == 4
+    log.info("grow: refused with ST_RETRY when 3 x 1 pages do not fit, taken after a CLOSE")
+
+    # POOL_RESIZE refusal rules, both directions
+    pools = engine.EngineModel(100, 200)
+    pools.write_layer(0, local_layer(0, 64))
+    pools.write_num_layers(1)
+    pools.commit()
+    pools.open(1, 0, 100)
+    free = pools.local_pool.free
+    assert pools.local_committed == 3 and free == 197
+    cases = [
+        (198, False, engine.ST_RETRY, "more than the local free pages"),
+        (200 - 3 - local.HZ_ENTRIES + 1, False, engine.ST_RETRY, "below the committed count and the margin"),
+        (101, True, engine.ST_RETRY, "more than the global free pages"),
+        (200 - 3 - local.HZ_ENTRIES, False, engine.ST_OK, "down to the committed count and the margin"),
+        (40, True, engine.ST_OK, "global to local"),
+    ]
+    for count, to_local, status, what in cases:
+        epoch = pools.epoch
+        expected = resize.pool_resize(pools, count, to_local)
+        assert expected.status == status, f"POOL_RESIZE of {count} ({what}): {engine.status_name(expected.status)}"
+        assert pools.epoch == epoch + (status == engine.ST_OK)
+        log.info("POOL_RESIZE of %d pages %s: %s", count, what, engine.status_name(expected.status))
+    assert pools.global_pool.size == 100 + 133 - 40 and pools.local_pool.size == 200 - 133 + 40
+    assert pools.global_pool.free + pools.local_pool.free == 300 - 3
+    small_local = engine.EngineModel(100, 48)
+    assert resize.pool_resize(small_local, 49, False).status == engine.ST_RETRY
+    assert resize.pool_resize(small_local, 1, False).status == engine.ST_RETRY, "a pool below the margin gave pages away"
+    full = engine.EngineModel(2040, 2040)
+    assert resize.pool_resize(full, 9, True).status == engine.ST_RETRY, "the local pool grew past POOL_PAGES"
+    assert resize.pool_resize(full, 9, False).status == engine.ST_RETRY, "the global pool grew past POOL_PAGES"
+    assert resize.pool_resize(full, 8, True).status == engine.ST_OK
+
+    # A relabel after a resize keeps every count
+    mapped = sorted(pools.mapped_pages())
+    stranger = pools.global_pool.stack[-1]
+    resize.relabel(pools, mapped[0], stranger)
+    assert sorted(pools.mapped_pages()) == sorted(mapped[1:] + [stranger])
+    assert pools.global_pool.free + pools.local_pool.free == 300 - 3
+    log.info("relabel after a resize keeps both free counts")
+
+
+class Steps:
+    """Next position of every (seq, layer), so that jobs of each table append in order."""
+
+    def __init__(self, host, lengths):
+        self.host = host
+        self.next = {}
+        for seq, length in lengths.items():
+            for layer in range(host.model.num_layers):
+                self.next[(seq, layer)] = length
+
+    def post(self, seq, layers, count, ring, heads=2, also=None, freed_loose=()):
+        """Post count decode steps of every table of the given layers on one ring."""
+        posted = []
+        for _ in range(count):
+            for layer in layers:
+                pos = self.next[(seq, layer)]
+                config = self.host.model.layers[layer]
+                changed = [(windows or {}).get(layer) for windows in (also or {}).values()]
+                if config.kind and any(window not in (None, config.window) for window in changed):
+                    assert local.new_page_kind(pos, config.sinks) is None, (
+                        f"seq {seq} layer {layer} t={pos} maps a page, so its outcome would depend on the epoch"
+                    )
+                for kv_head in range(config.kv_heads):
+                    submission = post_job(self.host, seq, pos, layer, ring, heads=heads, kv_head=kv_head, also=also)
+                    if layer in freed_loose:
+                        submission.job["freed_loose"] = True
+                    posted.append(submission)
+                self.next[(seq, layer)] = pos + 1
+        return posted
+
+
+async def ring_all(host, rings, gap=0):
+    for ring in rings:
+        await host.doorbell(ring)
+        if gap:
+            await ClockCycles(host.env.dut.clk_i, gap)
+
+
+async def window_change(env, host, steps, layer, config, plan_other, plan_own, after_own, what):
+    """Change the window of one layer with jobs in flight on every ring, then check everything.
+
+    plan_other lists (seq, layers, count, ring) posted before the COMMIT on
+    rings 1 to 3, which may run in either epoch. plan_own lists jobs of ring 0
+    ahead of the COMMIT and after_own those behind it.
+    """
+    old_epoch = host.model.epoch
+    new_window = {old_epoch + 1: {layer: config.window}}
+    posted = []
+    for seq, layers, count, ring in plan_other:
+        also = {old_epoch + 1: None}
+        if layer in layers:
+            also = new_window
+        posted += steps.post(seq, layers, count, ring, also=also)
+    for seq, layers, count in plan_own:
+        posted += steps.post(seq, layers, count, 0)
+    await write_window(host, layer, config)
+    commit = post_window_commit(host, 0)
+    assert commit.expected.status == engine.ST_OK, f"the model refuses the {what}"
+    released = list(host.model.remap_released)
+    behind = []
+    for seq, layers, count in after_own:
+        behind += steps.post(seq, layers, count, 0, freed_loose=(layer,))
+    env.log.info("%s of layer %d to W = %d: %d jobs on rings 1 to 3, %d ahead of and %d behind the COMMIT on ring 0, "
+                 "%d ring pages to release", what, layer, config.window, len(posted) - sum(1 for s in posted if s.ring == 0),
+                 sum(1 for s in posted if s.ring == 0), len(behind), len(released))
+    rings = sorted({s.ring for s in posted + behind} | {0})
+    await ring_all(host, [ring for ring in rings if ring], gap=5)
+    await host.doorbell(0)
+    await collect_unchecked(host, counts_of(posted + behind + [commit]))
+    clear = await wait_remap(host)
+    env.log.info("%s: COMMIT record at cycle %d, REMAP_BUSY clear by cycle %d", what, commit.record_cycle, clear)
+    await check_done(host, posted + [commit] + behind)
+    epochs = {}
+    for submission in posted + behind:
+        epochs[submission.record.epoch] = epochs.get(submission.record.epoch, 0) + 1
+    env.log.info("%s: jobs per epoch %s", what, epochs)
+    return commit, posted, behind
+
+
+@cocotb.test()
+async def test_window_grow_shrink_four_rings(dut):
+    """Grow and shrink a local window with jobs of the same and other sequences in flight on all four rings."""
+    env = make_env(dut, 81, sys=((30, 90), (30, 90)), kv=((30, 120), (30, 90)))
+    layers = [local_layer(4, 64, kv_heads=2), global_layer(), local_layer(0, 32)]
+    lengths = {1: 100, 2: 70, 3: 45, 4: 130}
+
+    async def body():
+        host = await start(env, 81, layers, global_size=128, local_size=256, rings=(0, 1, 2, 3))
+        monitor = PageMonitor(env, host)
+        await open_all(host, [(seq, length, seq - 1) for seq, length in lengths.items()])
+        await check_tables(host, list(lengths), "after the OPENs")
+        steps = Steps(host, lengths)
+
+        # Grow W = 64 to 160 (R = 3 to 6); seq 1's global table runs on ring 1 beside seq 2
+        other = [(1, [1], 2, 1), (2, [0, 1, 2], 2, 1), (3, [0, 1, 2], 2, 2), (4, [0, 1, 2], 2, 3)]
+        await window_change(env, host, steps, 0, local_layer(4, 160, kv_heads=2), other,
+                            [(1, [0, 2], 2)], [(1, [0, 2], 2)], "grow")
+        await check_tables(host, list(lengths), "after the grow")
+        env.log.info("decode past page boundaries in the grown window")
+        jobs = steps.post(1, [0], 26, 0) + steps.post(2, [0], 28, 1) + steps.post(4, [0], 2, 3)
+        await ring_all(host, (0, 1, 3))
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        await check_tables(host, list(lengths), "after decoding in the grown window")
+        monitor.absorb()
+
+        # Shrink W = 160 to 40 (R = 6 to 3), new ring pages behind the COMMIT
+        other = [(1, [1], 2, 1), (2, [0, 1, 2], 2, 1), (3, [0, 1, 2], 2, 2), (4, [0, 1, 2], 2, 3)]
+        await window_change(env, host, steps, 0, local_layer(4, 40, kv_heads=2), other,
+                            [(1, [0, 2], 2)], [(1, [0, 2], 30)], "shrink")
+        await check_tables(host, list(lengths), "after the shrink")
+        jobs = steps.post(1, [0], 4, 0) + steps.post(2, [0, 2], 34, 1) + steps.post(3, [0], 20, 2)
+        await ring_all(host, (0, 1, 2))
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        await check_tables(host, list(lengths), "after decoding in the shrunk window")
+        monitor.absorb()
+
+        await close_all(host, [(seq, seq - 1) for seq in lengths])
+        monitor.check()
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await run_checked(env, body(), 600_000, "test_window_grow_shrink_four_rings")
+
+
+@cocotb.test()
+async def test_grow_no_room(dut):
+    """A window grow that does not fit the committed limit completes with ST_RETRY and changes nothing."""
+    env = make_env(dut, 82)
+    layers = [local_layer(0, 64), global_layer()]
+    lengths = {5: 80, 6: 40, 7: 100, 8: 10}
+
+    async def body():
+        host = await start(env, 82, layers, global_size=64, local_size=local.HZ_ENTRIES + 12, rings=(0, 1))
+        await open_all(host, [(seq, length, 0) for seq, length in lengths.items()])
+        assert host.model.local_committed == 12
+        await host.check_pools("with the committed count at its limit")
+        steps = Steps(host, lengths)
+
+        # W = 64 to 96 adds one page per sequence, four in all, which do not fit
+        await write_window(host, 0, local_layer(0, 96))
+        epoch = host.model.epoch
+        refused = post_window_commit(host, 0)
+        assert refused.expected.status == engine.ST_RETRY, "the model takes the grow"
+        jobs = steps.post(5, [0, 1], 2, 0) + steps.post(6, [0, 1], 2, 1, also={epoch + 1: None})
+        await host.doorbell(1)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(jobs + [refused]))
+        await check_done(host, [refused] + jobs)
+        await host.expect_reg(host_module.REG_EPOCH, epoch, "EPOCH after the refused grow")
+        status = await host.read_reg(host_module.REG_STATUS)
+        assert not status & STATUS_REMAP_BUSY, f"STATUS 0x{status:x}: REMAP_BUSY after a refused grow"
+        await check_tables(host, list(lengths), "after the refused grow")
+        env.log.info("grow refused with ST_RETRY; epoch, tables and committed count unchanged, jobs ran under W = 64")
+
+        # With one sequence closed the same shadow fits
+        await close_all(host, [(8, 0)])
+        taken = post_window_commit(host, 0)
+        assert taken.expected.status == engine.ST_OK
+        await host.doorbell(0)
+        await collect_unchecked(host, {0: 1})
+        await wait_remap(host)
+        await check_done(host, [taken])
+        await check_tables(host, [5, 6, 7], "after the grow")
+        assert host.model.local_committed == 12
+        jobs = steps.post(7, [0], 30, 0)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        await check_tables(host, [5, 6, 7], "after decoding past t = 128 in the grown window")
+        await close_all(host, [(5, 0), (6, 1), (7, 0)])
+        await finish(env, host, rings=(0, 1))
+
+    await run_checked(env, body(), 300_000, "test_grow_no_room")
+
+
+async def resize_under_traffic(env, host, steps, count, to_local, plan, what):
+    """One POOL_RESIZE on ring 0 while the plan's jobs run on the other rings."""
+    epoch = host.model.epoch
+    jobs = []
+    for seq, layers, number, ring in plan:
+        jobs += steps.post(seq, layers, number, ring, also={epoch + 1: None})
+    command = post_pool_resize(host, count, to_local)
+    await ring_all(host, sorted({s.ring for s in jobs}), gap=5)
+    await ClockCycles(env.dut.clk_i, 40)
+    await host.doorbell(0)
+    await collect_unchecked(host, counts_of(jobs + [command]))
+    await check_done(host, [command] + jobs)
+    await check_sizes(host, f"after POOL_RESIZE {what}")
+    epochs = {}
+    for submission in jobs:
+        epochs[submission.record.epoch] = epochs.get(submission.record.epoch, 0) + 1
+    env.log.info("POOL_RESIZE of %d pages %s: %s, jobs per epoch %s, pools now %d global and %d local",
+                 count, what, engine.status_name(command.record.status), epochs, host.global_size, host.local_size)
+    return command
+
+
+async def refused_resize(env, host, count, to_local, what):
+    epoch = host.model.epoch
+    command = post_pool_resize(host, count, to_local)
+    assert command.expected.status == engine.ST_RETRY, f"the model takes POOL_RESIZE {what}"
+    await host.doorbell(0)
+    await host.collect(0, 1)
+    await host.expect_reg(host_module.REG_EPOCH, epoch, f"EPOCH after POOL_RESIZE {what}")
+    await check_sizes(host, f"after the refused POOL_RESIZE {what}")
+    env.log.info("POOL_RESIZE of %d pages %s: ST_RETRY, nothing changed", count, what)
+
+
+@cocotb.test()
+async def test_pool_resize_under_traffic(dut):
+    """POOL_RESIZE both ways under traffic, refusals for want of free pages, then the moved pages in use."""
+    env = make_env(dut, 83)
+    layers = [local_layer(4, 64), global_layer()]
+    lengths = {10: 60, 11: 60}
+
+    async def body():
+        host = await start(env, 83, layers, global_size=64, local_size=128, bt_log2=9, rings=(0, 1, 2))
+        await open_all(host, [(10, 60, 1), (11, 60, 2)])
+        steps = Steps(host, lengths)
+        traffic = [(10, [0, 1], 3, 1), (11, [0, 1], 3, 2)]
+        await resize_under_traffic(env, host, steps, 32, False, traffic, "local to global")
+
+        # Refusals: free pages short in each direction, and the committed count with its margin
+        await refused_resize(env, host, host.model.local_pool.free + 1, False, "local to global, past the local free pages")
+        limit = host.model.local_pool.size - host.model.local_committed - local.HZ_ENTRIES
+        await refused_resize(env, host, limit + 1, False, "local to global, past the committed count and margin")
+        await refused_resize(env, host, host.model.global_pool.free + 1, True, "global to local, past the global free pages")
+
+        await resize_under_traffic(env, host, steps, 16, True, traffic, "global to local")
+        limit = host.model.local_pool.size - host.model.local_committed - local.HZ_ENTRIES
+        await resize_under_traffic(env, host, steps, limit, False, traffic, "local to global, down to the margin")
+        await resize_under_traffic(env, host, steps, limit, True, traffic, "global to local, back again")
+
+        # A global table longer than the first global pool, so moved IDs are handed out
+        length = 32 * (64 + 4)
+        env.log.info("OPEN of %d tokens needs %d global pages of the %d now in the pool", length, 64 + 4 + 1, host.global_size)
+        await open_all(host, [(12, length, 0)])
+        steps.next[(12, 0)] = steps.next[(12, 1)] = length
+        jobs = steps.post(12, [0, 1], 3, 0) + steps.post(10, [0, 1], 8, 1)
+        await ring_all(host, (0, 1))
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        await check_tables(host, [10, 11, 12], "after the resizes")
+        await close_all(host, [(10, 1), (11, 2), (12, 0)])
+        await check_sizes(host, "after the CLOSEs")
+        await finish(env, host, rings=(0, 1, 2))
+
+    await run_checked(env, body(), 400_000, "test_pool_resize_under_traffic")
+
+
+def reused_pages(host, released, seq):
+    """Pages released by the remap that a table of seq now maps, as the engine reported them."""
+    mapped = set()
+    for table in host.model.sequences[seq].tables.values():
+        mapped |= set(table.pages.values()) | set(getattr(table, "sinks", {}).values())
+    return sorted(set(released) & mapped)
+
+
+async def shrink_under_reads(dut, seed, job_ring, name):
+    """Shrink W = 128 to 32 while old-epoch jobs of the table read the pages that the remap releases.
+
+    KV reads take 300 to 600 cycles. OPENs of another sequence on ring 2 wait
+    for the flip and take local pages until one of the released pages comes
+    back from the pool, and the page monitor checks that no released page was
+    reused before its reads landed.
+    """
+    env = make_env(dut, seed, sys=((30, 60), (30, 60)), kv=((300, 600), (30, 60)))
+    layers = [local_layer(0, 128), local_layer(0, 32 * 30, kv_heads=2)]
+
+    async def body():
+        host = await start(env, seed, layers, global_size=16, local_size=local.HZ_ENTRIES + 2 * 67, rings=(0, 1, 2))
+        monitor = PageMonitor(env, host)
+        sys_monitor = SysMonitor(dut)
+        await open_all(host, [(1, 200, 0)])
+        await check_tables(host, [1], "after OPEN")
+        steps = Steps(host, {1: 200})
+
+        # Sixteen-head jobs of the same table ahead of the COMMIT, each reading five ring pages twice
+        epoch = host.model.epoch
+        also = {epoch + 1: {0: 32}} if job_ring else None
+        old = steps.post(1, [0], 8, job_ring, heads=16, also=also)
+        await write_window(host, 0, local_layer(0, 32))
+        commit = post_window_commit(host, 0)
+        released = list(host.model.remap_released)
+        assert len(released) == 3, f"the model releases {released}, expected three ring pages"
+        behind = steps.post(1, [0], 24, 0, heads=4, freed_loose=(0,)) if job_ring == 0 else []
+        opening = post_at(host, 2, lambda: host.post_open(2, 2000, 2))
+        if job_ring:
+            await host.doorbell(job_ring)
+            await ClockCycles(dut.clk_i, 150)
+        await host.doorbell(0)
+        await ClockCycles(dut.clk_i, 10)
+        await host.doorbell(2)
+        await collect_unchecked(host, counts_of(old + behind + [commit, opening]))
+        await wait_remap(host)
+        fetched = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
+        released_pages = set(released)
+        in_flight = [read for read in monitor.reads
+                     if read["page"] in released_pages and read["ar"] <= fetched and (read["last"] or 0) > fetched]
+        env.log.info("%d reads of the released pages %s were in flight when the COMMIT was read at cycle %d",
+                     len(in_flight), released, fetched)
+        await check_done(host, old + [commit] + behind + [opening])
+        fill_gaps(host, 2)
+        await check_tables(host, [1, 2], "after the shrink")
+
+        # Open and close the other sequence until a released page has been handed out again
+        rounds = 1
+        reused = reused_pages(host, released, 2)
+        while not reused and rounds < 4:
+            await close_all(host, [(2, 2)])
+            await open_all(host, [(2, 2000, 2)])
+            rounds += 1
+            reused = reused_pages(host, released, 2)
+        env.log.info("released pages reused by seq 2 after %d OPENs: %s", rounds, reused)
+        jobs = steps.post(1, [0], 4, 0) + Steps(host, {2: 2000}).post(2, [0, 1], 2, 2)
+        await ring_all(host, (0, 2))
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        monitor.absorb()
+        await close_all(host, [(1, 0), (2, 2)])
+        checked = monitor.check()
+        sys_monitor.stop()
+        assert in_flight, "no read of a released page was in flight at the COMMIT, so the test missed its case"
+        assert reused, "no released page was handed out again, so the monitor could not see a reuse"
+        assert checked > 0
+        await finish(env, host, rings=(0, 1, 2))
+
+    await run_checked(env, body(), 400_000, name)
+
+
+@cocotb.test()
+async def test_r3_shrink_old_jobs_queued(dut):
+    """Review R3: old-epoch jobs of the table queued ahead of the shrink on its ring, reads of released pages in flight."""
+    await shrink_under_reads(dut, 84, 0, "test_r3_shrink_old_jobs_queued")
+
+
+@cocotb.test()
+async def test_shrink_reads_in_flight(dut):
+    """A shrink on ring 0 while jobs of the table on ring 1 read the pages that the remap releases."""
+    await shrink_under_reads(dut, 85, 1, "test_shrink_reads_in_flight")
+
+
+@cocotb.test()
+async def test_s4_commit_during_open(dut):
+    """Review S4: a window grow on ring 0 while an OPEN on ring 1 maps its pages; the committed count stays exact."""
+    env = make_env(dut, 86)
+    layers = [local_layer(4, 64, kv_heads=4), global_layer(kv_heads=4)]
+    length = 1500
+
+    async def body():
+        host = await start(env, 86, layers, global_size=512, local_size=256, bt_log2=9, rings=(0, 1))
+        sys_monitor = SysMonitor(dut)
+        await open_all(host, [(20, 300, 0)])
+        outcomes = []
+        for step, (window, offset) in enumerate(((128, 0), (192, 40), (256, 200))):
+            seq = 30 + step
+            base = host.bt_base(seq)
+            host.memory.write(base, bytes(host_module.BT_SEQ_STRIDE))
+            opening = post_at(host, 1, lambda: host.post_control(engine.OP_OPEN, seq, ring=1, arg=length, base=base, kind="open"))
+            await write_window(host, 0, local_layer(4, window, kv_heads=4))
+            tag = host.tag()
+            placeholder = engine.Expected(engine.ST_OK, engine.OP_COMMIT, tag=tag)
+            commit = post_at(host, 0, lambda: host.post(0, descriptor(engine.OP_COMMIT, tag=tag), placeholder, {"kind": "window commit", "change": "grow"}))
+            await host.doorbell(1)
+            if offset:
+                await ClockCycles(dut.clk_i, offset)
+            await host.doorbell(0)
+            await collect_unchecked(host, {0: 1, 1: 1})
+            await wait_remap(host)
+
+            # The OPEN's epoch tells which side of the flip it ran on
+            epoch = host.model.epoch
+            open_first = opening.record.epoch == epoch
+            if open_first:
+                expected_open = host.model.open(seq, base, length)
+                expected_commit = host.model.commit()
+            else:
+                expected_commit = host.model.commit()
+                expected_open = host.model.open(seq, base, length)
+            expected_open.tag, expected_commit.tag = opening.tag, commit.tag
+            opening.expected, commit.expected = expected_open, expected_commit
+            await check_done(host, [commit, opening])
+            fill_gaps(host, seq)
+            await check_tables(host, [20, seq], f"after the grow to W = {window}")
+            fetched = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
+            overlapped = open_first and fetched < opening.record_cycle
+            outcomes.append((window, offset, "OPEN first" if open_first else "COMMIT first", overlapped))
+            env.log.info("W = %d, COMMIT rung %d cycles after the OPEN: %s, COMMIT read at cycle %d, OPEN record B at "
+                         "%d, committed %d", window, offset, outcomes[-1][2], fetched, opening.record_cycle,
+                         host.model.local_committed)
+            await close_all(host, [(seq, 1)])
+            await host.check_pools(f"after the CLOSE of seq {seq}")
+        sys_monitor.stop()
+        assert any(overlapped for *_, overlapped in outcomes), (
+            f"no COMMIT reached the engine while the OPEN was in progress: {outcomes}"
+        )
+        await close_all(host, [(20, 0)])
+        await finish(env, host, rings=(0, 1))
+
+    await run_checked(env, body(), 300_000, "test_s4_commit_during_open")
+
+
+@cocotb.test()
+async def test_s5_large_shrink(dut):
+    """Review S5: W = 32,768 to 128 on a long sequence while other sequences keep dispatching and completing jobs."""
+    env = make_env(dut, 87)
+    layers = [local_layer(4, 32768), local_layer(0, 64)]
+    long_length = 32830
+
+    async def body():
+        local_size = local.ring_length(32768) + 3 + local.HZ_ENTRIES + 3 * 8 + 8
+        host = await start(env, 87, layers, global_size=16, local_size=local_size, bt_log2=13, rings=(0, 1, 2, 3))
+        sys_monitor = SysMonitor(dut)
+        env.log.info("OPEN of %d tokens lays out the 1,025-page ring", long_length)
+        await open_all(host, [(40, long_length, 0)])
+        await check_tables(host, [40], "after the long OPEN")
+
+        # The other sequences open on rings 1 to 3 behind the COMMIT, because their reservation needs the shrink
+        await write_window(host, 0, local_layer(4, 128))
+        commit = post_window_commit(host, 0)
+        released = len(host.model.remap_released)
+        steps = Steps(host, {40: long_length})
+        waiting = steps.post(40, [0, 1], 2, 0, freed_loose=(0,))
+        others = {41: 1, 42: 2, 43: 3}
+        for seq, ring in others.items():
+            post_at(host, ring, lambda: host.post_open(seq, 40, ring))
+        await host.doorbell(0)
+        await ring_all(host, (1, 2, 3))
+        await gather(*(host.collect(ring, 1) for ring in (1, 2, 3)))
+        for seq in others:
+            fill_gaps(host, seq)
+            for layer in (0, 1):
+                steps.next[(seq, layer)] = 40
+
+        # Stream jobs of the other sequences while the walker releases the old ring
+        streamed = []
+        rounds = 0
+        while True:
+            status = await host.read_reg(host_module.REG_STATUS)
+            if not status & STATUS_REMAP_BUSY:
+                clear = cycle()
+                break
+            assert rounds < 400, "REMAP_BUSY still set after 400 rounds of jobs"
+            for seq, ring in others.items():
+                streamed += steps.post(seq, [rounds % 2], 1, ring)
+                await host.doorbell(ring)
+            rounds += 1
+            await ClockCycles(dut.clk_i, 150)
+        await collect_unchecked(host, counts_of(streamed + waiting + [commit]))
+        await check_done(host, [commit] + waiting + streamed)
+        await check_tables(host, list(others) + [40], "after the shrink")
+
+        flip = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
+        during = [s for s in streamed if flip <= dispatch_cycle(host, sys_monitor, s) and s.record_cycle < clear]
+        env.log.info("S5: %d ring pages released; REMAP_BUSY from the flip (COMMIT read at cycle %d) to cycle %d; "
+                     "%d of %d jobs of other sequences dispatched and completed in that time; the long sequence's "
+                     "jobs completed at cycles %s", released, flip, clear, len(during), len(streamed),
+                     [s.record_cycle for s in waiting])
+        sys_monitor.stop()
+        assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while the walker ran"
+        await close_all(host, [(seq, ring) for seq, ring in others.items()] + [(40, 0)])
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await run_checked(env, body(), 600_000, "test_s5_large_shrink")
+
+
+async def post_change(host, kind):
+    if kind == "scale":
+        config = host.model.shadow[0]
+        await write_window(host, 0, local_layer(config.sinks, config.window, config.kv_heads, sm_scale=0.0625))
+        return post_window_commit(host, 0)
+    if kind in ("grow", "shrink"):
+        config = host.model.shadow[0]
+        window = config.window * 2 if kind == "grow" else config.window // 3
+        await write_window(host, 0, local_layer(config.sinks, window, config.kv_heads, config.sm_scale))
+        return post_window_commit(host, 0)
+    return post_pool_resize(host, 16, kind == "pool to local")
+
+
+@cocotb.test()
+async def test_r11_ack_every_change(dut):
+    """Review R11: acknowledgement of COMMIT, POOL_RESIZE, window grow and shrink behind old-epoch jobs on rings 1 to 3."""
+    env = make_env(dut, 88)
+    layers = [local_layer(4, 64), global_layer(), local_layer(0, 32)]
+    lengths = {50: 70, 51: 70, 52: 70, 53: 70}
+    figures = {}
+
+    async def body():
+        host = await start(env, 88, layers, global_size=128, local_size=256, rings=(0, 1, 2, 3))
+        sys_monitor = SysMonitor(dut)
+        await open_all(host, [(seq, length, seq - 50) for seq, length in lengths.items()])
+        steps = Steps(host, lengths)
+        for kind in ("scale", "pool to global", "pool to local", "grow", "shrink"):
+            epoch = host.model.epoch
+            jobs = []
+            for seq, ring in ((50, 1), (51, 2), (52, 3)):
+                jobs += steps.post(seq, [1, 2], 2, ring, heads=8, also={epoch + 1: None})
+            await ring_all(host, (1, 2, 3))
+            await ClockCycles(dut.clk_i, 60)
+            command = await post_change(host, kind)
+            assert command.expected.status == engine.ST_OK, f"the model refuses the {kind}"
+            await host.doorbell(0)
+            await collect_unchecked(host, counts_of(jobs + [command]))
+            await wait_remap(host)
+            await check_done(host, [command] + jobs)
+            await check_tables(host, list(lengths), f"after the {kind}")
+            figures[kind] = ack_figure(sys_monitor, command, jobs)
+            log_ack(env, kind, figures[kind])
+        sys_monitor.stop()
+        await close_all(host, [(seq, seq - 50) for seq in lengths])
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await run_checked(env, body(), 300_000, "test_r11_ack_every_change")
+    env.log.info("ACK summary, cycles to the record's last W beat: %s",
+                 ", ".join(f"{kind} {figure['to_last_w']}" for kind, figure in figures.items()))
+    for kind, figure in figures.items():
+        assert figure["old_jobs"] > 0, f"{kind}: no old-epoch job was in flight"
+        assert figure["to_last_w"] <= ACK_TARGET, f"{kind}: acknowledgement after {figure['to_last_w']} cycles, target {ACK_TARGET}"
+
+
+async def bubble_phase(env, dut, kind):
+    """Ring 0 holds two slow jobs and then a NOP, a window shrink or a POOL_RESIZE, while rings 1 to 3 stream jobs."""
+    await env.reset()
+    for log in (env.memory.slow_ranges, env.memory.writes, env.memory.ar_log):
+        log.clear()
+    env.memory.record_writes.clear()
+    host = ResizeHost(env, global_size=128, local_size=256, seed=42, ring_log2=RING_LOG2)
+    env.host = host
+    monitor = SysMonitor(dut)
+    await host.configure([global_layer(), local_layer(4, 64)])
+    for ring in (1, 2, 3):
+        await host.setup_ring(ring)
+    await open_all(host, [(80, 40, 0), (81, 4, 1), (82, 4, 2), (83, 4, 3)])
+    steps = Steps(host, {80: 40, 81: 4, 82: 4, 83: 4})
+    if kind == "window":
+        await write_window(host, 1, local_layer(4, 32))
+
+    # Hold the output write responses of the two ring-0 jobs, and with them every later record
+    slow = steps.post(80, [0], 2, 0, heads=8)
+    for submission in slow:
+        env.memory.slow_ranges.append((submission.job["out"], submission.job["out"] + submission.job["out_bytes"], SLOW_WRITE))
+    epoch = host.model.epoch
+    if kind == "window":
+        barrier = post_window_commit(host, 0)
+    elif kind == "pool":
+        barrier = post_pool_resize(host, 16, False)
+    else:
+        barrier = post_at(host, 0, lambda: host.post_raw(engine.OP_NOP, ring=0))
+
+    async def stream():
+        posted = []
+        for step in range(21):
+            seq, ring = ((81, 1), (82, 2), (83, 3))[step % 3]
+            posted += steps.post(seq, [0], 1, ring, heads=4, also={epoch: None, epoch + 1: None})
+            await host.doorbell(ring)
+            await ClockCycles(dut.clk_i, 130)
+        return posted
+
+    streaming = cocotb.start_soon(stream())
+    await ClockCycles(dut.clk_i, 300)
+    await host.doorbell(0)
+    streamed = await streaming
+    await collect_unchecked(host, counts_of(streamed + slow + [barrier]))
+    await wait_remap(host)
+    await check_done(host, slow + [barrier] + streamed)
+    accepted = [monitor.doorbell_accepted(s.ring, s.doorbell_cycle) for s in streamed]
+    dispatch = [dispatch_cycle(host, monitor, s) - start for s, start in zip(streamed, accepted)]
+    fetched = monitor.descriptor_read(0, barrier.job["index"])["last_r"]
+    done = monitor.records()[barrier.tag]["aw"]
+    during = [index for index, s in enumerate(streamed) if fetched <= dispatch_cycle(host, monitor, s) < done]
+    await check_tables(host, [80, 81, 82, 83], f"after the {kind}")
+    await close_all(host, [(80, 0), (81, 1), (82, 2), (83, 3)])
+    monitor.stop()
+    await finish(env, host, rings=(0, 1, 2, 3))
+    return {"dispatch": dispatch, "wait": done - fetched, "during": during}
+
+
+@cocotb.test()
+async def test_resize_no_bubble(dut):
+    """A window shrink and a POOL_RESIZE waiting on ring 0 add no dispatch gap on rings 1 to 3, against a NOP."""
+    env = make_env(dut, 42, sys=((30, 30), (30, 30)), kv=((30, 30), (30, 30)))
+    result = {}
+
+    async def body():
+        for kind in ("nop", "window", "pool"):
+            env.log.info("phase: %s behind the slow jobs", kind)
+            result[kind] = await bubble_phase(env, dut, kind)
+
+    await run_checked(env, body(), 150_000, "test_resize_no_bubble")
+    nop = result["nop"]
+    failures = []
+    for kind in ("window", "pool"):
+        phase = result[kind]
+        worst = max((phase["dispatch"][i] - nop["dispatch"][i] for i in phase["during"]), default=0)
+        env.log.info(
+            "BUBBLE %s: barrier open %d cycles, %d of 21 jobs dispatched meanwhile, doorbell to new K or V read max %d "
+            "(NOP %d), largest growth per job %d cycles (limit %d)",
+            kind, phase["wait"], len(phase["during"]), max(phase["dispatch"]), max(nop["dispatch"]), worst, BUBBLE_SLACK,
+        )
+        env.log.info("BUBBLE per job, %s: %s", kind, phase["dispatch"])
+        if phase["wait"] <= SLOW_WRITE // 2 or len(phase["during"]) < 10:
+            failures.append(f"{kind}: waited {phase['wait']} cycles with {len(phase['during'])} jobs dispatched meanwhile")
+        if max(phase["dispatch"]) > max(nop["dispatch"]) + BUBBLE_SLACK or worst > BUBBLE_SLACK:
+            failures.append(f"{kind}: dispatch latency grew by up to {worst} cycles")
+    env.log.info("BUBBLE per job, NOP: %s", nop["dispatch"])
+    assert not failures, "; ".join(failures)
