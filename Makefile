@@ -63,6 +63,12 @@ SUITE_top_perf_MODULES = test_throughput
 SUITE_top_perf_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_perf_SRC = $(SUITE_top_SRC)
 
+SUITES += top_resize
+SUITE_top_resize_TOP = arn_tb_top
+SUITE_top_resize_MODULES = test_resize
+SUITE_top_resize_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_resize_SRC = $(SUITE_top_SRC)
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
