@@ -11,6 +11,7 @@ from alloc_hz_model import (
     AL_ALLOC,
     AL_DECREF,
     AL_INCREF,
+    AL_MOVE,
     AL_RELEASE_SHARED,
     AL_RESERVE,
     AL_UNRESERVE,
@@ -40,6 +41,7 @@ class Request:
         self.from_hold = from_hold
         self.hold = hold
         self.expect = None
+        self.claimed = None
         self.push_mark = None
         self.accepted = None
         self.rsp = None
@@ -61,6 +63,7 @@ class Client:
         self.prefix = prefix
         self.queue = deque()
         self.current = None
+        self.buffered = deque()
         self.pending = deque()
         self.valid_prob = 1.0
         self.ready_prob = 1.0
@@ -72,6 +75,7 @@ class Client:
     def reset(self):
         self.queue.clear()
         self.current = None
+        self.buffered.clear()
         self.pending.clear()
 
 
@@ -107,6 +111,7 @@ class Env:
         self.generator = None
         self.error = None
         self.task = None
+        self.loose = False
 
     # Start-up and reset
     async def start(self):
@@ -202,6 +207,8 @@ class Env:
             lambda: int(dut.pool_init_busy_o.value) == 1, 20, "init_busy to rise"
         )
         self.pools.init(global_size, local_size)
+        if self.loose:
+            self.pools.go_loose()
         self.pushes = {POOL_GLOBAL: [], POOL_LOCAL: []}
         await self.wait_until(
             lambda: int(dut.pool_ready_o.value) == 1 and int(dut.pool_init_busy_o.value) == 0,
@@ -237,7 +244,10 @@ class Env:
 
     def idle(self):
         return (
-            all(not c.queue and c.current is None and not c.pending for c in self.clients)
+            all(
+                not c.queue and c.current is None and not c.buffered and not c.pending
+                for c in self.clients
+            )
             and not self.reg_queue
             and self.reg_current is None
             and not any(self.ret_queues.values())
@@ -378,20 +388,32 @@ class Env:
                 page = val("free_req_page_o")
                 if page not in pools.freeing:
                     self.fail(f"free request for page {page} that was not freed")
+                if val("free_req_pool_o") != pools.pool_of(page):
+                    self.fail(
+                        f"free request for page {page} marked for pool {val('free_req_pool_o')}, "
+                        f"allocated from pool {pools.pool_of(page)}"
+                    )
                 tracker.free(page)
                 self.free_reqs.append(page)
 
-            # Requests accepted this edge get their expected response now
+            # Requests are decided in the order the allocator's request stage takes them from
+            # the two input buffers, so the model follows that stage
             for client in self.clients:
                 if client.current is not None and val(f"{client.prefix}_req_ready_o"):
-                    self.accept(client, client.current)
+                    client.buffered.append(client.current)
                     client.current = None
+            alloc = dut.u_alloc
+            if int(alloc.s1_fire.value):
+                client = self.clients[int(alloc.grant_idx.value)]
+                if not client.buffered:
+                    self.fail(f"{client.prefix} request taken that was never sent")
+                self.accept(client, client.buffered.popleft())
 
             if val("free_push_valid_o") and val("free_push_ready_o"):
                 page = val("free_push_page_o")
                 tracker.pushed(page)
-                pools.push(page)
-                self.pushes[pools.pool_of(page)].append(page)
+                home = pools.push(page, val("free_push_pool_o"))
+                self.pushes[home].append(page)
                 self.free_pushes.append(page)
 
             if val("job_start_i"):
@@ -413,7 +435,9 @@ class Env:
     def accept(self, client, req):
         pools = self.pools
         req.accepted = self.cycle
-        if req.op == AL_ALLOC:
+        if req.op == AL_ALLOC and pools.loose:
+            req.claimed = pools.claim(req.pool, req.count, req.from_hold)
+        elif req.op == AL_ALLOC:
             req.push_mark = len(self.pushes[req.pool])
             req.held_at_accept = pools.held
         elif req.op in COUNT_OPS:
@@ -423,6 +447,10 @@ class Env:
             req.expect = (pools.reserve(req.amount, req.hold), 0, [0, 0, 0])
         elif req.op == AL_UNRESERVE:
             req.expect = (pools.unreserve(req.amount, req.hold), 0, [0, 0, 0])
+        elif req.op == AL_MOVE:
+            if not pools.loose and pools.move_check(req.pool, req.amount) is None:
+                self.fail("test moves pages without the loose pool model")
+            req.expect = (pools.move(req.pool, req.amount), 0, [0, 0, 0])
         else:
             req.expect = (0, 0, [0, 0, 0])
         client.pending.append(req)
@@ -446,6 +474,17 @@ class Env:
         pools = self.pools
         if released:
             self.fail(f"{req}: released set on an allocation")
+        if req.claimed is not None:
+            if ok != req.claimed:
+                self.fail(f"{req}: response {rsp}, expected ok {req.claimed}")
+            if not ok:
+                if pages != [0, 0, 0]:
+                    self.fail(f"{req}: refused allocation carries pages {pages}")
+                return
+            if any(p != 0 for p in pages[req.count :]):
+                self.fail(f"{req}: pages beyond the count in {pages}")
+            pools.take(req.pool, pages[: req.count])
+            return
         if not pools.ready or not 1 <= req.count <= 3:
             if rsp != (0, 0, [0, 0, 0]):
                 self.fail(f"{req}: response {rsp}, expected a refusal")
@@ -488,6 +527,13 @@ class Env:
         gfree = int(dut.pool_global_free_o.value)
         lfree = int(dut.pool_local_free_o.value)
         committed = int(dut.pool_local_committed_o.value)
+        gsize = int(dut.pool_global_size_o.value)
+        lsize = int(dut.pool_local_size_o.value)
+        if (gsize, lsize) != (self.pools.global_size, self.pools.local_size):
+            self.fail(
+                f"sizes global {gsize} local {lsize}, model "
+                f"{self.pools.global_size} and {self.pools.local_size}"
+            )
         if gfree != self.pools.free_count(POOL_GLOBAL):
             self.fail(f"global free {gfree}, model {self.pools.free_count(POOL_GLOBAL)}")
         if lfree != self.pools.free_count(POOL_LOCAL):
@@ -495,3 +541,12 @@ class Env:
         if committed != self.pools.committed:
             self.fail(f"committed {committed}, model {self.pools.committed}")
         self.check()
+
+    # Pool resize
+    def owed(self):
+        """Pages the background mover still owes, read inside the allocator."""
+        move = self.dut.u_alloc.u_move
+        return int(move.owed_q.value) + 2 * int(move.flight_q.value)
+
+    async def wait_moved(self, timeout=5000):
+        await self.wait_until(lambda: self.owed() == 0, timeout, "the mover to finish")

@@ -6,6 +6,7 @@ AL_RELEASE_SHARED = 2
 AL_INCREF = 3
 AL_RESERVE = 4
 AL_UNRESERVE = 5
+AL_MOVE = 6
 
 POOL_GLOBAL = 0
 POOL_LOCAL = 1
@@ -18,7 +19,11 @@ class ModelError(Exception):
 
 
 class PoolModel:
-    """Free stacks, counts and the local reservation of both pools."""
+    """Free stacks, counts and the local reservation of both pools.
+
+    Until the first move each pool is an ordered stack. A move makes the order of both pools
+    unspecified, so from then on the model keeps one set of free IDs and a free count per pool.
+    """
 
     def __init__(self, pool_pages, hz_entries):
         self.pool_pages = pool_pages
@@ -26,19 +31,29 @@ class PoolModel:
         self.ready = False
         self.global_size = 0
         self.local_size = 0
+        self.space = 0
         self.stacks = {POOL_GLOBAL: [], POOL_LOCAL: []}
+        self.loose = False
+        self.loose_free = set()
+        self.free_n = {POOL_GLOBAL: 0, POOL_LOCAL: 0}
+        self.page_pool = {}
         self.counts = {}
         self.freeing = set()
         self.committed = 0
         self.held = 0
+        self.moves = 0
 
     def init(self, global_size, local_size):
         """Fill both stacks so that the lowest ID of each pool is on top."""
         self.global_size = min(global_size, self.pool_pages)
         self.local_size = min(local_size, self.pool_pages)
         gs, ls = self.global_size, self.local_size
+        self.space = gs + ls
         self.stacks[POOL_GLOBAL] = list(range(gs - 1, -1, -1))
         self.stacks[POOL_LOCAL] = list(range(gs + ls - 1, gs - 1, -1))
+        self.loose = False
+        self.loose_free = set()
+        self.page_pool = {}
         self.counts = {}
         self.freeing = set()
         self.committed = 0
@@ -49,17 +64,76 @@ class PoolModel:
     def limit(self):
         return max(self.local_size - self.hz_entries, 0)
 
+    def size(self, pool):
+        return self.global_size if pool == POOL_GLOBAL else self.local_size
+
     def pool_of(self, page):
+        """The pool an allocated or freed page returns to."""
+        if page in self.page_pool:
+            return self.page_pool[page]
         return POOL_GLOBAL if page < self.global_size else POOL_LOCAL
 
     def in_range(self, page):
-        return page < self.global_size + self.local_size
+        return page < self.space
 
     def free_count(self, pool):
+        if self.loose:
+            return self.free_n[pool]
         return len(self.stacks[pool])
 
     def is_free(self, page):
+        if self.loose:
+            return page in self.loose_free
         return page in self.stacks[self.pool_of(page)]
+
+    # Pool resize
+    def go_loose(self):
+        if not self.loose:
+            self.loose = True
+            self.free_n = {p: len(self.stacks[p]) for p in (POOL_GLOBAL, POOL_LOCAL)}
+            self.loose_free = set(self.stacks[POOL_GLOBAL]) | set(self.stacks[POOL_LOCAL])
+            self.stacks = {POOL_GLOBAL: [], POOL_LOCAL: []}
+
+    def move_check(self, to_pool, amount):
+        """Return the reason a move would be refused, or None."""
+        if not self.ready:
+            return "pools not ready"
+        give = 1 - to_pool
+        free = self.free_count(give) - (self.held if give == POOL_GLOBAL else 0)
+        if amount > free:
+            return "giving pool short"
+        if self.size(to_pool) + amount > self.pool_pages:
+            return "receiving pool past POOL_PAGES"
+        if to_pool == POOL_GLOBAL and self.local_size - amount < self.committed + self.hz_entries:
+            return "local pages committed"
+        return None
+
+    def move(self, to_pool, amount):
+        """Move free pages to to_pool, or change nothing; returns ok."""
+        if self.move_check(to_pool, amount) is not None:
+            return 0
+        self.go_loose()
+        give = 1 - to_pool
+        self.free_n[to_pool] += amount
+        self.free_n[give] -= amount
+        if to_pool == POOL_GLOBAL:
+            self.global_size += amount
+            self.local_size -= amount
+        else:
+            self.local_size += amount
+            self.global_size -= amount
+        self.moves += 1
+        return 1
+
+    def claim(self, pool, count, from_hold):
+        """After a move: decide an allocation when it is accepted and claim its pages."""
+        held = self.held if pool == POOL_GLOBAL and not from_hold else 0
+        if not self.ready or not 1 <= count <= 3 or self.free_n[pool] - held < count:
+            return 0
+        self.free_n[pool] -= count
+        if from_hold and pool == POOL_GLOBAL:
+            self.draw_hold(count)
+        return 1
 
     # Allocation is checked when the response arrives
     def top(self, pool, count):
@@ -67,28 +141,45 @@ class PoolModel:
         return [stack[-1 - i] for i in range(count)]
 
     def take(self, pool, pages):
-        """Remove allocated pages from the free stack, checking each one."""
+        """Remove allocated pages from the free stack or set, checking each one."""
         if len(set(pages)) != len(pages):
             raise ModelError(f"allocation returned a page twice: {pages}")
         for page in pages:
-            if not self.in_range(page) or self.pool_of(page) != pool:
-                raise ModelError(f"page {page} is not in pool {pool}")
-            if page not in self.stacks[pool]:
-                raise ModelError(f"page {page} allocated while not free")
-            self.stacks[pool].remove(page)
+            if self.loose:
+                if not self.in_range(page) or page not in self.loose_free:
+                    raise ModelError(f"page {page} allocated from pool {pool} while not free")
+                self.loose_free.remove(page)
+            else:
+                if not self.in_range(page) or self.pool_of(page) != pool:
+                    raise ModelError(f"page {page} is not in pool {pool}")
+                if page not in self.stacks[pool]:
+                    raise ModelError(f"page {page} allocated while not free")
+                self.stacks[pool].remove(page)
             if page in self.counts:
                 raise ModelError(f"page {page} allocated while it holds a count")
             self.counts[page] = 0
+            self.page_pool[page] = pool
 
-    def push(self, page):
-        """A page comes back from the tracker."""
+    def push(self, page, pool=None):
+        """A page comes back from the tracker, into the pool it was allocated from."""
         if page not in self.freeing:
             raise ModelError(f"page {page} pushed back without a free")
         self.freeing.remove(page)
-        pool = self.pool_of(page)
-        if page in self.stacks[pool]:
-            raise ModelError(f"page {page} pushed twice")
-        self.stacks[pool].append(page)
+        home = self.page_pool.pop(page, None)
+        if home is None:
+            home = POOL_GLOBAL if page < self.global_size else POOL_LOCAL
+        if pool is not None and pool != home:
+            raise ModelError(f"page {page} of pool {home} came back marked for pool {pool}")
+        if self.loose:
+            if page in self.loose_free:
+                raise ModelError(f"page {page} pushed twice")
+            self.loose_free.add(page)
+            self.free_n[home] += 1
+        else:
+            if page in self.stacks[home]:
+                raise ModelError(f"page {page} pushed twice")
+            self.stacks[home].append(page)
+        return home
 
     # Count operations, applied in request order; return (ok, released, freed)
     def count_op(self, op, page):
@@ -121,7 +212,7 @@ class PoolModel:
         if (
             self.ready
             and self.committed + amount <= self.limit
-            and self.held + hold <= len(self.stacks[POOL_GLOBAL])
+            and self.held + hold <= self.free_count(POOL_GLOBAL)
         ):
             self.committed += amount
             self.held += hold

@@ -3,12 +3,14 @@
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from alloc_hz_env import HZ_ENTRIES, POOL_PAGES, Env, Request
 from alloc_hz_model import (
     AL_ALLOC,
     AL_DECREF,
     AL_INCREF,
+    AL_MOVE,
     AL_RELEASE_SHARED,
     AL_RESERVE,
     AL_UNRESERVE,
@@ -463,8 +465,10 @@ def random_traffic(rng, ops_weights, reg_prob, job_prob):
         registering = {item[0] for item in env.reg_queue}
         if env.reg_current is not None:
             registering.add(env.reg_current[0])
-        freeing = {r.page for r in list(env.bt.queue) + [env.bt.current] if r is not None}
-        owned = list(pools.counts)
+        in_flight = list(env.bt.queue) + list(env.bt.buffered) + [env.bt.current]
+        freeing = {r.page for r in in_flight if r is not None}
+        # A page with a request still in the allocator's input buffer is left alone
+        owned = [p for p in pools.counts if p not in freeing]
         if not env.bt.queue and env.bt.current is None and owned:
             page = rng.choice(owned)
             roll = rng.random()
@@ -583,3 +587,363 @@ async def test_reset_mid_traffic(dut):
     await env.cycles(1500)
     await release_everything(env)
     dut._log.info("reset in mid-traffic recovered")
+
+
+# Pool resize
+
+
+class MoveMonitor:
+    """Counts the mover's steps, borrows and pool-bit fixes seen inside the allocator."""
+
+    def __init__(self, env):
+        self.env = env
+        self.counts = {"take": 0, "single": 0, "borrow": 0, "fix": 0}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        alloc = self.env.dut.u_alloc
+        while True:
+            await FallingEdge(self.env.dut.clk_i)
+            await ReadOnly()
+            if self.env.in_reset:
+                continue
+            self.counts["take"] += 1 if int(alloc.take.value) else 0
+            self.counts["single"] += 1 if int(alloc.single_pop.value) else 0
+            if int(alloc.alloc_pop.value) and int(alloc.borrow.value):
+                self.counts["borrow"] += 1
+            self.counts["fix"] += int(alloc.fix_go.value)
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def setup_loose(dut, seed, global_size, local_size):
+    env = Env(dut, seed)
+    env.loose = True
+    await env.start()
+    await env.init_pools(global_size, local_size)
+    dut._log.info("pools ready: global %d, local %d", global_size, local_size)
+    return env
+
+
+async def move(env, to_pool, amount, client=None):
+    return await env.request(client or env.cmd, Request(AL_MOVE, pool=to_pool, amount=amount))
+
+
+async def check_conservation(env):
+    """Every ID is on exactly one stack or allocated: drain the mover, then empty both pools."""
+    await env.drain()
+    await env.wait_moved()
+    await env.check_quiet()
+    pools = env.pools
+    allocated = set(pools.counts)
+    got = {POOL_GLOBAL: [], POOL_LOCAL: []}
+    for pool in (POOL_GLOBAL, POOL_LOCAL):
+        free = pools.free_count(pool)
+        while free:
+            count = min(3, free)
+            rsp = await alloc(env, pool, count)
+            expect(rsp[0] == 1, f"pool {pool} refused {count} pages with {free} free")
+            got[pool] += rsp[2][:count]
+            free -= count
+        rsp = await alloc(env, pool, 1)
+        expect(rsp[0] == 0, f"empty pool {pool} handed out {rsp}")
+    handed = got[POOL_GLOBAL] + got[POOL_LOCAL]
+    expect(len(set(handed)) == len(handed), "a free ID was on both stacks or twice on one")
+    expect(not set(handed) & allocated, "an allocated ID was also free")
+    expect(
+        set(handed) | allocated == set(range(pools.space)),
+        f"IDs lost: {sorted(set(range(pools.space)) - set(handed) - allocated)[:8]}",
+    )
+    env.dut._log.info(
+        "conservation: %d global and %d local free IDs, %d allocated, of %d",
+        len(got[POOL_GLOBAL]),
+        len(got[POOL_LOCAL]),
+        len(allocated),
+        pools.space,
+    )
+    # Give them back; each must return to the pool that handed it out
+    for page in handed:
+        env.submit(env.bt, Request(AL_DECREF, page=page))
+    await env.drain()
+    await env.check_quiet()
+    for pool in (POOL_GLOBAL, POOL_LOCAL):
+        expect(pools.free_count(pool) == len(got[pool]), f"pool {pool} did not get its pages back")
+
+
+@cocotb.test()
+async def test_move_local_to_global(dut):
+    """A move to the global pool changes both counts, both sizes and the limit in one step."""
+    env = await setup_loose(dut, 31, 100, 200)
+    mon = MoveMonitor(env)
+    local_pages = []
+    for _ in range(10):
+        rsp = await alloc(env, POOL_LOCAL, 3)
+        local_pages += rsp[2]
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=20))
+    expect(rsp[0] == 1, "reservation refused")
+    await env.check_quiet()
+    rsp = await move(env, POOL_GLOBAL, 90)
+    expect(rsp == (1, 0, [0, 0, 0]), f"move of 90 local pages answered {rsp}")
+    await env.cycles(1)
+    await env.check_quiet()
+    expect(env.pools.local_size == 110 and env.pools.global_size == 190, "model sizes")
+    dut._log.info("moved 90 pages: global %d, local %d", env.pools.global_size, env.pools.local_size)
+
+    # The committed-count limit follows the local size at once
+    limit = 110 - HZ_ENTRIES
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=limit - 20 + 1))
+    expect(rsp[0] == 0, "reservation past the new limit accepted")
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=limit - 20))
+    expect(rsp[0] == 1, "reservation up to the new limit refused")
+    await env.check_quiet()
+
+    # The global pool hands out its new pages while they are still moving
+    taken = []
+    for _ in range(60):
+        rsp = await alloc(env, POOL_GLOBAL, 3, env.bt)
+        expect(rsp[0] == 1, f"global allocation refused after {len(taken)} pages")
+        taken += rsp[2]
+    expect(any(p >= 100 for p in taken), "no former local page handed out by the global pool")
+
+    # Pages allocated before the move still return to the local pool, moved ones to the global
+    for page in local_pages[:6] + [p for p in taken if p >= 100][:6]:
+        await count_op(env, AL_DECREF, page)
+    await env.drain()
+    expect(set(local_pages[:6]) <= set(env.pushes[POOL_LOCAL]), "a local page went to another pool")
+    await check_conservation(env)
+    mon.stop()
+    dut._log.info("mover steps %s", mon.counts)
+    expect(mon.counts["take"] > 0, "no word was moved")
+    expect(mon.counts["fix"] > 0, "no moved page had its pool bit rewritten")
+
+
+@cocotb.test()
+async def test_move_global_to_local(dut):
+    """A move to the local pool, then back, with the free counts and sizes checked at each step."""
+    env = await setup_loose(dut, 32, 180, 70)
+    mon = MoveMonitor(env)
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=1))
+    expect(rsp[0] == 1, "reservation in a 70-page pool refused")
+    rsp = await move(env, POOL_LOCAL, 101)
+    expect(rsp[0] == 1, f"move of 101 global pages answered {rsp}")
+    await env.check_quiet()
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=171 - HZ_ENTRIES - 1))
+    expect(rsp[0] == 1, "reservation up to the grown limit refused")
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=1))
+    expect(rsp[0] == 0, "reservation past the grown limit accepted")
+    await env.wait_moved()
+    await env.check_quiet()
+    dut._log.info("moved 101 pages to the local pool, mover done")
+    rsp = await move(env, POOL_GLOBAL, 5)
+    expect(rsp[0] == 0, "move out of a fully committed local pool accepted")
+    rsp = await env.request(env.cmd, Request(AL_UNRESERVE, amount=60))
+    expect(rsp[0] == 1, "release refused")
+    rsp = await move(env, POOL_GLOBAL, 60)
+    expect(rsp[0] == 1, f"move back of 60 pages answered {rsp}")
+    # A zero move passes its checks and changes nothing
+    rsp = await move(env, POOL_LOCAL, 0)
+    expect(rsp[0] == 1, f"move of zero pages answered {rsp}")
+    await env.check_quiet()
+    await check_conservation(env)
+    mon.stop()
+    dut._log.info("mover steps %s", mon.counts)
+
+
+@cocotb.test()
+async def test_move_refused(dut):
+    """Each refusal reason of a move, at and just past its limit, changes nothing."""
+    env = Env(dut, 33)
+    env.loose = True
+    await env.start()
+    rsp = await move(env, POOL_LOCAL, 1)
+    expect(rsp[0] == 0, "move before initialization accepted")
+    await env.init_pools(120, 150)
+    await env.check_quiet()
+
+    async def refused(to_pool, amount, reason):
+        expect(env.pools.move_check(to_pool, amount) == reason, f"test setup for {reason}")
+        rsp = await move(env, to_pool, amount)
+        expect(rsp == (0, 0, [0, 0, 0]), f"{reason}: move of {amount} answered {rsp}")
+        await env.check_quiet()
+        dut._log.info("refused %d pages to pool %d: %s", amount, to_pool, reason)
+
+    # Receiving pool past POOL_PAGES, both ways
+    await refused(POOL_LOCAL, POOL_PAGES - 150 + 1, "receiving pool past POOL_PAGES")
+    await refused(POOL_GLOBAL, POOL_PAGES - 120 + 1, "receiving pool past POOL_PAGES")
+
+    # Giving pool short of free pages
+    for _ in range(10):
+        await alloc(env, POOL_LOCAL, 3)
+    await refused(POOL_GLOBAL, 150 - 30 + 1, "giving pool short")
+
+    # Local pages committed: 150 - N must stay at or above committed + HZ_ENTRIES
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=40, hold=50))
+    expect(rsp[0] == 1, "reservation refused")
+    await refused(POOL_GLOBAL, 150 - 40 - HZ_ENTRIES + 1, "local pages committed")
+
+    # Global pages held for an OPEN are not free to give
+    await refused(POOL_LOCAL, 120 - 50 + 1, "giving pool short")
+    for _ in range(20):
+        await alloc(env, POOL_GLOBAL, 3)
+    await refused(POOL_LOCAL, 120 - 60 - 50 + 1, "giving pool short")
+
+    # Each limit itself passes
+    rsp = await move(env, POOL_LOCAL, 120 - 60 - 50)
+    expect(rsp[0] == 1, f"move of every unheld free global page answered {rsp}")
+    rsp = await move(env, POOL_GLOBAL, 150 + 10 - 40 - HZ_ENTRIES)
+    expect(rsp[0] == 1, f"move down to the committed count answered {rsp}")
+    await env.check_quiet()
+    await refused(POOL_GLOBAL, 1, "local pages committed")
+    rsp = await env.request(env.cmd, Request(AL_UNRESERVE, amount=40, hold=50))
+    expect(rsp[0] == 1, "release refused")
+    await check_conservation(env)
+
+
+@cocotb.test()
+async def test_move_borrow(dut):
+    """Allocations from an empty receiving stack borrow owed IDs from the giving stack."""
+    env = await setup_loose(dut, 34, 8, 40)
+    mon = MoveMonitor(env)
+    for _ in range(13):
+        await alloc(env, POOL_LOCAL, 3)
+    await alloc(env, POOL_LOCAL, 1)
+    expect(env.pools.free_count(POOL_LOCAL) == 0, "local pool not empty")
+    # The global stack holds at most one word below its registers, and local allocations right
+    # behind the move keep the request stage busy, which holds off single moves
+    env.submit(env.cmd, Request(AL_MOVE, pool=POOL_LOCAL, amount=8))
+    reqs = [env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_LOCAL, count=3)) for _ in range(2)]
+    reqs += [env.submit(env.bt, Request(AL_ALLOC, pool=POOL_LOCAL, count=1)) for _ in range(4)]
+    await env.drain()
+    granted = [p for r in reqs if r.rsp[0] for p in r.rsp[2][: r.count]]
+    dut._log.info("mover steps %s, %d pages granted", mon.counts, len(granted))
+    expect(reqs[0].rsp[0] == 1 and reqs[1].rsp[0] == 1, "allocation behind the move refused")
+    expect(all(p < 8 for p in granted), f"local pool handed out {granted}")
+    expect(mon.counts["borrow"] > 0, "no allocation borrowed from the giving stack")
+    expect(mon.counts["fix"] >= len(granted), "a borrowed page kept its global pool bit")
+    # The borrowed pages belong to the local pool now
+    for page in granted:
+        env.submit(env.bt, Request(AL_DECREF, page=page))
+    await env.drain()
+    await env.check_quiet()
+    expect(set(granted) <= set(env.pushes[POOL_LOCAL]), "a borrowed page went back to the global pool")
+
+    # Borrowing at scale: global allocations keep the giving stack refilling while both clients
+    # draw on the local pool
+    await env.init_pools(200, 40)
+    for _ in range(13):
+        await alloc(env, POOL_LOCAL, 3)
+    await alloc(env, POOL_LOCAL, 1)
+    rsp = await move(env, POOL_LOCAL, 100)
+    expect(rsp[0] == 1, f"move answered {rsp}")
+    reqs = []
+    for _ in range(25):
+        env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_GLOBAL, count=3))
+        reqs.append(env.submit(env.bt, Request(AL_ALLOC, pool=POOL_LOCAL, count=3)))
+    await env.drain()
+    expect(all(r.rsp[0] == 1 for r in reqs), "a local allocation was refused during the move")
+    for r in reqs[:20]:
+        for page in r.rsp[2]:
+            env.submit(env.bt, Request(AL_DECREF, page=page))
+    await env.drain()
+    await env.check_quiet()
+    expect(env.pools.free_count(POOL_LOCAL) == 100 - 75 + 60, "freed pages did not return to the local pool")
+    await check_conservation(env)
+    mon.stop()
+    dut._log.info("mover steps %s", mon.counts)
+
+
+@cocotb.test()
+async def test_move_deferred_free(dut):
+    """A page freed while its read is pending returns, after the read, to the pool it came from."""
+    env = await setup_loose(dut, 35, 100, 150)
+    rsp = await alloc(env, POOL_LOCAL, 2)
+    old_local = rsp[2][:2]
+    rsp = await move(env, POOL_GLOBAL, 80)
+    expect(rsp[0] == 1, "move refused")
+    await env.wait_moved()
+    moved = []
+    while not any(100 <= p < 170 for p in moved):
+        rsp = await alloc(env, POOL_GLOBAL, 3)
+        moved += rsp[2]
+    moved_page = [p for p in moved if 100 <= p < 170][0]
+    for page in old_local + [moved_page]:
+        env.register(page, "fch", -1)
+    await env.wait_until(lambda: all(p in env.tracker.table for p in old_local + [moved_page]), 50, "registrations")
+    for page in old_local + [moved_page]:
+        await count_op(env, AL_DECREF, page)
+    await env.cycles(30)
+    expect(not env.free_pushes, "page pushed while its read is pending")
+    local_before = env.pools.free_count(POOL_LOCAL)
+    global_before = env.pools.free_count(POOL_GLOBAL)
+    for page in old_local + [moved_page]:
+        env.retire_now(page, "fch")
+    await env.drain()
+    await env.check_quiet()
+    expect(env.pools.free_count(POOL_LOCAL) == local_before + 2, "local pages went elsewhere")
+    expect(env.pools.free_count(POOL_GLOBAL) == global_before + 1, "moved page went elsewhere")
+    dut._log.info("deferred frees of pages %s and %d returned home", old_local, moved_page)
+    await check_conservation(env)
+
+
+def move_traffic(rng, base):
+    """Random traffic as before, plus moves both ways on the admission client."""
+
+    def generate(env):
+        if not env.cmd.queue and env.cmd.current is None and rng.random() < 0.03:
+            to_pool = rng.choice((POOL_GLOBAL, POOL_LOCAL))
+            amount = rng.choice((0, 1, 2, 3, 7, 20, 45, 90))
+            env.submit(env.cmd, Request(AL_MOVE, pool=to_pool, amount=amount))
+        base(env)
+
+    return generate
+
+
+async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay):
+    global_size, local_size = sizes
+    env = await setup_loose(dut, seed, global_size, local_size)
+    mon = MoveMonitor(env)
+    env.ret_delay = ret_delay
+    rng = random.Random(seed)
+    for client in env.clients:
+        client.valid_prob, client.ready_prob = probs
+    env.generator = move_traffic(rng, random_traffic(rng, {"alloc": 0.6, "decref": 0.45}, 0.4, 0.05))
+    for _ in range(cycles // 1000):
+        await env.cycles(1000)
+        dut._log.info(
+            "cycle %d: %d moves, sizes %d/%d, free %d/%d, owed %d, steps %s",
+            env.cycle,
+            env.pools.moves,
+            env.pools.global_size,
+            env.pools.local_size,
+            env.pools.free_count(POOL_GLOBAL),
+            env.pools.free_count(POOL_LOCAL),
+            env.owed(),
+            mon.counts,
+        )
+    env.generator = None
+    await env.drain()
+    # Return every reservation so that the end state is the same for every seed
+    committed = env.pools.committed
+    if committed:
+        rsp = await env.request(env.cmd, Request(AL_UNRESERVE, amount=committed))
+        expect(rsp[0] == 1, "release of the committed count refused")
+    await release_everything(env)
+    await check_conservation(env)
+    mon.stop()
+    expect(env.pools.moves >= 5, "too few moves granted")
+    expect(mon.counts["take"] > 0 and mon.counts["single"] > 0, f"mover steps {mon.counts}")
+    return env, mon
+
+
+@cocotb.test()
+async def test_move_random_traffic(dut):
+    """Moves both ways among allocations, frees, reservations and reads of both pools."""
+    env, mon = await run_move_random(dut, 131, 10000, (120, 130), (1.0, 1.0), (4, 60))
+    dut._log.info("borrows %d, fixes %d", mon.counts["borrow"], mon.counts["fix"])
+
+
+@cocotb.test()
+async def test_move_random_backpressure(dut):
+    """The same with gaps on the requests and slow responses."""
+    await run_move_random(dut, 132, 10000, (60, 190), (0.6, 0.5), (20, 300))
