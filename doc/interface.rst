@@ -1344,6 +1344,9 @@ change when
 * global to local: fewer than ``N`` global pages are free, or
   ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
 
+Global pages held for an OPEN in progress (see `Ordering and shared resources`_)
+are not free for these checks.
+
 ``N`` may be any value of the field. A count above ``POOL_PAGES`` can never find
 enough free pages, so it completes with ``ST_RETRY`` too. A POOL_RESIZE with ``N``
 = 0 that passes these checks is an epoch change that moves nothing.
@@ -1356,6 +1359,11 @@ At the flip, both free counts, both size registers and the limit on
 ``pages_freed`` are 0. The page IDs
 move in the background and keep their addresses. After a resize, the order in which
 a pool hands out its IDs is not specified.
+
+The free counts include the pages whose IDs are still moving, and the receiving
+pool can hand them out at once. A later POOL_RESIZE may follow before the IDs of
+an earlier one have moved. A freed page returns to the pool that it was allocated
+from, whatever its ID.
 
 NOP
 ---
