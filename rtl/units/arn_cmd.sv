@@ -116,7 +116,6 @@ module arn_cmd #(
     S_FORK_RSP,
     S_FORK_SEND,
     S_FORK_FAIL,
-    S_GROW_MUL,
     S_GROW_REQ,
     S_GROW_RSP,
     S_GO,
@@ -666,6 +665,9 @@ module arn_cmd #(
       go_flip_q <= 1'b0;
       fence_ring_q <= '0;
     end else begin
+      // Keep the grow of every open sequence at hand while the fence settles
+      if (fence_q) grow_prod_q <= GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count);
+
       unique case (state_q)
         S_IDLE: begin
           if (ctrl_valid) begin
@@ -680,7 +682,7 @@ module arn_cmd #(
             state_q <= S_ACK;
             cur_ring_q <= ack_ring;
           end else if (fence_ready) begin
-            state_q <= S_GROW_MUL;
+            state_q <= S_GROW_REQ;
             cur_ring_q <= fence_ring_q;
             cur_q <= '0;
             cur_q.opcode <= park_info_q[fence_ring_q].opcode;
@@ -929,11 +931,6 @@ module arn_cmd #(
         end
 
         // Reserve the grow of every open sequence, then tell csr whether to flip
-        S_GROW_MUL: begin
-          grow_prod_q <= GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count);
-          state_q <= S_GROW_REQ;
-        end
-
         S_GROW_REQ: begin
           if (grow_prod_q == '0) begin
             go_flip_q <= 1'b1;
@@ -1356,7 +1353,7 @@ module arn_cmd #(
       fence_q && adm_take |-> !is_seq_control(head[adm_ring].opcode));
   a_grow_with_no_seq_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == S_GROW_MUL) |-> (seq_busy == '0) && !remap_busy_i);
+      (state_q == S_GROW_REQ) |-> (seq_busy == '0) && !remap_busy_i);
   a_one_fence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_park |-> !fence_q);
   a_flip_layers_only_from_commit :
