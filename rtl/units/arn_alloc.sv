@@ -367,7 +367,7 @@ module arn_alloc #(
   logic [1:0] single_pop;
   logic [1:0] single_push;
 
-  assign alloc_ok = ready_q && is_alloc && !alloc_fail;
+  assign alloc_ok  = ready_q && is_alloc && !alloc_fail;
   assign alloc_pop = s1_fire && alloc_ok;
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
@@ -400,7 +400,7 @@ module arn_alloc #(
       free_q <= '0;
     end else if (init_start) begin
       free_q[POOL_GLOBAL] <= global_size_in;
-      free_q[POOL_LOCAL] <= local_size_in;
+      free_q[POOL_LOCAL]  <= local_size_in;
     end else begin
       for (int unsigned p = 0; p < 2; p++) begin
         logic [TOTAL_W-1:0] free;
@@ -496,11 +496,11 @@ module arn_alloc #(
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_count_q <= 1'b0;
-      s2_fix_q <= 1'b0;
+      s2_fix_q   <= 1'b0;
     end else begin
       s2_valid_q <= s1_fire;
       s2_count_q <= (s1_fire && count_go) || fix_go;
-      s2_fix_q <= fix_go;
+      s2_fix_q   <= fix_go;
     end
   end
 
@@ -743,8 +743,7 @@ module arn_alloc #(
   for (genvar p = 0; p < 2; p++) begin : g_push
     assign free_in[p] = free_accept && (free_push_i.pool == pool_e'(p));
     assign push_valid[p] = free_in[p] || single_push[p];
-    assign push_entry[p] = free_in[p] ? {free_push_i.pool, free_push_i.page} :
-        pop_entries[1-p][0];
+    assign push_entry[p] = free_in[p] ? {free_push_i.pool, free_push_i.page} : pop_entries[1-p][0];
   end
 
   // Report pool state

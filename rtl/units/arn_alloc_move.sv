@@ -1,35 +1,35 @@
 // Background page mover of the pool resize
 
 module arn_alloc_move #(
-    parameter int unsigned DEPTH = 65536,
+    parameter  int unsigned DEPTH   = 65536,
     localparam int unsigned TOTAL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    init_start_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              init_start_i,
     // A granted move and the pages that allocations borrow
-    input  logic                    move_valid_i,
-    input  arn_pkg::pool_e          move_pool_i,
-    input  logic [TOTAL_W-1:0]      move_amount_i,
-    input  logic                    borrow_valid_i,
-    input  logic [        1:0]      borrow_count_i,
+    input  logic                              move_valid_i,
+    input  arn_pkg::pool_e                    move_pool_i,
+    input  logic           [TOTAL_W-1:0]      move_amount_i,
+    input  logic                              borrow_valid_i,
+    input  logic           [        1:0]      borrow_count_i,
     // Stack traffic of this cycle
-    input  logic                    alloc_pop_i,
-    input  logic [        1:0]      free_push_i,
-    input  logic [        1:0][3:0] stack_avail_i,
-    input  logic [        1:0]      stack_ram_want_i,
-    input  logic [        1:0]      stack_has_word_i,
+    input  logic                              alloc_pop_i,
+    input  logic           [        1:0]      free_push_i,
+    input  logic           [        1:0][3:0] stack_avail_i,
+    input  logic           [        1:0]      stack_ram_want_i,
+    input  logic           [        1:0]      stack_has_word_i,
     // Pages owed to the receiving pool
-    output logic [TOTAL_W-1:0]      owed_o,
-    output arn_pkg::pool_e          owed_pool_o,
-    output logic [TOTAL_W-1:0]      owed_avail_o,
-    output logic                    flight_o,
-    output arn_pkg::pool_e          flight_pool_o,
+    output logic           [TOTAL_W-1:0]      owed_o,
+    output arn_pkg::pool_e                    owed_pool_o,
+    output logic           [TOTAL_W-1:0]      owed_avail_o,
+    output logic                              flight_o,
+    output arn_pkg::pool_e                    flight_pool_o,
     // Word moves below the registers, single moves from the top
-    output logic [        1:0]      take_o,
-    output logic [        1:0]      hold_o,
-    output logic [        1:0]      single_pop_o,
-    output logic [        1:0]      single_push_o
+    output logic           [        1:0]      take_o,
+    output logic           [        1:0]      hold_o,
+    output logic           [        1:0]      single_pop_o,
+    output logic           [        1:0]      single_push_o
 );
 
   import arn_pkg::*;

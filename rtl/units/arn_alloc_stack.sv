@@ -1,35 +1,35 @@
 // Page stack of one pool
 
 module arn_alloc_stack #(
-    parameter int unsigned DEPTH = 65536,
+    parameter  int unsigned DEPTH   = 65536,
     localparam int unsigned ENTRY_W = arn_pkg::PAGE_ID_W + 1,
-    localparam int unsigned WORDS = DEPTH / 2,
+    localparam int unsigned WORDS   = DEPTH / 2,
     localparam int unsigned WORD_AW = $clog2(WORDS),
     localparam int unsigned TOTAL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Initialization
-    input  logic                            init_start_i,
-    input  logic                            init_pool_i,
-    input  logic [arn_pkg::PAGE_ID_W-1:0]   init_base_i,
-    input  logic [TOTAL_W-1:0]              init_size_i,
-    output logic                            init_busy_o,
+    input  logic                                       init_start_i,
+    input  logic                                       init_pool_i,
+    input  logic [arn_pkg::PAGE_ID_W-1:0]              init_base_i,
+    input  logic [           TOTAL_W-1:0]              init_size_i,
+    output logic                                       init_busy_o,
     // Pops from the top, up to three a cycle
-    input  logic [        1:0]              pop_count_i,
-    output logic [        2:0][ENTRY_W-1:0] pop_entries_o,
-    output logic [        3:0]              avail_o,
-    output logic [TOTAL_W-1:0]              total_o,
+    input  logic [                   1:0]              pop_count_i,
+    output logic [                   2:0][ENTRY_W-1:0] pop_entries_o,
+    output logic [                   3:0]              avail_o,
+    output logic [           TOTAL_W-1:0]              total_o,
     // One push a cycle
-    input  logic                            push_valid_i,
-    input  logic [ENTRY_W-1:0]              push_entry_i,
+    input  logic                                       push_valid_i,
+    input  logic [           ENTRY_W-1:0]              push_entry_i,
     // Whole words for the pool resize mover, below the register part
-    output logic                            ram_want_o,
-    output logic                            has_word_o,
-    input  logic                            take_i,
-    output logic [2*ENTRY_W-1:0]            take_word_o,
-    input  logic                            hold_i,
-    input  logic [2*ENTRY_W-1:0]            hold_word_i
+    output logic                                       ram_want_o,
+    output logic                                       has_word_o,
+    input  logic                                       take_i,
+    output logic [         2*ENTRY_W-1:0]              take_word_o,
+    input  logic                                       hold_i,
+    input  logic [         2*ENTRY_W-1:0]              hold_word_i
 );
 
   import arn_pkg::*;
@@ -222,8 +222,7 @@ module arn_alloc_stack #(
   a_pop_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) CNT_W'(pop_count_i) <= cache_count_q);
   a_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_valid_i |-> 32'(total_o) < DEPTH);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> 32'(total_o) < DEPTH);
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_valid_i |-> 32'(cache_count_q) - 32'(pop_count_i) < CACHE_N || spill);
