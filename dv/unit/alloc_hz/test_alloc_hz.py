@@ -725,8 +725,13 @@ async def test_move_global_to_local(dut):
     mon = MoveMonitor(env)
     rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=1))
     expect(rsp[0] == 1, "reservation in a 70-page pool refused")
+    start = env.cycle
     rsp = await move(env, POOL_LOCAL, 101)
     expect(rsp[0] == 1, f"move of 101 global pages answered {rsp}")
+    await env.wait_moved()
+    spent = env.cycle - start
+    dut._log.info("101 IDs moved within %d cycles of the request, with no other traffic", spent)
+    expect(spent <= 101 // 2 + 12, "idle mover slower than a word a cycle")
     await env.check_quiet()
     rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=171 - HZ_ENTRIES - 1))
     expect(rsp[0] == 1, "reservation up to the grown limit refused")
