@@ -519,7 +519,20 @@ async def test_grow_no_room(dut):
         await host.check_pools("with the committed count at its limit")
         steps = Steps(host, lengths)
 
-        # W = 64 to 96 adds one page per sequence, four in all, which do not fit
+        # W = 64 to 50 keeps R = 3, so it needs no page and is taken at once
+        await write_window(host, 0, local_layer(0, 50))
+        same = post_window_commit(host, 0)
+        assert same.expected.status == engine.ST_OK and same.job["change"] == "window keeps R"
+        jobs = steps.post(5, [0], 2, 0) + steps.post(7, [0], 2, 1, also={host.model.epoch - 1: {0: 64}})
+        await host.doorbell(1)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(jobs + [same]))
+        await wait_remap(host)
+        await check_done(host, [same] + jobs)
+        await check_tables(host, list(lengths), "after W = 64 to 50")
+        env.log.info("W = 64 to 50 (R = 3 both) taken with the committed count at its limit")
+
+        # W = 50 to 96 adds one page per sequence, four in all, which do not fit
         await write_window(host, 0, local_layer(0, 96))
         epoch = host.model.epoch
         refused = post_window_commit(host, 0)
@@ -607,6 +620,7 @@ async def test_pool_resize_under_traffic(dut):
         limit = host.model.local_pool.size - host.model.local_committed - local.HZ_ENTRIES
         await refused_resize(env, host, limit + 1, False, "local to global, past the committed count and margin")
         await refused_resize(env, host, host.model.global_pool.free + 1, True, "global to local, past the global free pages")
+        await refused_resize(env, host, (1 << 31) - 1, False, "local to global, the largest count")
 
         await resize_under_traffic(env, host, steps, 16, True, traffic, "global to local")
         limit = host.model.local_pool.size - host.model.local_committed - local.HZ_ENTRIES
