@@ -98,6 +98,7 @@ module arn_bt_walk #(
   logic [CNT_W-1:0] table_entries_q;
   logic [15:0] mapped_q;
   logic [15:0] freed_q;
+  logic [RES_W-1:0] ring_pages_q;
 
   // Position
   logic [LAYER_CNT_W-1:0] layer_q;
@@ -190,6 +191,12 @@ module arn_bt_walk #(
   assign header_len = RING_LEN_W'(32'(res_entry_i) >> 16);
   assign header_limit = (CNT_W'(RING_ENTRY) + CNT_W'(header_len) > table_entries_q) ?
       table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
+
+  // Reservation that a closed ring gives back: the larger of its layout and the current length
+  logic [RING_LEN_W-1:0] ring_share;
+
+  assign ring_share = (!res_err_i && res_entry_i.valid && (header_len > ring_len_q)) ? header_len :
+      ring_len_q;
 
   // Table size and page count of the command
   logic [CNT_W-1:0] table_entries;
@@ -327,6 +334,7 @@ module arn_bt_walk #(
       table_entries_q <= '0;
       mapped_q <= '0;
       freed_q <= '0;
+      ring_pages_q <= '0;
       layer_q <= '0;
       head_q <= '0;
       kv_heads_q <= '0;
@@ -372,6 +380,7 @@ module arn_bt_walk #(
             status_q <= ST_OK;
             mapped_q <= '0;
             freed_q <= '0;
+            ring_pages_q <= '0;
             layer_q <= '0;
             head_q <= '0;
             undo_q <= 1'b0;
@@ -556,6 +565,7 @@ module arn_bt_walk #(
               end else if (res_fire && !stop_q) begin
                 proc_q <= proc_q + CNT_W'(1);
                 clear_header_q <= 1'b0;
+                if (local_q && (proc_q == '0)) ring_pages_q <= ring_pages_q + RES_W'(ring_share);
                 if (res_err_i) begin
                   // Skip an entry that cannot be read and go on, so every readable page is released
                   status_q <= ST_READ_ERR;
@@ -621,6 +631,7 @@ module arn_bt_walk #(
     done_info_o.seq = req_q.job.seq;
     done_info_o.opcode = (req_q.op == BT_OPEN) ? OP_OPEN : ((req_q.op == BT_CLOSE) ? OP_CLOSE : OP_FORK);
     done_info_o.status = ((status_q == ST_OK) && cache_wr_err_i) ? ST_WRITE_ERR : status_q;
+    if (req_q.op == BT_CLOSE) done_info_o.ring_pages = ring_pages_q;
     if ((req_q.op == BT_CLOSE) || (req_q.op == BT_FORK)) begin
       done_info_o.pages = freed_q;
     end else if (status_q == ST_OK) begin
