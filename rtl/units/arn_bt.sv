@@ -61,6 +61,8 @@ module arn_bt #(
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned STEP_EVERY = 4;
+  localparam int unsigned STEP_CNT_W = $clog2(STEP_EVERY + 1);
 
   // Job as seen by the lookup and emission sides
   typedef struct packed {
@@ -93,7 +95,9 @@ module arn_bt #(
     I_WALK,
     I_LOCAL_START,
     I_LOCAL_WAIT,
-    I_HEADER
+    I_HEADER,
+    I_STEP_WAIT,
+    I_STEP
   } issue_state_e;
 
   // Register the global settings, which change only while the engine is idle
@@ -209,6 +213,38 @@ module arn_bt #(
   logic pass_done;
   bt_job_t req_job;
 
+  // Table steps of the ring remap, for the background walker or for a job
+  logic step_job_q;
+  logic checked_q;
+  logic [RING_LEN_W-1:0] checked_len_q;
+  logic [STEP_CNT_W-1:0] since_step_q;
+  logic [LAYERS_MAX-1:0] pending;
+  logic sweep_want;
+  logic sweep_pick;
+  logic job_check;
+  logic step_start;
+  logic step_done;
+  logic step_busy;
+  logic [RING_LEN_W-1:0] step_ring_len;
+  logic step_acc_valid;
+  logic step_acc_write;
+  logic [SEQ_W-1:0] step_acc_seq;
+  logic [LAYER_W-1:0] step_acc_layer;
+  logic [KVH_W-1:0] step_acc_kv_head;
+  logic [LPAGE_W-1:0] step_acc_lpage;
+  logic [ADDR_W-1:0] step_acc_table;
+  bt_entry_t step_acc_data;
+  logic [USER_W-1:0] step_acc_user;
+  logic step_res_ready;
+  logic step_alloc_req_valid;
+  alloc_req_t step_alloc_req;
+  logic step_alloc_rsp_ready;
+  logic walk_lcfg_req_valid;
+  logic [LAYER_W-1:0] walk_lcfg_req_layer;
+  logic sweep_lcfg_req_valid;
+  logic [LAYER_W-1:0] sweep_lcfg_req_layer;
+  logic sweep_lcfg_wait;
+
   assign req_job.slot = req.job.slot;
   assign req_job.seq = req.job.seq;
   assign req_job.layer = req.job.layer;
@@ -245,6 +281,13 @@ module arn_bt #(
   // A token of a shared sequence that goes into a partly filled page may have to copy it first
   assign req_job.cow = req.job.shared && !req_job.append;
 
+  // A step of the background walker runs when no work waits, and after every few jobs
+  assign job_check = (req.op == BT_JOB) && req_local && pending[req.job.layer] && !checked_q;
+  assign sweep_pick = (issue_q == I_IDLE) && sweep_want && !checked_q &&
+      (!req_valid || (32'(since_step_q) >= STEP_EVERY));
+  assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want) && !job_valid &&
+      emit_idle && cache_idle && cache_wr_idle && !walk_busy;
+
   // Local entry sequence
   logic local_start;
   logic local_ready;
@@ -269,6 +312,14 @@ module arn_bt #(
   logic dec_header;
 
   assign local_start = (issue_q == I_LOCAL_START);
+
+  // Ring length of a local job: the table's own after a remap check, the window's otherwise
+  logic cur_len_valid_q;
+  logic [RING_LEN_W-1:0] cur_len_q;
+  logic [RING_LEN_W-1:0] cur_ring_len;
+
+  assign cur_ring_len = cur_len_valid_q ? cur_len_q :
+      RING_LEN_W'((17'(cur_q.window) + 17'd31) >> 5) + RING_LEN_W'(1);
   assign local_run = (issue_q == I_LOCAL_WAIT) && local_ready;
 
   arn_bt_local u_local (
@@ -278,6 +329,7 @@ module arn_bt #(
       .pos_i       (cur_q.pos),
       .sinks_i     (cur_q.sinks),
       .window_i    (cur_q.window),
+      .ring_len_i  (cur_ring_len),
       .ready_o     (local_ready),
       .new_page_o  (local_new_page),
       .tail_sink_o (local_tail_sink),
@@ -343,8 +395,8 @@ module arn_bt #(
   always_comb begin
     req_pop = 1'b0;
     walk_start = 1'b0;
-    if (issue_q == I_IDLE && req_valid) begin
-      req_pop = ((req.op == BT_JOB) && job_in_ready) || (req.op == BT_FLIP);
+    if ((issue_q == I_IDLE) && req_valid && !sweep_pick) begin
+      req_pop = ((req.op == BT_JOB) && job_in_ready && !job_check) || (req.op == BT_FLIP);
     end else if (issue_q == I_CTRL_WAIT) begin
       walk_start = !job_valid && emit_idle && cache_idle && cache_wr_idle && !walk_busy;
       req_pop = walk_start;
@@ -359,14 +411,31 @@ module arn_bt #(
       step_q  <= '0;
       pass_q  <= 1'b0;
       flip_q  <= 1'b0;
+      step_job_q <= 1'b0;
+      checked_q <= 1'b0;
+      checked_len_q <= '0;
+      cur_len_valid_q <= 1'b0;
+      cur_len_q <= '0;
+      since_step_q <= '0;
     end else begin
       unique case (issue_q)
         I_IDLE: begin
-          if (req_valid) begin
-            if (req.op == BT_JOB) begin
+          if (sweep_pick) begin
+            step_job_q <= 1'b0;
+            issue_q <= I_STEP_WAIT;
+          end else if (req_valid) begin
+            if ((req.op == BT_JOB) && job_check) begin
+              // A job of a layer whose rings are being remapped checks its table's length first
+              step_job_q <= 1'b1;
+              issue_q <= I_STEP_WAIT;
+            end else if (req.op == BT_JOB) begin
               // Place the table and hand the job to the emission side
               if (job_in_ready) begin
                 cur_q <= req_job;
+                cur_len_valid_q <= checked_q;
+                cur_len_q <= checked_len_q;
+                checked_q <= 1'b0;
+                if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(1);
                 table_q <= req.job.bt_base +
                     (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
                 step_q <= '0;
@@ -436,6 +505,24 @@ module arn_bt #(
           if (walk_start) issue_q <= I_WALK;
         end
 
+        // Take the cache and the allocator once every earlier job is through them
+        I_STEP_WAIT: begin
+          if (!step_job_q && !sweep_want) issue_q <= I_IDLE;
+          else if (step_start) issue_q <= I_STEP;
+        end
+
+        I_STEP: begin
+          if (step_done) begin
+            issue_q <= I_IDLE;
+            if (step_job_q) begin
+              checked_q <= 1'b1;
+              checked_len_q <= step_ring_len;
+            end else begin
+              since_step_q <= '0;
+            end
+          end
+        end
+
         default: begin
           if (walk_done) issue_q <= I_IDLE;
         end
@@ -467,7 +554,7 @@ module arn_bt #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i ((issue_q == I_IDLE) && req_valid && (req.op == BT_JOB)),
+      .in_valid_i ((issue_q == I_IDLE) && req_valid && (req.op == BT_JOB) && !sweep_pick && !job_check),
       .in_ready_o (job_in_ready),
       .in_data_i  (req_job),
       .out_valid_o(job_valid),
@@ -502,7 +589,7 @@ module arn_bt #(
       .job_cow_i        (job.cow),
       .job_spare_valid_i(job.spare_valid),
       .job_spare_i      (job.spare),
-      .res_valid_i      (res_valid && !walk_busy),
+      .res_valid_i      (res_valid && !walk_busy && !step_busy),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
       .res_err_i        (res_err),
@@ -512,15 +599,15 @@ module arn_bt #(
       .dec_write_o      (dec_write),
       .dec_entry_o      (dec_entry),
       .dec_header_o     (dec_header),
-      .wr_done_i        (cache_wr_done && !walk_busy),
+      .wr_done_i        (cache_wr_done && !walk_busy && !step_busy),
       .wr_done_err_i    (cache_wr_done_err),
       .sts_valid_o      (sts_valid_o),
       .sts_ready_i      (sts_ready_i),
       .sts_o            (sts_o),
       .alloc_req_valid_o(emit_alloc_req_valid),
-      .alloc_req_ready_i(alloc_req_ready_i),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !step_busy),
       .alloc_req_o      (emit_alloc_req),
-      .alloc_rsp_valid_i(alloc_rsp_valid_i),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && !step_busy),
       .alloc_rsp_ready_o(emit_alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp_i),
       .hz_reg_valid_o   (hz_reg_valid_o),
@@ -534,12 +621,16 @@ module arn_bt #(
       .ref_o            (ref_o)
   );
 
-  // Allocator, shared with the walker
+  // Allocator, shared with the walker and the table step
   always_comb begin
     alloc_req_valid_o = walk_alloc_req_valid;
     alloc_req_o = walk_alloc_req;
     alloc_rsp_ready_o = live_q && walk_alloc_rsp_ready;
-    if (!walk_busy) begin
+    if (!walk_busy && step_busy) begin
+      alloc_req_valid_o = step_alloc_req_valid;
+      alloc_req_o = step_alloc_req;
+      alloc_rsp_ready_o = live_q && step_alloc_rsp_ready;
+    end else if (!walk_busy) begin
       alloc_req_valid_o = emit_alloc_req_valid;
       alloc_req_o = emit_alloc_req;
       alloc_rsp_ready_o = live_q && emit_alloc_rsp_ready;
@@ -558,6 +649,16 @@ module arn_bt #(
       acc_data = walk_acc_data;
       acc_user = walk_acc_user;
       res_ready = walk_res_ready;
+    end else if (step_busy) begin
+      acc_valid = step_acc_valid;
+      acc_write = step_acc_write;
+      acc_layer = step_acc_layer;
+      acc_kv_head = step_acc_kv_head;
+      acc_lpage = step_acc_lpage;
+      acc_table = step_acc_table;
+      acc_data = step_acc_data;
+      acc_user = step_acc_user;
+      res_ready = step_res_ready;
     end else begin
       acc_valid = job_acc_valid;
       acc_write = job_acc_write;
@@ -571,7 +672,7 @@ module arn_bt #(
     end
   end
 
-  assign acc_seq = walk_busy ? walk_acc_seq : cur_q.seq;
+  assign acc_seq = walk_busy ? walk_acc_seq : (step_busy ? step_acc_seq : cur_q.seq);
 
   arn_bt_cache #(
       .CFG         (CFG),
@@ -625,10 +726,10 @@ module arn_bt #(
       .busy_o              (walk_busy),
       .done_o              (walk_done),
       .done_info_o         (walk_info),
-      .lcfg_req_valid_o    (lcfg_req_valid_o),
+      .lcfg_req_valid_o    (walk_lcfg_req_valid),
       .lcfg_req_ready_i    (lcfg_req_ready_i),
-      .lcfg_req_layer_o    (lcfg_req_layer_o),
-      .lcfg_rsp_valid_i    (lcfg_rsp_valid_i),
+      .lcfg_req_layer_o    (walk_lcfg_req_layer),
+      .lcfg_rsp_valid_i    (lcfg_rsp_valid_i && !sweep_lcfg_wait),
       .lcfg_rsp_i          (lcfg_rsp_i),
       .gen_bump_o          (gen_bump),
       .acc_valid_o         (walk_acc_valid),
@@ -661,12 +762,133 @@ module arn_bt #(
   assign ctrl_done_valid_o = walk_done;
   assign ctrl_done_o = walk_info;
 
-  // Rings keep their length, so nothing is ever remapped
-  assign remap_busy_o = 1'b0;
+  // Keep the command that the walker runs, for the sequence table
+  bt_op_e ctrl_op_q;
+  logic [SEQ_W-1:0] ctrl_seq2_q;
+  logic [ADDR_W-1:0] ctrl_base_q;
+  logic [ADDR_W-1:0] ctrl_base2_q;
+  logic ctrl_keeps_open;
+  logic seq_open;
+  logic seq_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_op_q <= BT_JOB;
+      ctrl_seq2_q <= '0;
+      ctrl_base_q <= '0;
+      ctrl_base2_q <= '0;
+    end else if (walk_start) begin
+      ctrl_op_q <= req.op;
+      ctrl_seq2_q <= req.seq2;
+      ctrl_base_q <= req.job.bt_base;
+      ctrl_base2_q <= req.base2;
+    end
+  end
+
+  assign ctrl_keeps_open = (walk_info.status == ST_OK) || (walk_info.status == ST_READ_ERR) ||
+      (walk_info.status == ST_WRITE_ERR);
+  assign seq_open = walk_done && ctrl_keeps_open && ((ctrl_op_q == BT_OPEN) || (ctrl_op_q == BT_FORK));
+  assign seq_close = walk_done && (ctrl_op_q == BT_CLOSE);
+
+  // Layer look-up, shared by the command walker and the background walker
+
+  assign lcfg_req_valid_o = walk_lcfg_req_valid || sweep_lcfg_req_valid;
+  assign lcfg_req_layer_o = walk_busy ? walk_lcfg_req_layer : sweep_lcfg_req_layer;
+
+  // Background walker
+  logic [SEQ_W-1:0] sweep_seq;
+  logic [LAYER_W-1:0] sweep_layer;
+  logic [KVH_W-1:0] sweep_kv_head;
+  logic [ADDR_W-1:0] sweep_table;
+  logic [RING_LEN_W-1:0] sweep_ring_len;
+
+  arn_bt_sweep #(
+      .CFG(CFG)
+  ) u_sweep (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .glb_cfg_i       (glb_q),
+      .flip_i          ((issue_q == I_IDLE) && req_valid && (req.op == BT_FLIP) && !sweep_pick),
+      .flip_layers_i   (req.layers),
+      .flip_parity_i   (req.job.epoch[0]),
+      .epoch_busy_i    (epoch_busy_i),
+      .open_i          (seq_open),
+      .open_seq_i      ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
+      .open_base_i     ((ctrl_op_q == BT_FORK) ? ctrl_base2_q : ctrl_base_q),
+      .close_i         (seq_close),
+      .close_seq_i     (walk_info.seq),
+      .lcfg_allow_i    (!walk_busy && (issue_q != I_CTRL_WAIT)),
+      .lcfg_req_valid_o(sweep_lcfg_req_valid),
+      .lcfg_req_ready_i(lcfg_req_ready_i),
+      .lcfg_req_layer_o(sweep_lcfg_req_layer),
+      .lcfg_rsp_valid_i(lcfg_rsp_valid_i),
+      .lcfg_rsp_i      (lcfg_rsp_i),
+      .lcfg_wait_o     (sweep_lcfg_wait),
+      .pending_o       (pending),
+      .busy_o          (remap_busy_o),
+      .step_want_o     (sweep_want),
+      .step_take_i     (step_start && !step_job_q),
+      .step_done_i     (step_done && !step_job_q),
+      .step_seq_o      (sweep_seq),
+      .step_layer_o    (sweep_layer),
+      .step_kv_head_o  (sweep_kv_head),
+      .step_table_o    (sweep_table),
+      .step_ring_len_o (sweep_ring_len)
+  );
+
+  // Table step
+  logic [ADDR_W-1:0] req_table;
+  logic [RING_LEN_W-1:0] req_ring_len;
+
+  assign req_table = req.job.bt_base +
+      (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
+  assign req_ring_len = RING_LEN_W'((17'(req.job.snap.window) + 17'd31) >> 5) + RING_LEN_W'(1);
+
+  arn_bt_remap #(
+      .USER_W(USER_W)
+  ) u_remap (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (step_start),
+      .seq_i            (step_job_q ? req.job.seq : sweep_seq),
+      .layer_i          (step_job_q ? req.job.layer : sweep_layer),
+      .kv_head_i        (step_job_q ? req.job.kv_head : sweep_kv_head),
+      .table_i          (step_job_q ? req_table : sweep_table),
+      .ring_len_i       (step_job_q ? req_ring_len : sweep_ring_len),
+      .grow_only_i      (step_job_q),
+      .anchor_valid_i   (step_job_q),
+      .anchor_i         (LPAGE_W'(req.job.pos >> 5)),
+      .busy_o           (step_busy),
+      .done_o           (step_done),
+      .ring_len_o       (step_ring_len),
+      .acc_valid_o      (step_acc_valid),
+      .acc_ready_i      (acc_ready),
+      .acc_write_o      (step_acc_write),
+      .acc_seq_o        (step_acc_seq),
+      .acc_layer_o      (step_acc_layer),
+      .acc_kv_head_o    (step_acc_kv_head),
+      .acc_lpage_o      (step_acc_lpage),
+      .acc_table_o      (step_acc_table),
+      .acc_data_o       (step_acc_data),
+      .acc_user_o       (step_acc_user),
+      .res_valid_i      (res_valid && step_busy && !walk_busy),
+      .res_ready_o      (step_res_ready),
+      .res_entry_i      (res_entry),
+      .res_err_i        (res_err),
+      .res_user_i       (res_user),
+      .cache_idle_i     (cache_idle),
+      .cache_wr_idle_i  (cache_wr_idle),
+      .alloc_req_valid_o(step_alloc_req_valid),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy),
+      .alloc_req_o      (step_alloc_req),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy),
+      .alloc_rsp_ready_o(step_alloc_rsp_ready),
+      .alloc_rsp_i      (alloc_rsp_i)
+  );
 
   // Unused fields
   logic unused;
-  assign unused = ^{flip_q, epoch_busy_i, req.layers, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
+  assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
                     job.layer, job.kv_head, job.pos[POS_W-1:ROW_W], job.sinks, job.window,
                     cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, cur_q.spare_valid,
                     cur_q.spare, local_new_page,
@@ -702,6 +924,21 @@ module arn_bt #(
       (issue_q == I_HEADER) |-> cur_q.local_job && !cur_q.sink);
   a_no_result_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_busy |-> !walk_acc_valid);
+  a_step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_busy |-> !job_valid && !walk_busy && (issue_q == I_STEP));
+  a_step_after_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_start |-> emit_idle && cache_wr_idle);
+  a_step_owns_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !step_busy |-> !step_acc_valid);
+  a_lcfg_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(walk_lcfg_req_valid && sweep_lcfg_req_valid));
+  a_checked_job_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked_q |-> (req_valid && (req.op == BT_JOB)) || (issue_q == I_STEP));
+  a_remap_busy_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending != '0) |-> remap_busy_o);
 `endif
 
 endmodule

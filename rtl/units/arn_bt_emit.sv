@@ -126,6 +126,7 @@ module arn_bt_emit #(
   logic end_go;
   logic sts_in_ready;
   logic fsm_alloc_fire;
+  logic drop_need_q;
   logic drop_req_q;
   logic drop_wait_q;
   logic job_res_fire;
@@ -189,7 +190,8 @@ module arn_bt_emit #(
   assign direct = (emit_q == B_RES) && res_valid_i && direct_page;
   assign hz_fire = hz_reg_valid_o && hz_reg_ready_i;
   assign app_fire = app_valid_o && app_ready_i;
-  assign idle_o = (emit_q == B_IDLE);
+  // A pending drop still needs the allocator, so the unit is not idle until it is answered
+  assign idle_o = (emit_q == B_IDLE) && !drop_need_q && !drop_req_q && !drop_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,7 +499,6 @@ module arn_bt_emit #(
   // Allocator requests
   logic fsm_alloc_valid;
   logic fsm_alloc_state;
-  logic drop_need_q;
   logic [PAGE_ID_W-1:0] drop_page_q;
   logic drop_start;
   logic drop_set;

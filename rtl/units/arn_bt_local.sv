@@ -8,6 +8,7 @@ module arn_bt_local (
     input  logic             [ arn_pkg::POS_W-1:0] pos_i,
     input  logic             [                6:0] sinks_i,
     input  logic             [               15:0] window_i,
+    input  logic             [               10:0] ring_len_i,
     output logic                                  ready_o,
     output logic                                  new_page_o,
     output logic                                  tail_sink_o,
@@ -72,7 +73,7 @@ module arn_bt_local (
   assign window_top = (POS_W + 1)'(pos_i) + (POS_W + 1)'(1);
   assign window_lo = (window_top > (POS_W + 1)'(window_i) + (POS_W + 1)'(sinks_i)) ?
       POS_W'(window_top - (POS_W + 1)'(window_i)) : POS_W'(sinks_i);
-  assign ring_len = RING_LEN_W'((17'(window_i) + 17'd31) >> 5) + RING_LEN_W'(1);
+  assign ring_len = ring_len_i;
   assign new_page = (pos_i[ROW_W-1:0] == '0) || (!below_sinks && (pos_i == POS_W'(sinks_i)));
 
   // Slot of the oldest window page
