@@ -1508,6 +1508,18 @@ The following rules keep the committed count exact across a change.
 A released page is returned to its pool only after every read of it in flight has
 landed, so a shrink while reads of the reclaimed pages are in flight is safe.
 
+An entry holds only the low 14 bits of its logical page. The walker takes the bits
+of ``N`` above them as 0, and a job that remaps its own table takes them from its
+own ``t``. A window change is therefore supported only while every ring of the
+changed layers maps logical pages below 16,384 (positions below 524,288).
+
+A remap reads every old ring entry before it writes any. If it cannot read the
+header, it leaves the table as it is, and the table keeps its old layout after
+``REMAP_BUSY`` clears. An old ring entry that cannot be read is neither kept nor
+released, and the page it maps keeps its reference until the next ``POOL_INIT``.
+A failed entry write of a remap is not retried. No record reports these errors,
+so you should close a sequence whose block tables meet read errors.
+
 
 Admission and reservations
 ==========================
