@@ -12,9 +12,8 @@ completion records travel on one 128-bit AXI4 manager (``m_axi_sys``). KV pages 
 read and appended on two 512-bit AXI4 managers (``m_axi_kv0`` and ``m_axi_kv1``).
 
 This document specifies what you see at the ports and registers. It is written so
-that a testbench and a reference model can be built from it without the RTL. A few
-features are specified here but not built in this release, and they are listed in
-`Implementation status`_.
+that a testbench and a reference model can be built from it without the RTL.
+`Implementation status`_ lists what this release builds.
 
 
 Sizes and conventions
@@ -1330,9 +1329,6 @@ in which their jobs reach the block-table stage.
 POOL_RESIZE
 -----------
 
-.. note:: POOL_RESIZE is specified but not yet built. In this release it completes with
-   ``ST_BAD_OPCODE``.
-
 POOL_RESIZE moves ``N`` = ``arg`` [30:0] free pages from the local pool to the
 global pool when ``arg`` [31] is 0, and the other way when it is 1. It is an epoch
 change (see `Configuration and epochs`_) and completes with ``ST_RETRY`` and no
@@ -1437,8 +1433,6 @@ cleared.
 
 Window resize
 -------------
-
-.. note:: Window resize is specified but not yet built.
 
 A window resize is a COMMIT whose shadow changes ``WINDOW`` of a local layer.
 Sequences stay open through it. Only a change of the ring length ``R`` =
@@ -1906,17 +1900,10 @@ Implementation status
 This release builds global and local layers in BF16 and FP8, sinks, reservations
 and the committed count, OPEN with and without an initial length, JOB, CLOSE,
 ABORT with the cancelling of jobs in flight, FORK with copy-on-write, COMMIT with
-its acknowledgement, the ring halt on an error, and the handoff of pages to the compute pipeline in the
+its acknowledgement, POOL_RESIZE, window resize with the ring remap and the
+background walker, the ring halt on an error, and the handoff of pages to the compute pipeline in the
 order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` and
-V rows on ``m_axi_kv1``, and so do the appends. The following are specified above
-but not yet built.
-
-* POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
-* Window resize, ring remap and the background walker.
-
-A COMMIT that changes ``WINDOW`` of a local layer below ``NUM_LAYERS`` while any
-sequence is open completes with ``ST_CONFIG_INVALID`` and changes nothing, until
-window resize is built.
+V rows on ``m_axi_kv1``, and so do the appends.
 
 Where the RTL of this release differs from this specification in a feature that it
 builds, the difference is listed in the known-issues list of the repository.
