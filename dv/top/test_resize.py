@@ -68,7 +68,26 @@ class ResizeHost(LocalHost):
                 job["reference"], job["max_v"] = reference, max_v
         if job.get("freed_loose"):
             submission.expected.pages_freed = None
+        if job.get("local") and record is not None and record.status == engine.ST_OK and submission.expected.pages_new:
+            self.note_append(submission)
         await super().check(submission)
+
+    def note_append(self, submission):
+        """Start the row check of a job that maps a page at its own append.
+
+        Jobs behind one doorbell can release a page and map it again, so reads
+        of the page's former use may fall between the doorbell and the append.
+        The page monitor checks that those landed before the page was reused.
+        """
+        job = submission.job
+        page = local_host.job_page(self, job)
+        if page is None:
+            return
+        row = self.page_address(page) + 256 * (job["pos"] % engine.TOKENS_PER_PAGE)
+        appends = [aw for port, low, high, aw, *_ in self.memory.writes
+                   if port == "kv0" and low <= row < high and submission.doorbell_cycle <= aw <= submission.record_cycle]
+        if appends:
+            job["not_before"] = max(appends)
 
 
 async def start(env, seed, layers, global_size=64, local_size=128, bt_log2=8, rings=(0,)):
