@@ -152,6 +152,8 @@ def open_sequence(model, seq, base, length):
         else:
             ring_len = ring_length(config.window)
             table = LocalTable(ring_len=ring_len, sink_count=config.sinks, window=config.window)
+            # A later window change must not move the positions that this OPEN stores
+            table.opened_window = config.window
             for index, page in zip(first, model.global_pool.alloc(len(first))):
                 table.sinks[index] = page
             for lpage, page in zip(ring, model.local_pool.alloc(len(ring))):
@@ -283,7 +285,8 @@ def history_positions(table, length):
     stored = []
     for pos in range(min(table.sink_count, length)):
         stored.append((pos, "sink", pos // TOKENS_PER_PAGE))
-    for pos in range(max(table.sink_count, length - table.window + 1), length):
+    window = getattr(table, "opened_window", table.window)
+    for pos in range(max(table.sink_count, length - window + 1), length):
         stored.append((pos, "ring", pos // TOKENS_PER_PAGE))
     return stored
 
