@@ -704,7 +704,15 @@ async def shrink_under_reads(dut, seed, job_ring, name):
             await host.doorbell(job_ring)
             await ClockCycles(dut.clk_i, 150)
         await host.doorbell(0)
-        await ClockCycles(dut.clk_i, 10)
+
+        # Ring the OPEN once the COMMIT has passed its check, so that it runs after the flip
+        for _ in range(2000):
+            status = await host.read_reg(host_module.REG_STATUS)
+            if status & host_module.STATUS_COMMIT_BUSY or await host.read_reg(host_module.REG_EPOCH) == epoch + 1:
+                break
+            await ClockCycles(dut.clk_i, 5)
+        else:
+            raise AssertionError("the shrink COMMIT was never checked")
         await host.doorbell(2)
         await collect_unchecked(host, counts_of(old + behind + [commit, opening]))
         await wait_remap(host)
