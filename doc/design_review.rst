@@ -12,7 +12,7 @@ interface specification. A second review of the plan settled five more cases
 The last column names the test or run that covers each finding. Tests named there
 are in the modules of ``dv/top`` (``test_main.py``, ``test_review.py``,
 ``test_local.py``, ``test_fp8.py``, ``test_fork.py``, ``test_epochs.py``,
-``test_throughput.py`` and their long variants) and, except the long variants,
+``test_resize.py``, ``test_throughput.py`` and their long variants) and, except the long variants,
 run with ``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
@@ -66,7 +66,12 @@ First review
      - A flip marker travels with the job stream. The walker starts on a layer
        only after the marker has passed and the old epoch has drained. A ring is
        remapped only forward. S5 refines this.
-     - Not written yet. Waits for local layers and window resize
+     - ``test_r3_shrink_old_jobs_queued`` (eight 16-head jobs of the table
+       queued ahead of a shrink of ``W`` = 128 to 32 on its ring, KV reads 300 to
+       600 cycles, reads of the released pages in flight at the COMMIT, OPENs of
+       another sequence until a released page is reused, under the page monitor,
+       with tables, pool counters and the committed count checked) and
+       ``test_shrink_reads_in_flight`` (the same with the jobs on another ring)
    * - R4
      - A job of 4 query heads whose outputs are packed 1 KB apart writes 2 KB and
        overwrites the next job's heads.
@@ -148,7 +153,9 @@ First review
        changed entries are copied after the flip. Records pass output bursts at
        burst boundaries, and output bursts are at most 64 beats.
      - ``test_commit_ack_idle`` and ``test_commit_ack_output_traffic``, each
-       measured at the ports against 256 cycles
+       measured at the ports against 256 cycles. ``test_r11_ack_every_change``
+       measures a softmax-scale COMMIT, POOL_RESIZE both ways, a window grow
+       and a window shrink, each behind old-epoch jobs on three rings
    * - R12
      - The accumulator loop as planned is a shift of 0 to 45 bits and a 46-bit add
        in one cycle, about 2.45 to 2.6 ns against 2.5 ns at the slow corner.
@@ -215,7 +222,12 @@ Second review
      - Hang, data corruption
      - The flip of a window-changing commit is held while any OPEN, FORK, CLOSE or
        ABORT is between its first reservation change and its completion.
-     - Not written yet. Waits for local layers and window resize
+     - ``test_s4_commit_during_open`` (a grow on ring 0 rung 0, 40 and 200
+       cycles after an OPEN of 1,500 tokens in eight tables on ring 1; the
+       committed count, tables and pool counters checked against the order that
+       the OPEN's epoch shows, and the test fails unless the COMMIT reached the
+       engine while the OPEN was in progress at least once). A FORK, CLOSE or
+       ABORT in progress at the flip is not tested
    * - S5
      - After a shrink, the first job of each ring remaps the ring itself, which
        takes several block-table round trips. Because the block-table stage works
@@ -225,7 +237,11 @@ Second review
      - After a shrink, jobs use the ring length in the table header with their new
        ``W``, which needs no page outside the old ring. The background walker does
        the remap and the page releases in short steps that yield to jobs.
-     - Not written yet. Waits for window resize
+     - ``test_s5_large_shrink`` (``W`` = 32,768 to 128 on a sequence of 32,830
+       tokens while three other sequences dispatch and complete jobs until
+       ``REMAP_BUSY`` clears) and ``test_resize_no_bubble`` (doorbell to new K
+       or V read on three rings with a window shrink and with a POOL_RESIZE
+       waiting on ring 0, against a NOP, at most 8 cycles more)
 
 Protocol models
 ===============
