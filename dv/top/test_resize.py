@@ -1027,3 +1027,69 @@ async def test_resize_no_bubble(dut):
             failures.append(f"{kind}: dispatch latency grew by up to {worst} cycles")
     env.log.info("BUBBLE per job, NOP: %s", nop["dispatch"])
     assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def test_window_commit_fences(dut):
+    """A grow held behind the walker of a shrink: a shadow write is dropped, and an OPEN and a CLOSE wait for the flip."""
+    env = make_env(dut, 89, kv=((200, 400), (30, 60)))
+    layers = [local_layer(4, 96, kv_heads=16), global_layer()]
+    lengths = {seq: 100 for seq in range(60, 66)}
+
+    async def body():
+        host = await start(env, 89, layers, global_size=256, local_size=local.HZ_ENTRIES + 16 * 5 * 7 + 16, rings=(0, 1, 2, 3))
+        await open_all(host, [(seq, length, 0) for seq, length in lengths.items()])
+        steps = Steps(host, lengths)
+
+        # A shrink behind slow old-epoch jobs, so that its walker runs long after the acknowledgement
+        old = steps.post(60, [0], 2, 0, heads=16)
+        await write_window(host, 0, local_layer(4, 40, kv_heads=16))
+        shrink = post_window_commit(host, 0)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(old + [shrink]))
+        await host.wait_commit_idle(limit=2000)
+
+        # The grow passes its check and waits for REMAP_BUSY, with COMMIT_BUSY set
+        await host.write_layer(0, local_layer(4, 128, kv_heads=16))
+        grow = post_window_commit(host, 1)
+        await host.doorbell(1)
+        held = None
+        for _ in range(400):
+            status = await host.read_reg(host_module.REG_STATUS)
+            if status & host_module.STATUS_COMMIT_BUSY and status & STATUS_REMAP_BUSY:
+                held = cycle()
+                break
+            await ClockCycles(dut.clk_i, 4)
+        assert held is not None, "the grow was never seen held behind the shrink's walker"
+        scale_address = host_module.REG_LAYER_BASE + host_module.REG_LAYER_STRIDE + 8
+        await host.write_reg(scale_address, numerics.fp32_bits(0.5))
+        opening = post_at(host, 2, lambda: host.post_open(70, 50, 2))
+        closing = post_at(host, 3, lambda: host.post_close(65, 3))
+        await host.doorbell(2)
+        await host.doorbell(3)
+        status = await host.read_reg(host_module.REG_STATUS)
+        env.log.info("grow held from cycle %d with STATUS 0x%x; shadow write, OPEN and CLOSE sent", held, status)
+        await collect_unchecked(host, {1: 1, 2: 1, 3: 1})
+        await wait_remap(host)
+        await check_done(host, old + [shrink, grow, opening, closing])
+
+        # The dropped write is logged and changed nothing
+        errors = await host.read_reg(host_module.REG_ERR_STATUS)
+        assert errors >> 17 & 1, f"ERR_STATUS 0x{errors:x} lacks bit 17 for the dropped shadow write"
+        await host.expect_reg(host_module.REG_ERR_LOG0, 1 << 31 | 0x11, "ERR_LOG0 of the dropped shadow write")
+        await host.expect_reg(host_module.REG_ERR_LOG1, scale_address, "ERR_LOG1 of the dropped shadow write")
+        await host.wait_commit_idle(limit=2000)
+        await host.expect_reg(scale_address, numerics.fp32_bits(SM_SCALE), "softmax scale of layer 1 after the dropped write")
+        await host.write_reg(host_module.REG_ERR_STATUS, 1 << 17)
+        await host.write_reg(host_module.REG_ERR_LOG0, 0)
+        fill_gaps(host, 70)
+        await check_tables(host, [seq for seq in lengths if seq != 65] + [70], "after the held grow")
+        steps.next[(70, 0)] = steps.next[(70, 1)] = 50
+        jobs = steps.post(61, [1], 2, 0) + steps.post(70, [0, 1], 1, 2)
+        await ring_all(host, (0, 2))
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        await close_all(host, [(seq, 0) for seq in lengths if seq != 65] + [(70, 2)])
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await run_checked(env, body(), 300_000, "test_window_commit_fences")
