@@ -68,22 +68,28 @@ class ResizeHost(LocalHost):
                 job["reference"], job["max_v"] = reference, max_v
         if job.get("freed_loose"):
             submission.expected.pages_freed = None
-        if job.get("local") and record is not None and record.status == engine.ST_OK and submission.expected.pages_new:
-            self.note_append(submission)
+        if job.get("local") and record is not None and record.status == engine.ST_OK:
+            self.note_use_start(submission)
         await super().check(submission)
 
-    def note_append(self, submission):
-        """Start the row check of a job that maps a page at its own append.
+    def note_use_start(self, submission):
+        """Start the row check of a job at the append that began its page's current use.
 
         Jobs behind one doorbell can release a page and map it again, so reads
         of the page's former use may fall between the doorbell and the append.
         The page monitor checks that those landed before the page was reused.
         """
         job = submission.job
+        sequence = self.model.sequences.get(job["seq"])
         page = local_host.job_page(self, job)
-        if page is None:
+        if page is None or sequence is None or not sequence.open:
             return
-        row = self.page_address(page) + 256 * (job["pos"] % engine.TOKENS_PER_PAGE)
+        table = sequence.tables[(job["layer"], job["kv_head"])]
+        lpage = job["pos"] // engine.TOKENS_PER_PAGE
+        first = lpage * engine.TOKENS_PER_PAGE
+        if job["pos"] >= table.sink_count:
+            first = max(first, table.sink_count)
+        row = self.page_address(page) + 256 * (first % engine.TOKENS_PER_PAGE)
         appends = [aw for port, low, high, aw, *_ in self.memory.writes
                    if port == "kv0" and low <= row < high and submission.doorbell_cycle <= aw <= submission.record_cycle]
         if appends:
