@@ -1,20 +1,20 @@
 // Window change summer
 
 module arn_csr_grow (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Start again on any change of either bank
-    input  logic                                        restart_i,
+    input  logic                                          restart_i,
     // One layer of each bank, selected by layer_o
-    output logic                 [arn_pkg::LAYER_W-1:0] layer_o,
-    input  arn_pkg::layer_cfg_t                         active_i,
-    input  arn_pkg::layer_cfg_t                         shadow_i,
-    input  logic                 [  arn_pkg::LAYER_W:0] num_layers_active_i,
-    input  logic                 [  arn_pkg::LAYER_W:0] num_layers_shadow_i,
+    output logic                [   arn_pkg::LAYER_W-1:0] layer_o,
+    input  arn_pkg::layer_cfg_t                           active_i,
+    input  arn_pkg::layer_cfg_t                           shadow_i,
+    input  logic                [     arn_pkg::LAYER_W:0] num_layers_active_i,
+    input  logic                [     arn_pkg::LAYER_W:0] num_layers_shadow_i,
     // Result
-    output logic                                        valid_o,
-    output logic                 [   arn_pkg::RES_W-1:0] grow_pages_o,
-    output logic                 [arn_pkg::LAYERS_MAX-1:0] layers_o
+    output logic                                          valid_o,
+    output logic                [     arn_pkg::RES_W-1:0] grow_pages_o,
+    output logic                [arn_pkg::LAYERS_MAX-1:0] layers_o
 );
 
   import arn_pkg::*;
@@ -128,17 +128,17 @@ module arn_csr_grow (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-      s3_last_q <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s3_last_q   <= 1'b0;
       s3_change_q <= 1'b0;
-      s3_layer_q <= '0;
-      s3_part_q <= '0;
+      s3_layer_q  <= '0;
+      s3_part_q   <= '0;
     end else begin
-      s3_valid_q <= s2_valid_q && !restart_i;
-      s3_last_q <= s2_last_q && !restart_i;
+      s3_valid_q  <= s2_valid_q && !restart_i;
+      s3_last_q   <= s2_last_q && !restart_i;
       s3_change_q <= s2_use_q && (s2_len_new_q != s2_len_old_q);
-      s3_layer_q <= s2_layer_q;
-      s3_part_q <= '0;
+      s3_layer_q  <= s2_layer_q;
+      s3_part_q   <= '0;
       if (s2_use_q && (s2_len_new_q > s2_len_old_q)) begin
         s3_part_q <= PART_W'(len_step) * PART_W'(s2_heads_q);
       end
