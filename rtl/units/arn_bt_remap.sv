@@ -49,6 +49,7 @@ module arn_bt_remap #(
 
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned RING_ENTRY = 3;
+  localparam int unsigned RING_MAX = 1025;
   localparam int unsigned KEEP_WORDS = 1024;
   localparam int unsigned KEEP_AW = $clog2(KEEP_WORDS);
   localparam int unsigned KEEP_W = PAGE_ID_W + 1;
@@ -92,7 +93,8 @@ module arn_bt_remap #(
   assign header = 32'(res_entry_i);
   assign header_len = header[26:16];
   assign header_newest = header[10:0];
-  assign header_ok = !res_err_i && header[31] && (header_len != '0) && (header_newest < header_len);
+  assign header_ok = !res_err_i && header[31] && (header_len != '0) && (header_newest < header_len) &&
+      (header_len <= RING_LEN_W'(RING_MAX));
 
   // Scan of the old ring, newest slot first and stepping down with one wrap
   logic [RING_LEN_W:0] issued_q;
@@ -485,7 +487,7 @@ module arn_bt_remap #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == M_IDLE);
   a_ring_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_i |-> (ring_len_i >= RING_LEN_W'(2)) && (ring_len_i <= RING_LEN_W'(1025)));
+      start_i |-> (ring_len_i >= RING_LEN_W'(2)) && (ring_len_i <= RING_LEN_W'(RING_MAX)));
   a_acc_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acc_valid_o && !acc_ready_i |=> acc_valid_o && $stable(
