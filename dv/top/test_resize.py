@@ -669,27 +669,28 @@ async def test_pool_resize_under_traffic(dut):
     await run_checked(env, body(), 400_000, "test_pool_resize_under_traffic")
 
 
-def reused_pages(host, released, seq):
-    """Pages released by the remap that a table of seq now maps, as the engine reported them."""
+def reused_pages(host, released, seqs):
+    """Pages released by the remap that a table of the sequences now maps, as the engine reported them."""
     mapped = set()
-    for table in host.model.sequences[seq].tables.values():
-        mapped |= set(table.pages.values()) | set(getattr(table, "sinks", {}).values())
+    for seq in seqs:
+        for table in host.model.sequences[seq].tables.values():
+            mapped |= set(table.pages.values()) | set(getattr(table, "sinks", {}).values())
     return sorted(set(released) & mapped)
 
 
 async def shrink_under_reads(dut, seed, job_ring, name):
     """Shrink W = 128 to 32 while old-epoch jobs of the table read the pages that the remap releases.
 
-    KV reads take 300 to 600 cycles. OPENs of another sequence on ring 2 wait
-    for the flip and take local pages until one of the released pages comes
-    back from the pool, and the page monitor checks that no released page was
-    reused before its reads landed.
+    KV reads take 300 to 600 cycles. An OPEN of another sequence on ring 2
+    waits for the flip, and further OPENs take local pages until one of the
+    released pages comes back from the pool. The page monitor checks that no
+    released page was reused before its reads landed.
     """
     env = make_env(dut, seed, sys=((30, 60), (30, 60)), kv=((300, 600), (30, 60)))
     layers = [local_layer(0, 128), local_layer(0, 32 * 30, kv_heads=2)]
 
     async def body():
-        host = await start(env, seed, layers, global_size=16, local_size=local.HZ_ENTRIES + 2 * 67, rings=(0, 1, 2))
+        host = await start(env, seed, layers, global_size=16, local_size=local.HZ_ENTRIES + 67 + 4 * 64, rings=(0, 1, 2))
         monitor = PageMonitor(env, host)
         sys_monitor = SysMonitor(dut)
         await open_all(host, [(1, 200, 0)])
@@ -732,21 +733,20 @@ async def shrink_under_reads(dut, seed, job_ring, name):
         fill_gaps(host, 2)
         await check_tables(host, [1, 2], "after the shrink")
 
-        # Open and close the other sequence until a released page has been handed out again
-        rounds = 1
-        reused = reused_pages(host, released, 2)
-        while not reused and rounds < 4:
-            await close_all(host, [(2, 2)])
-            await open_all(host, [(2, 2000, 2)])
-            rounds += 1
-            reused = reused_pages(host, released, 2)
-        env.log.info("released pages reused by seq 2 after %d OPENs: %s", rounds, reused)
+        # Open further sequences until a released page has been handed out again
+        opened = [2]
+        reused = reused_pages(host, released, opened)
+        while not reused and len(opened) < 4:
+            opened.append(opened[-1] + 1)
+            await open_all(host, [(opened[-1], 2000, 2)])
+            reused = reused_pages(host, released, opened)
+        env.log.info("released pages reused after %d OPENs: %s", len(opened), reused)
         jobs = steps.post(1, [0], 4, 0) + Steps(host, {2: 2000}).post(2, [0, 1], 2, 2)
         await ring_all(host, (0, 2))
         await collect_unchecked(host, counts_of(jobs))
         await check_done(host, jobs)
         monitor.absorb()
-        await close_all(host, [(1, 0), (2, 2)])
+        await close_all(host, [(1, 0)] + [(seq, 2) for seq in opened])
         checked = monitor.check()
         sys_monitor.stop()
         assert in_flight, "no read of a released page was in flight at the COMMIT, so the test missed its case"
