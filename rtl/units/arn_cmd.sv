@@ -476,8 +476,8 @@ module arn_cmd #(
   logic [RING_W-1:0] fence_ring_q;
 
   // hz counts a job a cycle or two after its start pulse, so the epoch check after a flip waits
-  // EPOCH_GUARD cycles before it trusts the busy flag
-  // A FORK reserves for its child only once the rings it copies have the current length
+  // EPOCH_GUARD cycles before it trusts the busy flag. A FORK reserves for its child only once
+  // the rings it copies have the current length.
   for (genvar r = 0; r < RINGS; r++) begin : g_ready
     assign close_ready[r] = (park_q[r] == P_DRAIN) && park_drained_q[r] &&
         !((park_info_q[r].opcode == OP_FORK) && remap_wait);
