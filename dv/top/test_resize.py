@@ -1099,3 +1099,69 @@ async def test_window_commit_fences(dut):
         await finish(env, host, rings=(0, 1, 2, 3))
 
     await run_checked(env, body(), 300_000, "test_window_commit_fences")
+
+
+def fork_in_model(host, parent, child):
+    """Mirror a good FORK: the child maps every page of the parent, with the headers as they are."""
+    source = host.model.sequences[parent]
+    copy = engine.Sequence(base=host.bt_base(child))
+    added = 0
+    for key, table in source.tables.items():
+        copy.tables[key] = local.LocalTable(
+            pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
+            ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
+        )
+        for page in list(table.pages.values()) + list(table.sinks.values()):
+            pool = host.model.global_pool if host.model.global_pool.owns(page) else host.model.local_pool
+            pool.count[page] += 1
+            added += 1
+    copy.reserved = local.reservation(host.model)
+    host.model.local_committed += copy.reserved
+    host.model.sequences[child] = copy
+    return added
+
+
+@cocotb.test()
+async def test_fork_waits_for_remap(dut):
+    """A FORK rung while a shrink's walker runs reserves and copies only once REMAP_BUSY clears, at the new length."""
+    env = make_env(dut, 90, kv=((200, 400), (30, 60)))
+    layers = [local_layer(4, 96, kv_heads=16)]
+    lengths = {seq: 100 for seq in range(60, 66)}
+
+    async def body():
+        host = await start(env, 90, layers, global_size=128, local_size=local.HZ_ENTRIES + 16 * 4 * 7, rings=(0, 1))
+        await open_all(host, [(seq, length, 0) for seq, length in lengths.items()])
+        steps = Steps(host, lengths)
+        old = steps.post(60, [0], 2, 0, heads=16)
+        await write_window(host, 0, local_layer(4, 40, kv_heads=16))
+        shrink = post_window_commit(host, 0)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(old + [shrink]))
+        status = await host.read_reg(host_module.REG_STATUS)
+        assert status & STATUS_REMAP_BUSY, f"STATUS 0x{status:x}: the walker had finished before the FORK"
+
+        # FORK 61 into 90 while the walker is still remapping
+        child = 90
+        host.memory.write(host.bt_base(child), bytes(host_module.BT_SEQ_STRIDE))
+        tag = host.tag()
+        desc = descriptor(engine.OP_FORK, tag=tag, seq=61, seq2=child, addrs=(host.bt_base(child), 0, 0, 0))
+        forking = post_at(host, 1, lambda: host.post(1, desc, engine.Expected(engine.ST_OK, engine.OP_FORK, seq=61, tag=tag),
+                                                      {"kind": "fork"}))
+        rung = await host.doorbell(1)
+        clear = await wait_remap(host)
+        await collect_unchecked(host, {1: 1})
+        await check_done(host, old + [shrink])
+        record = forking.record
+        env.log.info("FORK rung at cycle %d, REMAP_BUSY seen clear by cycle %d, FORK record B at cycle %d",
+                     rung, clear, forking.record_cycle)
+        assert record.status == engine.ST_OK, f"FORK: {engine.status_name(record.status)}"
+        added = fork_in_model(host, 61, child)
+        assert (record.epoch, record.pages_new, record.pages_freed) == (host.model.epoch, added, 0), (
+            f"FORK record epoch {record.epoch} pages_new {record.pages_new} pages_freed {record.pages_freed}, "
+            f"expected {host.model.epoch}, {added} and 0"
+        )
+        await check_tables(host, list(lengths) + [child], "after the FORK")
+        await close_all(host, [(seq, 0) for seq in lengths] + [(child, 1)])
+        await finish(env, host, rings=(0, 1))
+
+    await run_checked(env, body(), 300_000, "test_fork_waits_for_remap")
