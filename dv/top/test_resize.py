@@ -850,7 +850,8 @@ async def test_s5_large_shrink(dut):
         released = len(host.model.remap_released)
         steps = Steps(host, {40: long_length})
         waiting = steps.post(40, [0, 1], 2, 0, freed_loose=(0,))
-        others = {41: 1, 42: 2, 43: 3}
+        # Tables of 8 KB put layer 1 at 128 KB, so sequences sit three block-table strides apart
+        others = {43: 1, 46: 2, 49: 3}
         for seq, ring in others.items():
             post_at(host, ring, lambda: host.post_open(seq, 40, ring))
         await host.doorbell(0)
@@ -861,14 +862,18 @@ async def test_s5_large_shrink(dut):
             for layer in (0, 1):
                 steps.next[(seq, layer)] = 40
 
-        # Stream jobs of the other sequences while the walker releases the old ring
+        # Stream jobs of the other sequences while the walker releases the old ring, and as long again after
         streamed = []
         rounds = 0
-        while True:
-            status = await host.read_reg(host_module.REG_STATUS)
-            if not status & STATUS_REMAP_BUSY:
-                clear = cycle()
-                break
+        clear = None
+        after = 0
+        while clear is None or after < 6:
+            if clear is None:
+                status = await host.read_reg(host_module.REG_STATUS)
+                if not status & STATUS_REMAP_BUSY:
+                    clear = cycle()
+            else:
+                after += 1
             assert rounds < 400, "REMAP_BUSY still set after 400 rounds of jobs"
             for seq, ring in others.items():
                 streamed += steps.post(seq, [rounds % 2], 1, ring)
@@ -881,12 +886,23 @@ async def test_s5_large_shrink(dut):
 
         flip = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
         during = [s for s in streamed if flip <= dispatch_cycle(host, sys_monitor, s) and s.record_cycle < clear]
+        latency = {}
+        for submission in streamed:
+            accepted = sys_monitor.doorbell_accepted(submission.ring, submission.doorbell_cycle)
+            side = "busy" if accepted < clear else "after"
+            latency.setdefault(side, []).append(dispatch_cycle(host, sys_monitor, submission) - accepted)
         env.log.info("S5: %d ring pages released; REMAP_BUSY from the flip (COMMIT read at cycle %d) to cycle %d; "
                      "%d of %d jobs of other sequences dispatched and completed in that time; the long sequence's "
                      "jobs completed at cycles %s", released, flip, clear, len(during), len(streamed),
                      [s.record_cycle for s in waiting])
+        env.log.info("S5: doorbell to new K or V read of the other sequences' jobs, rung while REMAP_BUSY was set: "
+                     "max %s; rung after: max %s", max(latency.get("busy", [0])), max(latency.get("after", [0])))
         sys_monitor.stop()
         assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while the walker ran"
+        assert max(latency.get("busy", [0])) <= max(latency["after"]) + BUBBLE_SLACK, (
+            f"jobs of other sequences waited up to {max(latency['busy'])} cycles for dispatch while the walker ran, "
+            f"against {max(latency['after'])} after it"
+        )
         await close_all(host, [(seq, ring) for seq, ring in others.items()] + [(40, 0)])
         await finish(env, host, rings=(0, 1, 2, 3))
 
