@@ -1171,6 +1171,10 @@ async def test_fork_waits_for_remap(dut):
         env.log.info("FORK rung at cycle %d, REMAP_BUSY seen clear by cycle %d, FORK record B at cycle %d",
                      rung, clear, forking.record_cycle)
         assert record.status == engine.ST_OK, f"FORK: {engine.status_name(record.status)}"
+        # STATUS is polled every 20 cycles or so, so the clear seen can trail the real one by a read or two
+        assert forking.record_cycle > clear - 60, (
+            f"the FORK record was written at cycle {forking.record_cycle}, before REMAP_BUSY cleared by cycle {clear}"
+        )
         added = fork_in_model(host, 61, child)
         assert (record.epoch, record.pages_new, record.pages_freed) == (host.model.epoch, added, 0), (
             f"FORK record epoch {record.epoch} pages_new {record.pages_new} pages_freed {record.pages_freed}, "
