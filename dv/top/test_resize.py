@@ -22,6 +22,7 @@ STATUS_REMAP_BUSY = 1 << 4
 ACK_TARGET = 256
 BUBBLE_SLACK = 8
 SLOW_WRITE = 3000
+SLOW_READ = 4000
 
 
 def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE):
@@ -844,12 +845,21 @@ async def test_s5_large_shrink(dut):
         await open_all(host, [(40, long_length, 0)])
         await check_tables(host, [40], "after the long OPEN")
 
+        # Old-epoch jobs of the other layer read slowly, so the walker starts only once the other sequences stream
+        slow_pages = set(host.model.sequences[40].tables[(1, 0)].pages.values())
+
+        def slow_read(port, low, high):
+            return SLOW_READ if (low - host_module.KV_BASE) // host.page_bytes in slow_pages else None
+
+        env.kv_settings.read_delay = slow_read
+        steps = Steps(host, {40: long_length})
+        old = steps.post(40, [1], 2, 0, heads=8)
+
         # The other sequences open on rings 1 to 3 behind the COMMIT, because their reservation needs the shrink
         await write_window(host, 0, local_layer(4, 128))
         commit = post_window_commit(host, 0)
         released = len(host.model.remap_released)
-        steps = Steps(host, {40: long_length})
-        waiting = steps.post(40, [0, 1], 2, 0, freed_loose=(0,))
+        waiting = steps.post(40, [0], 2, 0, freed_loose=(0,))
         # Tables of 8 KB put layer 1 at 128 KB, so sequences sit three block-table strides apart
         others = {43: 1, 46: 2, 49: 3}
         for seq, ring in others.items():
@@ -880,8 +890,8 @@ async def test_s5_large_shrink(dut):
                 await host.doorbell(ring)
             rounds += 1
             await ClockCycles(dut.clk_i, 150)
-        await collect_unchecked(host, counts_of(streamed + waiting + [commit]))
-        await check_done(host, [commit] + waiting + streamed)
+        await collect_unchecked(host, counts_of(streamed + old + waiting + [commit]))
+        await check_done(host, old + [commit] + waiting + streamed)
         await check_tables(host, list(others) + [40], "after the shrink")
 
         flip = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
