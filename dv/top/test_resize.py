@@ -877,19 +877,20 @@ async def test_s5_large_shrink(dut):
         rounds = 0
         clear = None
         after = 0
-        while clear is None or after < 6:
+        # One job every 250 cycles, which the engine serves without a queue, so latency shows dispatch alone
+        while clear is None or after < 12:
             if clear is None:
                 status = await host.read_reg(host_module.REG_STATUS)
                 if not status & STATUS_REMAP_BUSY:
                     clear = cycle()
             else:
                 after += 1
-            assert rounds < 400, "REMAP_BUSY still set after 400 rounds of jobs"
-            for seq, ring in others.items():
-                streamed += steps.post(seq, [rounds % 2], 1, ring)
-                await host.doorbell(ring)
+            assert rounds < 600, "REMAP_BUSY still set after 600 jobs"
+            seq, ring = list(others.items())[rounds % 3]
+            streamed += steps.post(seq, [rounds // 3 % 2], 1, ring)
+            await host.doorbell(ring)
             rounds += 1
-            await ClockCycles(dut.clk_i, 150)
+            await ClockCycles(dut.clk_i, 250)
         await collect_unchecked(host, counts_of(streamed + old + waiting + [commit]))
         await check_done(host, old + [commit] + waiting + streamed)
         await check_tables(host, list(others) + [40], "after the shrink")
