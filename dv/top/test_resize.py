@@ -261,6 +261,12 @@ async def check_done(host, submissions):
         await host.check(submission)
 
 
+async def finish_resize(env, host, rings=(0,)):
+    """The end-of-test checks once no remap is pending, so the counters no longer depend on timing."""
+    await wait_remap(host, limit=20_000)
+    await finish(env, host, rings=rings)
+
+
 async def check_tables(host, seqs, what):
     for seq in seqs:
         for key, table in host.model.sequences[seq].tables.items():
@@ -526,7 +532,7 @@ async def test_window_grow_shrink_four_rings(dut):
 
         await close_all(host, [(seq, seq - 1) for seq in lengths])
         monitor.check()
-        await finish(env, host, rings=(0, 1, 2, 3))
+        await finish_resize(env, host, rings=(0, 1, 2, 3))
 
     await run_checked(env, body(), 600_000, "test_window_grow_shrink_four_rings")
 
@@ -590,7 +596,7 @@ async def test_grow_no_room(dut):
         await check_done(host, jobs)
         await check_tables(host, [5, 6, 7], "after decoding past t = 128 in the grown window")
         await close_all(host, [(5, 0), (6, 1), (7, 0)])
-        await finish(env, host, rings=(0, 1))
+        await finish_resize(env, host, rings=(0, 1))
 
     await run_checked(env, body(), 300_000, "test_grow_no_room")
 
@@ -665,7 +671,7 @@ async def test_pool_resize_under_traffic(dut):
         await check_tables(host, [10, 11, 12], "after the resizes")
         await close_all(host, [(10, 1), (11, 2), (12, 0)])
         await check_sizes(host, "after the CLOSEs")
-        await finish(env, host, rings=(0, 1, 2))
+        await finish_resize(env, host, rings=(0, 1, 2))
 
     await run_checked(env, body(), 400_000, "test_pool_resize_under_traffic")
 
@@ -753,7 +759,7 @@ async def shrink_under_reads(dut, seed, job_ring, name):
         assert in_flight, "no read of a released page was in flight at the COMMIT, so the test missed its case"
         assert reused, "no released page was handed out again, so the monitor could not see a reuse"
         assert checked > 0
-        await finish(env, host, rings=(0, 1, 2))
+        await finish_resize(env, host, rings=(0, 1, 2))
 
     await run_checked(env, body(), 400_000, name)
 
@@ -825,7 +831,7 @@ async def test_s4_commit_during_open(dut):
             f"no COMMIT reached the engine while the OPEN was in progress: {outcomes}"
         )
         await close_all(host, [(20, 0)])
-        await finish(env, host, rings=(0, 1))
+        await finish_resize(env, host, rings=(0, 1))
 
     await run_checked(env, body(), 300_000, "test_s4_commit_during_open")
 
@@ -915,7 +921,7 @@ async def test_s5_large_shrink(dut):
             f"against {max(latency['after'])} after it"
         )
         await close_all(host, [(seq, ring) for seq, ring in others.items()] + [(40, 0)])
-        await finish(env, host, rings=(0, 1, 2, 3))
+        await finish_resize(env, host, rings=(0, 1, 2, 3))
 
     await run_checked(env, body(), 600_000, "test_s5_large_shrink")
 
@@ -964,7 +970,7 @@ async def test_r11_ack_every_change(dut):
             log_ack(env, kind, figures[kind])
         sys_monitor.stop()
         await close_all(host, [(seq, seq - 50) for seq in lengths])
-        await finish(env, host, rings=(0, 1, 2, 3))
+        await finish_resize(env, host, rings=(0, 1, 2, 3))
 
     await run_checked(env, body(), 300_000, "test_r11_ack_every_change")
     env.log.info("ACK summary, cycles to the record's last W beat: %s",
@@ -1027,7 +1033,7 @@ async def bubble_phase(env, dut, kind):
     await check_tables(host, [80, 81, 82, 83], f"after the {kind}")
     await close_all(host, [(80, 0), (81, 1), (82, 2), (83, 3)])
     monitor.stop()
-    await finish(env, host, rings=(0, 1, 2, 3))
+    await finish_resize(env, host, rings=(0, 1, 2, 3))
     return {"dispatch": dispatch, "wait": done - fetched, "during": during}
 
 
@@ -1123,7 +1129,7 @@ async def test_window_commit_fences(dut):
         await collect_unchecked(host, counts_of(jobs))
         await check_done(host, jobs)
         await close_all(host, [(seq, 0) for seq in lengths if seq != 65] + [(70, 2)])
-        await finish(env, host, rings=(0, 1, 2, 3))
+        await finish_resize(env, host, rings=(0, 1, 2, 3))
 
     await run_checked(env, body(), 300_000, "test_window_commit_fences")
 
@@ -1193,6 +1199,6 @@ async def test_fork_waits_for_remap(dut):
         )
         await check_tables(host, list(lengths) + [child], "after the FORK")
         await close_all(host, [(seq, 0) for seq in lengths] + [(child, 1)])
-        await finish(env, host, rings=(0, 1))
+        await finish_resize(env, host, rings=(0, 1))
 
     await run_checked(env, body(), 300_000, "test_fork_waits_for_remap")
