@@ -23,6 +23,7 @@ ACK_TARGET = 256
 BUBBLE_SLACK = 8
 SLOW_WRITE = 3000
 SLOW_READ = 4000
+LATENCY_TARGET = 1500
 
 
 def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE):
@@ -904,18 +905,28 @@ async def test_s5_large_shrink(dut):
         flip = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
         during = [s for s in streamed if flip <= dispatch_cycle(host, sys_monitor, s) and s.record_cycle < clear]
         latency = {}
+        complete = {}
+        records = sys_monitor.records()
         for submission in streamed:
             accepted = sys_monitor.doorbell_accepted(submission.ring, submission.doorbell_cycle)
             side = "busy" if accepted < clear else "after"
             latency.setdefault(side, []).append(dispatch_cycle(host, sys_monitor, submission) - accepted)
+            complete.setdefault(side, []).append(records[submission.tag]["last_w"] - accepted)
         env.log.info("S5: %d ring pages released; REMAP_BUSY from the flip (COMMIT read at cycle %d) to cycle %d; "
                      "%d of %d jobs of other sequences dispatched and completed in that time; the long sequence's "
                      "jobs completed at cycles %s", released, flip, clear, len(during), len(streamed),
                      [s.record_cycle for s in waiting])
         env.log.info("S5: doorbell to new K or V read of the other sequences' jobs, rung while REMAP_BUSY was set: "
                      "max %s; rung after: max %s", max(latency.get("busy", [0])), max(latency.get("after", [0])))
+        env.log.info("S5: doorbell to the record's last W beat of the same jobs, rung while REMAP_BUSY was set: max %s; "
+                     "rung after: max %s (the latency target is %d)", max(complete.get("busy", [0])),
+                     max(complete.get("after", [0])), LATENCY_TARGET)
         sys_monitor.stop()
         assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while the walker ran"
+        assert max(complete.get("busy", [0])) <= LATENCY_TARGET, (
+            f"a job of another sequence rung while the walker ran took {max(complete['busy'])} cycles to its record, "
+            f"against the latency target of {LATENCY_TARGET} (at most {max(complete['after'])} after the walker)"
+        )
         assert max(latency.get("busy", [0])) <= max(latency["after"]) + BUBBLE_SLACK, (
             f"jobs of other sequences waited up to {max(latency['busy'])} cycles for dispatch while the walker ran, "
             f"against {max(latency['after'])} after it"
