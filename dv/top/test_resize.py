@@ -907,22 +907,27 @@ async def test_s5_large_shrink(dut):
         latency = {}
         complete = {}
         records = sys_monitor.records()
+        # The walker starts once the slow old-epoch jobs have written their records
+        drained = max(s.record_cycle for s in old)
         for submission in streamed:
             accepted = sys_monitor.doorbell_accepted(submission.ring, submission.doorbell_cycle)
-            side = "busy" if accepted < clear else "after"
+            side = "held" if accepted < drained else "busy" if accepted < clear else "after"
             latency.setdefault(side, []).append(dispatch_cycle(host, sys_monitor, submission) - accepted)
             complete.setdefault(side, []).append(records[submission.tag]["last_w"] - accepted)
         env.log.info("S5: %d ring pages released; REMAP_BUSY from the flip (COMMIT read at cycle %d) to cycle %d; "
                      "%d of %d jobs of other sequences dispatched and completed in that time; the long sequence's "
                      "jobs completed at cycles %s", released, flip, clear, len(during), len(streamed),
                      [s.record_cycle for s in waiting])
-        env.log.info("S5: doorbell to new K or V read of the other sequences' jobs, rung while REMAP_BUSY was set: "
+        env.log.info("S5: old epoch drained at cycle %d; %d jobs rung before it, %d while the walker ran, %d after",
+                     drained, len(latency.get("held", [])), len(latency.get("busy", [])), len(latency.get("after", [])))
+        env.log.info("S5: doorbell to new K or V read of the other sequences' jobs, rung while the walker ran: "
                      "max %s; rung after: max %s", max(latency.get("busy", [0])), max(latency.get("after", [0])))
         env.log.info("S5: doorbell to the record's last W beat of the same jobs, rung while REMAP_BUSY was set: max %s; "
                      "rung after: max %s (the latency target is %d)", max(complete.get("busy", [0])),
                      max(complete.get("after", [0])), LATENCY_TARGET)
         sys_monitor.stop()
-        assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while the walker ran"
+        assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while REMAP_BUSY was set"
+        assert len(latency.get("busy", [])) >= 3, "fewer than three jobs were rung while the walker ran"
         assert max(complete.get("busy", [0])) <= LATENCY_TARGET, (
             f"a job of another sequence rung while the walker ran took {max(complete['busy'])} cycles to its record, "
             f"against the latency target of {LATENCY_TARGET} (at most {max(complete['after'])} after the walker)"
