@@ -22,7 +22,7 @@ STATUS_REMAP_BUSY = 1 << 4
 ACK_TARGET = 256
 BUBBLE_SLACK = 8
 SLOW_WRITE = 3000
-SLOW_READ = 4000
+SLOW_READ = 6000
 LATENCY_TARGET = 1500
 
 
@@ -920,24 +920,26 @@ async def test_s5_large_shrink(dut):
                      [s.record_cycle for s in waiting])
         env.log.info("S5: old epoch drained at cycle %d; %d jobs rung before it, %d while the walker ran, %d after",
                      drained, len(latency.get("held", [])), len(latency.get("busy", [])), len(latency.get("after", [])))
-        env.log.info("S5: doorbell to new K or V read of the other sequences' jobs, rung while the walker ran: "
-                     "max %s; rung after: max %s", max(latency.get("busy", [0])), max(latency.get("after", [0])))
-        env.log.info("S5: doorbell to the record's last W beat of the same jobs, rung while REMAP_BUSY was set: max %s; "
-                     "rung after: max %s (the latency target is %d)", max(complete.get("busy", [0])),
-                     max(complete.get("after", [0])), LATENCY_TARGET)
+        for what, figures in (("doorbell to new K or V read", latency), ("doorbell to the record's last W beat", complete)):
+            env.log.info("S5: %s of the other sequences' jobs, max per group: rung before the walker %s, while it ran "
+                         "%s, after it %s", what, *(max(figures.get(side, [0])) for side in ("held", "busy", "after")))
         sys_monitor.stop()
-        assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while REMAP_BUSY was set"
-        assert len(latency.get("busy", [])) >= 3, "fewer than three jobs were rung while the walker ran"
-        assert max(complete.get("busy", [0])) <= LATENCY_TARGET, (
-            f"a job of another sequence rung while the walker ran took {max(complete['busy'])} cycles to its record, "
-            f"against the latency target of {LATENCY_TARGET} (at most {max(complete['after'])} after the walker)"
-        )
-        assert max(latency.get("busy", [0])) <= max(latency["after"]) + BUBBLE_SLACK, (
-            f"jobs of other sequences waited up to {max(latency['busy'])} cycles for dispatch while the walker ran, "
-            f"against {max(latency['after'])} after it"
-        )
         await close_all(host, [(seq, ring) for seq, ring in others.items()] + [(40, 0)])
         await finish_resize(env, host, rings=(0, 1, 2, 3))
+
+        # Judged against the same stream before the walker started, which no walker step can hold up
+        assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while REMAP_BUSY was set"
+        assert len(latency.get("held", [])) >= 3 and len(latency.get("busy", [])) >= 3, (
+            "fewer than three jobs were rung before the walker started or while it ran"
+        )
+        assert max(complete["busy"]) <= LATENCY_TARGET, (
+            f"a job of another sequence rung while the walker ran took {max(complete['busy'])} cycles to its record, "
+            f"against the latency target of {LATENCY_TARGET} ({max(complete['held'])} before the walker)"
+        )
+        assert max(latency["busy"]) <= max(latency["held"]) + BUBBLE_SLACK, (
+            f"jobs of other sequences waited up to {max(latency['busy'])} cycles for dispatch while the walker ran, "
+            f"against {max(latency['held'])} before it"
+        )
 
     await run_checked(env, body(), 600_000, "test_s5_large_shrink")
 
