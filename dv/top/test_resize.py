@@ -1220,3 +1220,92 @@ async def test_fork_waits_for_remap(dut):
         await finish_resize(env, host, rings=(0, 1))
 
     await run_checked(env, body(), 300_000, "test_fork_waits_for_remap")
+
+
+@cocotb.test()
+async def test_m2_resize_back_and_forth(dut):
+    """Model finding M2: every global page in use, POOL_RESIZE of 1,024 pages to global and straight back."""
+    env = make_env(dut, 91)
+    layers = [global_layer(), local_layer(0, 64)]
+
+    async def body():
+        host = await start(env, 91, layers, global_size=32, local_size=1024 + local.HZ_ENTRIES + 3 + 5, rings=(0, 1))
+        await open_all(host, [(1, 32 * 32 - 8, 0)])
+        assert host.model.global_pool.free == 0, f"{host.model.global_pool.free} global pages left free"
+        await check_sizes(host, "with every global page in use")
+
+        # Both on ring 0 behind one doorbell: the second flips while IDs of the first may still be owed
+        there = post_pool_resize(host, 1024, False)
+        back = post_pool_resize(host, 1024, True)
+        assert (there.expected.status, back.expected.status) == (engine.ST_OK, engine.ST_OK)
+        await host.doorbell(0)
+        await collect_unchecked(host, {0: 2})
+        await check_done(host, [there, back])
+        await check_sizes(host, "after the resize there and back")
+        env.log.info("POOL_RESIZE of 1,024 pages to global and back: records at cycles %d and %d",
+                     there.record_cycle, back.record_cycle)
+
+        # Allocations from both pools: ring pages slide, and a second OPEN and its jobs take the freed global pages
+        steps = Steps(host, {1: 32 * 32 - 8})
+        jobs = steps.post(1, [1], 70, 0) + steps.post(1, [0], 1, 0)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        assert host.model.global_pool.free == 0
+        await close_all(host, [(1, 0)])
+        await open_all(host, [(2, 32 * 30, 1)])
+        jobs = Steps(host, {2: 32 * 30}).post(2, [0, 1], 34, 1)
+        await host.doorbell(1)
+        await collect_unchecked(host, counts_of(jobs))
+        await check_done(host, jobs)
+        await check_tables(host, [2], "after the allocations")
+        await close_all(host, [(2, 1)])
+        await check_sizes(host, "at the end")
+        await finish_resize(env, host, rings=(0, 1))
+
+    await run_checked(env, body(), 400_000, "test_m2_resize_back_and_forth")
+
+
+@cocotb.test()
+async def test_close_behind_shrink(dut):
+    """A CLOSE on another ring dispatched just after a shrink's flip, while REMAP_BUSY is set."""
+    env = make_env(dut, 92, kv=((200, 400), (30, 60)))
+    layers = [local_layer(4, 96, kv_heads=16), global_layer()]
+    lengths = {seq: 100 for seq in (70, 71, 72)}
+
+    async def body():
+        host = await start(env, 92, layers, global_size=128, local_size=local.HZ_ENTRIES + 16 * 4 * 3, rings=(0, 1))
+        await open_all(host, [(seq, length, 0) for seq, length in lengths.items()])
+        steps = Steps(host, lengths)
+        old = steps.post(70, [0], 2, 0, heads=16)
+        await write_window(host, 0, local_layer(4, 40, kv_heads=16))
+        shrink = post_window_commit(host, 0)
+        await host.doorbell(0)
+
+        # Ring the CLOSE of seq 71 once the shrink has flipped
+        for _ in range(2000):
+            if await host.read_reg(host_module.REG_EPOCH) == shrink.expected.epoch:
+                break
+            await ClockCycles(dut.clk_i, 5)
+        closing = post_at(host, 1, lambda: host.post_close(71, 1))
+        # The CLOSE removes the references of the layout it finds, old or remapped, so either count is right
+        remapped = closing.expected.pages_freed
+        closing.expected.pages_freed = None
+        await host.doorbell(1)
+        status = await host.read_reg(host_module.REG_STATUS)
+        await collect_unchecked(host, counts_of(old + [shrink, closing]))
+        env.log.info("CLOSE rung with STATUS 0x%x, record at cycle %d; shrink acknowledged at cycle %d",
+                     status, closing.record_cycle, shrink.record_cycle)
+        await wait_remap(host)
+        await check_done(host, old + [shrink, closing])
+        unmapped = remapped + 16 * (local.ring_length(96) - local.ring_length(40))
+        assert closing.record.pages_freed in (remapped, unmapped), (
+            f"CLOSE record pages_freed {closing.record.pages_freed}, expected {remapped} after the remap or {unmapped} before it"
+        )
+        await check_tables(host, [70, 72], "after the CLOSE behind the shrink")
+        await close_all(host, [(70, 0), (72, 0)])
+        await host.expect_reg(host_module.REG_POOL_LOCAL_FREE, host.local_size, "local free count with nothing open")
+        await finish_resize(env, host, rings=(0, 1))
+        assert status & STATUS_REMAP_BUSY, f"STATUS 0x{status:x}: the CLOSE was rung after the walker had finished"
+
+    await run_checked(env, body(), 300_000, "test_close_behind_shrink")
