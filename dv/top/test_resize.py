@@ -1309,3 +1309,36 @@ async def test_close_behind_shrink(dut):
         assert status & STATUS_REMAP_BUSY, f"STATUS 0x{status:x}: the CLOSE was rung after the walker had finished"
 
     await run_checked(env, body(), 300_000, "test_close_behind_shrink")
+
+
+@cocotb.test()
+async def test_m3_slides_tracker_full(dut):
+    """Model finding M3: ten jobs of one W = 1 table in flight, each sliding, while long reads fill the tracker."""
+    env = make_env(dut, 93, kv=((300, 600), (30, 60)))
+    layers = [local_layer(0, 1), global_layer()]
+
+    async def body():
+        host = await start(env, 93, layers, global_size=72, local_size=local.HZ_ENTRIES + 12, rings=(0, 1))
+        monitor = PageMonitor(env, host)
+        await open_all(host, [(1, 0, 0), (2, 1900, 1)])
+
+        # Sixteen-head jobs over 60 global pages keep the tracker full of slow reads
+        heavy = Steps(host, {2: 1900}).post(2, [1], 4, 1, heads=16)
+
+        # With W = 1 a job attends only its own token, so every job at a page start maps a page and slides
+        sliding = [post_job(host, 1, 32 * step, 0, 0, heads=2) for step in range(10)]
+        freed = [s.expected.pages_freed for s in sliding]
+        assert freed == [0, 0] + [1] * 8, f"the model releases {freed}"
+        await host.doorbell(1)
+        await ClockCycles(dut.clk_i, 200)
+        await host.doorbell(0)
+        await collect_unchecked(host, counts_of(heavy + sliding))
+        await check_done(host, heavy + sliding)
+        await check_tables(host, [1, 2], "after the slides")
+        monitor.absorb()
+        await close_all(host, [(1, 0), (2, 1)])
+        checked = monitor.check()
+        assert checked > 0
+        await finish_resize(env, host, rings=(0, 1))
+
+    await run_checked(env, body(), 300_000, "test_m3_slides_tracker_full")
