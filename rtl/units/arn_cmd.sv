@@ -1354,6 +1354,9 @@ module arn_cmd #(
   a_grow_with_no_seq_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == S_GROW_REQ) |-> (seq_busy == '0) && !remap_busy_i);
+  a_flip_with_no_seq_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_go_valid_o && commit_go_o.flip |-> (seq_busy == '0) && !remap_busy_i);
   a_one_fence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_park |-> !fence_q);
   a_flip_layers_only_from_commit :
