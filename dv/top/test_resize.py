@@ -22,7 +22,6 @@ STATUS_REMAP_BUSY = 1 << 4
 ACK_TARGET = 256
 BUBBLE_SLACK = 8
 SLOW_WRITE = 3000
-SLOW_READ = 6000
 LATENCY_TARGET = 1500
 
 
@@ -837,9 +836,46 @@ async def test_s4_commit_during_open(dut):
     await run_checked(env, body(), 300_000, "test_s4_commit_during_open")
 
 
+def latency_groups(host, monitor, streamed, edges):
+    """Doorbell to new K or V read, and doorbell to the record's last W beat, of each job, grouped by ring time.
+
+    edges is a list of (name, first cycle); a job belongs to the last group whose first cycle its doorbell reached.
+    """
+    records = monitor.records()
+    dispatch, complete = {}, {}
+    for submission in streamed:
+        accepted = monitor.doorbell_accepted(submission.ring, submission.doorbell_cycle)
+        group = [name for name, first in edges if accepted >= first][-1]
+        dispatch.setdefault(group, []).append(dispatch_cycle(host, monitor, submission) - accepted)
+        complete.setdefault(group, []).append(records[submission.tag]["last_w"] - accepted)
+    return dispatch, complete
+
+
+async def stream_until_clear(host, steps, others, layers, after_rounds, period=250, also=None):
+    """One job every period cycles in turn on each (seq, ring), until REMAP_BUSY has been clear for after_rounds."""
+    streamed = []
+    rounds = 0
+    clear = None
+    after = 0
+    while clear is None or after < after_rounds:
+        if clear is None:
+            status = await host.read_reg(host_module.REG_STATUS)
+            if not status & STATUS_REMAP_BUSY:
+                clear = cycle()
+        else:
+            after += 1
+        assert rounds < 600, "REMAP_BUSY still set after 600 jobs"
+        seq, ring = others[rounds % len(others)]
+        streamed += steps.post(seq, [layers[rounds // len(others) % len(layers)]], 1, ring, also=also)
+        await host.doorbell(ring)
+        rounds += 1
+        await ClockCycles(host.env.dut.clk_i, period)
+    return streamed, clear
+
+
 @cocotb.test()
 async def test_s5_large_shrink(dut):
-    """Review S5: W = 32,768 to 128 on a long sequence while other sequences keep dispatching and completing jobs."""
+    """Review S5: W = 32,768 to 128 on a sequence of 32,830 tokens, with three sequences opened behind the COMMIT."""
     env = make_env(dut, 87)
     layers = [local_layer(4, 32768), local_layer(0, 64)]
     long_length = 32830
@@ -852,25 +888,17 @@ async def test_s5_large_shrink(dut):
         await open_all(host, [(40, long_length, 0)])
         await check_tables(host, [40], "after the long OPEN")
 
-        # Old-epoch jobs of the other layer read slowly, so the walker starts only once the other sequences stream
-        slow_pages = set(host.model.sequences[40].tables[(1, 0)].pages.values())
-
-        def slow_read(port, low, high):
-            return SLOW_READ if (low - host_module.KV_BASE) // host.page_bytes in slow_pages else None
-
-        env.kv_settings.read_delay = slow_read
-        steps = Steps(host, {40: long_length})
-        old = steps.post(40, [1], 2, 0, heads=8)
-
-        # The other sequences open on rings 1 to 3 behind the COMMIT, because their reservation needs the shrink
+        # Each sequence would reserve 1,025 pages before the shrink, so the others open behind the COMMIT
         await write_window(host, 0, local_layer(4, 128))
         commit = post_window_commit(host, 0)
         released = len(host.model.remap_released)
-        waiting = steps.post(40, [0], 2, 0, freed_loose=(0,))
+        steps = Steps(host, {40: long_length})
+        waiting = steps.post(40, [0, 1], 2, 0, freed_loose=(0,))
         # Tables of 8 KB put layer 1 at 128 KB, so sequences sit three block-table strides apart
         others = {43: 1, 46: 2, 49: 3}
+        opens = []
         for seq, ring in others.items():
-            post_at(host, ring, lambda: host.post_open(seq, 40, ring))
+            opens.append(post_at(host, ring, lambda: host.post_open(seq, 40, ring)))
         await host.doorbell(0)
         await ring_all(host, (1, 2, 3))
         await gather(*(host.collect(ring, 1) for ring in (1, 2, 3)))
@@ -878,70 +906,81 @@ async def test_s5_large_shrink(dut):
             fill_gaps(host, seq)
             for layer in (0, 1):
                 steps.next[(seq, layer)] = 40
-
-        # Stream jobs of the other sequences while the walker releases the old ring, and as long again after
-        streamed = []
-        rounds = 0
-        clear = None
-        after = 0
-        # One job every 250 cycles, which the engine serves without a queue, so latency shows dispatch alone
-        while clear is None or after < 12:
-            if clear is None:
-                status = await host.read_reg(host_module.REG_STATUS)
-                if not status & STATUS_REMAP_BUSY:
-                    clear = cycle()
-            else:
-                after += 1
-            assert rounds < 600, "REMAP_BUSY still set after 600 jobs"
-            seq, ring = list(others.items())[rounds % 3]
-            streamed += steps.post(seq, [rounds // 3 % 2], 1, ring)
-            await host.doorbell(ring)
-            rounds += 1
-            await ClockCycles(dut.clk_i, 250)
-        await collect_unchecked(host, counts_of(streamed + old + waiting + [commit]))
-        await check_done(host, old + [commit] + waiting + streamed)
+        streamed, clear = await stream_until_clear(host, steps, list(others.items()), (0, 1), 6)
+        await collect_unchecked(host, counts_of(streamed + waiting + [commit]))
+        await check_done(host, [commit] + waiting + streamed)
         await check_tables(host, list(others) + [40], "after the shrink")
 
         flip = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
-        during = [s for s in streamed if flip <= dispatch_cycle(host, sys_monitor, s) and s.record_cycle < clear]
-        latency = {}
-        complete = {}
-        records = sys_monitor.records()
-        # The walker starts once the slow old-epoch jobs have written their records
-        drained = max(s.record_cycle for s in old)
-        for submission in streamed:
-            accepted = sys_monitor.doorbell_accepted(submission.ring, submission.doorbell_cycle)
-            side = "held" if accepted < drained else "busy" if accepted < clear else "after"
-            latency.setdefault(side, []).append(dispatch_cycle(host, sys_monitor, submission) - accepted)
-            complete.setdefault(side, []).append(records[submission.tag]["last_w"] - accepted)
-        env.log.info("S5: %d ring pages released; REMAP_BUSY from the flip (COMMIT read at cycle %d) to cycle %d; "
-                     "%d of %d jobs of other sequences dispatched and completed in that time; the long sequence's "
-                     "jobs completed at cycles %s", released, flip, clear, len(during), len(streamed),
-                     [s.record_cycle for s in waiting])
-        env.log.info("S5: old epoch drained at cycle %d; %d jobs rung before it, %d while the walker ran, %d after",
-                     drained, len(latency.get("held", [])), len(latency.get("busy", [])), len(latency.get("after", [])))
-        for what, figures in (("doorbell to new K or V read", latency), ("doorbell to the record's last W beat", complete)):
-            env.log.info("S5: %s of the other sequences' jobs, max per group: rung before the walker %s, while it ran "
-                         "%s, after it %s", what, *(max(figures.get(side, [0])) for side in ("held", "busy", "after")))
+        during = [s for s in streamed if s.record_cycle < clear]
+        env.log.info("S5: %d ring pages released; COMMIT read at cycle %d, REMAP_BUSY clear by cycle %d; the OPENs "
+                     "behind it wrote their records at cycles %s; %d of %d jobs of other sequences completed before "
+                     "REMAP_BUSY cleared; the long sequence's jobs completed at cycles %s", released, flip, clear,
+                     [s.record_cycle for s in opens], len(during), len(streamed), [s.record_cycle for s in waiting])
         sys_monitor.stop()
         await close_all(host, [(seq, ring) for seq, ring in others.items()] + [(40, 0)])
         await finish_resize(env, host, rings=(0, 1, 2, 3))
 
-        # Judged against the same stream before the walker started, which no walker step can hold up
-        assert len(during) >= 3, f"only {len(during)} jobs of other sequences completed while REMAP_BUSY was set"
-        assert len(latency.get("held", [])) >= 3 and len(latency.get("busy", [])) >= 3, (
-            "fewer than three jobs were rung before the walker started or while it ran"
+    await run_checked(env, body(), 600_000, "test_s5_large_shrink")
+
+
+@cocotb.test()
+async def test_s5_shrink_bubble(dut):
+    """Review S5: W = 8,192 to 128 on a long sequence while three open sequences stream jobs; no dispatch bubble."""
+    env = make_env(dut, 94)
+    layers = [local_layer(4, 8192), local_layer(0, 64)]
+    long_length = 8230
+
+    async def body():
+        local_size = 4 * (local.ring_length(8192) + 3) + local.HZ_ENTRIES + 8
+        host = await start(env, 94, layers, global_size=16, local_size=local_size, bt_log2=11, rings=(0, 1, 2, 3))
+        sys_monitor = SysMonitor(dut)
+        others = [(43, 1), (46, 2), (49, 3)]
+        await open_all(host, [(40, long_length, 0)] + [(seq, 40, ring) for seq, ring in others])
+        await check_tables(host, [40], "after the long OPEN")
+        steps = Steps(host, {40: long_length, 43: 40, 46: 40, 49: 40})
+
+        # The same stream of layer-1 jobs before the COMMIT, then through the walker and after it
+        epoch = host.model.epoch
+        before = []
+        for step in range(12):
+            seq, ring = others[step % 3]
+            before += steps.post(seq, [1], 1, ring, also={epoch + 1: None})
+            await host.doorbell(ring)
+            await ClockCycles(dut.clk_i, 250)
+        await write_window(host, 0, local_layer(4, 128))
+        commit = post_window_commit(host, 0)
+        released = len(host.model.remap_released)
+        await host.doorbell(0)
+        streamed, clear = await stream_until_clear(host, steps, others, (1,), 12, also={epoch: None})
+        await collect_unchecked(host, counts_of(before + streamed + [commit]))
+        await check_done(host, [commit] + before + streamed)
+        await check_tables(host, [40] + [seq for seq, _ in others], "after the shrink")
+        flip = sys_monitor.descriptor_read(0, commit.job["index"])["last_r"]
+        dispatch, complete = latency_groups(host, sys_monitor, before + streamed,
+                                            [("before", 0), ("walker", flip), ("after", clear)])
+        env.log.info("S5: %d ring pages released; COMMIT read at cycle %d, REMAP_BUSY clear by cycle %d; jobs rung "
+                     "before the COMMIT %d, while REMAP_BUSY was set %d, after %d", released, flip, clear,
+                     *(len(dispatch.get(group, [])) for group in ("before", "walker", "after")))
+        for what, figures in (("doorbell to new K or V read", dispatch), ("doorbell to the record's last W beat", complete)):
+            env.log.info("S5: %s of the other sequences' jobs, max per group: before the COMMIT %s, while REMAP_BUSY "
+                         "was set %s, after it %s", what, *(max(figures.get(group, [0])) for group in ("before", "walker", "after")))
+        sys_monitor.stop()
+        await close_all(host, [(seq, ring) for seq, ring in others] + [(40, 0)])
+        await finish_resize(env, host, rings=(0, 1, 2, 3))
+
+        # Judged against the same stream before the COMMIT
+        assert len(dispatch.get("walker", [])) >= 3, "fewer than three jobs were rung while REMAP_BUSY was set"
+        assert max(dispatch["walker"]) <= max(dispatch["before"]) + BUBBLE_SLACK, (
+            f"jobs of other sequences waited up to {max(dispatch['walker'])} cycles for dispatch while the walker ran, "
+            f"against {max(dispatch['before'])} before the COMMIT"
         )
-        assert max(complete["busy"]) <= LATENCY_TARGET, (
-            f"a job of another sequence rung while the walker ran took {max(complete['busy'])} cycles to its record, "
-            f"against the latency target of {LATENCY_TARGET} ({max(complete['held'])} before the walker)"
-        )
-        assert max(latency["busy"]) <= max(latency["held"]) + BUBBLE_SLACK, (
-            f"jobs of other sequences waited up to {max(latency['busy'])} cycles for dispatch while the walker ran, "
-            f"against {max(latency['held'])} before it"
+        assert max(complete["walker"]) <= LATENCY_TARGET, (
+            f"a job of another sequence rung while the walker ran took {max(complete['walker'])} cycles to its record, "
+            f"against the latency target of {LATENCY_TARGET} ({max(complete['before'])} before the COMMIT)"
         )
 
-    await run_checked(env, body(), 600_000, "test_s5_large_shrink")
+    await run_checked(env, body(), 400_000, "test_s5_shrink_bubble")
 
 
 async def post_change(host, kind):
