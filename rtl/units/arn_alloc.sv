@@ -49,8 +49,6 @@ module arn_alloc #(
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1);
-  localparam int unsigned AMOUNT_W = RES_W + 1;
-  localparam int unsigned MOVE_W = RES_W + 2;
   localparam int unsigned ENTRY_W = PAGE_ID_W + 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
@@ -240,16 +238,11 @@ module arn_alloc #(
 
   logic sel_pool;
   logic [1:0][TOTAL_W-1:0] free_q;
-  logic [TOTAL_W-1:0] held_q;
   logic [TOTAL_W-1:0] sel_free;
   logic alloc_ok;
 
   assign sel = req[grant_idx];
   assign sel_pool = sel.pool;
-
-  // Global pages held for an OPEN are not free to anyone else
-  assign sel_free = ((sel_pool == POOL_GLOBAL) && !sel.from_hold) ?
-      free_q[POOL_GLOBAL] - held_q : free_q[sel_pool];
   assign is_alloc = (sel.op == AL_ALLOC);
   assign is_count_op = (sel.op == AL_DECREF) || (sel.op == AL_RELEASE_SHARED) ||
       (sel.op == AL_INCREF);
@@ -276,94 +269,44 @@ module arn_alloc #(
   assign pop_src = borrow ? !sel_pool : sel_pool;
   assign alloc_wait = !alloc_fail && (stack_avail[pop_src] < 4'(need));
 
-  // Account local reservations and global holds
-  // A reservation takes the local amount and holds the global pages of an OPEN in one step, so
-  // an OPEN that cannot be served in full changes nothing.
-  logic [TOTAL_W-1:0] committed_q;
-  logic [TOTAL_W-1:0] limit_q;
-  logic [AMOUNT_W-1:0] reserve_sum;
-  logic [AMOUNT_W-1:0] hold_sum;
+  // Keep the pool sizes, free counts, reservations and holds
+  logic [TOTAL_W-1:0] committed;
+  logic [TOTAL_W-1:0] local_size;
+  logic [TOTAL_W-1:0] global_size;
+  logic [1:0] free_in;
   logic reserve_ok;
   logic unreserve_ok;
-  logic hold_take;
-
-  assign reserve_sum = AMOUNT_W'(committed_q) + AMOUNT_W'(sel.amount);
-  assign hold_sum = AMOUNT_W'(held_q) + AMOUNT_W'(sel.hold_amount);
-  assign reserve_ok = ready_q && (reserve_sum <= AMOUNT_W'(limit_q)) &&
-      (hold_sum <= AMOUNT_W'(free_q[POOL_GLOBAL]));
-  assign unreserve_ok = ready_q && (AMOUNT_W'(sel.amount) <= AMOUNT_W'(committed_q)) &&
-      (AMOUNT_W'(sel.hold_amount) <= AMOUNT_W'(held_q));
-  assign hold_take = s1_fire && alloc_ok && sel.from_hold && (sel_pool == POOL_GLOBAL);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      committed_q <= '0;
-      held_q <= '0;
-    end else if (init_start) begin
-      committed_q <= '0;
-      held_q <= '0;
-    end else if (s1_fire && sel.op == AL_RESERVE && reserve_ok) begin
-      committed_q <= TOTAL_W'(reserve_sum);
-      held_q <= TOTAL_W'(hold_sum);
-    end else if (s1_fire && sel.op == AL_UNRESERVE && unreserve_ok) begin
-      committed_q <= committed_q - TOTAL_W'(sel.amount);
-      held_q <= held_q - TOTAL_W'(sel.hold_amount);
-    end else if (hold_take) begin
-      held_q <= (held_q > TOTAL_W'(need)) ? held_q - TOTAL_W'(need) : '0;
-    end
-  end
-
-  // Check a move of free pages between the pools
-  // The giving pool must have the pages free beyond its holds, the receiving pool must stay
-  // within the configuration, and local pages may leave only while the committed count fits.
-  logic [TOTAL_W-1:0] local_size_q;
-  logic [TOTAL_W-1:0] global_size_q;
-  logic [MOVE_W-1:0] move_amount;
-  logic [MOVE_W-1:0] give_free;
-  logic [MOVE_W-1:0] take_size;
-  logic [MOVE_W-1:0] keep_local;
   logic move_ok;
   logic move_fire;
+  logic alloc_pop;
 
-  assign move_amount = MOVE_W'(sel.amount);
-  assign give_free = (sel_pool == POOL_LOCAL) ?
-      MOVE_W'(free_q[POOL_GLOBAL]) - MOVE_W'(held_q) : MOVE_W'(free_q[POOL_LOCAL]);
-  assign take_size = ((sel_pool == POOL_LOCAL) ? MOVE_W'(local_size_q) : MOVE_W'(global_size_q)) +
-      move_amount;
-  assign keep_local = MOVE_W'(committed_q) + MOVE_W'(CFG.HZ_ENTRIES) + move_amount;
-  assign move_ok = ready_q && (move_amount <= give_free) && (take_size <= MOVE_W'(POOL)) &&
-      ((sel_pool == POOL_LOCAL) || (keep_local <= MOVE_W'(local_size_q)));
-  assign move_fire = s1_fire && (sel.op == AL_MOVE) && move_ok;
-
-  // Track the live pool sizes and the committed-count limit
-  logic [TOTAL_W-1:0] local_size_next;
-
-  assign local_size_next = (sel_pool == POOL_LOCAL) ? local_size_q + TOTAL_W'(sel.amount) :
-      local_size_q - TOTAL_W'(sel.amount);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_size_q <= '0;
-      global_size_q <= '0;
-      limit_q <= '0;
-    end else if (init_start) begin
-      local_size_q <= local_size_in;
-      global_size_q <= global_size_in;
-      limit_q <= (32'(local_size_in) > CFG.HZ_ENTRIES) ?
-          local_size_in - TOTAL_W'(CFG.HZ_ENTRIES) : '0;
-    end else if (move_fire) begin
-      local_size_q <= local_size_next;
-      global_size_q <= (sel_pool == POOL_GLOBAL) ? global_size_q + TOTAL_W'(sel.amount) :
-          global_size_q - TOTAL_W'(sel.amount);
-      limit_q <= (32'(local_size_next) > CFG.HZ_ENTRIES) ?
-          local_size_next - TOTAL_W'(CFG.HZ_ENTRIES) : '0;
-    end
-  end
+  arn_alloc_pool #(
+      .CFG(CFG)
+  ) u_pool (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_start_i  (init_start),
+      .global_size_i (global_size_in),
+      .local_size_i  (local_size_in),
+      .ready_i       (ready_q),
+      .req_i         (sel),
+      .fire_i        (s1_fire),
+      .alloc_pop_i   (alloc_pop),
+      .free_in_i     (free_in),
+      .sel_free_o    (sel_free),
+      .reserve_ok_o  (reserve_ok),
+      .unreserve_ok_o(unreserve_ok),
+      .move_ok_o     (move_ok),
+      .move_fire_o   (move_fire),
+      .free_o        (free_q),
+      .committed_o   (committed),
+      .local_size_o  (local_size),
+      .global_size_o (global_size)
+  );
 
   // Pop the pages of an allocation, from the giving stack when borrowing. A free page always
   // holds count 0, because only a decrement at 0 frees it and initialization clears every count.
   alloc_rsp_t s1_rsp;
-  logic alloc_pop;
   logic [1:0] single_pop;
   logic [1:0] single_push;
 
@@ -390,29 +333,6 @@ module arn_alloc #(
       AL_MOVE: s1_rsp.ok = move_ok;
       default: s1_rsp.ok = 1'b0;
     endcase
-  end
-
-  // Count the free pages of each pool. A move changes the counts at once, while its IDs follow.
-  logic [1:0] free_in;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= '0;
-    end else if (init_start) begin
-      free_q[POOL_GLOBAL] <= global_size_in;
-      free_q[POOL_LOCAL]  <= local_size_in;
-    end else begin
-      for (int unsigned p = 0; p < 2; p++) begin
-        logic [TOTAL_W-1:0] free;
-        free = free_q[p] + TOTAL_W'(free_in[p]);
-        if (alloc_pop && sel_pool == 1'(p)) free = free - TOTAL_W'(need);
-        if (move_fire) begin
-          if (sel_pool == 1'(p)) free = free + TOTAL_W'(sel.amount);
-          else free = free - TOTAL_W'(sel.amount);
-        end
-        free_q[p] <= free;
-      end
-    end
   end
 
   // Move the owed IDs in the background
@@ -757,9 +677,9 @@ module arn_alloc #(
       pool_sts_q.init_busy <= init_active;
       pool_sts_q.local_free <= PAGE_ID_W'(free_q[POOL_LOCAL]);
       pool_sts_q.global_free <= PAGE_ID_W'(free_q[POOL_GLOBAL]);
-      pool_sts_q.local_committed <= PAGE_ID_W'(committed_q);
-      pool_sts_q.local_size <= PAGE_ID_W'(local_size_q);
-      pool_sts_q.global_size <= PAGE_ID_W'(global_size_q);
+      pool_sts_q.local_committed <= PAGE_ID_W'(committed);
+      pool_sts_q.local_size <= PAGE_ID_W'(local_size);
+      pool_sts_q.global_size <= PAGE_ID_W'(global_size);
     end
   end
 
@@ -785,13 +705,6 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_push & ~rsp_in_ready) == '0);
   a_free_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_push_in |-> free_in_ready);
-  a_committed_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> committed_q <= limit_q);
-  a_held_within_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_q |-> held_q <= free_q[POOL_GLOBAL]);
-  a_hold_take_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_take |-> held_q >= TOTAL_W'(need));
   a_push_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_push_valid_i && free_push_ready_o |-> 32'(free_push_i.page) < 32'(space_q));
@@ -801,10 +714,7 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_active |-> !s1_fire);
   a_sizes_fill_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_q |-> 32'(local_size_q) + 32'(global_size_q) == 32'(space_q));
-  a_free_within_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_q |-> free_q[POOL_LOCAL] <= local_size_q && free_q[POOL_GLOBAL] <= global_size_q);
+      ready_q |-> 32'(local_size) + 32'(global_size) == 32'(space_q));
   a_fix_free_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fix_q |-> old_count == '0);
   a_fix_before_clients :

@@ -9,6 +9,7 @@
 ../../../rtl/common/arn_ram_sp.sv
 ../../../rtl/units/arn_alloc_stack.sv
 ../../../rtl/units/arn_alloc_move.sv
+../../../rtl/units/arn_alloc_pool.sv
 ../../../rtl/units/arn_alloc.sv
 ../../../rtl/units/arn_hz.sv
 arn_alloc_hz_tb.sv
