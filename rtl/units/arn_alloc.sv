@@ -237,7 +237,7 @@ module arn_alloc #(
   logic [FREE_CNT_W-1:0] free_count;
 
   logic sel_pool;
-  logic [1:0][TOTAL_W-1:0] free_q;
+  logic [1:0][TOTAL_W-1:0] pool_free;
   logic [TOTAL_W-1:0] sel_free;
   logic alloc_ok;
 
@@ -298,7 +298,7 @@ module arn_alloc #(
       .unreserve_ok_o(unreserve_ok),
       .move_ok_o     (move_ok),
       .move_fire_o   (move_fire),
-      .free_o        (free_q),
+      .free_o        (pool_free),
       .committed_o   (committed),
       .local_size_o  (local_size),
       .global_size_o (global_size)
@@ -675,8 +675,8 @@ module arn_alloc #(
     end else begin
       pool_sts_q.ready <= ready_q;
       pool_sts_q.init_busy <= init_active;
-      pool_sts_q.local_free <= PAGE_ID_W'(free_q[POOL_LOCAL]);
-      pool_sts_q.global_free <= PAGE_ID_W'(free_q[POOL_GLOBAL]);
+      pool_sts_q.local_free <= PAGE_ID_W'(pool_free[POOL_LOCAL]);
+      pool_sts_q.global_free <= PAGE_ID_W'(pool_free[POOL_GLOBAL]);
       pool_sts_q.local_committed <= PAGE_ID_W'(committed);
       pool_sts_q.local_size <= PAGE_ID_W'(local_size);
       pool_sts_q.global_size <= PAGE_ID_W'(global_size);
@@ -731,7 +731,7 @@ module arn_alloc #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ready_q && !init_active |->
         int'(stack_total[p]) + ((flight && flight_pool == pool_e'(p)) ? 2 : 0) + owed_in ==
-        int'(free_q[p]));
+        int'(pool_free[p]));
   end
 `endif
 
