@@ -653,8 +653,8 @@ module arn_alloc #(
       .count_o    (free_count)
   );
 
-  // Pages back from the tracker join the pool named by their pool bit; a single move of the
-  // resize goes into the receiving stack only in a cycle that brings it no freed page
+  // Return freed pages to the pool named by their pool bit
+  // A single move of the resize enters the receiving stack only in a cycle without a freed page.
   logic free_accept;
 
   assign free_push_ready_o = alive_q && ready_q && !init_active;

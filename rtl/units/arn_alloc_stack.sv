@@ -82,6 +82,8 @@ module arn_alloc_stack #(
   assign take_word_o = ram_rdata;
 
   // Select the RAM access
+  // A mover write goes ahead of a spill. The spill waits one cycle at most, because the mover
+  // takes no word while the receiving stack wants its port.
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;

@@ -176,7 +176,7 @@ module arn_hz #(
     end
   end
 
-  // Entry pages need no reset; a deferred free keeps the pool of its page
+  // Store the page and the pool of a deferred free
   always_ff @(posedge clk_i) begin
     if (alloc_new) page_q[free_idx] <= reg_i.page;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
