@@ -343,7 +343,8 @@ Global registers
      - [2]
      - RO
      - 0
-     - The shadow is being refreshed after a flip, and shadow writes are dropped
+     - A window change is held for its flip, or the shadow is being refreshed
+       after a flip. Shadow writes are dropped
    * -
      - ``STATUS.IDLE``
      - [3]
@@ -1466,7 +1467,10 @@ are not touched.
 * After a shrink, jobs use the ring length in the table header with their new
   ``W``. The remap and the page releases are done by a background walker, one table
   per step. A job whose table is being remapped waits for that step, and jobs of
-  other tables run between steps. The walker starts on a layer only after every
+  other tables run between steps. A step of a long ring also pauses after every 32
+  entries that it reads or writes, so that up to four jobs of other tables in
+  layers that are not being remapped run inside it. Control commands wait for the
+  whole step. The walker starts on a layer only after every
   job of the old epoch has completed. The committed count of a ring drops by
   ``R_old`` - ``R_new`` when the ring is remapped.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
