@@ -1372,6 +1372,16 @@ async def test_m3_slides_tracker_full(dut):
         await ClockCycles(dut.clk_i, 200)
         await host.doorbell(0)
         await collect_unchecked(host, counts_of(heavy + sliding))
+
+        # Each page has slid out of its entry before the check, so take the pages from the K appends, in job order
+        local_low = host.page_address(host.global_size)
+        appends = sorted((aw, low) for port, low, high, aw, *_ in host.memory.writes
+                         if port == "kv0" and low >= local_low and (low - host_module.KV_BASE) % host.page_bytes == 0
+                         and aw >= sliding[0].doorbell_cycle)
+        assert len(appends) == len(sliding), f"{len(appends)} K appends to row 0 of local pages for {len(sliding)} jobs"
+        for submission, (_, low) in zip(sliding, appends):
+            submission.job["page"] = (low - host_module.KV_BASE) // host.page_bytes
+        env.log.info("pages mapped by the sliding jobs, in order: %s", [s.job["page"] for s in sliding])
         await check_done(host, heavy + sliding)
         await check_tables(host, [1, 2], "after the slides")
         monitor.absorb()
