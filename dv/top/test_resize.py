@@ -1372,8 +1372,9 @@ async def test_m3_slides_tracker_full(dut):
         await ClockCycles(dut.clk_i, 200)
         await host.doorbell(0)
         await collect_unchecked(host, counts_of(heavy + sliding))
+        await check_done(host, heavy + sliding)
 
-        # Each page has slid out of its entry before the check, so take the pages from the K appends, in job order
+        # Each page has slid out of its entry before the check, so the monitor takes them from the K appends, in job order
         local_low = host.page_address(host.global_size)
         appends = sorted((aw, low) for port, low, high, aw, *_ in host.memory.writes
                          if port == "kv0" and low >= local_low and (low - host_module.KV_BASE) % host.page_bytes == 0
@@ -1382,7 +1383,6 @@ async def test_m3_slides_tracker_full(dut):
         for submission, (_, low) in zip(sliding, appends):
             submission.job["page"] = (low - host_module.KV_BASE) // host.page_bytes
         env.log.info("pages mapped by the sliding jobs, in order: %s", [s.job["page"] for s in sliding])
-        await check_done(host, heavy + sliding)
         await check_tables(host, [1, 2], "after the slides")
         monitor.absorb()
         await close_all(host, [(1, 0), (2, 1)])
