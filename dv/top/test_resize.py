@@ -851,14 +851,20 @@ def latency_groups(host, monitor, streamed, edges):
     return dispatch, complete
 
 
-async def stream_until_clear(host, steps, others, layers, after_rounds, period=250, also=None):
-    """One job every period cycles in turn on each (seq, ring), until REMAP_BUSY has been clear for after_rounds."""
+async def stream_until_clear(host, steps, others, layers, after_rounds, flip_epoch, period=250, also=None):
+    """One job every period cycles in turn on each (seq, ring), until REMAP_BUSY has been clear for after_rounds.
+
+    REMAP_BUSY counts only once EPOCH shows the flip of the window change.
+    """
     streamed = []
     rounds = 0
     clear = None
+    flipped = False
     after = 0
     while clear is None or after < after_rounds:
-        if clear is None:
+        if not flipped:
+            flipped = await host.read_reg(host_module.REG_EPOCH) == flip_epoch
+        if clear is None and flipped:
             status = await host.read_reg(host_module.REG_STATUS)
             if not status & STATUS_REMAP_BUSY:
                 clear = cycle()
@@ -906,7 +912,7 @@ async def test_s5_large_shrink(dut):
             fill_gaps(host, seq)
             for layer in (0, 1):
                 steps.next[(seq, layer)] = 40
-        streamed, clear = await stream_until_clear(host, steps, list(others.items()), (0, 1), 6)
+        streamed, clear = await stream_until_clear(host, steps, list(others.items()), (0, 1), 6, commit.expected.epoch)
         await collect_unchecked(host, counts_of(streamed + waiting + [commit]))
         await check_done(host, [commit] + waiting + streamed)
         await check_tables(host, list(others) + [40], "after the shrink")
@@ -952,7 +958,7 @@ async def test_s5_shrink_bubble(dut):
         commit = post_window_commit(host, 0)
         released = len(host.model.remap_released)
         await host.doorbell(0)
-        streamed, clear = await stream_until_clear(host, steps, others, (1,), 12, also={epoch: None})
+        streamed, clear = await stream_until_clear(host, steps, others, (1,), 12, commit.expected.epoch, also={epoch: None})
         await collect_unchecked(host, counts_of(before + streamed + [commit]))
         await check_done(host, [commit] + before + streamed)
         await check_tables(host, [40] + [seq for seq, _ in others], "after the shrink")
