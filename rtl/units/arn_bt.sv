@@ -97,7 +97,8 @@ module arn_bt #(
     I_LOCAL_WAIT,
     I_HEADER,
     I_STEP_WAIT,
-    I_STEP
+    I_STEP,
+    I_STEP_RESUME
   } issue_state_e;
 
   // Register the global settings, which change only while the engine is idle
@@ -226,6 +227,14 @@ module arn_bt #(
   logic step_done;
   logic step_busy;
   logic [RING_LEN_W-1:0] step_ring_len;
+  logic step_paused;
+  logic step_owns;
+  logic yield_q;
+  logic parked_q;
+  logic [STEP_CNT_W-1:0] park_jobs_q;
+  logic park_ok;
+  logic park_take;
+  logic job_go;
   logic step_acc_valid;
   logic step_acc_write;
   logic [SEQ_W-1:0] step_acc_seq;
@@ -287,6 +296,17 @@ module arn_bt #(
       (!req_valid || (32'(since_step_q) >= STEP_EVERY));
   assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want) && !job_valid &&
       emit_idle && cache_idle && cache_wr_idle && !walk_busy;
+
+  // A long step pauses between chunks for a few jobs of other tables that need nothing from it
+  logic same_table;
+
+  assign step_owns = step_busy && !step_paused;
+  assign same_table = (req.job.seq == step_acc_seq) && (req.job.layer == step_acc_layer) &&
+      (req.job.kv_head == step_acc_kv_head);
+  assign park_ok = req_valid && (req.op == BT_JOB) && !(req_local && pending[req.job.layer]) && !same_table;
+  assign park_take = park_ok && (32'(park_jobs_q) < STEP_EVERY);
+  assign job_go = (issue_q == I_IDLE) && req_valid && (req.op == BT_JOB) && job_in_ready &&
+      (parked_q ? park_take : (!sweep_pick && !job_check));
 
   // Local entry sequence
   logic local_start;
@@ -396,7 +416,7 @@ module arn_bt #(
     req_pop = 1'b0;
     walk_start = 1'b0;
     if ((issue_q == I_IDLE) && req_valid && !sweep_pick) begin
-      req_pop = ((req.op == BT_JOB) && job_in_ready && !job_check) || (req.op == BT_FLIP);
+      req_pop = job_go || ((req.op == BT_FLIP) && !parked_q);
     end else if (issue_q == I_CTRL_WAIT) begin
       walk_start = !job_valid && emit_idle && cache_idle && cache_wr_idle && !walk_busy;
       req_pop = walk_start;
@@ -417,10 +437,15 @@ module arn_bt #(
       cur_len_valid_q <= 1'b0;
       cur_len_q <= '0;
       since_step_q <= '0;
+      yield_q <= 1'b0;
+      parked_q <= 1'b0;
+      park_jobs_q <= '0;
     end else begin
       unique case (issue_q)
         I_IDLE: begin
-          if (sweep_pick) begin
+          if (parked_q) begin
+            if (!park_take) issue_q <= I_STEP_RESUME;
+          end else if (sweep_pick) begin
             step_job_q <= 1'b0;
             issue_q <= I_STEP_WAIT;
           end else if (req_valid) begin
@@ -429,24 +454,26 @@ module arn_bt #(
               step_job_q <= 1'b1;
               issue_q <= I_STEP_WAIT;
             end else if (req.op == BT_JOB) begin
-              // Place the table and hand the job to the emission side
-              if (job_in_ready) begin
-                cur_q <= req_job;
-                cur_len_valid_q <= checked_q;
-                cur_len_q <= checked_len_q;
-                checked_q <= 1'b0;
-                if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(1);
-                table_q <= req.job.bt_base +
-                    (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
-                step_q <= '0;
-                pass_q <= 1'b0;
-                issue_q <= req_job.local_job ? I_LOCAL_START : I_RUN;
-              end
+              if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(job_go);
             end else if (req.op == BT_FLIP) begin
               flip_q <= !flip_q;
             end else begin
               issue_q <= I_CTRL_WAIT;
             end
+          end
+
+          // Place the table and hand the job to the emission side
+          if (job_go) begin
+            cur_q <= req_job;
+            cur_len_valid_q <= checked_q;
+            cur_len_q <= checked_len_q;
+            checked_q <= 1'b0;
+            table_q <= req.job.bt_base +
+                (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
+            step_q <= '0;
+            pass_q <= 1'b0;
+            issue_q <= req_job.local_job ? I_LOCAL_START : I_RUN;
+            if (parked_q) park_jobs_q <= park_jobs_q + STEP_CNT_W'(1);
           end
         end
 
@@ -505,6 +532,15 @@ module arn_bt #(
           if (walk_start) issue_q <= I_WALK;
         end
 
+        // Give the ports back to the paused step once the passing jobs are through them
+        I_STEP_RESUME: begin
+          if (!job_valid && emit_idle && cache_idle && cache_wr_idle) begin
+            parked_q <= 1'b0;
+            yield_q <= 1'b0;
+            issue_q <= I_STEP;
+          end
+        end
+
         // Take the cache and the allocator once every earlier job is through them
         I_STEP_WAIT: begin
           if (!step_job_q && !sweep_want) issue_q <= I_IDLE;
@@ -512,7 +548,14 @@ module arn_bt #(
         end
 
         I_STEP: begin
+          if (!step_done && !yield_q && park_ok) yield_q <= 1'b1;
+          if (!step_done && yield_q && step_paused) begin
+            parked_q <= 1'b1;
+            park_jobs_q <= '0;
+            issue_q <= I_IDLE;
+          end
           if (step_done) begin
+            yield_q <= 1'b0;
             issue_q <= I_IDLE;
             if (step_job_q) begin
               checked_q <= 1'b1;
@@ -554,7 +597,7 @@ module arn_bt #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i ((issue_q == I_IDLE) && req_valid && (req.op == BT_JOB) && !sweep_pick && !job_check),
+      .in_valid_i (job_go),
       .in_ready_o (job_in_ready),
       .in_data_i  (req_job),
       .out_valid_o(job_valid),
@@ -589,7 +632,7 @@ module arn_bt #(
       .job_cow_i        (job.cow),
       .job_spare_valid_i(job.spare_valid),
       .job_spare_i      (job.spare),
-      .res_valid_i      (res_valid && !walk_busy && !step_busy),
+      .res_valid_i      (res_valid && !walk_busy && !step_owns),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
       .res_err_i        (res_err),
@@ -599,15 +642,15 @@ module arn_bt #(
       .dec_write_o      (dec_write),
       .dec_entry_o      (dec_entry),
       .dec_header_o     (dec_header),
-      .wr_done_i        (cache_wr_done && !walk_busy && !step_busy),
+      .wr_done_i        (cache_wr_done && !walk_busy && !step_owns),
       .wr_done_err_i    (cache_wr_done_err),
       .sts_valid_o      (sts_valid_o),
       .sts_ready_i      (sts_ready_i),
       .sts_o            (sts_o),
       .alloc_req_valid_o(emit_alloc_req_valid),
-      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !step_busy),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !step_owns),
       .alloc_req_o      (emit_alloc_req),
-      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && !step_busy),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && !step_owns),
       .alloc_rsp_ready_o(emit_alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp_i),
       .hz_reg_valid_o   (hz_reg_valid_o),
@@ -626,7 +669,7 @@ module arn_bt #(
     alloc_req_valid_o = walk_alloc_req_valid;
     alloc_req_o = walk_alloc_req;
     alloc_rsp_ready_o = live_q && walk_alloc_rsp_ready;
-    if (!walk_busy && step_busy) begin
+    if (!walk_busy && step_owns) begin
       alloc_req_valid_o = step_alloc_req_valid;
       alloc_req_o = step_alloc_req;
       alloc_rsp_ready_o = live_q && step_alloc_rsp_ready;
@@ -649,7 +692,7 @@ module arn_bt #(
       acc_data = walk_acc_data;
       acc_user = walk_acc_user;
       res_ready = walk_res_ready;
-    end else if (step_busy) begin
+    end else if (step_owns) begin
       acc_valid = step_acc_valid;
       acc_write = step_acc_write;
       acc_layer = step_acc_layer;
@@ -672,7 +715,7 @@ module arn_bt #(
     end
   end
 
-  assign acc_seq = walk_busy ? walk_acc_seq : (step_busy ? step_acc_seq : cur_q.seq);
+  assign acc_seq = walk_busy ? walk_acc_seq : (step_owns ? step_acc_seq : cur_q.seq);
 
   arn_bt_cache #(
       .CFG         (CFG),
@@ -861,6 +904,8 @@ module arn_bt #(
       .busy_o           (step_busy),
       .done_o           (step_done),
       .ring_len_o       (step_ring_len),
+      .yield_i          (yield_q),
+      .paused_o         (step_paused),
       .acc_valid_o      (step_acc_valid),
       .acc_ready_i      (acc_ready),
       .acc_write_o      (step_acc_write),
@@ -871,7 +916,7 @@ module arn_bt #(
       .acc_table_o      (step_acc_table),
       .acc_data_o       (step_acc_data),
       .acc_user_o       (step_acc_user),
-      .res_valid_i      (res_valid && step_busy && !walk_busy),
+      .res_valid_i      (res_valid && step_owns && !walk_busy),
       .res_ready_o      (step_res_ready),
       .res_entry_i      (res_entry),
       .res_err_i        (res_err),
@@ -881,7 +926,7 @@ module arn_bt #(
       .alloc_req_valid_o(step_alloc_req_valid),
       .alloc_req_ready_i(alloc_req_ready_i && !walk_busy),
       .alloc_req_o      (step_alloc_req),
-      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && step_owns),
       .alloc_rsp_ready_o(step_alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp_i)
   );
@@ -926,11 +971,15 @@ module arn_bt #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_busy |-> !walk_acc_valid);
   a_step_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_busy |-> !job_valid && !walk_busy && (issue_q == I_STEP));
+      step_owns |-> !job_valid && !walk_busy && (issue_q == I_STEP));
+  a_pass_other_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && parked_q |-> !same_table);
+  a_parked_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parked_q |-> step_busy && step_paused);
   a_step_after_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_start |-> emit_idle && cache_wr_idle);
   a_step_owns_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !step_busy |-> !step_acc_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !step_owns |-> !step_acc_valid);
   a_lcfg_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(walk_lcfg_req_valid && sweep_lcfg_req_valid));

@@ -18,6 +18,9 @@ module arn_bt_remap #(
     output logic                                       busy_o,
     output logic                                       done_o,
     output logic                [                10:0] ring_len_o,
+    // Pause between chunks while jobs of other tables pass
+    input  logic                                       yield_i,
+    output logic                                       paused_o,
     // Translation cache
     output logic                                       acc_valid_o,
     input  logic                                       acc_ready_i,
@@ -53,9 +56,12 @@ module arn_bt_remap #(
   localparam int unsigned KEEP_WORDS = 1024;
   localparam int unsigned KEEP_AW = $clog2(KEEP_WORDS);
   localparam int unsigned KEEP_W = PAGE_ID_W + 1;
-  localparam int unsigned WINDOW = 16;
+  // Three cache lines of reads in flight, so a long ring is read at the fill rate
+  localparam int unsigned WINDOW = 48;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
   localparam int unsigned DEC_W = 8;
+  localparam int unsigned CHUNK = 32;
+  localparam int unsigned CHUNK_W = $clog2(CHUNK + 1);
 
   typedef enum logic [3:0] {
     M_IDLE,
@@ -70,6 +76,14 @@ module arn_bt_remap #(
   } remap_state_e;
 
   remap_state_e state_q;
+
+  // Pause: stop issuing once a chunk is done, then hand the ports over when nothing is in flight
+  logic pause_q;
+  logic paused_q;
+  logic [CHUNK_W-1:0] chunk_q;
+  logic long_phase;
+
+  assign long_phase = (state_q == M_SCAN) || (state_q == M_PLACE) || (state_q == M_CLEAR);
 
   // Table
   logic [SEQ_W-1:0] seq_q;
@@ -107,7 +121,7 @@ module arn_bt_remap #(
   assign acc_fire = acc_valid_o && acc_ready_i;
   assign res_fire = res_valid_i && res_ready_o;
   assign scan_read = (state_q == M_SCAN) && (issued_q < (RING_LEN_W + 1)'(old_len_q)) &&
-      (out_q < OUT_W'(WINDOW));
+      (out_q < OUT_W'(WINDOW)) && !pause_q;
 
   // Result stage of the scan
   logic r1_valid_q;
@@ -208,7 +222,7 @@ module arn_bt_remap #(
 
   assign w_fire = (state_q == M_PLACE) && w_valid_q && acc_ready_i;
   assign place_go = (state_q == M_PLACE) && (place_q < (RING_LEN_W + 1)'(new_len_q)) &&
-      (!w_valid_q || w_fire);
+      (!w_valid_q || w_fire) && !pause_q;
   assign place_read = place_go && (place_q < (RING_LEN_W + 1)'(keep_len_q));
 
   always_comb begin
@@ -254,12 +268,12 @@ module arn_bt_remap #(
         end
       end
       M_CLEAR: begin
-        acc_valid_o = 1'b1;
+        acc_valid_o = !pause_q;
         acc_write_o = 1'b1;
         acc_lpage_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(clear_q);
       end
       M_HEADER: begin
-        acc_valid_o = 1'b1;
+        acc_valid_o = !pause_q;
         acc_write_o = 1'b1;
         acc_data_o  = bt_entry_t'({1'b1, 4'b0, new_len_q, 5'b0, top_valid_q ? top_slot_q : '0});
       end
@@ -285,7 +299,7 @@ module arn_bt_remap #(
       alloc_req_valid_o = (alloc_out_q != '1);
       alloc_req_o.op = AL_DECREF;
       alloc_req_o.page = release_page_q;
-    end else if (state_q == M_UNRES) begin
+    end else if ((state_q == M_UNRES) && !pause_q) begin
       alloc_req_valid_o = (alloc_out_q != '1);
       alloc_req_o.op = AL_UNRESERVE;
       alloc_req_o.amount = RES_W'(old_len_q - new_len_q);
@@ -294,6 +308,38 @@ module arn_bt_remap #(
 
   assign alloc_fire = alloc_req_valid_o && alloc_req_ready_i;
   assign alloc_rsp_ready_o = (alloc_out_q != '0);
+
+  logic quiet;
+
+  assign quiet = (out_q == '0) && !r1_valid_q && !release_q && (alloc_out_q == '0) && !w_valid_q &&
+      cache_idle_i && cache_wr_idle_i;
+
+  logic chunk_full;
+
+  assign chunk_full = (32'(chunk_q) >= CHUNK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q  <= 1'b0;
+      paused_q <= 1'b0;
+      chunk_q  <= '0;
+    end else begin
+      if (!yield_i || !busy_o) begin
+        pause_q  <= 1'b0;
+        paused_q <= 1'b0;
+      end else begin
+        // Never take back an access that is on offer
+        if (long_phase && chunk_full && !(acc_valid_o && !acc_ready_i)) pause_q <= 1'b1;
+        if (pause_q && quiet) paused_q <= 1'b1;
+      end
+
+      // Count the accesses since the step started or last resumed
+      if (start_i || (pause_q && !yield_i)) chunk_q <= '0;
+      else if (acc_fire && long_phase && !chunk_full) chunk_q <= chunk_q + CHUNK_W'(1);
+    end
+  end
+
+  assign paused_o = paused_q;
 
   // Step
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -525,6 +571,11 @@ module arn_bt_remap #(
   a_no_job_shrink :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == M_UNRES) |-> !grow_only_q && (old_len_q > new_len_q));
+  a_quiet_while_paused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && (alloc_out_q == '0));
+  a_pause_only_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) paused_q |-> $past(yield_i));
   a_answers_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> alloc_out_q != '0);
