@@ -1322,16 +1322,18 @@ async def test_close_behind_shrink(dut):
         host = await start(env, 92, layers, global_size=128, local_size=local.HZ_ENTRIES + 16 * 4 * 3, rings=(0, 1))
         await open_all(host, [(seq, length, 0) for seq, length in lengths.items()])
         steps = Steps(host, lengths)
-        old = steps.post(70, [0], 2, 0, heads=16)
+        old = steps.post(70, [0], 1, 0, heads=8)
         await write_window(host, 0, local_layer(4, 40, kv_heads=16))
         shrink = post_window_commit(host, 0)
         await host.doorbell(0)
 
         # Ring the CLOSE of seq 71 once the shrink has flipped
-        for _ in range(2000):
+        for _ in range(4000):
             if await host.read_reg(host_module.REG_EPOCH) == shrink.expected.epoch:
                 break
             await ClockCycles(dut.clk_i, 5)
+        else:
+            raise AssertionError("the shrink never flipped")
         closing = post_at(host, 1, lambda: host.post_close(71, 1))
         # The CLOSE removes the references of the layout it finds, old or remapped, so either count is right
         remapped = closing.expected.pages_freed
