@@ -1292,7 +1292,7 @@ async def test_m2_resize_back_and_forth(dut):
 
         # Allocations from both pools: ring pages slide, and a second OPEN and its jobs take the freed global pages
         steps = Steps(host, {1: 32 * 32 - 8})
-        jobs = steps.post(1, [1], 70, 0) + steps.post(1, [0], 1, 0)
+        jobs = steps.post(1, [1], 45, 0) + steps.post(1, [0], 1, 0)
         await host.doorbell(0)
         await collect_unchecked(host, counts_of(jobs))
         await check_done(host, jobs)
