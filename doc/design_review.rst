@@ -238,9 +238,9 @@ Second review
        ``W``, which needs no page outside the old ring. The background walker does
        the remap and the page releases in short steps that yield to jobs.
      - ``test_s5_large_shrink`` (``W`` = 32,768 to 128 on a sequence of 32,830
-       tokens while three other sequences stream jobs; their doorbell to new K
-       or V read while ``REMAP_BUSY`` is set against the same stream after it)
-       and ``test_resize_no_bubble`` (doorbell to new K
+       tokens, other sequences opened behind the COMMIT), ``test_s5_shrink_bubble``
+       (``W`` = 8,192 to 128 while three open sequences stream jobs, dispatch
+       and job latency against the same stream before the COMMIT) and ``test_resize_no_bubble`` (doorbell to new K
        or V read on three rings with a window shrink and with a POOL_RESIZE
        waiting on ring 0, against a NOP, at most 8 cycles more)
 
