@@ -214,7 +214,7 @@ module arn_bt #(
   logic pass_done;
   bt_job_t req_job;
 
-  // Table steps of the ring remap, for the background walker or for a job
+  // Ring remap steps
   logic step_job_q;
   logic checked_q;
   logic [RING_LEN_W-1:0] checked_len_q;
@@ -290,14 +290,14 @@ module arn_bt #(
   // A token of a shared sequence that goes into a partly filled page may have to copy it first
   assign req_job.cow = req.job.shared && !req_job.append;
 
-  // A step of the background walker runs when no work waits, and after every few jobs
+  // Run a walker step when idle or after a few jobs
   assign job_check = (req.op == BT_JOB) && req_local && pending[req.job.layer] && !checked_q;
   assign sweep_pick = (issue_q == I_IDLE) && sweep_want && !checked_q &&
       (!req_valid || (32'(since_step_q) >= STEP_EVERY));
   assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want) && !job_valid &&
       emit_idle && cache_idle && cache_wr_idle && !walk_busy;
 
-  // A long step pauses between chunks for a few jobs of other tables that need nothing from it
+  // Let jobs of other tables pass a long step
   logic same_table;
 
   assign step_owns = step_busy && !step_paused;
@@ -333,7 +333,7 @@ module arn_bt #(
 
   assign local_start = (issue_q == I_LOCAL_START);
 
-  // Ring length of a local job: the table's own after a remap check, the window's otherwise
+  // Take the ring length from the remap check or the window
   logic cur_len_valid_q;
   logic [RING_LEN_W-1:0] cur_len_q;
   logic [RING_LEN_W-1:0] cur_ring_len;
@@ -450,7 +450,7 @@ module arn_bt #(
             issue_q <= I_STEP_WAIT;
           end else if (req_valid) begin
             if ((req.op == BT_JOB) && job_check) begin
-              // A job of a layer whose rings are being remapped checks its table's length first
+              // Check the table length on a pending layer
               step_job_q <= 1'b1;
               issue_q <= I_STEP_WAIT;
             end else if (req.op == BT_JOB) begin
@@ -532,7 +532,7 @@ module arn_bt #(
           if (walk_start) issue_q <= I_WALK;
         end
 
-        // Give the ports back to the paused step once the passing jobs are through them
+        // Resume the step once the passing jobs drain
         I_STEP_RESUME: begin
           if (!job_valid && emit_idle && cache_idle && cache_wr_idle) begin
             parked_q <= 1'b0;
@@ -541,7 +541,7 @@ module arn_bt #(
           end
         end
 
-        // Take the cache and the allocator once every earlier job is through them
+        // Start the step once earlier jobs drain
         I_STEP_WAIT: begin
           if (!step_job_q && !sweep_want) issue_q <= I_IDLE;
           else if (step_start) issue_q <= I_STEP;
@@ -805,7 +805,7 @@ module arn_bt #(
   assign ctrl_done_valid_o = walk_done;
   assign ctrl_done_o = walk_info;
 
-  // Keep the command that the walker runs, for the sequence table
+  // Track open sequences for the walker
   bt_op_e ctrl_op_q;
   logic [SEQ_W-1:0] ctrl_seq2_q;
   logic [ADDR_W-1:0] ctrl_base_q;
@@ -833,7 +833,7 @@ module arn_bt #(
   assign seq_open = walk_done && ctrl_keeps_open && ((ctrl_op_q == BT_OPEN) || (ctrl_op_q == BT_FORK));
   assign seq_close = walk_done && (ctrl_op_q == BT_CLOSE);
 
-  // Layer look-up, shared by the command walker and the background walker
+  // Share the layer look-up
 
   assign lcfg_req_valid_o = walk_lcfg_req_valid || sweep_lcfg_req_valid;
   assign lcfg_req_layer_o = walk_busy ? walk_lcfg_req_layer : sweep_lcfg_req_layer;

@@ -190,7 +190,7 @@ module arn_bt_emit #(
   assign direct = (emit_q == B_RES) && res_valid_i && direct_page;
   assign hz_fire = hz_reg_valid_o && hz_reg_ready_i;
   assign app_fire = app_valid_o && app_ready_i;
-  // A pending drop still needs the allocator, so the unit is not idle until it is answered
+  // Count a pending drop as busy, because it still needs the allocator
   assign idle_o = (emit_q == B_IDLE) && !drop_need_q && !drop_req_q && !drop_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -56,7 +56,7 @@ module arn_bt_remap #(
   localparam int unsigned KEEP_WORDS = 1024;
   localparam int unsigned KEEP_AW = $clog2(KEEP_WORDS);
   localparam int unsigned KEEP_W = PAGE_ID_W + 1;
-  // Three cache lines of reads in flight, so a long ring is read at the fill rate
+  // Keep three cache lines of reads in flight, so a long ring is read at the fill rate
   localparam int unsigned WINDOW = 48;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
   localparam int unsigned DEC_W = 8;
@@ -77,7 +77,7 @@ module arn_bt_remap #(
 
   remap_state_e state_q;
 
-  // Pause: stop issuing once a chunk is done, then hand the ports over when nothing is in flight
+  // Pause after a chunk once nothing is in flight
   logic pause_q;
   logic paused_q;
   logic [CHUNK_W-1:0] chunk_q;
@@ -110,7 +110,7 @@ module arn_bt_remap #(
   assign header_ok = !res_err_i && header[31] && (header_len != '0) && (header_newest < header_len) &&
       (header_len <= RING_LEN_W'(RING_MAX));
 
-  // Scan of the old ring, newest slot first and stepping down with one wrap
+  // Scan the old ring from the newest slot down
   logic [RING_LEN_W:0] issued_q;
   logic [RING_LEN_W-1:0] issue_slot_q;
   logic [OUT_W-1:0] out_q;
@@ -123,7 +123,7 @@ module arn_bt_remap #(
   assign scan_read = (state_q == M_SCAN) && (issued_q < (RING_LEN_W + 1)'(old_len_q)) &&
       (out_q < OUT_W'(WINDOW)) && !pause_q;
 
-  // Result stage of the scan
+  // Scan results
   logic r1_valid_q;
   bt_entry_t r1_entry_q;
   logic r1_err_q;
@@ -134,14 +134,14 @@ module arn_bt_remap #(
   logic [13:0] top_q;
   logic [LPAGE_W-1:0] expect_q;
 
-  // Place the newest page from its low bits, relative to the job's own page where one is given
+  // Place the newest page relative to the job's own page
   logic [13:0] anchor_dist;
   logic [LPAGE_W-1:0] top_full;
 
   assign anchor_dist = anchor_q[13:0] - r1_entry_q.lpage_lo;
   assign top_full = anchor_valid_q ? anchor_q - LPAGE_W'(anchor_dist) : LPAGE_W'(r1_entry_q.lpage_lo);
 
-  // Classify the entry: kept pages lie within the new length of the newest
+  // Keep or release the entry
   logic r1_top;
   logic r1_keep;
   logic r1_release;
@@ -164,7 +164,7 @@ module arn_bt_remap #(
   assign res_ready_o = (state_q == M_HEAD_RES) ||
       ((state_q == M_SCAN) && (!r1_valid_q || r1_pop));
 
-  // Slot of the newest page in the new ring
+  // Slot of the newest page
   logic slot_start;
   logic slot_busy;
   logic slot_done;
@@ -208,7 +208,7 @@ module arn_bt_remap #(
       .rdata_o(keep_rdata)
   );
 
-  // Placement: new slots from the newest down, read from the buffer a cycle ahead of the write
+  // Place new slots from the newest down
   logic [RING_LEN_W:0] place_q;
   logic [RING_LEN_W-1:0] place_slot_q;
   logic [13:0] place_page_q;
@@ -287,7 +287,7 @@ module arn_bt_remap #(
   assign acc_table_o = table_q;
   assign acc_user_o = USER_W'(acc_lpage_o);
 
-  // Releases, then the shrink's share of the committed count
+  // Releases and the unreserve
   logic [DEC_W-1:0] alloc_out_q;
   logic alloc_fire;
 
@@ -406,7 +406,7 @@ module arn_bt_remap #(
           end
         end
 
-        // Read the header, and stop where the table already has its length
+        // Read the header
         M_HEAD: begin
           if (acc_fire) state_q <= M_HEAD_RES;
         end
@@ -425,7 +425,7 @@ module arn_bt_remap #(
             if (!header_ok || (header_len == new_len_q)) begin
               state_q <= M_FINISH;
             end else if (grow_only_q && (header_len > new_len_q)) begin
-              // A job never shrinks a ring; it runs on the old layout until the walker comes
+              // Leave a shrink to the walker, so a job runs on the old layout
               out_len_q <= header_len;
               state_q   <= M_FINISH;
             end else begin
@@ -434,7 +434,7 @@ module arn_bt_remap #(
           end
         end
 
-        // Read every old ring entry, keep the pages the new length holds and release the rest
+        // Read the old ring
         M_SCAN: begin
           if (scan_read && acc_fire) begin
             issued_q <= issued_q + (RING_LEN_W + 1)'(1);
@@ -456,7 +456,7 @@ module arn_bt_remap #(
               top_valid_q <= r1_keep;
               top_q <= top_full[13:0];
               expect_q <= top_full - LPAGE_W'(1);
-              // With no newest page there is nothing to place, so the slot is 0
+              // Use slot 0 when no ring page is mapped
               if (!r1_keep) top_slot_ready_q <= 1'b1;
             end
             if (r1_release) begin
@@ -473,7 +473,7 @@ module arn_bt_remap #(
           end
         end
 
-        // Write every slot of the new ring: a kept page, or 0
+        // Write the new ring
         M_PLACE: begin
           if (place_go) begin
             w_valid_q <= 1'b1;
@@ -493,7 +493,7 @@ module arn_bt_remap #(
           end
         end
 
-        // Clear the entries past the new end after a shrink
+        // Clear the entries past the new end
         M_CLEAR: begin
           if (acc_fire) begin
             clear_q <= clear_q + (RING_LEN_W + 1)'(1);

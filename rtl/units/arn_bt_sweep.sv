@@ -144,7 +144,7 @@ module arn_bt_sweep #(
       ring_len_q <= '0;
       base_q <= '0;
     end else begin
-      // Mark the changed layers, and start on them once the old epoch has no job left
+      // Mark changed layers and wait for the old epoch
       if (flip_i && (flip_layers_i != '0)) begin
         old_parity_q <= !flip_parity_i;
         drained_q <= 1'b0;
@@ -174,7 +174,7 @@ module arn_bt_sweep #(
           end
         end
 
-        // Step through the open sequences one a cycle
+        // Step through the open sequences
         SW_SEQ: begin
           if (!seq_open) begin
             if (last_seq) state_q <= SW_IDLE;

@@ -192,7 +192,7 @@ module arn_bt_walk #(
   assign header_limit = (CNT_W'(RING_ENTRY) + CNT_W'(header_len) > table_entries_q) ?
       table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
 
-  // Reservation that a closed ring gives back: the larger of its layout and the current length
+  // Reservation a closed ring gives back
   logic [RING_LEN_W-1:0] ring_share;
 
   assign ring_share = (!res_err_i && res_entry_i.valid && (header_len > ring_len_q)) ? header_len :
