@@ -76,7 +76,9 @@ module arn_alloc_stack #(
   assign init_last = (init_word_q + 1'b1 >= init_words_q);
 
   // The mover gets the port only in a cycle that needs no spill or refill
-  assign ram_want_o = !init_busy_q && ((cache_count_q >= SPILL_LEVEL) ||
+  // A refill landing this cycle counts as wanting the port too, so that the register part holds
+  // at most seven entries in the cycle of a mover write and cannot overflow while its spill waits.
+  assign ram_want_o = !init_busy_q && ((cache_count_q >= SPILL_LEVEL) || arriving_q ||
       ((mem_words_q != '0) && (level <= REFILL_LEVEL)));
   assign has_word_o = (mem_words_q != '0);
   assign take_word_o = ram_rdata;
@@ -238,7 +240,7 @@ module arn_alloc_stack #(
       take_i |-> !ram_want_o && !hold_i && mem_words_q != '0);
   a_hold_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_i |-> 32'(mem_words_q) < WORDS && !arriving_q);
+      hold_i |-> 32'(mem_words_q) < WORDS && !arriving_q && cache_count_q < CNT_W'(CACHE_N));
   a_hold_not_twice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i && ram_want_o |=> !hold_i);
 `endif

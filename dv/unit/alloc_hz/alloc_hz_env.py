@@ -380,10 +380,8 @@ class Env:
                 tracker.register(page)
                 self.schedule_retire(page, port, delay)
                 self.reg_current = None
-            for port in ("fch", "app"):
-                if val(f"{port}_ret_valid_i") and val(f"{port}_ret_ready_o"):
-                    tracker.retire(self.ret_current[port])
-                    self.ret_current[port] = None
+            # A free meets the entries as they stood before this edge's retirements, so a free
+            # and the last retirement of its page in one cycle leave the page due for release
             if val("free_req_valid_o") and val("free_req_ready_o"):
                 page = val("free_req_page_o")
                 if page not in pools.freeing:
@@ -395,7 +393,10 @@ class Env:
                     )
                 tracker.free(page)
                 self.free_reqs.append(page)
-
+            for port in ("fch", "app"):
+                if val(f"{port}_ret_valid_i") and val(f"{port}_ret_ready_o"):
+                    tracker.retire(self.ret_current[port])
+                    self.ret_current[port] = None
             # Requests are decided in the order the allocator's request stage takes them from
             # the two input buffers, so the model follows that stage
             for client in self.clients:

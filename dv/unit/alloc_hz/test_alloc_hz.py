@@ -949,6 +949,12 @@ async def test_move_random_traffic(dut):
 
 
 @cocotb.test()
+async def test_move_random_refill(dut):
+    """A seed whose mover write met a refill landing in the receiving stack, which once overflowed it."""
+    await run_move_random(dut, 202, 10000, (120, 130), (1.0, 1.0), (4, 60))
+
+
+@cocotb.test()
 async def test_move_random_backpressure(dut):
     """The same with gaps on the requests and slow responses."""
     await run_move_random(dut, 132, 10000, (60, 190), (0.6, 0.5), (20, 300))
