@@ -972,6 +972,8 @@ module arn_bt #(
   a_step_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_owns |-> !job_valid && !walk_busy && (issue_q == I_STEP));
+  a_no_command_under_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> !step_busy && !parked_q);
   a_pass_other_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && parked_q |-> !same_table);
   a_parked_step :

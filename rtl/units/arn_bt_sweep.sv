@@ -253,6 +253,11 @@ module arn_bt_sweep #(
   a_one_change_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flip_i && (flip_layers_i != '0) |-> (pending_q == '0));
+  a_step_on_open_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_take_i |-> open_q[seq_q]);
+  a_no_close_under_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_i && (state_q == SW_RUN) |-> (close_seq_i != seq_q));
   a_open_close_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(open_i && close_i));
 `endif
