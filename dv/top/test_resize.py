@@ -1322,6 +1322,16 @@ async def test_close_behind_shrink(dut):
         host = await start(env, 92, layers, global_size=128, local_size=local.HZ_ENTRIES + 16 * 4 * 3, rings=(0, 1))
         await open_all(host, [(seq, length, 0) for seq, length in lengths.items()])
         steps = Steps(host, lengths)
+
+        # Reads of seq 70's ring pages take 4,000 cycles, so its old-epoch jobs hold the walker back
+        slow_pages = set()
+        for key, table in host.model.sequences[70].tables.items():
+            slow_pages |= set(table.pages.values())
+
+        def slow_read(port, low, high):
+            return 4000 if (low - host_module.KV_BASE) // host.page_bytes in slow_pages else None
+
+        env.kv_settings.read_delay = slow_read
         old = steps.post(70, [0], 1, 0, heads=8)
         await write_window(host, 0, local_layer(4, 40, kv_heads=16))
         shrink = post_window_commit(host, 0)
@@ -1382,15 +1392,20 @@ async def test_m3_slides_tracker_full(dut):
         await collect_unchecked(host, counts_of(heavy + sliding))
         await check_done(host, heavy + sliding)
 
-        # Each page has slid out of its entry before the check, so the monitor takes them from the K appends, in job order
+        # Pages slide out of their entries and come back within one batch, and the records wait for the slow
+        # jobs, so each use of a page starts at the K append of the job that mapped it, taken in job order
         local_low = host.page_address(host.global_size)
         appends = sorted((aw, low) for port, low, high, aw, *_ in host.memory.writes
                          if port == "kv0" and low >= local_low and (low - host_module.KV_BASE) % host.page_bytes == 0
                          and aw >= sliding[0].doorbell_cycle)
         assert len(appends) == len(sliding), f"{len(appends)} K appends to row 0 of local pages for {len(sliding)} jobs"
-        for submission, (_, low) in zip(sliding, appends):
-            submission.job["page"] = (low - host_module.KV_BASE) // host.page_bytes
-        env.log.info("pages mapped by the sliding jobs, in order: %s", [s.job["page"] for s in sliding])
+        pages = []
+        for submission, (aw, low) in zip(sliding, appends):
+            pages.append((low - host_module.KV_BASE) // host.page_bytes)
+            monitor.start(pages[-1], aw, f"job seq 1 t {submission.job['pos']}")
+            submission.job["page"] = None
+        monitor.absorbed = len(host.done)
+        env.log.info("pages mapped by the sliding jobs, in order: %s", pages)
         await check_tables(host, [1, 2], "after the slides")
         monitor.absorb()
         await close_all(host, [(1, 0), (2, 1)])
