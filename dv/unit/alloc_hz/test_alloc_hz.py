@@ -806,6 +806,53 @@ async def test_move_refused(dut):
 
 
 @cocotb.test()
+async def test_move_back_while_owed(dut):
+    """A move against the pages still owed cancels them instead of owing both ways.
+
+    Every global page is in use, so a move back to the local pool right behind a move to the
+    global pool can only be served by cancelling the IDs that the first move still owes.
+    """
+    env = await setup_loose(dut, 36, 60, 150)
+    mon = MoveMonitor(env)
+    for _ in range(20):
+        await alloc(env, POOL_GLOBAL, 3)
+    expect(env.pools.free_count(POOL_GLOBAL) == 0, "global pool not empty")
+    for first, second in ((20, 20), (20, 15), (10, 25)):
+        to_global = env.submit(env.cmd, Request(AL_MOVE, pool=POOL_GLOBAL, amount=first))
+        to_local = env.submit(env.cmd, Request(AL_MOVE, pool=POOL_LOCAL, amount=second))
+        await env.drain()
+        expect(to_global.rsp[0] == 1, f"move of {first} to the global pool answered {to_global.rsp}")
+        expect(
+            to_local.rsp[0] == (1 if second <= first else 0),
+            f"move of {second} back answered {to_local.rsp}",
+        )
+        dut._log.info(
+            "moved %d to the global pool and %d back: %d owed, global free %d",
+            first,
+            second if to_local.rsp[0] else 0,
+            env.owed(),
+            env.pools.free_count(POOL_GLOBAL),
+        )
+        await env.check_quiet()
+        # Allocate from both pools while anything is still owed, then give the pages back
+        taken = []
+        for pool in (POOL_GLOBAL, POOL_LOCAL):
+            while env.pools.free_count(pool) and len(taken) < 60:
+                count = min(3, env.pools.free_count(pool))
+                rsp = await alloc(env, pool, count, env.bt)
+                expect(rsp[0] == 1, f"pool {pool} refused {count} pages")
+                taken += rsp[2][:count]
+        for page in taken:
+            env.submit(env.bt, Request(AL_DECREF, page=page))
+        await env.drain()
+        await env.wait_moved()
+        await env.check_quiet()
+    await check_conservation(env)
+    mon.stop()
+    dut._log.info("mover steps %s", mon.counts)
+
+
+@cocotb.test()
 async def test_move_borrow(dut):
     """Allocations from an empty receiving stack borrow owed IDs from the giving stack."""
     env = await setup_loose(dut, 34, 8, 40)
