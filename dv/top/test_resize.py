@@ -1350,6 +1350,7 @@ async def test_close_behind_shrink(dut):
         closing.expected.pages_freed = None
         await host.doorbell(1)
         status = await host.read_reg(host_module.REG_STATUS)
+        status_cycle = cycle()
         await collect_unchecked(host, counts_of(old + [shrink, closing]))
         env.log.info("CLOSE rung with STATUS 0x%x, record at cycle %d; shrink acknowledged at cycle %d",
                      status, closing.record_cycle, shrink.record_cycle)
@@ -1363,7 +1364,14 @@ async def test_close_behind_shrink(dut):
         await close_all(host, [(70, 0), (72, 0)])
         await host.expect_reg(host_module.REG_POOL_LOCAL_FREE, host.local_size, "local free count with nothing open")
         await finish_resize(env, host, rings=(0, 1))
-        assert status & STATUS_REMAP_BUSY, f"STATUS 0x{status:x}: the CLOSE was rung after the walker had finished"
+        drained = max(s.record_cycle for s in old)
+        assert status_cycle < drained, (
+            f"the old-epoch jobs had completed by cycle {drained}, before the CLOSE was rung, so the test missed its case"
+        )
+        assert status & STATUS_REMAP_BUSY, (
+            f"STATUS 0x{status:x} at cycle {status_cycle}, after the flip and before the old-epoch jobs completed at "
+            f"cycle {drained}: REMAP_BUSY must be set from the flip until the rings are remapped"
+        )
 
     await run_checked(env, body(), 300_000, "test_close_behind_shrink")
 
