@@ -1831,7 +1831,9 @@ the README with the make target that produced them.
        acceptance of its doorbell write to acceptance of the AR of its new K or V
        read is compared with the same stimulus with a NOP in place of the
        command. It may grow by at most 8 cycles, which allows for a different
-       arbitration turn
+       arbitration turn. The same bound holds while ``REMAP_BUSY`` is set after
+       a window change, for jobs of the layers that the change leaves alone,
+       against the same jobs before the COMMIT
 
 
 Protocol models
