@@ -838,6 +838,22 @@ module arn_bt #(
   assign lcfg_req_valid_o = walk_lcfg_req_valid || sweep_lcfg_req_valid;
   assign lcfg_req_layer_o = walk_busy ? walk_lcfg_req_layer : sweep_lcfg_req_layer;
 
+  // Count a window change from the cycle its marker enters the queue
+  logic [1:0] markers_q;
+  logic marker_in;
+  logic marker_out;
+  logic sweep_busy;
+
+  assign marker_in = req_valid_i && req_ready_o && (req_i.op == BT_FLIP) && (req_i.layers != '0);
+  assign marker_out = req_pop && (req.op == BT_FLIP) && (req.layers != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) markers_q <= '0;
+    else markers_q <= markers_q + 2'(marker_in) - 2'(marker_out);
+  end
+
+  assign remap_busy_o = sweep_busy || (markers_q != '0);
+
   // Background walker
   logic [SEQ_W-1:0] sweep_seq;
   logic [LAYER_W-1:0] sweep_layer;
@@ -851,7 +867,7 @@ module arn_bt #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .glb_cfg_i       (glb_q),
-      .flip_i          ((issue_q == I_IDLE) && req_valid && (req.op == BT_FLIP) && !sweep_pick),
+      .flip_i          (req_pop && (issue_q == I_IDLE) && (req.op == BT_FLIP)),
       .flip_layers_i   (req.layers),
       .flip_parity_i   (req.job.epoch[0]),
       .epoch_busy_i    (epoch_busy_i),
@@ -868,7 +884,7 @@ module arn_bt #(
       .lcfg_rsp_i      (lcfg_rsp_i),
       .lcfg_wait_o     (sweep_lcfg_wait),
       .pending_o       (pending),
-      .busy_o          (remap_busy_o),
+      .busy_o          (sweep_busy),
       .step_want_o     (sweep_want),
       .step_take_i     (step_start && !step_job_q),
       .step_done_i     (step_done && !step_job_q),
@@ -988,6 +1004,8 @@ module arn_bt #(
   a_checked_job_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       checked_q |-> (req_valid && (req.op == BT_JOB)) || (issue_q == I_STEP));
+  a_markers_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) markers_q != 2'd3);
   a_remap_busy_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending != '0) |-> remap_busy_o);
 `endif
