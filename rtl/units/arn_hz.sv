@@ -176,7 +176,7 @@ module arn_hz #(
     end
   end
 
-  // Store the page and the pool of a deferred free
+  // Store entry pages at registration and pools at a deferred free, without reset
   always_ff @(posedge clk_i) begin
     if (alloc_new) page_q[free_idx] <= reg_i.page;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
