@@ -341,6 +341,7 @@ module arn_top #(
   logic commit_go_valid;
   commit_go_t commit_go;
   logic remap_busy;
+  logic remap_pending;
 
   // Errors
   logic [1:0] err_evt_valid;
@@ -489,6 +490,7 @@ module arn_top #(
       .commit_go_valid_i (commit_go_valid),
       .commit_go_i       (commit_go),
       .remap_busy_i      (remap_busy),
+      .remap_pending_i   (remap_pending),
       .epoch_o           (epoch),
       .seq_need_o        (seq_need),
       .err_evt_valid_i   (err_evt_valid),
@@ -521,6 +523,7 @@ module arn_top #(
       .commit_go_valid_o (commit_go_valid),
       .commit_go_o       (commit_go),
       .remap_busy_i      (remap_busy),
+      .remap_pending_o   (remap_pending),
       .epoch_i           (epoch),
       .seq_need_i        (seq_need),
       .alloc_req_valid_o (cmd_alloc_req_valid),

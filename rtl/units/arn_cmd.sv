@@ -30,6 +30,7 @@ module arn_cmd #(
     output logic                                        commit_go_valid_o,
     output arn_pkg::commit_go_t                         commit_go_o,
     input  logic                                        remap_busy_i,
+    output logic                                        remap_pending_o,
     input  logic                 [arn_pkg::EPOCH_W-1:0] epoch_i,
     input  arn_pkg::seq_need_t                          seq_need_i,
     // Admission pages
@@ -1255,13 +1256,15 @@ module arn_cmd #(
   end
 
   // Remap after a window flip
-  // bt raises remap_busy only once it has taken the flip marker, so the marker counts as a remap
-  // from its push until the cycle after bt takes it.
+  // bt raises remap_busy only once the flip marker leaves this unit's queue, which can take long
+  // behind old jobs, so a window flip counts as a remap from the go until the cycle after bt takes
+  // the marker. STATUS.REMAP_BUSY shows both.
   logic flip_queued_q;
   logic flip_taken_q;
   logic flip_taken;
 
-  assign flip_taken = bt_valid_o && bt_ready_i && (bt_req_o.op == BT_FLIP);
+  assign flip_taken = bt_valid_o && bt_ready_i && (bt_req_o.op == BT_FLIP) &&
+      (bt_req_o.layers != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1269,12 +1272,13 @@ module arn_cmd #(
       flip_taken_q  <= 1'b0;
     end else begin
       flip_taken_q <= flip_taken;
-      if (flip_send && (layers_q != '0)) flip_queued_q <= 1'b1;
+      if ((state_q == S_GO) && go_flip_q && (layers_q != '0)) flip_queued_q <= 1'b1;
       else if (flip_taken_q) flip_queued_q <= 1'b0;
     end
   end
 
   assign remap_wait = remap_busy_i || flip_queued_q;
+  assign remap_pending_o = flip_queued_q;
 
   // Epoch tracking and idle
   logic hz_start_q;

@@ -38,6 +38,7 @@ module arn_csr #(
     input  logic                                        commit_go_valid_i,
     input  arn_pkg::commit_go_t                         commit_go_i,
     input  logic                                        remap_busy_i,
+    input  logic                                        remap_pending_i,
     output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o,
     output arn_pkg::seq_need_t                          seq_need_o,
     // Errors
@@ -603,7 +604,7 @@ module arn_csr #(
           REG_STATUS[7:0]: begin
             rd_value = {
               27'b0,
-              remap_busy_i,
+              remap_busy_i || remap_pending_i,
               engine_idle_i,
               commit_busy,
               pool_sts_i.init_busy,
