@@ -69,6 +69,12 @@ SUITE_top_resize_MODULES = test_resize
 SUITE_top_resize_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_resize_SRC = $(SUITE_top_SRC)
 
+SUITES += top_resize_pool
+SUITE_top_resize_pool_TOP = arn_tb_top
+SUITE_top_resize_pool_MODULES = test_pool_resize
+SUITE_top_resize_pool_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_resize_pool_SRC = $(SUITE_top_SRC)
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
