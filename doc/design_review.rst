@@ -12,7 +12,8 @@ interface specification. A second review of the plan settled five more cases
 The last column names the test or run that covers each finding. Tests named there
 are in the modules of ``dv/top`` (``test_main.py``, ``test_review.py``,
 ``test_local.py``, ``test_fp8.py``, ``test_fork.py``, ``test_epochs.py``,
-``test_resize.py``, ``test_throughput.py`` and their long variants) and, except the long variants,
+``test_resize.py``, ``test_pool_resize.py``, ``test_throughput.py`` and their
+long variants) and, except the long variants,
 run with ``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
