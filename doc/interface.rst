@@ -12,9 +12,8 @@ completion records travel on one 128-bit AXI4 manager (``m_axi_sys``). KV pages 
 read and appended on two 512-bit AXI4 managers (``m_axi_kv0`` and ``m_axi_kv1``).
 
 This document specifies what you see at the ports and registers. It is written so
-that a testbench and a reference model can be built from it without the RTL. A few
-features are specified here but not built in this release, and they are listed in
-`Implementation status`_.
+that a testbench and a reference model can be built from it without the RTL.
+`Implementation status`_ lists what this release builds.
 
 
 Sizes and conventions
@@ -344,7 +343,8 @@ Global registers
      - [2]
      - RO
      - 0
-     - The shadow is being refreshed after a flip, and shadow writes are dropped
+     - A window change is held for its flip, or the shadow is being refreshed
+       after a flip. Shadow writes are dropped
    * -
      - ``STATUS.IDLE``
      - [3]
@@ -810,7 +810,8 @@ Completion record
    * - 10
      - 2
      - ``epoch``
-     - Epoch the job ran under. COMMIT and POOL_RESIZE: the new epoch. Other
+     - Epoch the job ran under. COMMIT and POOL_RESIZE: the new epoch, or the
+       current one when they change nothing. Other
        commands and jobs completed at admission: the epoch at admission
    * - 12
      - 4
@@ -1332,9 +1333,6 @@ in which their jobs reach the block-table stage.
 POOL_RESIZE
 -----------
 
-.. note:: POOL_RESIZE is specified but not yet built. In this release it completes with
-   ``ST_BAD_OPCODE``.
-
 POOL_RESIZE moves ``N`` = ``arg`` [30:0] free pages from the local pool to the
 global pool when ``arg`` [31] is 0, and the other way when it is 1. It is an epoch
 change (see `Configuration and epochs`_) and completes with ``ST_RETRY`` and no
@@ -1346,6 +1344,13 @@ change when
 * global to local: fewer than ``N`` global pages are free and not held for an
   OPEN, or
   ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
+
+Global pages held for an OPEN in progress (see `Ordering and shared resources`_)
+are not free for these checks.
+
+``N`` may be any value of the field. A count above ``POOL_PAGES`` can never find
+enough free pages, so it completes with ``ST_RETRY`` too. A POOL_RESIZE with ``N``
+= 0 that passes these checks is an epoch change that moves nothing.
 
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
 acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
@@ -1360,6 +1365,11 @@ flips while IDs of an earlier resize in the other direction are still owed cance
 up to ``N`` of them and owes only the rest, so IDs are only ever owed in one
 direction. After a resize, the order in which a pool hands out its IDs is not
 specified.
+
+The free counts include the pages whose IDs are still moving, and the receiving
+pool can hand them out at once. A later POOL_RESIZE may follow before the IDs of
+an earlier one have moved. A freed page returns to the pool that it was allocated
+from, whatever its ID.
 
 NOP
 ---
@@ -1434,10 +1444,11 @@ cleared.
 Window resize
 -------------
 
-.. note:: Window resize is specified but not yet built.
-
 A window resize is a COMMIT whose shadow changes ``WINDOW`` of a local layer.
-Sequences stay open through it. The engine follows the discipline of the
+Sequences stay open through it. Only a change of the ring length ``R`` =
+ceil(``W``/32) + 1 of a layer below ``NUM_LAYERS`` that is local in both banks
+is held and remapped as below. A change of ``W`` that keeps ``R`` takes effect at
+the flip like a softmax scale. The engine follows the discipline of the
 "Reconfigurable cache architecture study", section 5: it keeps resident data across
 the change and reorders it rather than invalidating it, and it tells the host when
 it is done.
@@ -1465,8 +1476,11 @@ are not touched.
 * After a shrink, jobs use the ring length in the table header with their new
   ``W``. The remap and the page releases are done by a background walker, one table
   per step. A job whose table is being remapped waits for that step, and so does
-  the walk of a CLOSE, ABORT or FORK of its sequence. Jobs of other tables run
-  between steps. The walker starts on a layer only after every
+  the walk of a CLOSE, ABORT or FORK of its sequence. A step of a long ring
+  pauses after every 32 entries that it reads or writes, so that up to four jobs
+  of other tables in layers that are not being remapped run inside it. Jobs of
+  layers that are being remapped and control commands wait for the whole step.
+  The walker starts on a layer only after every
   job of the old epoch has completed. The committed count of a ring drops by
   ``R_old`` - ``R_new`` when the ring is remapped.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
@@ -1489,6 +1503,10 @@ The following rules keep the committed count exact across a change.
   FORK, CLOSE or ABORT is in progress and ``REMAP_BUSY`` is clear. From the check
   on, no further OPEN, FORK, CLOSE or ABORT starts, and ``COMMIT_BUSY`` is set,
   so shadow writes are dropped.
+* The grow is counted for every open sequence, faulted ones included, once the
+  wait is over. If it does not fit, the COMMIT completes with ``ST_RETRY``,
+  ``COMMIT_BUSY`` clears and the shadow keeps its values, so you can submit the
+  COMMIT again.
 * A FORK waits until ``REMAP_BUSY`` is clear before it reserves for the child, so
   that it copies tables laid out with the current length.
 * A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the sum, over the local
@@ -1500,6 +1518,18 @@ landed, so a shrink while reads of the reclaimed pages are in flight is safe. A
 page that a job has listed for reading counts as in flight from then on, because
 the engine registers every page of a job with its tracker before it releases a
 page for any later job.
+
+An entry holds only the low 14 bits of its logical page. The walker takes the bits
+of ``N`` above them as 0, and a job that remaps its own table takes them from its
+own ``t``. A window change is therefore supported only while every ring of the
+changed layers maps logical pages below 16,384 (positions below 524,288).
+
+A remap reads every old ring entry before it writes any. If it cannot read the
+header, it leaves the table as it is, and the table keeps its old layout after
+``REMAP_BUSY`` clears. An old ring entry that cannot be read is neither kept nor
+released, and the page it maps keeps its reference until the next ``POOL_INIT``.
+A failed entry write of a remap is not retried. No record reports these errors,
+so you should close a sequence whose block tables meet read errors.
 
 
 Admission and reservations
@@ -1815,7 +1845,9 @@ the README with the make target that produced them.
        acceptance of its doorbell write to acceptance of the AR of its new K or V
        read is compared with the same stimulus with a NOP in place of the
        command. It may grow by at most 8 cycles, which allows for a different
-       arbitration turn
+       arbitration turn. The same bound holds while ``REMAP_BUSY`` is set after
+       a window change, for jobs of the layers that the change leaves alone,
+       against the same jobs before the COMMIT
 
 
 Protocol models
@@ -1910,25 +1942,27 @@ The models found two faults in the plan, and their writer settled seven points.
        empty, so the ID owed to the local pool cannot be moved, and a local
        allocation that pops the global stack for it finds no page
      - A resize cancels the IDs still owed in the other direction first (see
-       `POOL_RESIZE`_). Top-level test: not written yet, it waits for
-       POOL_RESIZE
+       `POOL_RESIZE`_). Top-level test: ``test_m2_resize_back_and_forth``
    * - The next job of a table slides out a page that the job ahead has
        listed but not yet registered with the tracker (a registration waits
        while the tracker is full). The page goes back to the stack and is taken
        again at once
      - The engine registers every page of a job before it releases a page for
-       a later job (see `Window resize`_)
+       a later job (see `Window resize`_). Top-level test:
+       ``test_m3_slides_tracker_full``
    * - The walker reads a table for its remap after a shrink, and the CLOSE of
        the sequence walks the same table before the walker writes it back. Both
        return the shrink's pages of reservation, and the walker writes a ring
        into the table of a closed sequence
      - The walk of a CLOSE, ABORT or FORK waits for a walker step on a table of
-       its sequence (see `Window resize`_)
+       its sequence (see `Window resize`_). Top-level test:
+       ``test_close_behind_shrink``
    * - An OPEN checks its global pages, and a POOL_RESIZE from global to local
        flips before the OPEN has mapped them and moves them away. The OPEN
        walker then finds no free page
      - An OPEN holds its global pages from its check until it maps them, and a
-       resize counts only pages that are not held (see `OPEN`_)
+       resize counts only pages that are not held (see `OPEN`_). Unit test of
+       the allocator: ``test_move_refused``
 
 Removing the FORK's wait for ``REMAP_BUSY`` breaks no check of the pool model,
 because the fork walker brings the parent's rings to the current length before it
@@ -1951,17 +1985,10 @@ Implementation status
 This release builds global and local layers in BF16 and FP8, sinks, reservations
 and the committed count, OPEN with and without an initial length, JOB, CLOSE,
 ABORT with the cancelling of jobs in flight, FORK with copy-on-write, COMMIT with
-its acknowledgement, the ring halt on an error, and the handoff of pages to the compute pipeline in the
+its acknowledgement, POOL_RESIZE, window resize with the ring remap and the
+background walker, the ring halt on an error, and the handoff of pages to the compute pipeline in the
 order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` and
-V rows on ``m_axi_kv1``, and so do the appends. The following are specified above
-but not yet built.
-
-* POOL_RESIZE. A POOL_RESIZE descriptor completes with ``ST_BAD_OPCODE``.
-* Window resize, ring remap and the background walker.
-
-A COMMIT that changes ``WINDOW`` of a local layer below ``NUM_LAYERS`` while any
-sequence is open completes with ``ST_CONFIG_INVALID`` and changes nothing, until
-window resize is built.
+V rows on ``m_axi_kv1``, and so do the appends.
 
 Where the RTL of this release differs from this specification in a feature that it
 builds, the difference is listed in the known-issues list of the repository.

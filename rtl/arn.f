@@ -6,6 +6,7 @@ common/arn_reset_sync.sv
 common/arn_ram_sp.sv
 common/arn_ram_1r1w.sv
 common/arn_sys_mux.sv
+units/arn_csr_grow.sv
 units/arn_csr_epoch.sv
 units/arn_csr.sv
 units/arn_cmd_wrr.sv
@@ -16,12 +17,16 @@ units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
 units/arn_cmd.sv
 units/arn_bt_slot.sv
+units/arn_bt_remap.sv
+units/arn_bt_sweep.sv
 units/arn_bt_local.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
 units/arn_bt_emit.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv
+units/arn_alloc_move.sv
+units/arn_alloc_pool.sv
 units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app_recip.sv
