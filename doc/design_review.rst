@@ -248,7 +248,9 @@ Second review
 Protocol models
 ===============
 
-The page-lifecycle models (``make model``) found one more case in the plan.
+The page-lifecycle models (``make model``) found these cases in the plan and in
+rules that it left open. M2 to M5 come from the pool model, which was added with
+window resize and POOL_RESIZE.
 
 .. list-table::
    :header-rows: 1
@@ -269,4 +271,43 @@ The page-lifecycle models (``make model``) found one more case in the plan.
        held at its ring head until the FORK completes.
      - ``make model`` (message model, and its planted check that removes the
        reservation), and ``test_m1_open_of_child_during_fork``
-
+   * - M2
+     - Every global page is in use. POOL_RESIZE from local to global is
+       acknowledged while its IDs still move, and POOL_RESIZE from global to local
+       follows. One ID is owed each way and the global stack is empty, so the ID
+       owed to the local pool cannot move and a local allocation that borrows it
+       finds no page.
+     - Hang
+     - A resize first cancels IDs still owed in the other direction and owes
+       only the rest.
+     - ``make model`` (pool model, planted bug 20), the allocator's unit test
+       ``test_move_back_while_owed`` and ``test_m2_resize_back_and_forth``
+   * - M3
+     - Two jobs of one local table are in flight and the tracker is full. The
+       second job's slide releases a page that the first has listed but not yet
+       registered, and the page is taken again at once.
+     - Data corruption
+     - Every page of a job is registered with the tracker before a page is
+       released for a later job.
+     - ``make model`` (pool model, planted bug 17) and
+       ``test_m3_slides_tracker_full``
+   * - M4
+     - The walker reads a table for its remap after a shrink, the CLOSE of the
+       sequence walks the same table, and the walker then writes it back. Both
+       return the shrink's reservation, and a ring is written into a closed
+       sequence's table.
+     - Leak, data corruption
+     - The walk of a CLOSE, ABORT or FORK waits for a walker step on a table of
+       its sequence, and the walker skips sequences that have closed.
+     - ``make model`` (pool model, planted bug 24), ``test_close_behind_shrink``
+       and the assertions of ``arn_bt`` that a step never runs beside a command
+       walk or on a closed sequence
+   * - M5
+     - An OPEN checks its global pages, and a POOL_RESIZE from global to local
+       flips before the OPEN maps them and moves them away. The OPEN walker then
+       finds no free page.
+     - Hang
+     - An OPEN holds its global pages from its check until it maps them, and a
+       resize counts only pages that are not held.
+     - ``make model`` (pool model, planted bug 22) and the allocator's unit test
+       ``test_move_refused``
