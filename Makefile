@@ -11,7 +11,8 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
-SUITES = unit_alloc_hz unit_qk_smx top top_local top_fp8 top_rings top_random top_epochs top_fork top_perf
+# The longest suites come first, so that make -j starts them first
+SUITES = top_resize top_resize_pool top_random top unit_alloc_hz unit_qk_smx top_local top_fp8 top_rings top_epochs top_fork top_perf
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -63,13 +64,11 @@ SUITE_top_perf_MODULES = test_throughput
 SUITE_top_perf_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_perf_SRC = $(SUITE_top_SRC)
 
-SUITES += top_resize
 SUITE_top_resize_TOP = arn_tb_top
 SUITE_top_resize_MODULES = test_resize
 SUITE_top_resize_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_resize_SRC = $(SUITE_top_SRC)
 
-SUITES += top_resize_pool
 SUITE_top_resize_pool_TOP = arn_tb_top
 SUITE_top_resize_pool_MODULES = test_pool_resize
 SUITE_top_resize_pool_PYPATH = $(SUITE_top_PYPATH)

@@ -9,9 +9,9 @@ and 51.2 GB/s of KV read bandwidth at 400 MHz in the ASAP7 reference flow.
 Each job is one decode step of one sequence, layer and KV head. The host posts
 jobs and control commands on four submission rings in device memory, and the
 engine writes BF16 outputs and completion records back to memory. Softmax
-scales change in operation through epoch-based commits, without draining the
-batch. The specification also changes windows and pool sizes that way, which this
-release does not build yet.
+scales, windows and pool sizes change in operation through epoch-based commits,
+without draining the batch. A window change keeps the pages that are resident
+and moves them to their slots under the new ring length in the background.
 
 The ports, registers, memory formats and rules are given in the Arneb-ATTN
 interface specification (`doc/interface.rst`), from which the testbench and the
@@ -81,15 +81,18 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
   ring halt on a descriptor read error or a completion-record write error, with
   RING_CTRL.RESET to restart the ring
 
-### Specified, not yet built
+- Reconfiguration in operation: a COMMIT that changes a local layer's window
+  holds its flip until no OPEN, FORK, CLOSE or ABORT is in progress, reserves a
+  grow for every open sequence (or completes with RETRY), and flips. Each ring is
+  then remapped forward to its new length, a grow by the first job that meets it
+  and a shrink by a background walker that starts once the old epoch has drained
+  and pauses inside long rings for other tables' jobs. POOL_RESIZE moves free
+  pages between the pools at its flip and their IDs in the background.
+  `STATUS.REMAP_BUSY` shows the remap
 
-- POOL_RESIZE (completes with `ST_BAD_OPCODE` in this release)
-- Window resize with ring remap by a background walker. Until it is built, a
-  COMMIT that changes the window of a local layer while a sequence is open
-  completes with `ST_CONFIG_INVALID`
-
-Each of these features is specified in full in the interface specification,
-and its section "Implementation status" lists them.
+Every feature of the interface specification is built in this release. Where
+the RTL differs from the specification, the difference is in the known issues
+below.
 
 ## Results
 
@@ -186,7 +189,10 @@ testbenches), and the top-level suites `top` (main path and second-review
 cases), `top_local` (local layers, reservations, ABORT and the ring halt),
 `top_fp8` (FP8 and arrival order), `top_fork` (FORK and copy-on-write),
 `top_epochs` (commits and acknowledgements), `top_rings` (ring shares),
-`top_random` (random command mix) and `top_perf` (read rate). Two long suites
+`top_resize` (window grow and shrink, the remap and the design-review cases of
+reconfiguration), `top_resize_pool` (POOL_RESIZE, acknowledgements and dispatch
+bubbles of every epoch change), `top_random` (random command mix) and
+`top_perf` (read rate). Two long suites
 run outside CI: `top_local_long` (a window of 32,768 tokens sliding) and
 `top_perf_long` (the full read-rate case).
 `COCOTB_TEST_FILTER=<regex>` in the environment runs only the tests it matches.
@@ -225,16 +231,6 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
   is seen. A slow copy source also holds back the jobs and commands of every
   other sequence while it lasts.
 
-Mutants held out of CI:
-
-- Mutant 34 (`arn_csr`, the loop that picks the lowest dirty scale entry to copy
-  after a flip) survives. It changes only the order in which the changed
-  entries are copied into the new shadow, and the specification lets a read of
-  such an entry return either value while `COMMIT_BUSY` is set, so no test can
-  tell. It is neither proved nor waived, because the two waivers are taken. The
-  other two rows of `arn_csr` pass: mutant 2 is killed and mutant 31 is proved
-  equivalent by the reset miter.
-
 Verification gaps:
 
 - Cover points are reported, not gated, and no cover-point goal is set yet.
@@ -252,6 +248,21 @@ Verification gaps:
   The FP8 row-pair gate test relies on timing to see a read wait.
 - A FORK that meets a read error on the parent's table, ``ST_RETRY`` for want of
   a spare page of a shared sequence, and the epoch counter's wrap are not tested.
+- Resize is not tested with FP8 layers, with an ABORT or a block-table error
+  during a remap, or with windows at logical pages of 16,384 or more. S4 is
+  covered for an OPEN in progress at the flip, not for a FORK, CLOSE or ABORT.
+  With the simulation pools of 2,048 pages only one sequence of W = 32,768 can
+  be open, so the bubble of a shrink is judged on W = 8,192 to 128
+  (`test_s5_shrink_bubble`) and the shrink from 32,768 only logs its timings.
+- The random mix runs window changes and POOL_RESIZE only where `RANDOM_FEATURES`
+  names them (see Results). It forks only idle parents, closes only idle
+  sequences, and injects no append, block-table, descriptor or record error.
+  Copy-on-write pages are checked through later outputs and the tables, not
+  byte for byte.
+- The host's check that no read of a row is issued before its append starts at
+  the append that began the page's current use, because reads of the page's
+  previous use may still be in flight. An early read of a job's own row before
+  that append would show only as a wrong output.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
@@ -259,9 +270,24 @@ Weaknesses found by reasoning or probes, with no failing test:
   the page that the slide released, so a later CLOSE could release it a second
   time. A failed write on a translation-cache line that is still filling is not
   re-read, and the walker's own write errors keep their values in the cache.
-- Jobs take the ring length from their configuration snapshot, not from the
-  table header. This holds only while a window change of an open local layer is
-  refused, as it is in this release.
+- The background walker takes the bits of a ring's newest logical page above
+  its 14-bit `LPAGE` as 0, so a window change is supported only while the
+  changed layers' rings map logical pages below 16,384 (positions below
+  524,288), as the specification says. A job's own remap uses its position and
+  has no such limit.
+- During a remap, every job of a layer being remapped and every control
+  command waits for the whole walker step, and each such job first waits for the
+  block-table stage to empty. Only jobs of other layers run inside a paused
+  step. A 1,025-entry shrink step took 6,554 cycles before the pause was added.
+- A shrink returns its reservation at the end of the table's step, not at its
+  start. A table whose header cannot be read stays at its old layout after
+  `REMAP_BUSY` clears, and a failed remap write is not retried or reported.
+- A COMMIT taken within about 68 cycles of a write of a layer's kind, head
+  count or window, or of `NUM_LAYERS`, waits for the grow sum before its check.
+  POOL_RESIZE changes the free counts and sizes a few cycles before `EPOCH`
+  increments, so a register read can see the gap.
+- The pool mover carries single IDs only in cycles with no allocation, and an
+  allocation borrows owed IDs only when enough are owed for all of it.
 - A local-page allocation that fails during a ring copy is only asserted, not
   handled. The reservation rule makes it unreachable.
 - If the OPEN walker maps fewer global pages than admission held for it, the rest
@@ -276,12 +302,13 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Copy reads wait for any append to their page and always use `m_axi_kv0`.
 - Reads of different words of the reference counts run at half rate, because
   the count RAM is single-port.
-- Timing margins by the synthesis estimate are 1 ps in `arn_alloc`, `arn_pv` and
-  `arn_mrg`. `arn_cmd.sv` is about 1,180 lines and `arn_bt.sv`,
-  `arn_bt_emit.sv` and `arn_bt_walk.sv` about 690 lines each, past the
-  600-line guide for splitting a module.
-- The page-lifecycle models leave out reservations, POOL_RESIZE, a window grow,
-  several jobs of one table in flight, and AXI errors.
+- `arn_cmd.sv` is about 1,400 lines and `arn_bt.sv` about 1,010, and
+  `arn_bt_emit.sv`, `arn_bt_walk.sv`, `arn_alloc.sv`, `arn_csr.sv` and
+  `arn_csr_epoch.sv` have 710 to 760 lines each, past the 600-line guide for
+  splitting a module.
+- The protocol models are small (one local table per sequence, one token a page,
+  resizes of one page). The interface specification's section "Protocol
+  models" lists what they leave out.
 
 Features specified but not built are listed above and in the interface
 specification's "Implementation status".
