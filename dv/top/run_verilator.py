@@ -13,6 +13,7 @@ state: 2 random (default), 0 zeros. The coverage command merges the suites'
 coverage.dat and prints line and branch coverage of the files under each prefix.
 """
 
+import fcntl
 import os
 import subprocess
 import sys
@@ -53,13 +54,17 @@ def run(build, suite, top, modules, pypath, seed, sources):
     os.environ["MAKEFLAGS"] = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O1')} OPT_GLOBAL=-O1"
     print(f"verilator: building {top} for {suite} in {model}", flush=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=[],
-        hdl_toplevel=top,
-        build_dir=model,
-        build_args=BUILD_ARGS + sources,
-        timescale=("1ns", "1ps"),
-    )
+    # Suites that make -j starts together would compile the shared model at
+    # once, so each takes a lock on it and the later ones find it built
+    with open(folder.parent / f"model_{top}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[],
+            hdl_toplevel=top,
+            build_dir=model,
+            build_args=BUILD_ARGS + sources,
+            timescale=("1ns", "1ps"),
+        )
 
     # The runner hands its own sys.path to the tests as PYTHONPATH
     sys.path[:0] = pypath.split(os.pathsep)
