@@ -114,13 +114,24 @@ beside it.
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
 | Commit acknowledgement after the last old-epoch job | at most 256 cycles | 17 cycles idle, 9 to 55 cycles under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
+| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 9, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 9 cycles (53 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
+| Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 4,030 cycles | `make test` (`test_resize_no_bubble`) |
+| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 79 cycles during the remap against 83 before the COMMIT, doorbell to record at most 625 cycles against 505 | `make test` (`test_s5_shrink_bubble`) |
 
 The specification's section "Performance targets" says how each figure is
 measured at the ports. With 10% of cycles paused on the KV read ports, the ports
 themselves carry at most 115.2 B/cycle, so the read-rate figure is at that
-ceiling. The dispatch bubble of a window or pool resize is not measured, because
-neither is built.
+ceiling.
+
+The random suite (`top_random`, in `make test`) runs three fixed seeds of a
+global BF16 mix and five of the full mix over all four rings: global and local
+layers in BF16 and FP8, OPEN with and without history, JOB, CLOSE, ABORT with
+jobs in flight, FORK with copy-on-write, scale, FP8 and window COMMITs,
+POOL_RESIZE and injected error responses, under random latency, pauses and
+interleaved read beats. Every record and output is checked against the
+reference model, and page conservation through the registers and the tables at
+the end.
 
 The top-level tests sample cover points of the test plan with cocotb-coverage
 (opcodes, statuses, rings, head counts, positions in the page, page counts, FP8
@@ -129,36 +140,39 @@ the results. They are reported, not yet gated.
 
 `make mutants` runs the drawn mutants of `dv/mutants.tsv` (deliberate test bugs,
 each applied to a copy of the tree) for the units listed in the Makefile's
-`MUTANT_UNITS`. The table has 30 rows. Two rows whose lines this release
-rewrote, and two earlier rows that did not build, were moved to
-`dv/mutants_removed.tsv`, and rows were drawn in their place. The 27 rows of
-`arn_alloc`, `arn_app`, `arn_bt`, `arn_cmd`, `arn_mrg`, `arn_pv` and `arn_qk` run
-in CI: 21 are killed by their tests, four survive and are proved equivalent by
-eqy (`dv/mutant_proofs/`), and two survive and are waived with their reasons
-(`dv/mutant_waivers.txt`). The three rows of `arn_csr` are held out of CI (see
-Known issues). `arn_hz`, `arn_fch` and `arn_smx` drew no row. A surviving
-mutant that changes only a reset value is proved with a sequential miter
-(`dv/scripts/reset_miter.py`), because eqy's proof treats two reset values as
-equal.
+`MUTANT_UNITS`. The table has 30 rows. Two rows whose lines an earlier release
+rewrote, and two rows that did not build, were moved to
+`dv/mutants_removed.tsv`, and rows were drawn in their place. All 30 rows run in
+CI. In the last run (`make mutants`, 1,507 s with 6 jobs on a loaded machine) 22
+are killed by their tests, seven survive and are proved equivalent (four by eqy,
+three that change only a reset value by the sequential miter of
+`dv/scripts/reset_miter.py`, because eqy's proof treats two reset values as
+equal, with the proof files in `dv/mutant_proofs/`), and one survives and is
+waived with its reason (`dv/mutant_waivers.txt`): mutant 34 of `arn_csr` only
+changes the order in which changed scale entries are copied into the new shadow,
+which the specification leaves free. `arn_hz`, `arn_fch` and `arn_smx` drew no
+row. The eqy proof of mutant 32 takes about 19 minutes of the run.
 
 Line and branch coverage of the RTL comes from every suite of `make test` run
 on Verilator from a random start with assertions on (`make sim-verilator`, then
-`make coverage-verilator`): 94.2% of the line points and 97.0% of the branch
-points in `rtl/units` and `rtl/common`, with no exclusion. In that run 116 tests
-passed, none failed, and `test_latency_cold` missed as on the simulator. It ran on
-the tree before the last merge of the FORK tests and of the final fixes. Coverage
-is not a CI gate yet.
+`make coverage-verilator`): 94.7% of the line points and 97.3% of the branch
+points in `rtl/units` and `rtl/common`, with no exclusion. In that run, on the
+final RTL of this release and the testbench before the last fixes of the random
+suite, 155 tests passed, none failed, and the two known issues failed as on the
+simulator. Coverage is not a CI gate yet.
 
 `make synth` synthesizes the whole top at the ASAP7 slow corner. Its last run,
-on the tree before the final timing fixes of `arn_bt` and `arn_cmd`, met 400 MHz
-by the synthesis estimate with 42 ps to spare (2,955,772 cells), with a path
-into the value array's accumulators as the latest one. Before the estimate's
-repair of wires and buffers, the same run reports its worst slack as -227 ps, in
-the reciprocal of `arn_mrg`. Neither is a sign-off figure. Unit by unit
-(`make synth-<unit>`, synthesis estimate, after the final changes) the margins are
-181 ps (`csr`), 27 ps (`qk`), 24 ps (`fch`), 18 ps (`bt`), 14 ps (`app`), 13 ps
-(`cmd`), 7 ps (`hz`), and 1 ps each for `alloc`, `pv` and `mrg`; `smx` was not
-rerun. `make pnr PNR_UNIT=hz`, run on the current `arn_hz`, reached a routed layout with no router DRC violation, 168 ps of setup
+on the final tree of this release, met 400 MHz by the synthesis estimate with
+66 ps to spare (2,967,121 cells), with a path into the value array's products as
+the latest one. Before the estimate's repair of wires and buffers, the same run
+reports its worst slack as -557 ps, on a path of `arn_alloc` from the count of
+held global pages through the free-page check into the address of the count
+RAM. Neither is a sign-off figure. Unit by unit (`make synth-<unit>`, synthesis
+estimate, on the merged resize work) the margins are 60 ps (`csr`), 36 ps
+(`bt`), 10 ps (`hz`), 9 ps (`alloc`) and 0 ps (`cmd`, a path of the descriptor
+fetch), and from the earlier release 27 ps (`qk`), 24 ps (`fch`), 14 ps
+(`app`), and 1 ps each for `pv` and `mrg`; `smx` was not rerun. `make pnr PNR_UNIT=hz`, run on the `arn_hz` of the earlier release
+(before its deferred frees carried a pool bit), reached a routed layout with no router DRC violation, 168 ps of setup
 slack and 37 ps of hold slack. `arn_alloc` was laid out in an earlier release,
 before this release's changes to it. No other unit has been laid out, and no
 netlist has been checked for equivalence yet.
@@ -254,9 +268,11 @@ Verification gaps:
   With the simulation pools of 2,048 pages only one sequence of W = 32,768 can
   be open, so the bubble of a shrink is judged on W = 8,192 to 128
   (`test_s5_shrink_bubble`) and the shrink from 32,768 only logs its timings.
-- The random mix runs window changes and POOL_RESIZE only where `RANDOM_FEATURES`
-  names them (see Results). It forks only idle parents, closes only idle
-  sequences, and injects no append, block-table, descriptor or record error.
+- The random mix posts one to four window COMMITs and POOL_RESIZEs per full
+  seed. On its fixed seeds no window COMMIT ends in RETRY and no shrink releases
+  a ring page, so those paths are covered by `top_resize` alone. It forks only
+  idle parents, closes only idle sequences, and injects no append, block-table,
+  descriptor or record error.
   Copy-on-write pages are checked through later outputs and the tables, not
   byte for byte.
 - The host's check that no read of a row is issued before its append starts at
@@ -302,6 +318,10 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Copy reads wait for any append to their page and always use `m_axi_kv0`.
 - Reads of different words of the reference counts run at half rate, because
   the count RAM is single-port.
+- Timing margins by the synthesis estimate are 0 ps in `arn_cmd` and 1 ps in
+  `arn_pv` and `arn_mrg`, and the allocator's path from the held-page count to
+  the count RAM's address is 557 ps short before the estimate's repair (see
+  Results).
 - `arn_cmd.sv` is about 1,400 lines and `arn_bt.sv` about 1,010, and
   `arn_bt_emit.sv`, `arn_bt_walk.sv`, `arn_alloc.sv`, `arn_csr.sv` and
   `arn_csr_epoch.sv` have 710 to 760 lines each, past the 600-line guide for
