@@ -50,6 +50,7 @@ NEEDS = {"abort": "abort", "fork": "fork", "commit_fp8": "fp8", "commit_window":
 FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "window_resize": False, "pool_resize": False}
 FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": False, "pool_resize": False}
 STATUS_REMAP_BUSY = 1 << 4
+QUIET_CHECKS = ("commit_window", "pool_resize")
 NOT_BUILT = {
     "window_resize": "a COMMIT that changes WINDOW while a sequence is open completes with ST_CONFIG_INVALID in this release",
     "pool_resize": "POOL_RESIZE completes with ST_BAD_OPCODE in this release",
@@ -780,6 +781,7 @@ class RandomRun:
             await ClockCycles(self.env.dut.clk_i, 20)
         else:
             raise AssertionError("REMAP_BUSY still set 40,000 cycles after the window change")
+        await self.wait_quiet(submission)
         for number, sequence in host.model.sequences.items():
             if sequence.open:
                 for key, table in sequence.tables.items():
@@ -824,6 +826,7 @@ class RandomRun:
             host.global_size, host.local_size = model.global_pool.size, model.local_pool.size
         await host.expect_reg(host_module.REG_POOL_GLOBAL_SIZE, host.global_size, "global pool size after POOL_RESIZE")
         await host.expect_reg(host_module.REG_POOL_LOCAL_SIZE, host.local_size, "local pool size after POOL_RESIZE")
+        await self.wait_quiet(submission)
         await host.check_pools("after POOL_RESIZE")
 
     # Records
@@ -848,12 +851,14 @@ class RandomRun:
     async def retire(self, submission):
         job = submission.job
         record = submission.record
-        self.outstanding[submission.ring] -= 1
+        op = job["op"]
+        # Keep a window COMMIT or POOL_RESIZE owed until its pool check is done, so that no drain passes first
+        if op not in QUIET_CHECKS:
+            self.outstanding[submission.ring] -= 1
         self.pending_free -= job["pending_free"]
         self.pending_reserve -= job["pending_reserve"]
         self.controls -= int(job["control"])
         self.resolve_epoch(submission)
-        op = job["op"]
         try:
             if "abort" in job:
                 self.defer_aborted_job(submission)
@@ -908,6 +913,8 @@ class RandomRun:
                 await self.window_done(submission)
             if op == "pool_resize":
                 await self.pool_done(submission)
+            if op in QUIET_CHECKS:
+                self.outstanding[submission.ring] -= 1
             self.commit_ring = None
             self.commit_blocks = self.jobs_blocked = False
         self.env.log.info(
@@ -1242,6 +1249,13 @@ class RandomRun:
         accepted = [s for s in self.host.done if s.job.get("op") == "commit_fp8"][-1]
         assert accepted.record.status == engine.ST_OK, "the COMMIT of new FP8 scales with no sequence open was refused"
         self.env.log.info("FP8 scales changed, epoch %d", accepted.record.epoch)
+
+    async def wait_quiet(self, submission):
+        """Wait until every command but this one has its record checked, because the model counts pages at posting."""
+        while sum(self.outstanding) > 1:
+            self.check_stall()
+            await ClockCycles(self.env.dut.clk_i, 32)
+        self.env.log.info("pool check of tag %d with nothing else in flight at cycle %d", submission.tag, cycle())
 
     async def wait_drained(self):
         while any(self.outstanding):
