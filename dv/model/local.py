@@ -271,7 +271,10 @@ def output(model, layer, kv_head, table, pos, queries):
     keys += [p for p in range(window_first, window_end) if p // TOKENS_PER_PAGE in table.pages]
     assert mapped or not keys
     missing = [p for p in keys if p not in table.keys]
-    assert not missing, f"model has no K/V for tokens {missing[:8]}"
+    assert not missing, (
+        f"model has no K/V for tokens {missing[:8]} of {len(missing)} (layer {layer}, KV head {kv_head}, t={pos}, "
+        f"W {table.window}, ring pages {sorted(table.pages)}, sinks {sorted(table.sinks)})"
+    )
     key_rows = np.stack([table.keys[p] for p in keys])
     value_rows = np.stack([table.values[p] for p in keys])
     config = model.layers[layer]
@@ -286,7 +289,10 @@ def history_positions(table, length):
     for pos in range(min(table.sink_count, length)):
         stored.append((pos, "sink", pos // TOKENS_PER_PAGE))
     window = getattr(table, "opened_window", table.window)
-    for pos in range(max(table.sink_count, length - window + 1), length):
+    # Fill whole ring pages, because a later window grow attends their older rows
+    ring_first = max(table.sink_count, length - window + 1)
+    page_first = max(table.sink_count, ring_first // TOKENS_PER_PAGE * TOKENS_PER_PAGE)
+    for pos in range(page_first, length):
         stored.append((pos, "ring", pos // TOKENS_PER_PAGE))
     return stored
 
