@@ -45,16 +45,11 @@ FULL_MIX = {
 NEEDS = {"abort": "abort", "fork": "fork", "commit_fp8": "fp8", "commit_window": "window_resize", "pool_resize": "pool_resize"}
 
 # Parts of the specification in the random mix. The global seeds run with all
-# of them off. Window resize and POOL_RESIZE stay off in the full mix until the
-# engine builds them; RANDOM_FEATURES (names joined by commas) switches them on.
+# of them off, and the full seeds with all of them on.
 FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "window_resize": False, "pool_resize": False}
-FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": False, "pool_resize": False}
+FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": True, "pool_resize": True}
 STATUS_REMAP_BUSY = 1 << 4
 QUIET_CHECKS = ("commit_window", "pool_resize")
-NOT_BUILT = {
-    "window_resize": "a COMMIT that changes WINDOW while a sequence is open completes with ST_CONFIG_INVALID in this release",
-    "pool_resize": "POOL_RESIZE completes with ST_BAD_OPCODE in this release",
-}
 
 ERROR_KINDS = ["query_read", "page_read", "output_write"]
 HEAD_CHOICES = [1, 2, 3, 4, 5, 8, 9, 12, 16]
@@ -266,6 +261,7 @@ class RandomRun:
         self.stopping = False
         self.aborts = []
         self.full = any(self.features.get(name) for name in ("local", "fp8"))
+        self.outcomes = {op: {} for op in QUIET_CHECKS}
 
     def epoch_scales(self):
         model = self.host.model
@@ -915,6 +911,8 @@ class RandomRun:
                 await self.pool_done(submission)
             if op in QUIET_CHECKS:
                 self.outstanding[submission.ring] -= 1
+                name = engine.status_name(record.status)
+                self.outcomes[op][name] = self.outcomes[op].get(name, 0) + 1
             self.commit_ring = None
             self.commit_blocks = self.jobs_blocked = False
         self.env.log.info(
@@ -1283,6 +1281,9 @@ class RandomRun:
         expected = sum(1 << bit for bit in self.error_bits)
         assert status == expected, f"ERR_STATUS 0x{status:x}, expected 0x{expected:x} from the records"
         self.env.log.info("posted %s; %d records checked", self.posted, self.checked)
+        for op, outcomes in self.outcomes.items():
+            if op in self.mix:
+                self.env.log.info("%s outcomes: %s", op, ", ".join(f"{name} {count}" for name, count in sorted(outcomes.items())) or "none")
 
 
 def make_env(dut, seed):
@@ -1309,12 +1310,14 @@ def make_env(dut, seed):
 
 
 def switched_features(features):
-    """The feature table with the switches named in RANDOM_FEATURES turned on."""
+    """The feature table with the switches named in RANDOM_FEATURES turned on, or off where the name starts with '-'."""
     chosen = dict(features)
     for name in filter(None, os.environ.get("RANDOM_FEATURES", "").split(",")):
+        switch = not name.startswith("-")
+        name = name.lstrip("-")
         if name not in chosen:
             raise NotImplementedError(f"RANDOM_FEATURES names '{name}', which the random mix does not know")
-        chosen[name] = True
+        chosen[name] = switch
     return chosen
 
 
@@ -1350,9 +1353,6 @@ async def random_test(dut, seed, steps, mix=None, features=None, phases=1, cycle
                 index, layer_class(config), config.sinks, config.window, config.kv_heads, config.sm_scale,
             )
         env.log.info("FP8 scales %s; local pool %d pages, reservation %d per sequence", scales or "none", local_size, reserve)
-        for name, reason in NOT_BUILT.items():
-            if full and not features.get(name):
-                env.log.info("switch %s is off: %s; set RANDOM_FEATURES=%s once the engine builds it", name, reason, name)
         run = RandomRun(env, host, random.Random(seed * 7919), steps, mix or MIX, features, phases)
         await run.run()
         await run.final_checks()
