@@ -289,9 +289,12 @@ def history_positions(table, length):
     for pos in range(min(table.sink_count, length)):
         stored.append((pos, "sink", pos // TOKENS_PER_PAGE))
     window = getattr(table, "opened_window", table.window)
-    # Fill whole ring pages, because a later window grow attends their older rows
+    # Fill whole ring pages, because a later window grow attends their older rows.
+    # OPEN maps no ring page when the next token's window holds no earlier position.
     ring_first = max(table.sink_count, length - window + 1)
-    page_first = max(table.sink_count, ring_first // TOKENS_PER_PAGE * TOKENS_PER_PAGE)
+    page_first = length
+    if ring_first < length:
+        page_first = max(table.sink_count, ring_first // TOKENS_PER_PAGE * TOKENS_PER_PAGE)
     for pos in range(page_first, length):
         stored.append((pos, "ring", pos // TOKENS_PER_PAGE))
     return stored
