@@ -45,15 +45,11 @@ FULL_MIX = {
 NEEDS = {"abort": "abort", "fork": "fork", "commit_fp8": "fp8", "commit_window": "window_resize", "pool_resize": "pool_resize"}
 
 # Parts of the specification in the random mix. The global seeds run with all
-# of them off. Window resize and POOL_RESIZE stay off in the full mix until the
-# engine builds them; RANDOM_FEATURES (names joined by commas) switches them on.
+# of them off, and the full seeds with all of them on.
 FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "window_resize": False, "pool_resize": False}
-FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": False, "pool_resize": False}
+FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": True, "pool_resize": True}
 STATUS_REMAP_BUSY = 1 << 4
-NOT_BUILT = {
-    "window_resize": "a COMMIT that changes WINDOW while a sequence is open completes with ST_CONFIG_INVALID in this release",
-    "pool_resize": "POOL_RESIZE completes with ST_BAD_OPCODE in this release",
-}
+QUIET_CHECKS = ("commit_window", "pool_resize")
 
 ERROR_KINDS = ["query_read", "page_read", "output_write"]
 HEAD_CHOICES = [1, 2, 3, 4, 5, 8, 9, 12, 16]
@@ -265,6 +261,7 @@ class RandomRun:
         self.stopping = False
         self.aborts = []
         self.full = any(self.features.get(name) for name in ("local", "fp8"))
+        self.outcomes = {op: {} for op in QUIET_CHECKS}
 
     def epoch_scales(self):
         model = self.host.model
@@ -780,6 +777,7 @@ class RandomRun:
             await ClockCycles(self.env.dut.clk_i, 20)
         else:
             raise AssertionError("REMAP_BUSY still set 40,000 cycles after the window change")
+        await self.wait_quiet(submission)
         for number, sequence in host.model.sequences.items():
             if sequence.open:
                 for key, table in sequence.tables.items():
@@ -824,6 +822,7 @@ class RandomRun:
             host.global_size, host.local_size = model.global_pool.size, model.local_pool.size
         await host.expect_reg(host_module.REG_POOL_GLOBAL_SIZE, host.global_size, "global pool size after POOL_RESIZE")
         await host.expect_reg(host_module.REG_POOL_LOCAL_SIZE, host.local_size, "local pool size after POOL_RESIZE")
+        await self.wait_quiet(submission)
         await host.check_pools("after POOL_RESIZE")
 
     # Records
@@ -848,12 +847,14 @@ class RandomRun:
     async def retire(self, submission):
         job = submission.job
         record = submission.record
-        self.outstanding[submission.ring] -= 1
+        op = job["op"]
+        # Keep a window COMMIT or POOL_RESIZE owed until its pool check is done, so that no drain passes first
+        if op not in QUIET_CHECKS:
+            self.outstanding[submission.ring] -= 1
         self.pending_free -= job["pending_free"]
         self.pending_reserve -= job["pending_reserve"]
         self.controls -= int(job["control"])
         self.resolve_epoch(submission)
-        op = job["op"]
         try:
             if "abort" in job:
                 self.defer_aborted_job(submission)
@@ -908,6 +909,10 @@ class RandomRun:
                 await self.window_done(submission)
             if op == "pool_resize":
                 await self.pool_done(submission)
+            if op in QUIET_CHECKS:
+                self.outstanding[submission.ring] -= 1
+                name = engine.status_name(record.status)
+                self.outcomes[op][name] = self.outcomes[op].get(name, 0) + 1
             self.commit_ring = None
             self.commit_blocks = self.jobs_blocked = False
         self.env.log.info(
@@ -1243,6 +1248,13 @@ class RandomRun:
         assert accepted.record.status == engine.ST_OK, "the COMMIT of new FP8 scales with no sequence open was refused"
         self.env.log.info("FP8 scales changed, epoch %d", accepted.record.epoch)
 
+    async def wait_quiet(self, submission):
+        """Wait until every command but this one has its record checked, because the model counts pages at posting."""
+        while sum(self.outstanding) > 1:
+            self.check_stall()
+            await ClockCycles(self.env.dut.clk_i, 32)
+        self.env.log.info("pool check of tag %d with nothing else in flight at cycle %d", submission.tag, cycle())
+
     async def wait_drained(self):
         while any(self.outstanding):
             self.check_stall()
@@ -1269,6 +1281,9 @@ class RandomRun:
         expected = sum(1 << bit for bit in self.error_bits)
         assert status == expected, f"ERR_STATUS 0x{status:x}, expected 0x{expected:x} from the records"
         self.env.log.info("posted %s; %d records checked", self.posted, self.checked)
+        for op, outcomes in self.outcomes.items():
+            if op in self.mix:
+                self.env.log.info("%s outcomes: %s", op, ", ".join(f"{name} {count}" for name, count in sorted(outcomes.items())) or "none")
 
 
 def make_env(dut, seed):
@@ -1295,12 +1310,14 @@ def make_env(dut, seed):
 
 
 def switched_features(features):
-    """The feature table with the switches named in RANDOM_FEATURES turned on."""
+    """The feature table with the switches named in RANDOM_FEATURES turned on, or off where the name starts with '-'."""
     chosen = dict(features)
     for name in filter(None, os.environ.get("RANDOM_FEATURES", "").split(",")):
+        switch = not name.startswith("-")
+        name = name.lstrip("-")
         if name not in chosen:
             raise NotImplementedError(f"RANDOM_FEATURES names '{name}', which the random mix does not know")
-        chosen[name] = True
+        chosen[name] = switch
     return chosen
 
 
@@ -1336,9 +1353,6 @@ async def random_test(dut, seed, steps, mix=None, features=None, phases=1, cycle
                 index, layer_class(config), config.sinks, config.window, config.kv_heads, config.sm_scale,
             )
         env.log.info("FP8 scales %s; local pool %d pages, reservation %d per sequence", scales or "none", local_size, reserve)
-        for name, reason in NOT_BUILT.items():
-            if full and not features.get(name):
-                env.log.info("switch %s is off: %s; set RANDOM_FEATURES=%s once the engine builds it", name, reason, name)
         run = RandomRun(env, host, random.Random(seed * 7919), steps, mix or MIX, features, phases)
         await run.run()
         await run.final_checks()
