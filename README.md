@@ -59,8 +59,6 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
 
 ## Features
 
-### Runs now
-
 - All eleven units at the top level, through the final ports and unit interfaces:
   register access with byte strobes, the shadow configuration bank and COMMIT with
   its acknowledgement record, four submission rings with weighted round-robin
@@ -80,7 +78,6 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
 - Error statuses, faulted sequences, the error log and the interrupts, and the
   ring halt on a descriptor read error or a completion-record write error, with
   RING_CTRL.RESET to restart the ring
-
 - Reconfiguration in operation: a COMMIT that changes a local layer's window
   holds its flip until no OPEN, FORK, CLOSE or ABORT is in progress, reserves a
   grow for every open sequence (or completes with RETRY), and flips. Each ring is
@@ -88,7 +85,7 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
   and a shrink by a background walker that starts once the old epoch has drained
   and pauses inside long rings for other tables' jobs. POOL_RESIZE moves free
   pages between the pools at its flip and their IDs in the background.
-  `STATUS.REMAP_BUSY` shows the remap
+  `STATUS.REMAP_BUSY` is set while rings are being remapped.
 
 Every feature of the interface specification is built in this release. Where
 the RTL differs from the specification, the difference is in the known issues
