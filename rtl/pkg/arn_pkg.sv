@@ -128,6 +128,11 @@ package arn_pkg;
     ST_BAD_OPCODE = 8'h0B
   } status_e;
 
+  // Ring length of a local window, R = ceil(W/32) + 1
+  function automatic logic [10:0] ring_length(input logic [15:0] window);
+    return 11'((17'(window) + 17'd31) >> 5) + 11'd1;
+  endfunction
+
   // Error status bits beyond the status codes
   localparam int unsigned ERR_BIT_RING_HALT = 16;
   localparam int unsigned ERR_BIT_SHADOW_DROP = 17;

@@ -254,6 +254,12 @@ module arn_bt #(
   logic [LAYER_W-1:0] sweep_lcfg_req_layer;
   logic sweep_lcfg_wait;
 
+  // Place the table of the request
+  logic [ADDR_W-1:0] req_table;
+
+  assign req_table = req.job.bt_base +
+      (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
+
   assign req_job.slot = req.job.slot;
   assign req_job.seq = req.job.seq;
   assign req_job.layer = req.job.layer;
@@ -338,8 +344,7 @@ module arn_bt #(
   logic [RING_LEN_W-1:0] cur_len_q;
   logic [RING_LEN_W-1:0] cur_ring_len;
 
-  assign cur_ring_len = cur_len_valid_q ? cur_len_q :
-      RING_LEN_W'((17'(cur_q.window) + 17'd31) >> 5) + RING_LEN_W'(1);
+  assign cur_ring_len = cur_len_valid_q ? cur_len_q : ring_length(cur_q.window);
   assign local_run = (issue_q == I_LOCAL_WAIT) && local_ready;
 
   arn_bt_local u_local (
@@ -468,8 +473,7 @@ module arn_bt #(
             cur_len_valid_q <= checked_q;
             cur_len_q <= checked_len_q;
             checked_q <= 1'b0;
-            table_q <= req.job.bt_base +
-                (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
+            table_q <= req_table;
             step_q <= '0;
             pass_q <= 1'b0;
             issue_q <= req_job.local_job ? I_LOCAL_START : I_RUN;
@@ -896,12 +900,9 @@ module arn_bt #(
   );
 
   // Table step
-  logic [ADDR_W-1:0] req_table;
   logic [RING_LEN_W-1:0] req_ring_len;
 
-  assign req_table = req.job.bt_base +
-      (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
-  assign req_ring_len = RING_LEN_W'((17'(req.job.snap.window) + 17'd31) >> 5) + RING_LEN_W'(1);
+  assign req_ring_len = ring_length(req.job.snap.window);
 
   arn_bt_remap #(
       .USER_W(USER_W)

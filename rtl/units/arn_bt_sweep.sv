@@ -168,7 +168,7 @@ module arn_bt_sweep #(
         SW_LCFG_WAIT: begin
           if (lcfg_rsp_valid_i) begin
             kv_heads_q <= HEAD_CNT_W'(lcfg_rsp_i.kv_heads);
-            ring_len_q <= RING_LEN_W'((17'(lcfg_rsp_i.window) + 17'd31) >> 5) + RING_LEN_W'(1);
+            ring_len_q <= ring_length(lcfg_rsp_i.window);
             seq_q <= '0;
             state_q <= layer_remaps ? SW_SEQ : SW_IDLE;
           end

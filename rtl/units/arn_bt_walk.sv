@@ -426,7 +426,7 @@ module arn_bt_walk #(
             local_q <= (lcfg_rsp_i.kind == KIND_LOCAL);
             sinks_q <= lcfg_rsp_i.sinks;
             window_q <= lcfg_rsp_i.window;
-            ring_len_q <= RING_LEN_W'((17'(lcfg_rsp_i.window) + 17'd31) >> 5) + RING_LEN_W'(1);
+            ring_len_q <= ring_length(lcfg_rsp_i.window);
             if (lcfg_rsp_i.kv_heads != '0) begin
               state_q <= W_TABLE;
             end else begin

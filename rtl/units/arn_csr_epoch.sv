@@ -592,7 +592,7 @@ module arn_csr_epoch (
   assign unused_need_fields = ^{need_cfg.fmt, need_cfg.sm_scale};
   assign need_in_use = (LAYER_CNT_W'(need_layer_q) < num_layers_q[active_q]);
   assign need_restart = (need_bank_q != active_q);
-  assign ring_len = RING_LEN_W'((32'(need_window_q) + 31) >> 5) + RING_LEN_W'(1);
+  assign ring_len = ring_length(need_window_q);
 
   // Pick one layer, then form its share
   always_ff @(posedge clk_i or negedge rst_ni) begin
