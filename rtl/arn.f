@@ -44,16 +44,21 @@ units/arn_fp_csa.sv
 units/arn_fp_mul.sv
 units/arn_qk_fp8.sv
 units/arn_qk_dot.sv
+units/arn_qk_query.sv
 units/arn_qk.sv
 units/arn_smx_exp2_rom.sv
 units/arn_smx_exp2.sv
 units/arn_smx_head.sv
 units/arn_smx.sv
+units/arn_pv_in.sv
+units/arn_pv_dec.sv
+units/arn_pv_acc.sv
 units/arn_pv.sv
 units/arn_mrg_sum.sv
 units/arn_mrg_recip.sv
 units/arn_mrg_cvt.sv
 units/arn_mrg_wr.sv
 units/arn_mrg_rec.sv
+units/arn_mrg_fac.sv
 units/arn_mrg.sv
 top/arn_top.sv

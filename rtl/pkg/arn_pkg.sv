@@ -136,6 +136,7 @@ package arn_pkg;
   // Error status bits beyond the status codes
   localparam int unsigned ERR_BIT_RING_HALT = 16;
   localparam int unsigned ERR_BIT_SHADOW_DROP = 17;
+  localparam int unsigned ERR_BIT_REMAP = 18;
 
   typedef enum logic [0:0] {
     KIND_GLOBAL = 1'b0,
@@ -289,6 +290,7 @@ package arn_pkg;
     logic [PAGE_ID_W-1:0] local_committed;
     logic [PAGE_ID_W-1:0] local_size;
     logic [PAGE_ID_W-1:0] global_size;
+    logic moved;
   } pool_sts_t;
 
   // Error event into the status register and the log
@@ -400,6 +402,7 @@ package arn_pkg;
     logic [STATUS_W-1:0] status;
     logic [15:0] pages;
     logic [RES_W-1:0] ring_pages;
+    logic [RES_W-1:0] hold_drawn;
   } ctrl_done_t;
 
   // Page allocator
@@ -457,10 +460,13 @@ package arn_pkg;
     logic drop;
   } app_req_t;
 
+  // A gate entry holds rows lo to row of its page: the appended row, and for a copy-on-write
+  // also the copied rows below it (lo = 0) until the copy's writes have their responses
   typedef struct packed {
     logic valid;
     logic [PAGE_ID_W-1:0] page;
     logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] lo;
   } gate_t;
 
   typedef struct packed {

@@ -344,8 +344,8 @@ module arn_top #(
   logic remap_pending;
 
   // Errors
-  logic [1:0] err_evt_valid;
-  err_evt_t [1:0] err_evt;
+  logic [2:0] err_evt_valid;
+  err_evt_t [2:0] err_evt;
 
   // Allocator clients
   logic cmd_alloc_req_valid;
@@ -549,6 +549,8 @@ module arn_top #(
       .rec_o             (rec),
       .ctrl_done_valid_i (ctrl_done_valid),
       .ctrl_done_i       (ctrl_done),
+      .remap_fault_i     (err_evt_valid[2]),
+      .remap_fault_seq_i (err_evt[2].seq),
       .cpl_done_valid_i  (cpl_done_valid),
       .cpl_done_i        (cpl_done),
       .cancel_o          (job_cancel),
@@ -599,7 +601,9 @@ module arn_top #(
       .ref_o            (page_ref),
       .sts_valid_o      (bt_sts_valid),
       .sts_ready_i      (bt_sts_ready),
-      .sts_o            (bt_sts)
+      .sts_o            (bt_sts),
+      .err_evt_valid_o  (err_evt_valid[2]),
+      .err_evt_o        (err_evt[2])
   );
 
   arn_alloc #(
@@ -825,5 +829,157 @@ module arn_top #(
       .err_evt_valid_o (err_evt_valid[1]),
       .err_evt_o       (err_evt[1])
   );
+
+`ifndef SYNTHESIS
+  // Hold a manager address or data channel until it is taken
+  property p_hold(valid, ready, payload);
+    @(posedge clk_i) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_sys_aw_hold :
+  assert property (p_hold(
+      m_axi_sys_awvalid,
+      m_axi_sys_awready,
+      {
+        m_axi_sys_awid,
+        m_axi_sys_awaddr,
+        m_axi_sys_awlen,
+        m_axi_sys_awsize,
+        m_axi_sys_awburst,
+        m_axi_sys_awlock,
+        m_axi_sys_awcache,
+        m_axi_sys_awprot
+      }
+  ));
+  a_sys_w_hold :
+  assert property (p_hold(
+      m_axi_sys_wvalid, m_axi_sys_wready, {m_axi_sys_wdata, m_axi_sys_wstrb, m_axi_sys_wlast}
+  ));
+  a_sys_ar_hold :
+  assert property (p_hold(
+      m_axi_sys_arvalid,
+      m_axi_sys_arready,
+      {
+        m_axi_sys_arid,
+        m_axi_sys_araddr,
+        m_axi_sys_arlen,
+        m_axi_sys_arsize,
+        m_axi_sys_arburst,
+        m_axi_sys_arlock,
+        m_axi_sys_arcache,
+        m_axi_sys_arprot
+      }
+  ));
+
+  a_kv0_aw_hold :
+  assert property (p_hold(
+      m_axi_kv0_awvalid,
+      m_axi_kv0_awready,
+      {
+        m_axi_kv0_awid,
+        m_axi_kv0_awaddr,
+        m_axi_kv0_awlen,
+        m_axi_kv0_awsize,
+        m_axi_kv0_awburst,
+        m_axi_kv0_awlock,
+        m_axi_kv0_awcache,
+        m_axi_kv0_awprot
+      }
+  ));
+  a_kv0_w_hold :
+  assert property (p_hold(
+      m_axi_kv0_wvalid, m_axi_kv0_wready, {m_axi_kv0_wdata, m_axi_kv0_wstrb, m_axi_kv0_wlast}
+  ));
+  a_kv0_ar_hold :
+  assert property (p_hold(
+      m_axi_kv0_arvalid,
+      m_axi_kv0_arready,
+      {
+        m_axi_kv0_arid,
+        m_axi_kv0_araddr,
+        m_axi_kv0_arlen,
+        m_axi_kv0_arsize,
+        m_axi_kv0_arburst,
+        m_axi_kv0_arlock,
+        m_axi_kv0_arcache,
+        m_axi_kv0_arprot
+      }
+  ));
+
+  a_kv1_aw_hold :
+  assert property (p_hold(
+      m_axi_kv1_awvalid,
+      m_axi_kv1_awready,
+      {
+        m_axi_kv1_awid,
+        m_axi_kv1_awaddr,
+        m_axi_kv1_awlen,
+        m_axi_kv1_awsize,
+        m_axi_kv1_awburst,
+        m_axi_kv1_awlock,
+        m_axi_kv1_awcache,
+        m_axi_kv1_awprot
+      }
+  ));
+  a_kv1_w_hold :
+  assert property (p_hold(
+      m_axi_kv1_wvalid, m_axi_kv1_wready, {m_axi_kv1_wdata, m_axi_kv1_wstrb, m_axi_kv1_wlast}
+  ));
+  a_kv1_ar_hold :
+  assert property (p_hold(
+      m_axi_kv1_arvalid,
+      m_axi_kv1_arready,
+      {
+        m_axi_kv1_arid,
+        m_axi_kv1_araddr,
+        m_axi_kv1_arlen,
+        m_axi_kv1_arsize,
+        m_axi_kv1_arburst,
+        m_axi_kv1_arlock,
+        m_axi_kv1_arcache,
+        m_axi_kv1_arprot
+      }
+  ));
+
+  // Hold register responses until they are taken
+  a_axil_b_hold :
+  assert property (p_hold(s_axil_bvalid, s_axil_bready, s_axil_bresp));
+  a_axil_r_hold :
+  assert property (p_hold(s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}));
+
+  // Keep read data ready on the KV ports outside reset. The read ports raise
+  // RREADY one cycle after the engine leaves reset, so the check starts then.
+  a_kv_rready :
+  assert property (@(posedge clk_i) rst_n && $past(rst_n) |-> m_axi_kv0_rready && m_axi_kv1_rready);
+
+  // Keep every driven VALID and READY and the interrupts low in reset
+  property p_quiet_in_reset(driven);
+    @(posedge clk_i) !rst_n |-> !driven;
+  endproperty
+
+  a_axil_quiet_in_reset :
+  assert property (p_quiet_in_reset(
+      s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid
+  ));
+  a_sys_quiet_in_reset :
+  assert property (p_quiet_in_reset(
+      m_axi_sys_awvalid || m_axi_sys_wvalid || m_axi_sys_bready || m_axi_sys_arvalid ||
+      m_axi_sys_rready
+  ));
+  a_kv0_quiet_in_reset :
+  assert property (p_quiet_in_reset(
+      m_axi_kv0_awvalid || m_axi_kv0_wvalid || m_axi_kv0_bready || m_axi_kv0_arvalid ||
+      m_axi_kv0_rready
+  ));
+  a_kv1_quiet_in_reset :
+  assert property (p_quiet_in_reset(
+      m_axi_kv1_awvalid || m_axi_kv1_wvalid || m_axi_kv1_bready || m_axi_kv1_arvalid ||
+      m_axi_kv1_rready
+  ));
+  a_irq_quiet_in_reset :
+  assert property (p_quiet_in_reset(irq_ring != '0 || irq_error));
+`endif
 
 endmodule
