@@ -667,12 +667,18 @@ module arn_alloc #(
   end
 
   // Report pool state
+  // Mark the first report that includes a move, so that the register view can hold it back
+  // until the epoch flips.
   pool_sts_t pool_sts_q;
+  logic move_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pool_sts_q <= '0;
+      move_done_q <= 1'b0;
     end else begin
+      move_done_q <= move_fire;
+      pool_sts_q.moved <= move_done_q;
       pool_sts_q.ready <= ready_q;
       pool_sts_q.init_busy <= init_active;
       pool_sts_q.local_free <= PAGE_ID_W'(pool_free[POOL_LOCAL]);
@@ -733,6 +739,49 @@ module arn_alloc #(
         int'(stack_total[p]) + ((flight && flight_pool == pool_e'(p)) ? 2 : 0) + owed_in ==
         int'(pool_free[p]));
   end
+
+  // Mark the pages on the free stacks, so that no page is handed out twice, returned twice, or
+  // freed by a count operation while it is free
+  // Only an initialization starts the marks, because no page moves before the first one
+  logic page_free_q[2*POOL];
+
+  always_ff @(posedge clk_i) begin
+    if (init_start) begin
+      for (int unsigned i = 0; i < 2 * POOL; i++) begin
+        page_free_q[i] <= (i < 32'(global_size_in) + 32'(local_size_in));
+      end
+    end else begin
+      if (alloc_pop) begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          if (i < 32'(sel.count)) page_free_q[pop_entries[pop_src][i][PAGE_ID_W-1:0]] <= 1'b0;
+        end
+      end
+      if (free_accept) page_free_q[free_push_i.page] <= 1'b1;
+    end
+  end
+
+  logic [2:0] pop_not_free;
+
+  for (genvar i = 0; i < 3; i++) begin : g_pop_check
+    assign pop_not_free[i] = (i < 32'(sel.count)) &&
+        !page_free_q[pop_entries[pop_src][i][PAGE_ID_W-1:0]];
+  end
+
+  a_pop_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_pop |-> pop_not_free == '0);
+  a_pop_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_pop && sel.count >= 2'd2 |->
+      pop_entries[pop_src][0][PAGE_ID_W-1:0] != pop_entries[pop_src][1][PAGE_ID_W-1:0] &&
+      (sel.count == 2'd2 ||
+       (pop_entries[pop_src][2][PAGE_ID_W-1:0] != pop_entries[pop_src][0][PAGE_ID_W-1:0] &&
+        pop_entries[pop_src][2][PAGE_ID_W-1:0] != pop_entries[pop_src][1][PAGE_ID_W-1:0])));
+  a_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_accept |-> !page_free_q[free_push_i.page]);
+  a_freed_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_push_in |-> !page_free_q[s2_page_q]);
 `endif
 
 endmodule

@@ -145,9 +145,11 @@ module arn_hz #(
   assign alloc_new = reg_fire && !reg_hit;
   assign release_fire = release_any && out_ready && alive_q;
 
-  // A free that meets the first registration of its page counts as after it
-  assign new_deferred = free_fire && !free_hit && (free_req_i.page == reg_i.page);
-  assign free_now = free_fire && !free_hit && !(alloc_new && new_deferred);
+  // A free that meets the first registration of its page counts as after it. The
+  // registration bus keeps its last page while idle, so only a registration that
+  // allocates an entry in this cycle can take the free.
+  assign new_deferred = alloc_new && free_fire && !free_hit && (free_req_i.page == reg_i.page);
+  assign free_now = free_fire && !free_hit && !new_deferred;
 
   // Update every entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,6 +278,16 @@ module arn_hz #(
   a_jobs_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_i |-> jobs_q[job_start_epoch_i] != JOBS_MAX);
+
+  // A page leaves for the free stack only with no read registered and not retired
+  logic [ENTRIES-1:0] out_reads;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_out_check
+    assign out_reads[i] = valid_q[i] && (page_q[i] == out_page.page) && (pending_q[i] != '0);
+  end
+
+  a_out_no_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_reads == '0);
 
   // Pending counts never wrap in either direction
   for (genvar i = 0; i < ENTRIES; i++) begin : g_pending_check
