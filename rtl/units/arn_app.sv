@@ -76,6 +76,15 @@ module arn_app #(
     logic             err;
   } cvt_side_t;
 
+  // Copy-on-write waiting for the copier, in job order
+  typedef struct packed {
+    logic [JOB_W-1:0]     slot;
+    logic [PAGE_ID_W-1:0] src;
+    logic [PAGE_ID_W-1:0] dst;
+    logic [ROW_W-1:0]     rows;
+    kv_fmt_e              fmt;
+  } copy_ent_t;
+
   // Hold every ready low until reset has been released
   logic live_q;
 
@@ -333,20 +342,57 @@ module arn_app #(
   logic req_fire;
   logic [JOB_W-1:0] req_slot;
 
-  // A request with a copy is taken once the copy has finished, so that bt hands the new page
-  // to fch only after its copied rows have their B responses
+  // Take a copy request at once and run the copy behind it, so bt goes on with other jobs. The
+  // gate entry holds the copied rows and the new row until both the copy and the append have
+  // their B responses. The copy always finishes, because its reads wait only for appends to its
+  // source, which never wait for another job's copy, and they pass gated page bursts in fch.
   logic copy_wanted;
   logic copy_start;
   logic copy_idle;
   logic copy_done;
   logic [STATUS_W-1:0] copy_status;
+  logic [JOB_W-1:0] copy_slot;
+  logic copy_wr_busy;
+  logic copy_hold;
+  logic cq_in_ready;
+  logic cq_valid;
+  copy_ent_t cq_in;
+  copy_ent_t cq_head;
   logic req_free;
 
   assign req_slot = slot_q[req_ptr_q];
   assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] && !gate_o[req_slot].valid;
   assign copy_wanted = req_i.copy && !req_i.drop;
-  assign req_ready_o = req_free && (!copy_wanted || copy_done);
+  assign req_ready_o = req_free && (!copy_wanted || cq_in_ready);
   assign req_fire = req_valid_i && req_ready_o;
+
+  // Queue copies in job order
+  assign cq_in.slot = req_slot;
+  assign cq_in.src = req_i.copy_src;
+  assign cq_in.dst = req_i.page;
+  assign cq_in.rows = req_i.copy_rows;
+  assign cq_in.fmt = req_i.fmt;
+
+  arn_fifo #(
+      .T    (copy_ent_t),
+      .DEPTH(BUFS)
+  ) u_copy_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_fire && copy_wanted),
+      .in_ready_o (cq_in_ready),
+      .in_data_i  (cq_in),
+      .out_valid_o(cq_valid),
+      .out_ready_i(copy_start && copy_idle),
+      .out_data_o (cq_head),
+      .count_o    ()
+  );
+
+  // Copy state per job slot
+  logic [SLOTS-1:0] cp_wait_q;
+  logic [SLOTS-1:0] cp_had_q;
+  logic [SLOTS-1:0][STATUS_W-1:0] cp_sts_q;
 
   // Row writes, launched in job order on both ports together
   logic k_idle;
@@ -381,10 +427,13 @@ module arn_app #(
   assign head_ready = taken_q[wr_ptr_q] && asked_q[wr_ptr_q] && head_landed && sts_in_ready &&
       !release_q;
   logic copy_block;
-  logic [BUFS-1:0][STATUS_W-1:0] copy_sts_q;
+  logic copy_same_busy;
 
-  assign head_write = !drop_q[wr_ptr_q] && !head_err && (copy_sts_q[wr_ptr_q] == ST_OK);
-  assign launch = head_ready && head_write && k_idle && v_idle && !copy_block;
+  // Keep the writes of a copy and of its own job's append apart, because both carry the job slot
+  // as their ID. The append waits for at most one copy burst.
+  assign copy_same_busy = copy_wr_busy && (copy_slot == slot_q[wr_ptr_q]);
+  assign head_write = !drop_q[wr_ptr_q] && !head_err;
+  assign launch = head_ready && head_write && k_idle && v_idle && !copy_block && !copy_same_busy;
   assign settle = head_ready && !head_write;
 
   // Form the row address at acceptance. KV_BASE is a multiple of 16 KB and a row lies below
@@ -460,7 +509,6 @@ module arn_app #(
       landed_q <= '0;
       rd_err_q <= '0;
       drop_q <= '0;
-      copy_sts_q <= '0;
       slot_q <= '0;
       row_addr_q <= '0;
       alloc_ptr_q <= '0;
@@ -485,7 +533,6 @@ module arn_app #(
       if (req_fire) begin
         asked_q[req_ptr_q] <= 1'b1;
         drop_q[req_ptr_q] <= req_i.drop;
-        copy_sts_q[req_ptr_q] <= copy_wanted ? copy_status : ST_OK;
         row_addr_q[req_ptr_q] <= req_row_addr;
         req_ptr_q <= req_ptr_q + BUF_W'(1);
       end
@@ -513,6 +560,7 @@ module arn_app #(
   logic [SLOTS-1:0] b_err_q;
   logic [SLOTS-1:0] b_done_q;
   logic [SLOTS-1:0] writing_q;
+  logic [SLOTS-1:0] w_fin_q;
   gate_t [SLOTS-1:0] gate_q;
   logic sts_pop;
   sts_ent_t sts_head;
@@ -522,11 +570,16 @@ module arn_app #(
   logic [SLOTS-1:0] k_hit;
   logic [SLOTS-1:0] v_hit;
   logic [SLOTS-1:0] both_back;
+  logic [SLOTS-1:0] w_end;
+  logic [SLOTS-1:0] c_end;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_b_hit
     assign k_hit[i] = k_b_valid && !copy_b_mine[0] && (k_b_id == JOB_W'(i));
     assign v_hit[i] = v_b_valid && !copy_b_mine[1] && (v_b_id == JOB_W'(i));
     assign both_back[i] = writing_q[i] && (k_done_q[i] || k_hit[i]) && (v_done_q[i] || v_hit[i]);
+    // The append side is over (B responses, or no write), and the copy, if any, has finished
+    assign w_end[i] = w_fin_q[i] || both_back[i] || (settle && (slot_q[wr_ptr_q] == JOB_W'(i)));
+    assign c_end[i] = !cp_wait_q[i] || (copy_done && (copy_slot == JOB_W'(i)));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,18 +589,39 @@ module arn_app #(
       b_err_q <= '0;
       b_done_q <= '0;
       writing_q <= '0;
+      w_fin_q <= '0;
       gate_q <= '0;
+      cp_wait_q <= '0;
+      cp_had_q <= '0;
+      cp_sts_q <= '0;
     end else begin
       for (int unsigned i = 0; i < SLOTS; i++) begin
-        // Enter the gate at acceptance
+        // Enter the gate at acceptance, with the rows below the new one for a copy
         if (req_fire && !req_i.drop && (req_slot == JOB_W'(i))) begin
           gate_q[i].valid <= 1'b1;
           gate_q[i].page  <= req_i.page;
           gate_q[i].row   <= req_i.row;
+          gate_q[i].lo    <= copy_wanted ? '0 : req_i.row;
+        end
+        if (req_fire && copy_wanted && (req_slot == JOB_W'(i))) begin
+          cp_wait_q[i] <= 1'b1;
+          cp_had_q[i]  <= 1'b1;
+        end
+        if (copy_done && (copy_slot == JOB_W'(i))) begin
+          cp_wait_q[i] <= 1'b0;
+          cp_sts_q[i]  <= copy_status;
         end
 
-        // Clear it without a write when the new row could not be read
-        if (settle && (slot_q[wr_ptr_q] == JOB_W'(i))) gate_q[i].valid <= 1'b0;
+        // Clear it once the append has its B responses, or without a write when the new row
+        // could not be read, and once the copy has finished
+        if (gate_q[i].valid && w_end[i]) begin
+          if (c_end[i]) begin
+            gate_q[i].valid <= 1'b0;
+            w_fin_q[i] <= 1'b0;
+          end else begin
+            w_fin_q[i] <= 1'b1;
+          end
+        end
 
         if (launch && (slot_q[wr_ptr_q] == JOB_W'(i))) writing_q[i] <= 1'b1;
         if (k_hit[i]) begin
@@ -565,13 +639,13 @@ module arn_app #(
           k_done_q[i] <= 1'b0;
           v_done_q[i] <= 1'b0;
           b_done_q[i] <= 1'b1;
-          gate_q[i].valid <= 1'b0;
         end
 
         if (sts_pop && (sts_head.slot == JOB_W'(i)) && sts_head.wait_b) begin
           b_done_q[i] <= 1'b0;
           b_err_q[i]  <= 1'b0;
         end
+        if (sts_pop && (sts_head.slot == JOB_W'(i))) cp_had_q[i] <= 1'b0;
       end
     end
   end
@@ -583,8 +657,7 @@ module arn_app #(
 
   assign sts_in.slot = slot_q[wr_ptr_q];
   assign sts_in.wait_b = launch;
-  assign sts_in.status = (copy_sts_q[wr_ptr_q] != ST_OK) ? copy_sts_q[wr_ptr_q] :
-      ((!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK);
+  assign sts_in.status = (!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK;
 
   arn_fifo #(
       .T    (sts_ent_t),
@@ -602,13 +675,21 @@ module arn_app #(
       .count_o    ()
   );
 
-  assign sts_valid_o = sts_valid && (!sts_head.wait_b || b_done_q[sts_head.slot]);
+  // A copying job's outcome also waits for its copy, whose error comes first
+  logic head_copy_err;
+
+  assign head_copy_err = cp_had_q[sts_head.slot] && (cp_sts_q[sts_head.slot] != ST_OK);
+  assign sts_valid_o = sts_valid && (!sts_head.wait_b || b_done_q[sts_head.slot]) &&
+      !cp_wait_q[sts_head.slot];
   assign sts_pop = sts_valid_o && sts_ready_i;
   assign sts_o.job = sts_head.slot;
-  assign sts_o.status = (sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status;
+  assign sts_o.status = head_copy_err ? cp_sts_q[sts_head.slot] :
+      ((sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status);
 
-  // Copy-on-write of the shared tail page ahead of the append
-  assign copy_start = req_valid_i && copy_wanted && req_free;
+  // Copy-on-write of the shared tail page beside the append
+  assign copy_start = cq_valid;
+  assign copy_hold = writing_q[copy_slot] ||
+      (head_ready && head_write && (slot_q[wr_ptr_q] == copy_slot));
 
   kv_wr_req_t copy_wr_req;
   kv_wr_rsp_t [1:0] copy_wr_rsp;
@@ -625,14 +706,18 @@ module arn_app #(
       .glb_cfg_i        (glb_cfg_i),
       .start_valid_i    (copy_start),
       .start_ready_o    (copy_idle),
-      .start_slot_i     (req_slot),
-      .start_src_i      (req_i.copy_src),
-      .start_dst_i      (req_i.page),
-      .start_rows_i     (req_i.copy_rows),
-      .start_fmt_i      (req_i.fmt),
+      .start_slot_i     (cq_head.slot),
+      .start_src_i      (cq_head.src),
+      .start_dst_i      (cq_head.dst),
+      .start_rows_i     (cq_head.rows),
+      .start_fmt_i      (cq_head.fmt),
       .done_o           (copy_done),
       .done_status_o    (copy_status),
-      .done_ack_i       (req_fire && copy_wanted),
+      .done_ack_i       (1'b1),
+      .slot_o           (copy_slot),
+      .hold_i           (copy_hold),
+      .append_out_i     (writing_q[copy_slot]),
+      .wr_busy_o        (copy_wr_busy),
       .copy_rd_valid_o  (copy_rd_valid_o),
       .copy_rd_ready_i  (copy_rd_ready_i),
       .copy_rd_o        (copy_rd_o),
@@ -731,13 +816,21 @@ module arn_app #(
   a_copy_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i && copy_wanted |-> (req_i.copy_rows == req_i.row) && (req_i.row != '0));
-  // The start stays up while its own copy runs, so a busy copy never meets a new request
+  // A queued copy stays at the head until the copier takes it, and belongs to a waiting job
   a_copy_start_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start && !copy_idle |-> $past(
-      copy_start
-  ) && ($past(
-      req_slot
-  ) == req_slot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start && !copy_idle |=>
+      copy_start && $stable(cq_head));
+  a_copy_job_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_start |-> cp_wait_q[cq_head.slot] && gate_q[cq_head.slot].valid &&
+      (gate_q[cq_head.slot].lo == '0));
+  // The copy and the append of one job never have writes out together
+  a_copy_append_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_wr_busy |-> !writing_q[copy_slot]);
+  // The gate of a copying job is held until its copy has finished
+  a_copy_gate_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cp_wait_q & ~gate_valid) == '0);
   a_copy_not_writing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_own != '0) |-> !launch);
   a_one_word_write :

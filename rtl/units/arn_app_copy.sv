@@ -18,6 +18,11 @@ module arn_app_copy #(
     output logic                                                             done_o,
     output logic                [ arn_pkg::STATUS_W-1:0]                     done_status_o,
     input  logic                                                             done_ack_i,
+    // Writes of the append of the same job, which carry the same ID
+    output logic                [    arn_pkg::JOB_W-1:0]                     slot_o,
+    input  logic                                                             hold_i,
+    input  logic                                                             append_out_i,
+    output logic                                                             wr_busy_o,
     // Source reads through fch
     output logic                                                             copy_rd_valid_o,
     input  logic                                                             copy_rd_ready_i,
@@ -256,7 +261,7 @@ module arn_app_copy #(
   logic [PENDING_W-1:0] b_pending_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_b
-    assign b_mine[p] = b_valid_i[p] && active_q && (b_id_i[p] == slot_q);
+    assign b_mine[p] = b_valid_i[p] && active_q && (b_id_i[p] == slot_q) && !append_out_i;
     assign b_fail[p] = b_mine[p] && b_err_i[p];
   end
 
@@ -342,7 +347,7 @@ module arn_app_copy #(
             slot_busy_q[wr_slot] <= 1'b0;
             slot_landed_q[wr_slot] <= 1'b0;
             wr_idx_q <= wr_idx_q + IDX_W'(1);
-          end else if (wr_ready) begin
+          end else if (wr_ready && !hold_i) begin
             wr_state_q <= WR_PORT;
           end
         end
@@ -385,6 +390,8 @@ module arn_app_copy #(
   assign hz_ret_o.page = src_q;
   assign block_o = (wr_state_q == WR_PORT) || (wr_state_q == WR_BURST);
   assign done_o = done_q;
+  assign slot_o = active_q ? slot_q : '0;
+  assign wr_busy_o = active_q && ((wr_state_q != WR_IDLE) || (b_pending_q != '0));
   assign done_status_o = read_err_q ? ST_READ_ERR : (write_err_q ? ST_WRITE_ERR : ST_OK);
 
   // Unused fields
@@ -445,6 +452,12 @@ module arn_app_copy #(
   a_reads_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_last |-> (reads_out_q != '0) || rd_fire);
+  a_no_write_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_i && (wr_state_q == WR_IDLE) |=> (wr_state_q == WR_IDLE));
+  a_append_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      append_out_i |-> (wr_state_q == WR_IDLE) && (b_pending_q == '0));
   a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active_q |-> (slot_busy_q == '0) && (reads_out_q == '0) && (wr_state_q == WR_IDLE));
