@@ -52,7 +52,10 @@ module arn_bt #(
     // Outcome of each job once its entry writes are answered
     output logic                                       sts_valid_o,
     input  logic                                       sts_ready_i,
-    output arn_pkg::bt_sts_t                           sts_o
+    output arn_pkg::bt_sts_t                           sts_o,
+    // Remap errors of the background walker
+    output logic                                       err_evt_valid_o,
+    output arn_pkg::err_evt_t                          err_evt_o
 );
 
   import arn_pkg::*;
@@ -84,6 +87,7 @@ module arn_bt #(
     logic                 cow;
     logic                 spare_valid;
     logic [PAGE_ID_W-1:0] spare;
+    logic [STATUS_W-1:0]  remap_status;
   } bt_job_t;
 
   typedef enum logic [3:0] {
@@ -91,6 +95,7 @@ module arn_bt #(
     I_RUN,
     I_WAIT_DEC,
     I_WRITE,
+    I_ENTRY_WAIT,
     I_CTRL_WAIT,
     I_WALK,
     I_LOCAL_START,
@@ -180,6 +185,7 @@ module arn_bt #(
   logic cache_idle;
   logic cache_wr_idle;
   logic cache_wr_err;
+  logic cache_fill_err;
   logic cache_wr_err_clear;
   logic cache_wr_done;
   logic cache_wr_done_err;
@@ -218,6 +224,7 @@ module arn_bt #(
   logic step_job_q;
   logic checked_q;
   logic [RING_LEN_W-1:0] checked_len_q;
+  logic [STATUS_W-1:0] checked_status_q;
   logic [STEP_CNT_W-1:0] since_step_q;
   logic [LAYERS_MAX-1:0] pending;
   logic sweep_want;
@@ -227,6 +234,7 @@ module arn_bt #(
   logic step_done;
   logic step_busy;
   logic [RING_LEN_W-1:0] step_ring_len;
+  logic [STATUS_W-1:0] step_status;
   logic step_paused;
   logic step_owns;
   logic yield_q;
@@ -279,6 +287,7 @@ module arn_bt #(
   assign req_job.window = req.job.snap.window;
   assign req_job.spare_valid = req.job.adm.spare_valid;
   assign req_job.spare = req.job.adm.spare;
+  assign req_job.remap_status = checked_q ? checked_status_q : ST_OK;
 
   // A local token opens a page at a page start, and its first window token at S opens a ring page
   always_comb begin
@@ -413,7 +422,8 @@ module arn_bt #(
       job_acc_valid = 1'b1;
       job_acc_write = 1'b1;
       job_acc_lpage = '0;
-      job_acc_data  = bt_entry_t'({1'b1, 4'b0, local_ring_len, 5'b0, local_tail_slot});
+      job_acc_data  = bt_entry_t'({1'b1, 4'b0, local_ring_len, 3'b0, cur_q.last[15:14],
+                                   local_tail_slot});
     end
   end
 
@@ -428,6 +438,14 @@ module arn_bt #(
     end
   end
 
+  // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
+  logic entry_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) entry_err_q <= 1'b0;
+    else if (cache_wr_done) entry_err_q <= cache_wr_done_err;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= I_IDLE;
@@ -439,6 +457,7 @@ module arn_bt #(
       step_job_q <= 1'b0;
       checked_q <= 1'b0;
       checked_len_q <= '0;
+      checked_status_q <= ST_OK;
       cur_len_valid_q <= 1'b0;
       cur_len_q <= '0;
       since_step_q <= '0;
@@ -515,10 +534,24 @@ module arn_bt #(
         I_WRITE, I_HEADER: begin
           if (issue_acc_fire) begin
             if ((issue_q == I_WRITE) && cur_q.local_job && dec_header_q) begin
-              issue_q <= I_HEADER;
+              issue_q <= I_ENTRY_WAIT;
             end else if (cur_q.two_pass) begin
               pass_q  <= 1'b1;
               issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
+            end else begin
+              issue_q <= I_IDLE;
+            end
+          end
+        end
+
+        // Move NEWEST only once the new ring entry has been written
+        I_ENTRY_WAIT: begin
+          if (cache_idle && cache_wr_idle) begin
+            if (!entry_err_q) begin
+              issue_q <= I_HEADER;
+            end else if (cur_q.two_pass) begin
+              pass_q  <= 1'b1;
+              issue_q <= I_LOCAL_WAIT;
             end else begin
               issue_q <= I_IDLE;
             end
@@ -564,6 +597,7 @@ module arn_bt #(
             if (step_job_q) begin
               checked_q <= 1'b1;
               checked_len_q <= step_ring_len;
+              checked_status_q <= step_status;
             end else begin
               since_step_q <= '0;
             end
@@ -636,6 +670,7 @@ module arn_bt #(
       .job_cow_i        (job.cow),
       .job_spare_valid_i(job.spare_valid),
       .job_spare_i      (job.spare),
+      .job_status_i     (job.remap_status),
       .res_valid_i      (res_valid && !walk_busy && !step_owns),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
@@ -751,10 +786,10 @@ module arn_bt #(
       .idle_o        (cache_idle),
       .wr_idle_o     (cache_wr_idle),
       .wr_err_o      (cache_wr_err),
+      .fill_err_o    (cache_fill_err),
       .wr_err_clear_i(cache_wr_err_clear),
       .wr_done_o     (cache_wr_done),
       .wr_done_err_o (cache_wr_done_err),
-      .wr_err_mark_i (!walk_busy),
       .sys_rd_req_o  (sys_rd_req_o),
       .sys_rd_rsp_i  (sys_rd_rsp_i),
       .sys_wr_req_o  (sys_wr_req_o),
@@ -797,7 +832,10 @@ module arn_bt #(
       .cache_idle_i        (cache_idle),
       .cache_wr_idle_i     (cache_wr_idle),
       .cache_wr_err_i      (cache_wr_err),
+      .cache_fill_err_i    (cache_fill_err),
       .cache_wr_err_clear_o(cache_wr_err_clear),
+      .wr_done_i           (cache_wr_done && walk_busy),
+      .wr_done_err_i       (cache_wr_done_err),
       .alloc_req_valid_o   (walk_alloc_req_valid),
       .alloc_req_ready_i   (alloc_req_ready_i),
       .alloc_req_o         (walk_alloc_req),
@@ -918,9 +956,12 @@ module arn_bt #(
       .grow_only_i      (step_job_q),
       .anchor_valid_i   (step_job_q),
       .anchor_i         (LPAGE_W'(req.job.pos >> 5)),
+      .seq_open_i       (seq_open),
+      .seq_open_seq_i   ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
       .busy_o           (step_busy),
       .done_o           (step_done),
       .ring_len_o       (step_ring_len),
+      .status_o         (step_status),
       .yield_i          (yield_q),
       .paused_o         (step_paused),
       .acc_valid_o      (step_acc_valid),
@@ -940,6 +981,8 @@ module arn_bt #(
       .res_user_i       (res_user),
       .cache_idle_i     (cache_idle),
       .cache_wr_idle_i  (cache_wr_idle),
+      .wr_done_i        (cache_wr_done && step_owns && !walk_busy),
+      .wr_done_err_i    (cache_wr_done_err),
       .alloc_req_valid_o(step_alloc_req_valid),
       .alloc_req_ready_i(alloc_req_ready_i && !walk_busy),
       .alloc_req_o      (step_alloc_req),
@@ -948,12 +991,28 @@ module arn_bt #(
       .alloc_rsp_i      (alloc_rsp_i)
   );
 
+  // Report a failed remap of the background walker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_evt_valid_o <= 1'b0;
+      err_evt_o <= '0;
+    end else begin
+      err_evt_valid_o <= step_done && !step_job_q && (step_status != ST_OK);
+      err_evt_o.bit_index <= 5'(ERR_BIT_REMAP);
+      err_evt_o.code <= step_status;
+      err_evt_o.ring <= '0;
+      err_evt_o.seq <= step_acc_seq;
+      err_evt_o.opcode <= '0;
+      err_evt_o.info <= 32'({step_acc_layer, step_acc_kv_head});
+    end
+  end
+
   // Unused fields
   logic unused;
   assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
                     job.layer, job.kv_head, job.pos[POS_W-1:ROW_W], job.sinks, job.window,
                     cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, cur_q.spare_valid,
-                    cur_q.spare, local_new_page,
+                    cur_q.spare, cur_q.remap_status, local_new_page,
                     local_tail_sink, local_tail_lpage};
 
 `ifndef SYNTHESIS
@@ -981,6 +1040,9 @@ module arn_bt #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_q == I_RUN) && cur_q.local_job |-> (local_tail_sink == cur_q.sink) &&
       (local_tail_lpage == cur_q.last));
+  a_entry_wait_local :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_ENTRY_WAIT) |-> cur_q.local_job && !cur_q.sink && !walk_busy && !step_owns);
   a_one_entry_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_q == I_HEADER) |-> cur_q.local_job && !cur_q.sink);

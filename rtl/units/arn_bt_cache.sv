@@ -34,10 +34,10 @@ module arn_bt_cache #(
     output logic                                      idle_o,
     output logic                                      wr_idle_o,
     output logic                                      wr_err_o,
+    output logic                                      fill_err_o,
     input  logic                                      wr_err_clear_i,
     output logic                                      wr_done_o,
     output logic                                      wr_done_err_o,
-    input  logic                                      wr_err_mark_i,
     // Fills and entry writes
     output sys_rd_req_t                               sys_rd_req_o,
     input  sys_rd_rsp_t                               sys_rd_rsp_i,
@@ -151,6 +151,7 @@ module arn_bt_cache #(
   logic [LINES-1:0][PIN_W-1:0] pins_q;
   logic [LINES-1:0][WRP_W-1:0] wr_pend_q;
   logic [LINES-1:0][LINE_ENTRIES-1:0] mask_q;
+  logic [LINES-1:0] stale_q;
 
   // Form index and tag
   tag_t s1_tag;
@@ -186,7 +187,7 @@ module arn_bt_cache #(
   assign s1_hit = (s1_state != LN_INV) && (tag_q[s1_idx] == s1_tag);
   assign s1_evictable = (pins_q[s1_idx] == '0) && (wr_pend_q[s1_idx] == '0) &&
       (s1_state != LN_PEND);
-  assign s1_need_fill = !s1_hit || (s1_state == LN_ERR);
+  assign s1_need_fill = !s1_hit || (s1_state == LN_ERR) || stale_q[s1_idx];
   // An entry write waits while a fill beat lands, so the bank write ports never collide
   assign s1_resources = s1.write ? (wq_in_ready && wline_in_ready && !sys_rd_rsp_i.r_valid &&
                                     (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)))
@@ -355,7 +356,7 @@ module arn_bt_cache #(
       ((head_state == LN_VAL) || (head_state == LN_ERR) || head_landed) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   // A hit on a landed line with nothing waiting is read at once
-  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && s1_hit &&
+  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || (s1_rd_go && s1_direct);
   assign rd_addr = wait_pop ? {wait_head.idx, wait_head.word} : {s1_idx, s1.lpage[3:2]};
@@ -510,6 +511,21 @@ module arn_bt_cache #(
 
   assign wr_err_o = wr_err_q;
 
+  // Note a fill that failed since the last clear, for a walk whose writes read their lines
+  logic fill_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_err_q <= 1'b0;
+    end else if (fill_last && (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY))) begin
+      fill_err_q <= 1'b1;
+    end else if (wr_err_clear_i) begin
+      fill_err_q <= 1'b0;
+    end
+  end
+
+  assign fill_err_o = fill_err_q;
+
   // Count pins and writes per line
   logic [LINES-1:0] pin_up;
   logic [LINES-1:0] pin_down;
@@ -532,6 +548,7 @@ module arn_bt_cache #(
         pins_q[i] <= '0;
         wr_pend_q[i] <= '0;
         mask_q[i] <= '0;
+        stale_q[i] <= 1'b0;
       end
     end else begin
       for (int unsigned i = 0; i < LINES; i++) begin
@@ -544,10 +561,10 @@ module arn_bt_cache #(
           mask_q[i]  <= '0;
         end
 
-        // A line whose entry write failed is read again from memory, so it never names a dropped page
-        if (b_fire && (sys_wr_rsp_i.b_resp != RESP_OKAY) && wr_err_mark_i && (wline_idx == IDX_W'(i)) &&
-            (state_q[i] == LN_VAL)) begin
-          state_q[i] <= LN_ERR;
+        // Read a line again from memory once an entry write to it has failed, whoever wrote it and
+        // whether or not its fill has landed, so the line never keeps a value that memory lacks
+        if (b_fire && (sys_wr_rsp_i.b_resp != RESP_OKAY) && (wline_idx == IDX_W'(i))) begin
+          stale_q[i] <= 1'b1;
         end
 
         // Drop the lines of a sequence that opens or closes, so a table rewritten while it was closed
@@ -555,6 +572,9 @@ module arn_bt_cache #(
         if (drop_i && (tag_q[i].seq == drop_seq_i) && (state_q[i] != LN_PEND)) begin
           state_q[i] <= LN_INV;
         end
+
+        // Clear the mark when the line is filled again
+        if (s1_alloc && (s1_idx == IDX_W'(i))) stale_q[i] <= 1'b0;
 
         // Mark entries written while their line fills, so the older fill data never lands on them
         if (s1_alloc && (s1_idx == IDX_W'(i))) begin
@@ -602,6 +622,11 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid |-> fill_state == LN_PEND);
   a_b_has_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_wr_rsp_i.b_valid |-> wline_valid);
+  a_stale_not_direct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !stale_q[s1_idx]);
+  a_stale_refill_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_alloc |-> !(b_fire && (wline_idx == s1_idx)));
   a_no_evict_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_alloc |-> pins_q[s1_idx] == '0 && wr_pend_q[s1_idx] == '0);

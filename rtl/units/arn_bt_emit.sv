@@ -21,6 +21,7 @@ module arn_bt_emit #(
     input  logic                                         job_cow_i,
     input  logic                                         job_spare_valid_i,
     input  logic                [arn_pkg::PAGE_ID_W-1:0] job_spare_i,
+    input  logic                [arn_pkg::STATUS_W-1:0] job_status_i,
     // Lookup results in order
     input  logic                                         res_valid_i,
     output logic                                         res_ready_o,
@@ -82,10 +83,9 @@ module arn_bt_emit #(
     B_DECREF_RSP,
     B_APP,
     B_END,
-    B_OLD,
-    B_OLD_RSP,
     B_NEW,
     B_NEW_RSP,
+    B_NEW_WAIT,
     B_POST,
     B_CREG,
     B_REL,
@@ -118,6 +118,8 @@ module arn_bt_emit #(
   logic [31:0] read_count_q;
   logic named_q;
   logic [PAGE_ID_W-1:0] named_page_q;
+  logic displaced_q;
+  logic [PAGE_ID_W-1:0] displaced_page_q;
   logic ref_in_ready;
   logic ref_push;
   page_ref_t ref_in;
@@ -127,6 +129,7 @@ module arn_bt_emit #(
   logic sts_in_ready;
   logic fsm_alloc_fire;
   logic drop_need_q;
+  logic wr_res_valid;
   logic drop_req_q;
   logic drop_wait_q;
   logic job_res_fire;
@@ -175,8 +178,7 @@ module arn_bt_emit #(
 
   assign job_res_fire = res_valid_i && res_ready_o;
   assign fsm_alloc_fire = alloc_req_ready_i && !drop_req_q && !drop_wait_q &&
-      ((emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) || (emit_q == B_REL) ||
-       (emit_q == B_SPARE));
+      ((emit_q == B_DECREF) || (emit_q == B_NEW) || (emit_q == B_REL) || (emit_q == B_SPARE));
 
   // A shared job copies a ring page into a page of the reservation, any other page into its spare
   assign ring_cow = job_local_i && !job_sink_i;
@@ -191,7 +193,8 @@ module arn_bt_emit #(
   assign hz_fire = hz_reg_valid_o && hz_reg_ready_i;
   assign app_fire = app_valid_o && app_ready_i;
   // Count a pending drop as busy, because it still needs the allocator
-  assign idle_o = (emit_q == B_IDLE) && !drop_need_q && !drop_req_q && !drop_wait_q;
+  // A write response still to be matched can start a drop, so the stage is not idle until it is
+  assign idle_o = (emit_q == B_IDLE) && !drop_need_q && !drop_req_q && !drop_wait_q && !wr_res_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,11 +219,15 @@ module arn_bt_emit #(
       read_count_q <= '0;
       named_q <= 1'b0;
       named_page_q <= '0;
+      displaced_q <= 1'b0;
+      displaced_page_q <= '0;
     end else begin
-      // Keep the page that the new entry names, in case its write fails
+      // Keep the page that the new entry names, in case its write fails, and the page it displaces
       if (dec_post_o) begin
         named_q <= dec_write_o && dec_entry_o.valid;
         named_page_q <= dec_entry_o.page;
+        displaced_q <= dec_write_o && dec_entry_o.valid && old_valid_q;
+        displaced_page_q <= old_page_q;
       end
 
       if (ref_push && !ref_in.end_mark) read_count_q <= read_count_q + 32'd1;
@@ -229,7 +236,7 @@ module arn_bt_emit #(
         B_IDLE: begin
           if (job_valid_i) begin
             epass_q <= 1'b0;
-            status_q <= ST_OK;
+            status_q <= job_status_i;
             old_valid_q <= 1'b0;
             released_q <= 1'b0;
             mapped_q <= 1'b0;
@@ -238,6 +245,7 @@ module arn_bt_emit #(
             writes_q <= '0;
             read_count_q <= '0;
             named_q <= 1'b0;
+            displaced_q <= 1'b0;
             emit_q <= B_RES;
           end
         end
@@ -288,7 +296,6 @@ module arn_bt_emit #(
         B_FIN: begin
           if (job_local_i && job_append_i) begin
             if (status_q != ST_OK) emit_q <= B_POST;
-            else if (old_valid_q) emit_q <= B_OLD;
             else emit_q <= job_sink_i ? B_POST : B_NEW;
           end else if (job_cow_i && (status_q == ST_OK) && (ring_cow || job_spare_valid_i)) begin
             page_q <= tail_page_q;
@@ -308,29 +315,30 @@ module arn_bt_emit #(
           end
         end
 
-        // Release the page whose tokens have left the window, then take the new one
-        B_OLD: begin
-          if (fsm_alloc_fire) emit_q <= B_OLD_RSP;
-        end
-
-        B_OLD_RSP: begin
-          if (alloc_rsp_valid_i && !drop_wait_q) begin
-            released_q <= 1'b1;
-            emit_q <= job_sink_i ? B_POST : B_NEW;
-          end
-        end
-
+        // Take the new ring page. The page it displaces keeps its entry until the write lands.
         B_NEW: begin
           if (fsm_alloc_fire) emit_q <= B_NEW_RSP;
         end
 
+        // A slide asks here while its ring still maps the displaced page, and a ring copy after
+        // it has released its shared page. The local pool can be empty within the committed
+        // count, because the HZ_ENTRIES margin does not cover freed pages that are still in the
+        // allocator's free queue or the tracker's output queue, nor earlier slides that await
+        // their entry writes. All of these return without this job, so a refused request is
+        // asked again and never fails the job.
         B_NEW_RSP: begin
           if (alloc_rsp_valid_i && !drop_wait_q) begin
-            tail_page_q <= alloc_rsp_i.pages[0];
-            if (!alloc_rsp_i.ok) status_q <= ST_RETRY;
-            emit_q <= B_POST;
+            if (alloc_rsp_i.ok) begin
+              tail_page_q <= alloc_rsp_i.pages[0];
+              emit_q <= B_POST;
+            end else begin
+              emit_q <= B_NEW_WAIT;
+            end
           end
         end
+
+        // Let a pending drop through before asking again
+        B_NEW_WAIT: emit_q <= B_NEW;
 
         // Register the copy source before its count is touched, so no free can reuse it under the copy
         B_CREG: begin
@@ -504,13 +512,13 @@ module arn_bt_emit #(
   logic drop_set;
   logic [PAGE_ID_W-1:0] drop_set_page;
 
-  assign fsm_alloc_state = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) ||
-      (emit_q == B_REL) || (emit_q == B_SPARE) || (emit_q == B_DECREF_RSP) ||
-      (emit_q == B_OLD_RSP) || (emit_q == B_NEW_RSP) || (emit_q == B_REL_RSP) ||
-      (emit_q == B_SPARE_RSP);
+  assign fsm_alloc_state = (emit_q == B_DECREF) || (emit_q == B_NEW) || (emit_q == B_REL) ||
+      (emit_q == B_SPARE) || (emit_q == B_DECREF_RSP) || (emit_q == B_NEW_RSP) ||
+      (emit_q == B_REL_RSP) || (emit_q == B_SPARE_RSP);
   assign drop_start = drop_need_q && !drop_req_q && !drop_wait_q && !fsm_alloc_state;
 
-  // Drop the reference of a page whose new entry could not be written, between the job's own requests
+  // Drop the reference of the page that the new entry displaced once its write has landed, or of the
+  // new page when the write failed, between the job's own requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_need_q <= 1'b0;
@@ -539,9 +547,7 @@ module arn_bt_emit #(
     alloc_req_o.op = AL_DECREF;
     alloc_req_o.pool = POOL_GLOBAL;
     alloc_req_o.page = job_tail_i;
-    if (emit_q == B_OLD) begin
-      alloc_req_o.page = old_page_q;
-    end else if (emit_q == B_REL) begin
+    if (emit_q == B_REL) begin
       alloc_req_o.op = AL_RELEASE_SHARED;
       alloc_req_o.page = src_page_q;
     end else if (emit_q == B_SPARE) begin
@@ -560,11 +566,11 @@ module arn_bt_emit #(
     end
   end
 
-  assign fsm_alloc_valid = (emit_q == B_DECREF) || (emit_q == B_OLD) || (emit_q == B_NEW) ||
-      (emit_q == B_REL) || (emit_q == B_SPARE);
+  assign fsm_alloc_valid = (emit_q == B_DECREF) || (emit_q == B_NEW) || (emit_q == B_REL) ||
+      (emit_q == B_SPARE);
   assign alloc_req_valid_o = drop_req_q || (fsm_alloc_valid && !drop_wait_q);
-  assign alloc_rsp_ready_o = drop_wait_q || (emit_q == B_DECREF_RSP) || (emit_q == B_OLD_RSP) ||
-      (emit_q == B_NEW_RSP) || (emit_q == B_REL_RSP) || (emit_q == B_SPARE_RSP);
+  assign alloc_rsp_ready_o = drop_wait_q || (emit_q == B_DECREF_RSP) || (emit_q == B_NEW_RSP) ||
+      (emit_q == B_REL_RSP) || (emit_q == B_SPARE_RSP);
 
   // Job outcomes wait for the responses of their entry writes
   bt_sts_t sts_in;
@@ -575,12 +581,14 @@ module arn_bt_emit #(
   logic [1:0] sts_head_writes;
   logic sts_head_named;
   logic [PAGE_ID_W-1:0] sts_head_page;
-  logic wr_res_valid;
+  logic sts_head_displaced;
+  logic [PAGE_ID_W-1:0] sts_head_displaced_page;
   logic wr_res_err;
   logic wr_res_pop;
   logic wr_res_in_ready;
   logic [1:0] seen_q;
   logic seen_err_q;
+  logic slide_freed_q;
 
   assign sts_push = job_pop_o;
   assign sts_in.job = job_slot_i;
@@ -590,7 +598,7 @@ module arn_bt_emit #(
   assign sts_in.pages_freed = 16'(released_q);
 
   arn_fifo #(
-      .T    (logic [$bits(bt_sts_t)+PAGE_ID_W+2:0]),
+      .T    (logic [$bits(bt_sts_t)+2*PAGE_ID_W+3:0]),
       .DEPTH(STS_DEPTH)
   ) u_sts_fifo (
       .clk_i      (clk_i),
@@ -598,10 +606,13 @@ module arn_bt_emit #(
       .flush_i    (1'b0),
       .in_valid_i (sts_push),
       .in_ready_o (sts_in_ready),
-      .in_data_i  ({named_q, named_page_q, writes_q, sts_in}),
+      .in_data_i  ({displaced_q, displaced_page_q, named_q, named_page_q, writes_q, sts_in}),
       .out_valid_o(sts_head_valid),
       .out_ready_i(sts_valid_o && sts_ready_i),
-      .out_data_o ({sts_head_named, sts_head_page, sts_head_writes, sts_head}),
+      .out_data_o ({
+        sts_head_displaced, sts_head_displaced_page, sts_head_named, sts_head_page, sts_head_writes,
+        sts_head
+      }),
       .count_o    ()
   );
 
@@ -625,25 +636,32 @@ module arn_bt_emit #(
   assign wr_res_pop = sts_head_valid && wr_res_valid && (seen_q != sts_writes) && !drop_need_q;
 
   // The first write of a job is its new entry
-  assign drop_set = wr_res_pop && wr_res_err && (seen_q == '0) && sts_head_named;
-  assign drop_set_page = sts_head_page;
-  assign sts_valid_o = sts_head_valid && (seen_q == sts_writes);
+  assign drop_set = wr_res_pop && (seen_q == '0) && (wr_res_err ? sts_head_named : sts_head_displaced);
+  assign drop_set_page = wr_res_err ? sts_head_page : sts_head_displaced_page;
+  // Hold the outcome until its drop has gone to the allocator
+  assign sts_valid_o = sts_head_valid && (seen_q == sts_writes) && !drop_need_q && !drop_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
       seen_err_q <= 1'b0;
+      slide_freed_q <= 1'b0;
     end else if (sts_valid_o && sts_ready_i) begin
       seen_q <= '0;
       seen_err_q <= 1'b0;
+      slide_freed_q <= 1'b0;
     end else if (wr_res_pop) begin
       seen_q <= seen_q + 2'd1;
+      // A ring entry that failed is followed by no header write
+      if ((seen_q == '0) && wr_res_err && (sts_writes == 2'd2)) seen_q <= 2'd2;
       seen_err_q <= seen_err_q || wr_res_err;
+      if ((seen_q == '0) && !wr_res_err && sts_head_displaced) slide_freed_q <= 1'b1;
     end
   end
 
   always_comb begin
     sts_o = sts_head;
+    sts_o.pages_freed = sts_head.pages_freed + 16'(slide_freed_q);
     if ((sts_head.status == ST_OK) && seen_err_q) sts_o.status = ST_WRITE_ERR;
   end
   assign res_ready_o = (emit_q == B_RES) && (!direct_page || (hz_reg_ready_i && ref_in_ready));
@@ -686,9 +704,68 @@ module arn_bt_emit #(
       sts_valid_o && !sts_ready_i |=> sts_valid_o && $stable(
       sts_o
   ));
-  a_ring_page_local :
+  // Remember a refused local allocation until it is granted
+  logic new_rsp_fire;
+  logic refused_q;
+  logic [JOB_W-1:0] refused_job_q;
+  logic refused_copy_q;
+  logic refused_released_q;
+  logic granted_q;
+  logic [PAGE_ID_W-1:0] granted_page_q;
+
+  assign new_rsp_fire = (emit_q == B_NEW_RSP) && alloc_rsp_valid_i && !drop_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+      refused_job_q <= '0;
+      refused_copy_q <= 1'b0;
+      refused_released_q <= 1'b0;
+      granted_q <= 1'b0;
+      granted_page_q <= '0;
+    end else begin
+      if ((emit_q == B_IDLE) && job_valid_i) granted_q <= 1'b0;
+      if (new_rsp_fire && !alloc_rsp_i.ok) begin
+        refused_q <= 1'b1;
+        refused_job_q <= job_slot_i;
+        refused_copy_q <= copy_q;
+        refused_released_q <= released_q;
+      end
+      if (new_rsp_fire && alloc_rsp_i.ok) begin
+        refused_q <= 1'b0;
+        granted_q <= 1'b1;
+        granted_page_q <= alloc_rsp_i.pages[0];
+      end
+    end
+  end
+
+  a_new_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (emit_q == B_NEW_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);
+      (emit_q == B_NEW) && alloc_req_valid_o && !drop_req_q |->
+      (alloc_req_o.op == AL_ALLOC) && (alloc_req_o.pool == POOL_LOCAL) && (alloc_req_o.count == 2'd1));
+  a_new_only_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_q == B_NEW) |-> job_local_i && !job_sink_i && (job_append_i || (copy_q && released_q)));
+  a_refused_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      new_rsp_fire && !alloc_rsp_i.ok |=> (emit_q == B_NEW_WAIT) && $stable(
+      status_q
+  ) && $stable(
+      tail_page_q
+  ));
+  a_refused_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refused_q |-> job_valid_i && (job_slot_i == refused_job_q) && (copy_q == refused_copy_q) &&
+      (released_q == refused_released_q) && (status_q == ST_OK) &&
+      ((emit_q == B_NEW_WAIT) || (emit_q == B_NEW) || (emit_q == B_NEW_RSP)));
+  a_copy_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_q == B_POST) && copy_q && ring_cow |->
+      !refused_q && granted_q && (tail_page_q == granted_page_q) && (status_q == ST_OK));
+  a_slide_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (emit_q == B_POST) && job_append_i && ring_cow && (status_q == ST_OK) |->
+      !refused_q && granted_q && (tail_page_q == granted_page_q));
   a_post_needed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (emit_q == B_POST) |-> (job_local_i && job_append_i) || job_cow_i);

@@ -15,9 +15,13 @@ module arn_bt_remap #(
     input  logic                                       grow_only_i,
     input  logic                                       anchor_valid_i,
     input  logic                [arn_pkg::LPAGE_W-1:0] anchor_i,
+    // Sequences that open afresh
+    input  logic                                       seq_open_i,
+    input  logic                [  arn_pkg::SEQ_W-1:0] seq_open_seq_i,
     output logic                                       busy_o,
     output logic                                       done_o,
     output logic                [                10:0] ring_len_o,
+    output logic                [arn_pkg::STATUS_W-1:0] status_o,
     // Pause between chunks while jobs of other tables pass
     input  logic                                       yield_i,
     output logic                                       paused_o,
@@ -39,6 +43,9 @@ module arn_bt_remap #(
     input  logic                [          USER_W-1:0] res_user_i,
     input  logic                                       cache_idle_i,
     input  logic                                       cache_wr_idle_i,
+    // Entry write responses of the step, in order
+    input  logic                                       wr_done_i,
+    input  logic                                       wr_done_err_i,
     // Page releases and the committed count
     output logic                                       alloc_req_valid_o,
     input  logic                                       alloc_req_ready_i,
@@ -53,27 +60,45 @@ module arn_bt_remap #(
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned RING_ENTRY = 3;
   localparam int unsigned RING_MAX = 1025;
-  localparam int unsigned KEEP_WORDS = 1024;
+  localparam int unsigned KEEP_WORDS = 2048;
   localparam int unsigned KEEP_AW = $clog2(KEEP_WORDS);
-  localparam int unsigned KEEP_W = PAGE_ID_W + 1;
+  localparam int unsigned KEEP_W = PAGE_ID_W + 2;
   // Keep three cache lines of reads in flight, so a long ring is read at the fill rate
   localparam int unsigned WINDOW = 48;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
   localparam int unsigned DEC_W = 8;
   localparam int unsigned CHUNK = 32;
   localparam int unsigned CHUNK_W = $clog2(CHUNK + 1);
+  localparam int unsigned WR_DEPTH = 32;
+  localparam int unsigned WR_CNT_W = $clog2(WR_DEPTH + 1);
 
   typedef enum logic [3:0] {
     M_IDLE,
+    M_CHECK,
     M_HEAD,
     M_HEAD_RES,
     M_SCAN,
+    M_TAKE,
+    M_UNDO,
     M_PLACE,
-    M_CLEAR,
     M_HEADER,
     M_UNRES,
     M_FINISH
   } remap_state_e;
+
+  // What the response of an entry write decides
+  typedef enum logic [1:0] {
+    WR_NONE,
+    WR_RELEASE,
+    WR_HOLD,
+    WR_PLACE
+  } wr_kind_e;
+
+  typedef struct packed {
+    wr_kind_e kind;
+    logic [RING_LEN_W-1:0] distance;
+    logic [PAGE_ID_W-1:0] page;
+  } wr_info_t;
 
   remap_state_e state_q;
 
@@ -83,7 +108,8 @@ module arn_bt_remap #(
   logic [CHUNK_W-1:0] chunk_q;
   logic long_phase;
 
-  assign long_phase = (state_q == M_SCAN) || (state_q == M_PLACE) || (state_q == M_CLEAR);
+  assign long_phase = (state_q == M_SCAN) || (state_q == M_TAKE) || (state_q == M_UNDO) ||
+      (state_q == M_PLACE);
 
   // Table
   logic [SEQ_W-1:0] seq_q;
@@ -94,9 +120,47 @@ module arn_bt_remap #(
   logic [RING_LEN_W-1:0] old_len_q;
   logic [RING_LEN_W-1:0] keep_len_q;
   logic [RING_LEN_W-1:0] out_len_q;
+  logic [RING_LEN_W-1:0] old_newest_q;
+  logic [1:0] header_hi_q;
   logic grow_only_q;
   logic anchor_valid_q;
   logic [LPAGE_W-1:0] anchor_q;
+  logic [STATUS_W-1:0] status_q;
+
+  // Table of each sequence whose own job's remap failed, which the walker then leaves as it is
+  localparam int unsigned MARK_W = 1 + LAYER_W + KVH_W;
+
+  logic mark_we;
+  logic [SEQ_W-1:0] mark_waddr;
+  logic [MARK_W-1:0] mark_wdata;
+  logic [MARK_W-1:0] mark_rdata;
+  logic mark_hit;
+
+  always_comb begin
+    mark_we = seq_open_i;
+    mark_waddr = seq_open_seq_i;
+    mark_wdata = '0;
+    if (done_o && grow_only_q && (status_q != ST_OK)) begin
+      mark_we = 1'b1;
+      mark_waddr = seq_q;
+      mark_wdata = {1'b1, layer_q, head_q};
+    end
+  end
+
+  arn_ram_1r1w #(
+      .WORDS(1 << SEQ_W),
+      .WIDTH(MARK_W)
+  ) u_mark (
+      .clk_i  (clk_i),
+      .we_i   (mark_we),
+      .waddr_i(mark_waddr),
+      .wdata_i(mark_wdata),
+      .re_i   (start_i),
+      .raddr_i(seq_i),
+      .rdata_o(mark_rdata)
+  );
+
+  assign mark_hit = !grow_only_q && (mark_rdata == {1'b1, layer_q, head_q});
 
   // Decode the header
   logic [31:0] header;
@@ -107,7 +171,7 @@ module arn_bt_remap #(
   assign header = 32'(res_entry_i);
   assign header_len = header[26:16];
   assign header_newest = header[10:0];
-  assign header_ok = !res_err_i && header[31] && (header_len != '0) && (header_newest < header_len) &&
+  assign header_ok = header[31] && (header_len != '0) && (header_newest < header_len) &&
       (header_len <= RING_LEN_W'(RING_MAX));
 
   // Scan the old ring from the newest slot down
@@ -127,42 +191,39 @@ module arn_bt_remap #(
   logic r1_valid_q;
   bt_entry_t r1_entry_q;
   logic r1_err_q;
-  logic r1_pop;
   logic [RING_LEN_W:0] taken_q;
   logic top_seen_q;
   logic top_valid_q;
-  logic [13:0] top_q;
+  logic [LPAGE_W-1:0] top_q;
   logic [LPAGE_W-1:0] expect_q;
+  logic scan_err_q;
 
-  // Place the newest page relative to the job's own page
+  // Place the newest page relative to the job's own page, or by the header's high bits
   logic [13:0] anchor_dist;
   logic [LPAGE_W-1:0] top_full;
 
   assign anchor_dist = anchor_q[13:0] - r1_entry_q.lpage_lo;
-  assign top_full = anchor_valid_q ? anchor_q - LPAGE_W'(anchor_dist) : LPAGE_W'(r1_entry_q.lpage_lo);
+  assign top_full = anchor_valid_q ? anchor_q - LPAGE_W'(anchor_dist) :
+      LPAGE_W'({header_hi_q, r1_entry_q.lpage_lo});
 
-  // Keep or release the entry
+  // Keep the entry or release it later
   logic r1_top;
   logic r1_keep;
-  logic r1_release;
+  logic r1_mapped;
   logic r1_buffered;
-  logic release_q;
-  logic [PAGE_ID_W-1:0] release_page_q;
 
   assign r1_top = !top_seen_q;
+  assign r1_mapped = !r1_err_q && r1_entry_q.valid;
   assign r1_buffered = (taken_q < (RING_LEN_W + 1)'(keep_len_q));
   always_comb begin
     if (r1_top) begin
-      r1_keep = !r1_err_q && r1_entry_q.valid;
+      r1_keep = r1_mapped && r1_buffered;
     end else begin
-      r1_keep = top_valid_q && !r1_err_q && r1_entry_q.valid && r1_buffered &&
+      r1_keep = top_valid_q && r1_mapped && r1_buffered &&
           (r1_entry_q.lpage_lo == expect_q[13:0]);
     end
   end
-  assign r1_release = !r1_err_q && r1_entry_q.valid && !r1_keep;
-  assign r1_pop = r1_valid_q && (!r1_release || !release_q);
-  assign res_ready_o = (state_q == M_HEAD_RES) ||
-      ((state_q == M_SCAN) && (!r1_valid_q || r1_pop));
+  assign res_ready_o = (state_q == M_HEAD_RES) || (state_q == M_SCAN);
 
   // Slot of the newest page
   logic slot_start;
@@ -172,7 +233,7 @@ module arn_bt_remap #(
   logic top_slot_ready_q;
   logic [RING_LEN_W-1:0] top_slot_q;
 
-  assign slot_start = r1_pop && r1_top && r1_keep;
+  assign slot_start = r1_valid_q && r1_top && r1_keep;
 
   arn_bt_slot #(
       .VALUE_W(LPAGE_W),
@@ -188,13 +249,12 @@ module arn_bt_remap #(
       .slot_o    (slot_value)
   );
 
-  // Kept pages by distance from the newest
+  // Old entries by distance from the newest
   logic keep_en;
   logic keep_we;
   logic [KEEP_AW-1:0] keep_addr;
   logic [KEEP_W-1:0] keep_wdata;
   logic [KEEP_W-1:0] keep_rdata;
-  logic place_read;
 
   arn_ram_sp #(
       .WORDS(KEEP_WORDS),
@@ -208,43 +268,108 @@ module arn_bt_remap #(
       .rdata_o(keep_rdata)
   );
 
-  // Place new slots from the newest down
-  logic [RING_LEN_W:0] place_q;
-  logic [RING_LEN_W-1:0] place_slot_q;
-  logic [13:0] place_page_q;
+  // Walk the stored entries: take pages out, give them back, or place them
+  logic walk_phase;
+  logic [RING_LEN_W:0] it_q;
+  logic [RING_LEN_W:0] it_end;
+  logic [RING_LEN_W-1:0] it_old_q;
+  logic [RING_LEN_W-1:0] it_new_q;
+  logic [RING_LEN_W:0] take_end_q;
   logic w_valid_q;
-  logic w_buffered_q;
-  logic [RING_LEN_W-1:0] w_slot_q;
-  logic [13:0] w_page_q;
-  logic w_fire;
-  logic place_go;
-  logic [RING_LEN_W:0] clear_q;
+  logic [RING_LEN_W-1:0] w_dist_q;
+  logic [RING_LEN_W-1:0] w_old_q;
+  logic [RING_LEN_W-1:0] w_new_q;
+  logic k_mapped;
+  logic k_keep;
+  logic [PAGE_ID_W-1:0] k_page;
+  logic w_moves;
+  logic w_write;
+  logic w_done;
+  logic it_go;
+  logic stop_q;
+  logic hdr_sent_q;
 
-  assign w_fire = (state_q == M_PLACE) && w_valid_q && acc_ready_i;
-  assign place_go = (state_q == M_PLACE) && (place_q < (RING_LEN_W + 1)'(new_len_q)) &&
-      (!w_valid_q || w_fire) && !pause_q;
-  assign place_read = place_go && (place_q < (RING_LEN_W + 1)'(keep_len_q));
+  assign walk_phase = (state_q == M_TAKE) || (state_q == M_UNDO) || (state_q == M_PLACE);
+  assign k_mapped = keep_rdata[KEEP_W-1];
+  assign k_keep = keep_rdata[KEEP_W-2];
+  assign k_page = keep_rdata[PAGE_ID_W-1:0];
+  assign w_moves = k_keep && (w_old_q != w_new_q);
+
+  always_comb begin
+    unique case (state_q)
+      M_TAKE: it_end = (RING_LEN_W + 1)'(old_len_q);
+      M_UNDO: it_end = take_end_q;
+      default: it_end = (RING_LEN_W + 1)'(keep_len_q);
+    endcase
+  end
+
+  // Clear every old entry but a kept page that stays, then write each kept page to its new entry
+  always_comb begin
+    unique case (state_q)
+      M_TAKE: w_write = !k_keep || w_moves;
+      M_PLACE: w_write = k_keep;
+      default: w_write = 1'b0;
+    endcase
+  end
+
+  // Keep room for the release that each write's response may ask for
+  logic wr_in_ready;
+  logic wr_head_valid;
+  wr_info_t wr_in;
+  wr_info_t wr_head;
+  logic [WR_CNT_W-1:0] wr_count;
+  logic rel_push;
+  logic rel_in_ready;
+  logic [PAGE_ID_W-1:0] rel_in;
+  logic rel_valid;
+  logic rel_pop;
+  logic [PAGE_ID_W-1:0] rel_page;
+  logic [WR_CNT_W-1:0] rel_count;
+  logic fail_push;
+  logic fail_valid;
+  logic fail_pop;
+  logic [RING_LEN_W-1:0] fail_dist;
+  logic fail_in_ready;
+  logic room;
+  logic undo_release;
+  logic undo_kept;
+
+  assign room = (32'(wr_count) + 32'(rel_count) + 32'd2) <= WR_DEPTH;
+
+  // Give back every held page but those whose clear failed, which are still in the table
+  assign undo_kept = fail_valid && (fail_dist == w_dist_q);
+  assign undo_release = (state_q == M_UNDO) && w_valid_q && w_moves && !undo_kept;
+  assign fail_pop = (state_q == M_UNDO) && w_valid_q && w_moves && undo_kept;
+
+  always_comb begin
+    w_done = 1'b0;
+    if (w_valid_q) begin
+      if (state_q == M_UNDO) w_done = !undo_release || rel_in_ready;
+      else w_done = !w_write || acc_ready_i;
+    end
+  end
+
+  assign it_go = walk_phase && (it_q < it_end) && (!w_valid_q || w_done) && !pause_q &&
+      ((state_q == M_UNDO) || room) && !((state_q == M_TAKE) && stop_q);
 
   always_comb begin
     keep_en = 1'b0;
     keep_we = 1'b0;
     keep_addr = KEEP_AW'(taken_q);
-    keep_wdata = {r1_keep, r1_entry_q.page};
-    if ((state_q == M_SCAN) && r1_pop && r1_buffered) begin
+    keep_wdata = {r1_mapped, r1_keep, r1_entry_q.page};
+    if ((state_q == M_SCAN) && r1_valid_q) begin
       keep_en = 1'b1;
       keep_we = 1'b1;
-    end else if (place_read) begin
+    end else if (it_go) begin
       keep_en   = 1'b1;
-      keep_addr = KEEP_AW'(place_q);
+      keep_addr = KEEP_AW'(it_q);
     end
   end
 
   // Cache accesses
-  logic keep_hit;
-  logic [PAGE_ID_W-1:0] keep_page;
+  logic [13:0] place_lpage;
 
-  assign keep_hit = w_buffered_q && keep_rdata[KEEP_W-1];
-  assign keep_page = keep_rdata[PAGE_ID_W-1:0];
+  assign place_lpage = top_q[13:0] - 14'(w_dist_q);
 
   always_comb begin
     acc_valid_o = 1'b0;
@@ -257,25 +382,24 @@ module arn_bt_remap #(
         acc_valid_o = scan_read;
         acc_lpage_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(issue_slot_q);
       end
-      M_PLACE: begin
-        acc_valid_o = w_valid_q;
+      M_TAKE: begin
+        acc_valid_o = w_valid_q && w_write;
         acc_write_o = 1'b1;
-        acc_lpage_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(w_slot_q);
-        if (keep_hit) begin
-          acc_data_o.valid = 1'b1;
-          acc_data_o.lpage_lo = w_page_q;
-          acc_data_o.page = keep_page;
-        end
+        acc_lpage_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(w_old_q);
       end
-      M_CLEAR: begin
-        acc_valid_o = !pause_q;
+      M_PLACE: begin
+        acc_valid_o = w_valid_q && w_write;
         acc_write_o = 1'b1;
-        acc_lpage_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(clear_q);
+        acc_lpage_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(w_new_q);
+        acc_data_o.valid = 1'b1;
+        acc_data_o.lpage_lo = place_lpage;
+        acc_data_o.page = k_page;
       end
       M_HEADER: begin
-        acc_valid_o = !pause_q;
+        acc_valid_o = !pause_q && !hdr_sent_q;
         acc_write_o = 1'b1;
-        acc_data_o  = bt_entry_t'({1'b1, 4'b0, new_len_q, 5'b0, top_valid_q ? top_slot_q : '0});
+        acc_data_o  = bt_entry_t'({1'b1, 4'b0, new_len_q, 3'b0, top_valid_q ? top_q[15:14] : 2'b0,
+                                   top_valid_q ? top_slot_q : '0});
       end
       default: ;
     endcase
@@ -287,6 +411,76 @@ module arn_bt_remap #(
   assign acc_table_o = table_q;
   assign acc_user_o = USER_W'(acc_lpage_o);
 
+  // Note each write as it goes, and settle it on its response
+  always_comb begin
+    wr_in.kind = WR_NONE;
+    wr_in.distance = w_dist_q;
+    wr_in.page = k_page;
+    if (state_q == M_TAKE) begin
+      if (k_keep) wr_in.kind = WR_HOLD;
+      else if (k_mapped) wr_in.kind = WR_RELEASE;
+    end else if ((state_q == M_PLACE) && w_moves) begin
+      wr_in.kind = WR_PLACE;
+    end
+  end
+
+  arn_fifo #(
+      .T    (wr_info_t),
+      .DEPTH(WR_DEPTH)
+  ) u_wr_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (acc_fire && acc_write_o),
+      .in_ready_o (wr_in_ready),
+      .in_data_i  (wr_in),
+      .out_valid_o(wr_head_valid),
+      .out_ready_i(wr_done_i),
+      .out_data_o (wr_head),
+      .count_o    (wr_count)
+  );
+
+  // A cleared page that was not kept goes, and so does a placed page whose write failed
+  assign rel_push = (wr_done_i && (((wr_head.kind == WR_RELEASE) && !wr_done_err_i) ||
+                                   ((wr_head.kind == WR_PLACE) && wr_done_err_i))) ||
+      (undo_release && rel_in_ready);
+  assign rel_in = (state_q == M_UNDO) ? k_page : wr_head.page;
+
+  arn_fifo #(
+      .T    (logic [PAGE_ID_W-1:0]),
+      .DEPTH(WR_DEPTH)
+  ) u_rel_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rel_push),
+      .in_ready_o (rel_in_ready),
+      .in_data_i  (rel_in),
+      .out_valid_o(rel_valid),
+      .out_ready_i(rel_pop),
+      .out_data_o (rel_page),
+      .count_o    (rel_count)
+  );
+
+  // Kept pages whose clear failed, in distance order
+  assign fail_push = wr_done_i && wr_done_err_i && (wr_head.kind == WR_HOLD);
+
+  arn_fifo #(
+      .T    (logic [RING_LEN_W-1:0]),
+      .DEPTH(WR_DEPTH)
+  ) u_fail_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fail_push),
+      .in_ready_o (fail_in_ready),
+      .in_data_i  (wr_head.distance),
+      .out_valid_o(fail_valid),
+      .out_ready_i(fail_pop),
+      .out_data_o (fail_dist),
+      .count_o    ()
+  );
+
   // Releases and the unreserve
   logic [DEC_W-1:0] alloc_out_q;
   logic alloc_fire;
@@ -295,10 +489,10 @@ module arn_bt_remap #(
     alloc_req_o = '0;
     alloc_req_o.pool = POOL_LOCAL;
     alloc_req_valid_o = 1'b0;
-    if (release_q) begin
+    if (rel_valid) begin
       alloc_req_valid_o = (alloc_out_q != '1);
       alloc_req_o.op = AL_DECREF;
-      alloc_req_o.page = release_page_q;
+      alloc_req_o.page = rel_page;
     end else if ((state_q == M_UNRES) && !pause_q) begin
       alloc_req_valid_o = (alloc_out_q != '1);
       alloc_req_o.op = AL_UNRESERVE;
@@ -307,12 +501,15 @@ module arn_bt_remap #(
   end
 
   assign alloc_fire = alloc_req_valid_o && alloc_req_ready_i;
+  assign rel_pop = alloc_fire && rel_valid;
   assign alloc_rsp_ready_o = (alloc_out_q != '0);
 
+  logic writes_idle;
   logic quiet;
 
-  assign quiet = (out_q == '0) && !r1_valid_q && !release_q && (alloc_out_q == '0) && !w_valid_q &&
-      cache_idle_i && cache_wr_idle_i;
+  assign writes_idle = !w_valid_q && (wr_count == '0) && cache_wr_idle_i;
+  assign quiet = (out_q == '0) && !r1_valid_q && !rel_valid && (alloc_out_q == '0) && writes_idle &&
+      cache_idle_i;
 
   logic chunk_full;
 
@@ -353,9 +550,12 @@ module arn_bt_remap #(
       old_len_q <= '0;
       keep_len_q <= '0;
       out_len_q <= '0;
+      old_newest_q <= '0;
+      header_hi_q <= '0;
       grow_only_q <= 1'b0;
       anchor_valid_q <= 1'b0;
       anchor_q <= '0;
+      status_q <= ST_OK;
       issued_q <= '0;
       issue_slot_q <= '0;
       out_q <= '0;
@@ -367,27 +567,46 @@ module arn_bt_remap #(
       top_valid_q <= 1'b0;
       top_q <= '0;
       expect_q <= '0;
-      release_q <= 1'b0;
-      release_page_q <= '0;
+      scan_err_q <= 1'b0;
       top_slot_ready_q <= 1'b0;
       top_slot_q <= '0;
-      place_q <= '0;
-      place_slot_q <= '0;
-      place_page_q <= '0;
+      it_q <= '0;
+      it_old_q <= '0;
+      it_new_q <= '0;
+      take_end_q <= '0;
       w_valid_q <= 1'b0;
-      w_buffered_q <= 1'b0;
-      w_slot_q <= '0;
-      w_page_q <= '0;
-      clear_q <= '0;
+      w_dist_q <= '0;
+      w_old_q <= '0;
+      w_new_q <= '0;
+      stop_q <= 1'b0;
+      hdr_sent_q <= 1'b0;
       alloc_out_q <= '0;
     end else begin
       // Outstanding reads and allocator answers
       out_q <= out_q + OUT_W'(scan_read && acc_fire) - OUT_W'((state_q == M_SCAN) && res_fire);
       alloc_out_q <= alloc_out_q + DEC_W'(alloc_fire) - DEC_W'(alloc_rsp_valid_i && alloc_rsp_ready_o);
-      if (alloc_fire && release_q) release_q <= 1'b0;
       if (slot_done) begin
         top_slot_ready_q <= 1'b1;
         top_slot_q <= slot_value;
+      end
+
+      // Stop at the first failed write
+      if (wr_done_i && wr_done_err_i) begin
+        stop_q <= 1'b1;
+        if (status_q == ST_OK) status_q <= ST_WRITE_ERR;
+      end
+
+      // Step through the stored entries with both slots
+      if (it_go) begin
+        w_valid_q <= 1'b1;
+        w_dist_q <= RING_LEN_W'(it_q);
+        w_old_q <= it_old_q;
+        w_new_q <= it_new_q;
+        it_q <= it_q + (RING_LEN_W + 1)'(1);
+        it_old_q <= (it_old_q == '0) ? old_len_q - RING_LEN_W'(1) : it_old_q - RING_LEN_W'(1);
+        it_new_q <= (it_new_q == '0) ? new_len_q - RING_LEN_W'(1) : it_new_q - RING_LEN_W'(1);
+      end else if (w_done) begin
+        w_valid_q <= 1'b0;
       end
 
       unique case (state_q)
@@ -402,9 +621,14 @@ module arn_bt_remap #(
             grow_only_q <= grow_only_i;
             anchor_valid_q <= anchor_valid_i;
             anchor_q <= anchor_i;
-            state_q <= M_HEAD;
+            status_q <= ST_OK;
+            stop_q <= 1'b0;
+            hdr_sent_q <= 1'b0;
+            state_q <= M_CHECK;
           end
         end
+
+        M_CHECK: state_q <= mark_hit ? M_FINISH : M_HEAD;
 
         // Read the header
         M_HEAD: begin
@@ -415,14 +639,21 @@ module arn_bt_remap #(
           if (res_fire) begin
             issued_q <= '0;
             issue_slot_q <= header_newest;
+            old_newest_q <= header_newest;
+            header_hi_q <= header[12:11];
             taken_q <= '0;
             top_seen_q <= 1'b0;
             top_valid_q <= 1'b0;
+            scan_err_q <= 1'b0;
             top_slot_ready_q <= 1'b0;
             top_slot_q <= '0;
             old_len_q <= header_len;
             keep_len_q <= (header_len < new_len_q) ? header_len : new_len_q;
-            if (!header_ok || (header_len == new_len_q)) begin
+            if (res_err_i) begin
+              // Leave a table whose header cannot be read as it is
+              status_q <= ST_READ_ERR;
+              state_q  <= M_FINISH;
+            end else if (!header_ok || (header_len == new_len_q)) begin
               state_q <= M_FINISH;
             end else if (grow_only_q && (header_len > new_len_q)) begin
               // Leave a shrink to the walker, so a job runs on the old layout
@@ -434,101 +665,103 @@ module arn_bt_remap #(
           end
         end
 
-        // Read the old ring
+        // Read the whole old ring before any write
         M_SCAN: begin
           if (scan_read && acc_fire) begin
             issued_q <= issued_q + (RING_LEN_W + 1)'(1);
             issue_slot_q <= (issue_slot_q == '0) ? old_len_q - RING_LEN_W'(1) :
                 issue_slot_q - RING_LEN_W'(1);
           end
+          r1_valid_q <= res_fire;
           if (res_fire) begin
-            r1_valid_q <= 1'b1;
             r1_entry_q <= res_entry_i;
             r1_err_q   <= res_err_i;
-          end else if (r1_pop) begin
-            r1_valid_q <= 1'b0;
           end
-          if (r1_pop) begin
+          if (r1_valid_q) begin
             taken_q <= taken_q + (RING_LEN_W + 1)'(1);
             expect_q <= expect_q - LPAGE_W'(1);
+            if (r1_err_q) scan_err_q <= 1'b1;
             if (r1_top) begin
               top_seen_q <= 1'b1;
               top_valid_q <= r1_keep;
-              top_q <= top_full[13:0];
+              top_q <= top_full;
               expect_q <= top_full - LPAGE_W'(1);
               // Use slot 0 when no ring page is mapped
               if (!r1_keep) top_slot_ready_q <= 1'b1;
             end
-            if (r1_release) begin
-              release_q <= 1'b1;
-              release_page_q <= r1_entry_q.page;
-            end
           end
           if ((taken_q == (RING_LEN_W + 1)'(old_len_q)) && !r1_valid_q && top_slot_ready_q) begin
-            place_q <= '0;
-            place_slot_q <= top_slot_q;
-            place_page_q <= top_q;
-            w_valid_q <= 1'b0;
-            state_q <= M_PLACE;
+            it_q <= '0;
+            it_old_q <= old_newest_q;
+            it_new_q <= top_slot_q;
+            if (scan_err_q) begin
+              // Leave a table with an unreadable entry as it is
+              status_q <= ST_READ_ERR;
+              state_q  <= M_FINISH;
+            end else begin
+              state_q <= M_TAKE;
+            end
           end
         end
 
-        // Write the new ring
+        // Take out every page that goes or moves
+        M_TAKE: begin
+          if ((stop_q || (it_q == (RING_LEN_W + 1)'(old_len_q))) && writes_idle) begin
+            take_end_q <= it_q;
+            it_q <= '0;
+            it_old_q <= old_newest_q;
+            it_new_q <= top_slot_q;
+            state_q <= stop_q ? M_UNDO : M_PLACE;
+          end
+        end
+
+        // After a failed clear, give back the kept pages already taken out
+        M_UNDO: begin
+          if ((it_q == take_end_q) && !w_valid_q) state_q <= M_FINISH;
+        end
+
+        // Write each kept page into its new slot
         M_PLACE: begin
-          if (place_go) begin
-            w_valid_q <= 1'b1;
-            w_buffered_q <= place_read;
-            w_slot_q <= place_slot_q;
-            w_page_q <= place_page_q;
-            place_q <= place_q + (RING_LEN_W + 1)'(1);
-            place_slot_q <= (place_slot_q == '0) ? new_len_q - RING_LEN_W'(1) :
-                place_slot_q - RING_LEN_W'(1);
-            place_page_q <= place_page_q - 14'd1;
-          end else if (w_fire) begin
-            w_valid_q <= 1'b0;
-          end
-          if ((place_q == (RING_LEN_W + 1)'(new_len_q)) && (!w_valid_q || w_fire)) begin
-            clear_q <= (RING_LEN_W + 1)'(new_len_q);
-            state_q <= (old_len_q > new_len_q) ? M_CLEAR : M_HEADER;
-          end
-        end
-
-        // Clear the entries past the new end
-        M_CLEAR: begin
-          if (acc_fire) begin
-            clear_q <= clear_q + (RING_LEN_W + 1)'(1);
-            if (clear_q + (RING_LEN_W + 1)'(1) == (RING_LEN_W + 1)'(old_len_q)) state_q <= M_HEADER;
+          if ((it_q == (RING_LEN_W + 1)'(keep_len_q)) && writes_idle) begin
+            state_q <= stop_q ? M_FINISH : M_HEADER;
           end
         end
 
         M_HEADER: begin
-          if (acc_fire) state_q <= (old_len_q > new_len_q) ? M_UNRES : M_FINISH;
+          if (acc_fire) hdr_sent_q <= 1'b1;
+          if (hdr_sent_q && writes_idle) begin
+            if (stop_q) state_q <= M_FINISH;
+            else state_q <= (old_len_q > new_len_q) ? M_UNRES : M_FINISH;
+          end
         end
 
+        // Return the shrink's reservation once the header names the new length
         M_UNRES: begin
-          if (alloc_fire && !release_q) state_q <= M_FINISH;
+          if (alloc_fire && !rel_valid) state_q <= M_FINISH;
         end
 
         // Wait for every write and allocator answer
         default: begin
-          if (cache_idle_i && cache_wr_idle_i && (alloc_out_q == '0) && !release_q && (out_q == '0)) begin
-            state_q <= M_IDLE;
-          end
+          if (quiet) state_q <= M_IDLE;
         end
       endcase
     end
   end
 
-  assign done_o = (state_q == M_FINISH) && cache_idle_i && cache_wr_idle_i && (alloc_out_q == '0) &&
-      !release_q && (out_q == '0);
+  assign done_o = (state_q == M_FINISH) && quiet;
   assign busy_o = (state_q != M_IDLE);
   assign ring_len_o = out_len_q;
+  assign status_o = status_q;
 
   // Unused fields
   logic unused;
-  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header[30:27], header[15:11]};
+  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header[30:27], header[15:13],
+                    wr_in_ready, wr_head_valid, fail_in_ready};
 
 `ifndef SYNTHESIS
+  a_mark_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_open_i |-> !(done_o && grow_only_q && (status_q != ST_OK)));
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == M_IDLE);
   a_ring_len :
@@ -556,9 +789,9 @@ module arn_bt_remap #(
   a_header_only_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acc_valid_o && acc_write_o && (acc_lpage_o == '0) |-> state_q == M_HEADER);
-  a_keep_fits :
+  a_old_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == M_SCAN |-> 32'(keep_len_q) <= KEEP_WORDS);
+      state_q == M_SCAN |-> 32'(old_len_q) <= KEEP_WORDS);
   a_result_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       res_valid_i && busy_o |-> (state_q == M_HEAD_RES) || (state_q == M_SCAN));
@@ -570,7 +803,7 @@ module arn_bt_remap #(
       slot_done |-> slot_value < new_len_q);
   a_no_job_shrink :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == M_UNRES) |-> !grow_only_q && (old_len_q > new_len_q));
+      (state_q == M_UNRES) |-> !grow_only_q && (old_len_q > new_len_q) && (status_q == ST_OK));
   a_quiet_while_paused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && (alloc_out_q == '0));
@@ -579,6 +812,19 @@ module arn_bt_remap #(
   a_answers_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> alloc_out_q != '0);
+  a_write_noted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_fire && acc_write_o |-> wr_in_ready);
+  a_response_noted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> wr_head_valid);
+  a_release_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_push |-> rel_in_ready);
+  a_fail_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_push |-> fail_in_ready);
+  a_undo_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == M_UNDO) |-> !wr_done_i);
+  a_no_write_after_read_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_fire && acc_write_o |-> !scan_err_q && (status_q != ST_READ_ERR));
 `endif
 
 endmodule

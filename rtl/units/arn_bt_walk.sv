@@ -39,7 +39,10 @@ module arn_bt_walk #(
     input  logic                                       cache_idle_i,
     input  logic                                       cache_wr_idle_i,
     input  logic                                       cache_wr_err_i,
+    input  logic                                       cache_fill_err_i,
     output logic                                       cache_wr_err_clear_o,
+    input  logic                                       wr_done_i,
+    input  logic                                       wr_done_err_i,
     // Page allocator
     output logic                                       alloc_req_valid_o,
     input  logic                                       alloc_req_ready_i,
@@ -60,6 +63,8 @@ module arn_bt_walk #(
   localparam int unsigned HEAD_CNT_W = KVH_W + 1;
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned RING_ENTRY = 3;
+  localparam int unsigned TRACK_DEPTH = 16;
+  localparam int unsigned TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
 
   typedef enum logic [3:0] {
     W_IDLE,
@@ -100,6 +105,8 @@ module arn_bt_walk #(
   logic [15:0] mapped_q;
   logic [15:0] freed_q;
   logic [RES_W-1:0] ring_pages_q;
+  logic [RES_W-1:0] hold_drawn_q;
+  logic [15:0] lost_q;
 
   // Position
   logic [LAYER_CNT_W-1:0] layer_q;
@@ -139,6 +146,7 @@ module arn_bt_walk #(
   logic [CNT_W-1:0] map_left_q;
   logic [RING_LEN_W-1:0] slot_lo_q;
   logic [RING_LEN_W-1:0] newest_q;
+  logic [1:0] newest_hi_q;
   logic clear_header_q;
 
   // Pages that OPEN maps in a local table
@@ -188,7 +196,7 @@ module arn_bt_walk #(
   logic [RING_LEN_W-1:0] header_len;
   logic [CNT_W-1:0] header_limit;
 
-  assign header_word = {1'b1, 4'b0, ring_len_q, 5'b0, newest_q};
+  assign header_word = {1'b1, 4'b0, ring_len_q, 3'b0, newest_hi_q, newest_q};
   assign header_len = RING_LEN_W'(32'(res_entry_i) >> 16);
   assign header_limit = (CNT_W'(RING_ENTRY) + CNT_W'(header_len) > table_entries_q) ?
       table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
@@ -267,6 +275,33 @@ module arn_bt_walk #(
   assign lcfg_req_valid_o = (state_q == W_LAYER) && !lcfg_sent_q && layer_left;
   assign lcfg_req_layer_o = LAYER_W'(layer_q);
 
+  // Entry writes awaiting their response, each with the page it names
+  typedef struct packed {
+    logic named;
+    logic [PAGE_ID_W-1:0] page;
+  } track_t;
+
+  track_t track_in;
+  track_t track_head;
+  logic track_push;
+  logic track_pop;
+  logic track_valid;
+  logic track_in_ready;
+  logic [TRACK_CNT_W-1:0] track_count;
+  logic answer_valid;
+  logic answer_err;
+  logic answer_in_ready;
+  logic [TRACK_CNT_W-1:0] answer_count;
+  logic write_room;
+  logic give_back;
+  logic give_q;
+  logic give_fire;
+  logic walk_alloc_valid;
+  logic walk_req_fire;
+  logic track_idle;
+
+  assign write_room = (track_count < TRACK_CNT_W'(TRACK_DEPTH));
+
   // Cache accesses
   always_comb begin
     acc_valid_o = 1'b0;
@@ -294,6 +329,8 @@ module arn_bt_walk #(
     end else if (scan_issue) begin
       acc_valid_o = 1'b1;
     end
+    // Hold a write back while its response cannot be tracked
+    if (acc_write_o && !write_room) acc_valid_o = 1'b0;
   end
 
   // A fork reads the parent's table and writes the child's
@@ -304,20 +341,82 @@ module arn_bt_walk #(
   assign acc_user_o = USER_W'(acc_lpage_o);
   assign res_ready_o = (state_q == W_SCAN) && (scan_q == P_RES);
 
+  // Track every entry write of the walk to its response, which the cache returns in issue order
+  assign track_push = acc_fire && acc_write_o;
+  assign track_in.named = (state_q == W_MAP) || (fork_q && scan_write && !clear_header_q);
+  assign track_in.page = acc_data_o.page;
+
+  arn_fifo #(
+      .T    (track_t),
+      .DEPTH(TRACK_DEPTH)
+  ) u_track_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (track_push),
+      .in_ready_o (track_in_ready),
+      .in_data_i  (track_in),
+      .out_valid_o(track_valid),
+      .out_ready_i(track_pop),
+      .out_data_o (track_head),
+      .count_o    (track_count)
+  );
+
+  arn_fifo #(
+      .T    (logic),
+      .DEPTH(TRACK_DEPTH)
+  ) u_answer_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_done_i),
+      .in_ready_o (answer_in_ready),
+      .in_data_i  (wr_done_err_i),
+      .out_valid_o(answer_valid),
+      .out_ready_i(track_pop),
+      .out_data_o (answer_err),
+      .count_o    (answer_count)
+  );
+
+  // Remove the reference of a page whose entry write failed, because no table names it
+  assign give_back = track_valid && answer_valid && answer_err && track_head.named;
+  assign give_fire = give_q && alloc_req_ready_i;
+  assign track_pop = track_valid && answer_valid && (!give_back || give_fire);
+  assign track_idle = !track_valid && !give_q;
+  assign walk_req_fire = alloc_req_fire && !give_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      give_q <= 1'b0;
+    end else if (give_fire) begin
+      give_q <= 1'b0;
+    end else if (give_back && !walk_alloc_valid && (state_q != W_ALLOC_RSP)) begin
+      give_q <= 1'b1;
+    end
+  end
+
+  // Take an allocation only with no release in flight, so its response is the next one
+  assign walk_alloc_valid = ((state_q == W_ALLOC) && count_ready_q && (dec_out_q == '0)) ||
+      ((state_q == W_SCAN) && (scan_q == P_DECREF) && (dec_out_q != '1));
+
   // Allocator requests
   always_comb begin
     alloc_req_o = '0;
     alloc_req_o.pool = POOL_GLOBAL;
     alloc_req_valid_o = 1'b0;
-    if (state_q == W_ALLOC) begin
-      alloc_req_valid_o = count_ready_q;
+    if (give_q) begin
+      alloc_req_valid_o = 1'b1;
+      alloc_req_o.op = AL_DECREF;
+      alloc_req_o.page = track_head.page;
+    end else if (state_q == W_ALLOC) begin
+      alloc_req_valid_o = walk_alloc_valid;
       alloc_req_o.op = AL_ALLOC;
       alloc_req_o.count = count_q;
       alloc_req_o.pool = (local_q && ring_segment_q) ? POOL_LOCAL : POOL_GLOBAL;
       // Global pages of an OPEN come out of the pages that admission held for it
       alloc_req_o.from_hold = !(local_q && ring_segment_q);
     end else if ((state_q == W_SCAN) && (scan_q == P_DECREF)) begin
-      alloc_req_valid_o = (dec_out_q != '1);
+      alloc_req_valid_o = walk_alloc_valid;
       alloc_req_o.op = fork_q ? AL_INCREF : AL_DECREF;
       alloc_req_o.page = chunk_q[0];
     end
@@ -342,6 +441,8 @@ module arn_bt_walk #(
       mapped_q <= '0;
       freed_q <= '0;
       ring_pages_q <= '0;
+      hold_drawn_q <= '0;
+      lost_q <= '0;
       layer_q <= '0;
       head_q <= '0;
       kv_heads_q <= '0;
@@ -373,9 +474,11 @@ module arn_bt_walk #(
       map_left_q <= '0;
       slot_lo_q <= '0;
       newest_q <= '0;
+      newest_hi_q <= '0;
       clear_header_q <= 1'b0;
     end else begin
       // Outstanding reads and releases
+      if (give_fire) lost_q <= lost_q + 16'd1;
       out_q <= out_q + OUT_W'(scan_issue && acc_fire) - OUT_W'(res_fire);
       dec_out_q <= dec_out_q + DEC_W'(alloc_req_fire && (alloc_req_o.op != AL_ALLOC)) -
           DEC_W'(alloc_rsp_fire && (state_q != W_ALLOC_RSP));
@@ -388,6 +491,8 @@ module arn_bt_walk #(
             mapped_q <= '0;
             freed_q <= '0;
             ring_pages_q <= '0;
+            hold_drawn_q <= '0;
+            lost_q <= '0;
             layer_q <= '0;
             head_q <= '0;
             undo_q <= 1'b0;
@@ -456,6 +561,9 @@ module arn_bt_walk #(
           end else begin
             state_q <= (map_pages_q == '0) ? W_NEXT : W_ALLOC;
           end
+          // Wait for the answers to a failed OPEN's writes before its undo reads them back, so a page
+          // whose write fails later is not released twice
+          if (undo_q && !track_idle) state_q <= W_TABLE;
         end
 
         // Lay out a local table: sink pages, ring pages, then the header
@@ -464,6 +572,7 @@ module arn_bt_walk #(
           ring_done_q <= !ring_any;
           ring_segment_q <= 1'b0;
           newest_q <= '0;
+          newest_hi_q <= '0;
           state_q <= ring_any ? W_SLOT : W_SEGMENT;
         end
 
@@ -505,7 +614,7 @@ module arn_bt_walk #(
             count_q <= local_q ? local_chunk : chunk_len;
             count_ready_q <= 1'b1;
           end
-          if (alloc_req_fire) begin
+          if (walk_req_fire) begin
             count_ready_q <= 1'b0;
             chunk_len_q <= count_q;
             state_q <= W_ALLOC_RSP;
@@ -517,6 +626,7 @@ module arn_bt_walk #(
             chunk_q <= alloc_rsp_i.pages;
             chunk_pos_q <= '0;
             if (alloc_rsp_i.ok) begin
+              if (!(local_q && ring_segment_q)) hold_drawn_q <= hold_drawn_q + RES_W'(chunk_len_q);
               state_q <= W_MAP;
             end else begin
               // Give back what this walk took, then report a retry
@@ -541,6 +651,7 @@ module arn_bt_walk #(
             map_entry_q <= map_entry_q + LPAGE_W'(1);
             if (ring_segment_q) begin
               newest_q <= RING_LEN_W'(map_entry_q - LPAGE_W'(RING_ENTRY));
+              newest_hi_q <= map_lpage_q[15:14];
               if (map_entry_q + LPAGE_W'(1) == LPAGE_W'(RING_ENTRY) + LPAGE_W'(ring_len_q)) begin
                 map_entry_q <= LPAGE_W'(RING_ENTRY);
               end
@@ -574,8 +685,10 @@ module arn_bt_walk #(
                 clear_header_q <= 1'b0;
                 if (local_q && (proc_q == '0)) ring_pages_q <= ring_pages_q + RES_W'(ring_share);
                 if (res_err_i) begin
-                  // Skip an entry that cannot be read and go on, so every readable page is released
+                  // Skip an entry that cannot be read and go on, so every readable page is released.
+                  // A copy of a global table ends there, because the child's CLOSE stops at the hole.
                   status_q <= ST_READ_ERR;
+                  if (fork_q && !local_q) stop_q <= 1'b1;
                 end else if (local_q && (proc_q == '0)) begin
                   if (res_entry_i.valid) begin
                     if (header_limit > limit_q) limit_q <= header_limit;
@@ -593,7 +706,7 @@ module arn_bt_walk #(
               end
             end
             P_DECREF: begin
-              if (alloc_req_fire) scan_q <= P_CLEAR;
+              if (walk_req_fire) scan_q <= P_CLEAR;
             end
             default: begin
               if (scan_write && acc_fire) begin
@@ -619,7 +732,7 @@ module arn_bt_walk #(
 
         // Wait for every write and release to be answered
         default: begin
-          if (cache_idle_i && cache_wr_idle_i && (dec_out_q == '0) && (out_q == '0)) begin
+          if (cache_idle_i && cache_wr_idle_i && (dec_out_q == '0) && (out_q == '0) && track_idle) begin
             state_q <= W_IDLE;
           end
         end
@@ -630,19 +743,29 @@ module arn_bt_walk #(
   // Completion
   logic finish;
   assign finish = (state_q == W_FINISH) && cache_idle_i && cache_wr_idle_i && (dec_out_q == '0) &&
-      (out_q == '0);
+      (out_q == '0) && track_idle;
 
   always_comb begin
     done_info_o = '0;
     done_info_o.ring = req_q.job.ring;
     done_info_o.seq = req_q.job.seq;
     done_info_o.opcode = (req_q.op == BT_OPEN) ? OP_OPEN : ((req_q.op == BT_CLOSE) ? OP_CLOSE : OP_FORK);
-    done_info_o.status = ((status_q == ST_OK) && cache_wr_err_i) ? ST_WRITE_ERR : status_q;
+    done_info_o.status = status_q;
+    // Report a failed fill under the entry writes of an OPEN or FORK, whose own reads report theirs
+    if ((status_q == ST_OK) && cache_fill_err_i && (req_q.op != BT_CLOSE)) begin
+      done_info_o.status = ST_READ_ERR;
+    end else if ((status_q == ST_OK) && cache_wr_err_i) begin
+      done_info_o.status = ST_WRITE_ERR;
+    end
     if (req_q.op == BT_CLOSE) done_info_o.ring_pages = ring_pages_q;
+    // A page released after its entry write failed stays counted as drawn. Its DECREF has already
+    // put it back in the free pool, so cmd must not return it to the pool a second time.
+    if (req_q.op == BT_OPEN) done_info_o.hold_drawn = hold_drawn_q;
+    // Leave out the pages whose entry writes failed
     if ((req_q.op == BT_CLOSE) || (req_q.op == BT_FORK)) begin
-      done_info_o.pages = freed_q;
+      done_info_o.pages = freed_q - lost_q;
     end else if (status_q == ST_OK) begin
-      done_info_o.pages = mapped_q;
+      done_info_o.pages = mapped_q - lost_q;
     end
   end
 
@@ -658,7 +781,7 @@ module arn_bt_walk #(
   logic unused;
   assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sm_scale, slot_busy,
                     res_user_i, alloc_rsp_i.released, start_req_i, glb_cfg_i, res_entry_i.lpage_lo,
-                    req_q};
+                    req_q, track_in_ready, answer_in_ready};
 
 `ifndef SYNTHESIS
   a_lcfg_hold :
@@ -712,6 +835,18 @@ module arn_bt_walk #(
       fork_q |-> !release_q && (state_q != W_ALLOC) && (state_q != W_MAP) && (state_q != W_HEADER));
   a_fork_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fork_q |-> out_q <= OUT_W'(FORK_WINDOW));
+  a_track_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_push |-> track_in_ready);
+  a_answer_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_done_i |-> busy_o && (answer_count < track_count));
+  a_give_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) give_q |-> give_back);
+  a_give_no_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) give_q |-> state_q != W_ALLOC_RSP);
+  a_lost_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o |-> lost_q <= ((req_q.op == BT_OPEN) ? mapped_q : freed_q));
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
