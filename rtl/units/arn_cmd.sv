@@ -60,6 +60,8 @@ module arn_cmd #(
     // Completions
     input  logic                                        ctrl_done_valid_i,
     input  arn_pkg::ctrl_done_t                         ctrl_done_i,
+    input  logic                                        remap_fault_i,
+    input  logic                [   arn_pkg::SEQ_W-1:0] remap_fault_seq_i,
     input  logic                                        cpl_done_valid_i,
     input  arn_pkg::cpl_done_t                          cpl_done_i,
     // Jobs of an aborted sequence still in flight, by job slot
@@ -181,6 +183,38 @@ module arn_cmd #(
     );
   end
 
+  // Register the ring settings and the pool state
+  // The unit sees these writes a cycle late, so that the ports reach only flip-flops. A doorbell
+  // is taken at once, below, so that the job path keeps its length.
+  ring_cfg_t [RINGS-1:0] ring_cfg_q;
+  ring_cfg_t [RINGS-1:0] fetch_cfg;
+  logic pool_ready_q;
+  logic enable_q;
+  logic [4:0] table_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_cfg_q <= '0;
+      pool_ready_q <= 1'b0;
+      enable_q <= 1'b0;
+      table_log2_q <= '0;
+    end else begin
+      ring_cfg_q <= ring_cfg_i;
+      pool_ready_q <= pool_ready_i;
+      enable_q <= glb_cfg_i.enable;
+      table_log2_q <= glb_cfg_i.bt_table_log2;
+    end
+  end
+
+  // Take a doorbell at once, except in the cycle of a ring reset, which clears SQ_TAIL a cycle
+  // before the registered reset reaches the fetch
+  always_comb begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      fetch_cfg[r] = ring_cfg_q[r];
+      fetch_cfg[r].sq_tail = ring_cfg_i[r].reset_req ? ring_cfg_q[r].sq_tail : ring_cfg_i[r].sq_tail;
+    end
+  end
+
   // Descriptor fetch
   logic [RINGS-1:0] head_valid;
   desc_t [RINGS-1:0] head;
@@ -198,8 +232,8 @@ module arn_cmd #(
   ) u_fetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .enable_i    (glb_cfg_i.enable),
-      .ring_cfg_i  (ring_cfg_i),
+      .enable_i    (enable_q),
+      .ring_cfg_i  (fetch_cfg),
       .halted_i    (halted),
       .sys_rd_req_o(sys_rd_req_o),
       .sys_rd_rsp_i(sys_rd_rsp_i),
@@ -372,6 +406,8 @@ module arn_cmd #(
       .done_seq_i     (cpl_done_i.seq),
       .done_slot_i    (cpl_done_i.job),
       .done_fault_i   ((cpl_done_i.status == ST_READ_ERR) || (cpl_done_i.status == ST_WRITE_ERR)),
+      .remap_fault_i  (remap_fault_i),
+      .remap_fault_seq_i(remap_fault_seq_i),
       .drain_seq_i    (drain_seq),
       .drained_o      (drained),
       .any_open_o     (any_open),
@@ -387,7 +423,7 @@ module arn_cmd #(
   ) u_ring (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_cfg_i       (ring_cfg_i),
+      .ring_cfg_i       (ring_cfg_q),
       .take_i           (adm_take),
       .take_ring_i      (adm_ring),
       .cpl_valid_i      (cpl_done_valid_i),
@@ -443,11 +479,11 @@ module arn_cmd #(
           (((head[r].seq < 16'(SEQS)) && head_busy_q[r]) ||
            ((head[r].opcode == OP_FORK) && (head[r].seq2 < 16'(SEQS)) && head_busy2_q[r]) ||
            busy_set_q || !head_seen_q[r]);
-      eligible[r] = head_valid[r] && pool_ready_i && (park_q[r] == P_NONE) && credit_ok[r] &&
-          !ring_cfg_i[r].reset_req && !held &&
+      eligible[r] = head_valid[r] && pool_ready_q && (park_q[r] == P_NONE) && credit_ok[r] &&
+          !ring_cfg_q[r].reset_req && !held &&
           !(is_epoch_change(head[r].opcode) && commit_active_q) &&
           !(is_seq_control(head[r].opcode) && fence_q);
-      weights[r] = ring_cfg_i[r].weight;
+      weights[r] = ring_cfg_q[r].weight;
     end
   end
 
@@ -555,7 +591,7 @@ module arn_cmd #(
   logic move_too_big;
 
   // A global job's page must fall inside its block table
-  assign entries_log2 = (glb_cfg_i.bt_table_log2 < 5'd2) ? 5'd0 : glb_cfg_i.bt_table_log2 - 5'd2;
+  assign entries_log2 = (table_log2_q < 5'd2) ? 5'd0 : table_log2_q - 5'd2;
   assign beyond_table = (snap_q.snap.kind == KIND_GLOBAL) &&
       ((32'(cur_q.arg[POS_W-1:5]) >> entries_log2) != 32'd0);
 
@@ -588,11 +624,14 @@ module arn_cmd #(
   assign ctrl_keeps_open = (ctrl.status == ST_OK) || (ctrl.status == ST_READ_ERR) ||
       (ctrl.status == ST_WRITE_ERR);
   assign ctrl_release_amount = (park_q[ctrl.ring] == P_CLOSE) ? ctrl.ring_pages :
-      park_info_q[ctrl.ring].reserved;
-  assign ctrl_release_hold = (park_q[ctrl.ring] == P_OPEN) ? park_info_q[ctrl.ring].held : '0;
-  assign ctrl_release = ((park_q[ctrl.ring] == P_CLOSE) ||
-                         (((park_q[ctrl.ring] == P_OPEN) || (park_q[ctrl.ring] == P_FORK)) &&
-                          !ctrl_keeps_open)) &&
+      (ctrl_keeps_open ? '0 : park_info_q[ctrl.ring].reserved);
+
+  // Give back the global pages of an OPEN's hold that its walk did not draw, whatever its status.
+  // Other OPENs may hold pages at the same time, so only this OPEN's undrawn part is returned.
+  assign ctrl_release_hold = (park_q[ctrl.ring] == P_OPEN) ?
+      park_info_q[ctrl.ring].held - ctrl.hold_drawn : '0;
+  assign ctrl_release = ((park_q[ctrl.ring] == P_CLOSE) || (park_q[ctrl.ring] == P_OPEN) ||
+                         (park_q[ctrl.ring] == P_FORK)) &&
       ((ctrl_release_amount != '0) || (ctrl_release_hold != '0));
 
   // The grow of every open sequence, saturated so that an overflow fails the reservation
@@ -1369,6 +1408,10 @@ module arn_cmd #(
   a_release_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == S_UNRES_RSP) && alloc_rsp_valid_i |-> alloc_rsp_i.ok);
+  a_open_draws_within_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_valid && (state_q == S_IDLE) && (park_q[ctrl.ring] == P_OPEN) |->
+      ctrl.hold_drawn <= park_info_q[ctrl.ring].held);
   a_open_sized :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_send |-> need_q.valid);
   a_ctrl_parked :

@@ -48,6 +48,9 @@ module arn_cmd_ctx #(
     input  logic [   arn_pkg::SEQ_W-1:0]                     done_seq_i,
     input  logic [   arn_pkg::JOB_W-1:0]                     done_slot_i,
     input  logic                                             done_fault_i,
+    // Remap errors of the background walker
+    input  logic                                             remap_fault_i,
+    input  logic [   arn_pkg::SEQ_W-1:0]                     remap_fault_seq_i,
     // Drain checks for the commands parked on each ring
     input  logic [            RINGS-1:0][arn_pkg::SEQ_W-1:0] drain_seq_i,
     output logic [            RINGS-1:0]                     drained_o,
@@ -135,6 +138,7 @@ module arn_cmd_ctx #(
       end
       if (close_start_i) closing_q[seq_i] <= 1'b1;
       if (job_done_i && done_fault_i) faulted_q[done_seq_i] <= 1'b1;
+      if (remap_fault_i) faulted_q[remap_fault_seq_i] <= 1'b1;
       if (fin_open_i) begin
         opening_q[fin_seq_i] <= 1'b0;
         open_q[fin_seq_i] <= fin_ok || fin_err;

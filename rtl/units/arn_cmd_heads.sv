@@ -51,6 +51,9 @@ module arn_cmd_heads #(
   assign ram_we = push_i && !bypass;
 
   // Refill one head a cycle from the RAM, lowest ring first
+  // Only a head that is already empty is refilled, so a pop shows a cycle later and the RAM's
+  // read address comes from registers alone. A refill still lands well within the cycles that
+  // admission takes for one descriptor.
   logic [RINGS-1:0] need;
   logic refill;
   logic [RING_IDX-1:0] refill_ring;
@@ -59,7 +62,7 @@ module arn_cmd_heads #(
     refill = 1'b0;
     refill_ring = '0;
     for (int r = RINGS - 1; r >= 0; r--) begin
-      need[r] = head_free[r] && (count_q[r] != '0) && !refill_q[r] && !flush_i[r];
+      need[r] = !head_valid_q[r] && (count_q[r] != '0) && !refill_q[r] && !flush_i[r];
       if (need[r]) begin
         refill = 1'b1;
         refill_ring = RING_IDX'(r);

@@ -88,6 +88,42 @@ module arn_cmd_wrr #(
   a_turn_spent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_i && grant_valid_o && !new_round |-> turns_q[grant_o] != 4'd0);
+
+  // Count the grants to other rings while each ring requests, with the weights in use unchanged.
+  // A waiting ring is granted before the others take two rounds of their turns.
+  logic weights_steady;
+  logic [N-1:0][7:0] passed_q;
+  logic [N-1:0][7:0] passed_bound;
+
+  assign weights_steady = !weight_changed && (weight_i == weight_in_q);
+
+  always_comb begin
+    for (int unsigned r = 0; r < N; r++) begin
+      passed_bound[r] = '0;
+      for (int unsigned q = 0; q < N; q++) begin
+        if (q != r) passed_bound[r] = passed_bound[r] + 8'(2) * 8'(full[q]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < N; r++) begin
+        if (!req_i[r] || !weights_steady || (take_i && grant_valid_o && grant_o == IDX_W'(r))) begin
+          passed_q[r] <= '0;
+        end else if (take_i && grant_valid_o) begin
+          passed_q[r] <= passed_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < N; r++) begin : g_progress
+    a_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) passed_q[r] <= passed_bound[r]);
+  end
 `endif
 
 endmodule
