@@ -42,8 +42,8 @@ module arn_csr #(
     output logic                 [arn_pkg::EPOCH_W-1:0] epoch_o,
     output arn_pkg::seq_need_t                          seq_need_o,
     // Errors
-    input  logic                 [                 1:0] err_evt_valid_i,
-    input  arn_pkg::err_evt_t    [                 1:0] err_evt_i,
+    input  logic                 [                 2:0] err_evt_valid_i,
+    input  arn_pkg::err_evt_t    [                 2:0] err_evt_i,
     output logic                                        irq_error_o
 );
 
@@ -54,7 +54,7 @@ module arn_csr #(
   localparam int unsigned HEADS = 1 << KVH_W;
   localparam int unsigned SCALE_W = LAYER_W + KVH_W;
   localparam int unsigned POOL_W = PAGE_ID_W;
-  localparam int unsigned ERR_W = ERR_BIT_SHADOW_DROP + 1;
+  localparam int unsigned ERR_W = ERR_BIT_REMAP + 1;
 
   typedef enum logic [0:0] {
     WR_IDLE,
@@ -534,7 +534,7 @@ module arn_csr #(
 
   always_comb begin
     err_set = '0;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < 3; i++) begin
       if (err_evt_valid_i[i] && (32'(err_evt_i[i].bit_index) < ERR_W)) begin
         err_set[err_evt_i[i].bit_index] = 1'b1;
       end
@@ -557,6 +557,11 @@ module arn_csr #(
         1'b1, 5'b0, err_evt_i[1].ring, err_evt_i[1].seq, err_evt_i[1].opcode, err_evt_i[1].code
       };
       log1_next = err_evt_i[1].info;
+    end else if (err_evt_valid_i[2]) begin
+      log0_next = {
+        1'b1, 5'b0, err_evt_i[2].ring, err_evt_i[2].seq, err_evt_i[2].opcode, err_evt_i[2].code
+      };
+      log1_next = err_evt_i[2].info;
     end else if (shadow_drop_evt) begin
       log0_next = {1'b1, 23'b0, 8'(ERR_BIT_SHADOW_DROP)};
       log1_next = 32'({aw_addr_q[AXIL_ADDR_W-1:2], 2'b00});
@@ -589,6 +594,37 @@ module arn_csr #(
 
   assign irq_error_o = irq_error_q;
 
+  // Hold the free counts of a pool resize until its flip
+  // The allocator moves the pages a few cycles before EPOCH and the size registers change, so
+  // the counts it reports from the move on are kept out of the register view until that flip.
+  logic [POOL_W-1:0] local_free_q;
+  logic [POOL_W-1:0] global_free_q;
+  logic free_frozen_q;
+  logic free_hold;
+  logic [POOL_W-1:0] local_free_view;
+  logic [POOL_W-1:0] global_free_view;
+
+  assign free_hold = free_frozen_q || pool_sts_i.moved;
+  assign local_free_view = free_hold ? local_free_q : POOL_W'(pool_sts_i.local_free);
+  assign global_free_view = free_hold ? global_free_q : POOL_W'(pool_sts_i.global_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_frozen_q <= 1'b0;
+    end else if (resize_flip || pool_sts_i.init_busy) begin
+      free_frozen_q <= 1'b0;
+    end else if (pool_sts_i.moved) begin
+      free_frozen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!free_hold) begin
+      local_free_q  <= POOL_W'(pool_sts_i.local_free);
+      global_free_q <= POOL_W'(pool_sts_i.global_free);
+    end
+  end
+
   // Read decode
 
 
@@ -618,8 +654,8 @@ module arn_csr #(
           REG_NUM_LAYERS[7:0]: rd_value = 32'(num_layers_shadow);
           REG_POOL_LOCAL_SIZE[7:0]: rd_value = 32'(pool_local_size_q);
           REG_POOL_GLOBAL_SIZE[7:0]: rd_value = 32'(pool_global_size_q);
-          REG_POOL_LOCAL_FREE[7:0]: rd_value = 32'(pool_sts_i.local_free);
-          REG_POOL_GLOBAL_FREE[7:0]: rd_value = 32'(pool_sts_i.global_free);
+          REG_POOL_LOCAL_FREE[7:0]: rd_value = 32'(local_free_view);
+          REG_POOL_GLOBAL_FREE[7:0]: rd_value = 32'(global_free_view);
           REG_POOL_LOCAL_COMMITTED[7:0]: rd_value = 32'(pool_sts_i.local_committed);
           REG_ERR_STATUS[7:0]: rd_value = 32'(err_status_q);
           REG_ERR_ENABLE[7:0]: rd_value = 32'(err_enable_q);
@@ -694,6 +730,14 @@ module arn_csr #(
       copy_busy |-> !(layer_write || num_layers_write || merge_write));
   a_drop_only_while_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_drop |-> shadow_lock);
+  // The flip follows a move within a few cycles
+  logic [5:0] frozen_cycles_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) frozen_cycles_q <= '0;
+    else frozen_cycles_q <= free_frozen_q ? frozen_cycles_q + 1'b1 : '0;
+  end
+  a_free_held_until_flip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_cycles_q < 6'd32);
   a_resize_not_with_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resize_flip |-> !wr_now);
   a_commit_beats_write :
