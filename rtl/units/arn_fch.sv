@@ -292,16 +292,18 @@ module arn_fch #(
   );
 
   // Take copy-source reads for app, one at a time into a register. They go out on kv0 ahead of
-  // page bursts, with the gate covering the whole page because the request carries no format.
+  // page bursts, past any that wait on the gate, with the gate covering the whole page because
+  // the request carries no format.
   logic copy_valid_q;
   copy_rd_t copy_q;
   logic port0_ready;
   logic port1_ready;
   logic [ADDR_W-1:0] copy_addr;
   logic copy_go;
+  logic copy_port_ready;
 
   assign copy_rd_ready_o = live_q && !copy_valid_q;
-  assign copy_go = copy_valid_q && port0_ready;
+  assign copy_go = copy_valid_q && copy_port_ready;
   assign copy_addr = kv_base_q + (ADDR_W'(copy_q.page) << (page_16k_q ? PAGE_16K_SHIFT : PAGE_8K_SHIFT)) +
       (ADDR_W'(copy_q.chunk) << CHUNK_SHIFT);
 
@@ -335,7 +337,7 @@ module arn_fch #(
   assign gen_word_first = (gen_block_q == gen_q.word_lo[3:2]) ? gen_q.word_lo : {gen_block_q, 2'b00};
   assign gen_word_last = (gen_block_q == gen_q.word_hi[3:2]) ? gen_q.word_hi : {gen_block_q, 2'b11};
   assign gen_block_last = (gen_block_q == gen_q.word_hi[3:2]);
-  assign gen_emit = gen_valid_q && port0_ready && port1_ready && !copy_valid_q;
+  assign gen_emit = gen_valid_q && port0_ready && port1_ready;
   assign gen_job_pop = gen_job_valid && (!gen_valid_q || (gen_emit && gen_block_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,8 +393,9 @@ module arn_fch #(
   logic v_copy_valid;
   copy_beat_t v_copy_beat;
   logic unused_copy;
+  logic v_copy_rd_ready;
 
-  assign unused_copy = ^v_copy_beat;
+  assign unused_copy = ^{v_copy_beat, v_copy_rd_ready};
 
   arn_fch_port #(
       .CFG        (CFG),
@@ -402,19 +405,23 @@ module arn_fch #(
   ) u_port_k (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .burst_valid_i    (copy_valid_q || (gen_valid_q && port1_ready)),
+      .burst_valid_i    (gen_valid_q && port1_ready),
       .burst_ready_o    (port0_ready),
-      .burst_addr_i     (copy_valid_q ? copy_addr : k_addr),
-      .burst_words_i    (copy_valid_q ? copy_q.last_word : 2'(gen_word_last - gen_word_first)),
-      .burst_word_addr_i(copy_valid_q ? '0 : {gen_q.stg, gen_word_first}),
+      .burst_addr_i     (k_addr),
+      .burst_words_i    (2'(gen_word_last - gen_word_first)),
+      .burst_word_addr_i({gen_q.stg, gen_word_first}),
       .burst_ref_i      (gen_q.ref_id),
-      .burst_page_i     (copy_valid_q ? copy_q.page : gen_q.page),
-      .burst_gate_lo_i  (copy_valid_q ? '0 : gate_lo),
-      .burst_gate_hi_i  (copy_valid_q ? '1 : gate_hi),
-      .burst_live_lo_i  (copy_valid_q ? '0 : live_lo),
-      .burst_live_hi_i  (copy_valid_q ? '1 : live_hi),
-      .burst_copy_i     (copy_valid_q),
-      .burst_chunk_i    (copy_q.chunk),
+      .burst_page_i     (gen_q.page),
+      .burst_gate_lo_i  (gate_lo),
+      .burst_gate_hi_i  (gate_hi),
+      .burst_live_lo_i  (live_lo),
+      .burst_live_hi_i  (live_hi),
+      .copy_rd_valid_i  (copy_valid_q),
+      .copy_rd_ready_o  (copy_port_ready),
+      .copy_rd_addr_i   (copy_addr),
+      .copy_rd_words_i  (copy_q.last_word),
+      .copy_rd_page_i   (copy_q.page),
+      .copy_rd_chunk_i  (copy_q.chunk),
       .gate_i           (gate_i),
       .rd_req_o         (kv0_rd_req_o),
       .rd_rsp_i         (kv0_rd_rsp_i),
@@ -436,7 +443,7 @@ module arn_fch #(
   ) u_port_v (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .burst_valid_i    (gen_valid_q && port0_ready && !copy_valid_q),
+      .burst_valid_i    (gen_valid_q && port0_ready),
       .burst_ready_o    (port1_ready),
       .burst_addr_i     (v_addr),
       .burst_words_i    (2'(gen_word_last - gen_word_first)),
@@ -447,8 +454,12 @@ module arn_fch #(
       .burst_gate_hi_i  (gate_hi),
       .burst_live_lo_i  (live_lo),
       .burst_live_hi_i  (live_hi),
-      .burst_copy_i     (1'b0),
-      .burst_chunk_i    ('0),
+      .copy_rd_valid_i  (1'b0),
+      .copy_rd_ready_o  (v_copy_rd_ready),
+      .copy_rd_addr_i   ('0),
+      .copy_rd_words_i  ('0),
+      .copy_rd_page_i   ('0),
+      .copy_rd_chunk_i  ('0),
       .gate_i           (gate_i),
       .rd_req_o         (kv1_rd_req_o),
       .rd_rsp_i         (kv1_rd_rsp_i),

@@ -5,7 +5,7 @@ module arn_fch_port #(
     parameter type kv_rd_req_t = arn_pkg::kv_rd_req_t,
     parameter type kv_rd_rsp_t = arn_pkg::kv_rd_rsp_t,
     parameter int unsigned REF_W = 5,
-    parameter int unsigned BURST_DEPTH = 8,
+    parameter int unsigned BURST_DEPTH = 16,
     parameter int unsigned PARK = 2,
     localparam int unsigned GATES = CFG.JOB_SLOTS,
     localparam int unsigned STG_ADDR_W = arn_pkg::STG_ADDR_W
@@ -24,8 +24,13 @@ module arn_fch_port #(
     input  logic                [     arn_pkg::ROW_W-1:0] burst_gate_hi_i,
     input  logic                [     arn_pkg::ROW_W-1:0] burst_live_lo_i,
     input  logic                [     arn_pkg::ROW_W-1:0] burst_live_hi_i,
-    input  logic                                          burst_copy_i,
-    input  logic                [                    3:0] burst_chunk_i,
+    // Copy-source read, issued ahead of queued and parked bursts
+    input  logic                                          copy_rd_valid_i,
+    output logic                                          copy_rd_ready_o,
+    input  logic                [    arn_pkg::ADDR_W-1:0] copy_rd_addr_i,
+    input  logic                [                    1:0] copy_rd_words_i,
+    input  logic                [ arn_pkg::PAGE_ID_W-1:0] copy_rd_page_i,
+    input  logic                [                    3:0] copy_rd_chunk_i,
     // Rows with writes in flight
     input  arn_pkg::gate_t      [              GATES-1:0] gate_i,
     // Read manager
@@ -74,7 +79,7 @@ module arn_fch_port #(
     hit = 1'b0;
     for (int k = 0; k < GATES; k++) begin
       if (gate[k].valid && (gate[k].page == page) && (gate[k].row >= row_lo) &&
-          (gate[k].row <= row_hi)) begin
+          (gate[k].lo <= row_hi)) begin
         hit = 1'b1;
       end
     end
@@ -98,11 +103,19 @@ module arn_fch_port #(
   end
 
   // Queue incoming bursts
+  localparam int unsigned FIFO_CNT_W = $clog2(BURST_DEPTH + 1);
+
   burst_t burst_in;
   burst_t fifo_head;
   logic   fifo_valid;
   logic   fifo_pop;
   logic   fifo_ready;
+  logic   fifo_push;
+  logic   [FIFO_CNT_W-1:0] fifo_count;
+  logic   in_room;
+  logic   cand_back;
+  logic   cand_valid_q;
+  burst_t cand_q;
 
   always_comb begin
     burst_in.addr = burst_addr_i;
@@ -114,8 +127,8 @@ module arn_fch_port #(
     burst_in.gate_hi = burst_gate_hi_i;
     burst_in.live_lo = burst_live_lo_i;
     burst_in.live_hi = burst_live_hi_i;
-    burst_in.copy = burst_copy_i;
-    burst_in.chunk = burst_chunk_i;
+    burst_in.copy = 1'b0;
+    burst_in.chunk = '0;
   end
 
   arn_fifo #(
@@ -125,26 +138,59 @@ module arn_fch_port #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (burst_valid_i && live_q),
+      .in_valid_i (fifo_push),
       .in_ready_o (fifo_ready),
-      .in_data_i  (burst_in),
+      .in_data_i  (cand_back ? cand_q : burst_in),
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_pop),
       .out_data_o (fifo_head),
-      .count_o    ()
+      .count_o    (fifo_count)
   );
 
-  assign burst_ready_o = fifo_ready && live_q;
+  // Keep one entry free for a gated candidate that goes back to the tail
+  assign in_room = live_q && (32'(fifo_count) < BURST_DEPTH - 1);
+  assign burst_ready_o = in_room;
+  assign fifo_push = (burst_valid_i && in_room) || cand_back;
+
+  // Hold a copy-source read apart from the queue. Page bursts of a copy's new page wait on the
+  // gate until the copy has finished, so the copy's own reads must be able to pass them.
+  logic cp_valid_q;
+  burst_t cp_q;
+  logic cp_gated;
+  logic cp_issue;
+
+  assign copy_rd_ready_o = live_q && !cp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cp_valid_q <= 1'b0;
+    else if (copy_rd_valid_i && copy_rd_ready_o) cp_valid_q <= 1'b1;
+    else if (cp_issue) cp_valid_q <= 1'b0;
+  end
+
+  // Gate the whole page, because the request carries no format
+  always_ff @(posedge clk_i) begin
+    if (copy_rd_valid_i && copy_rd_ready_o) begin
+      cp_q <= '0;
+      cp_q.addr <= copy_rd_addr_i;
+      cp_q.words <= copy_rd_words_i;
+      cp_q.page <= copy_rd_page_i;
+      cp_q.gate_lo <= '0;
+      cp_q.gate_hi <= '1;
+      cp_q.live_lo <= '0;
+      cp_q.live_hi <= '1;
+      cp_q.copy <= 1'b1;
+      cp_q.chunk <= copy_rd_chunk_i;
+    end
+  end
 
   // Candidate burst and parked bursts that wait on the gate
-  logic cand_valid_q;
-  burst_t cand_q;
   logic [PARK-1:0] park_valid_q;
   burst_t park_q[PARK];
   logic cand_gated;
   logic [PARK-1:0] park_gated;
 
   assign cand_gated = gate_hit(gate_q, cand_q.page, cand_q.gate_lo, cand_q.gate_hi);
+  assign cp_gated = gate_hit(gate_q, cp_q.page, cp_q.gate_lo, cp_q.gate_hi);
   for (genvar p = 0; p < PARK; p++) begin : g_park_gate
     assign park_gated[p] = gate_hit(gate_q, park_q[p].page, park_q[p].gate_lo, park_q[p].gate_hi);
   end
@@ -182,19 +228,25 @@ module arn_fch_port #(
   end
 
   assign issue_room = (!ar_valid_q || rd_rsp_i.ar_ready) && tag_avail;
-  assign park_issue = issue_room && park_pick_valid;
-  assign cand_issue = issue_room && !park_pick_valid && cand_valid_q && !cand_gated;
+  assign cp_issue = issue_room && cp_valid_q && !cp_gated;
+  assign park_issue = issue_room && !cp_issue && park_pick_valid;
+  assign cand_issue = issue_room && !cp_issue && !park_pick_valid && cand_valid_q && !cand_gated;
   assign cand_park = cand_valid_q && cand_gated && park_free_valid;
-  assign issue = park_issue || cand_issue;
-  assign issue_burst = park_issue ? park_q[park_pick] : cand_q;
-  assign fifo_pop = fifo_valid && (!cand_valid_q || cand_issue || cand_park);
+  assign issue = cp_issue || park_issue || cand_issue;
+  assign issue_burst = cp_issue ? cp_q : (park_issue ? park_q[park_pick] : cand_q);
+
+  // Send a gated candidate to the tail when every park is taken, so that bursts behind it go on.
+  // A copy's new page stays gated until the copy's reads land, which can take long.
+  assign cand_back = cand_valid_q && cand_gated && !park_free_valid && fifo_valid &&
+      !(burst_valid_i && in_room);
+  assign fifo_pop = fifo_valid && (!cand_valid_q || cand_issue || cand_park || cand_back);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_q <= 1'b0;
       park_valid_q <= '0;
     end else begin
-      if (!cand_valid_q || cand_issue || cand_park) cand_valid_q <= fifo_valid;
+      if (!cand_valid_q || cand_issue || cand_park || cand_back) cand_valid_q <= fifo_valid;
       if (park_issue) park_valid_q[park_pick] <= 1'b0;
       if (cand_park) park_valid_q[park_free] <= 1'b1;
     end
@@ -391,9 +443,11 @@ module arn_fch_port #(
   logic [PAGE_ID_W-1:0] ar_page_q;
   logic [ROW_W-1:0] ar_live_lo_q;
   logic [ROW_W-1:0] ar_live_hi_q;
+  logic ar_copy_q;
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
+      ar_copy_q <= issue_burst.copy;
       ar_page_q <= issue_burst.page;
       ar_live_lo_q <= issue_burst.live_lo;
       ar_live_hi_q <= issue_burst.live_hi;
@@ -409,6 +463,26 @@ module arn_fch_port #(
     end
   end
 
+  // Track every ARID from its AR handshake to its last R beat
+  logic [(1 << KV_ID_W)-1:0] id_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_out_q <= '0;
+    end else begin
+      if (rd_req_o.ar_valid && rd_rsp_i.ar_ready) id_out_q[rd_req_o.ar.id] <= 1'b1;
+      if (rd_rsp_i.r_valid && rd_req_o.r_ready && rd_rsp_i.r.last) id_out_q[rd_rsp_i.r.id] <= 1'b0;
+    end
+  end
+
+  // A second burst of an outstanding ARID would wait behind the first and overwrite its context
+  a_ar_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_o.ar_valid && rd_rsp_i.ar_ready |-> !id_out_q[rd_req_o.ar.id]);
+  a_r_id_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_rsp_i.r_valid && rd_req_o.r_ready |-> id_out_q[rd_rsp_i.r.id]);
+
   a_rready_high :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_i.r_valid |-> rd_req_o.r_ready);
   a_r_known_tag :
@@ -416,9 +490,11 @@ module arn_fch_port #(
       r_valid_q |-> (r_q.id < KV_ID_W'(TAGS)) && tag_busy_q[r_tag]);
   a_r_last_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> (r_q.last == r_last));
+  // A sharer's append in place can enter the gate of a copy source after the copy read was
+  // issued. The copy uses only rows below that append, so only page bursts are checked.
   a_no_gated_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_o.ar_valid && rd_rsp_i.ar_ready |->
+      rd_req_o.ar_valid && rd_rsp_i.ar_ready && !ar_copy_q |->
       !gate_hit(gate_i, ar_page_q, ar_live_lo_q, ar_live_hi_q));
   a_issue_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -426,9 +502,11 @@ module arn_fch_port #(
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_o.ar_valid && !rd_rsp_i.ar_ready |=> rd_req_o.ar_valid && $stable(rd_req_o.ar));
+  a_back_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_back |-> fifo_ready && !cand_issue);
   a_copy_whole_page_gate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_i && burst_copy_i |-> burst_gate_lo_i == '0 && burst_gate_hi_i == '1);
+      cp_valid_q |-> cp_q.copy && cp_q.gate_lo == '0 && cp_q.gate_hi == '1);
   a_burst_in_kilobyte :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_valid_i |-> (3'(burst_word_addr_i[1:0]) + 3'(burst_words_i)) <= 3'd3);

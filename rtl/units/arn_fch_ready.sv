@@ -245,6 +245,31 @@ module arn_fch_ready #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pend_q[g] |-> cur_q[g] == (grp_q[g] == hand_grp_q));
   end
+  // Hand each allocated slot over once, and an end marker only after every slot of its pass
+  logic [SLOTS-1:0] handed_q;
+  logic [SLOTS-1:0] pass_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc_valid_i && (alloc_i.stg == STG_W'(s))) handed_q[s] <= 1'b0;
+        else if (take && (pick == IDX_W'(s))) handed_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < SLOTS; g++) begin : g_pass_left
+    assign pass_left[g] = pend_q[g] && (grp_q[g] == hand_grp_q);
+  end
+
+  a_take_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> pend_q[pick] && !handed_q[pick]);
+  a_take_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> grp_q[pick] == hand_grp_q);
+  a_end_after_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_pop |-> pass_left == '0);
   // Groups alive at once stay within the tag space
   a_groups_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
