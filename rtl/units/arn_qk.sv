@@ -36,38 +36,33 @@ module arn_qk #(
 
   localparam int unsigned HEADS = CFG.HEADS_PER_PASS;
   localparam int unsigned HEAD_DIM = CFG.HEAD_DIM;
-  localparam int unsigned HEAD_BITS = HEAD_DIM * 16;
-  localparam int unsigned BEAT_BITS = SYS_DATA_W;
-  localparam int unsigned BEATS_PER_HEAD = HEAD_BITS / BEAT_BITS;
-  localparam int unsigned MAX_HEADS = 2 * HEADS;
-  // Query store holds the current job and three more
-  localparam int unsigned QJOBS = 4;
-  localparam int unsigned QJOB_W = $clog2(QJOBS);
-  localparam int unsigned QWORDS = QJOBS * MAX_HEADS;
-  localparam int unsigned QADDR_W = $clog2(QWORDS);
-  localparam int unsigned HEAD_IDX_W = $clog2(MAX_HEADS);
-  localparam int unsigned BEAT_CNT_W = $clog2(MAX_HEADS * BEATS_PER_HEAD + 1);
-  localparam int unsigned BURST_BEATS = 16;
-  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned BF16_W = 16;
+  localparam int unsigned BF16_MANT_W = 7;
+  localparam int unsigned FP8_W = 8;
+  localparam int unsigned FP32_W = 32;
+  localparam int unsigned PASSES = 2;
   localparam int unsigned FILL_W = $clog2(HEADS);
+  localparam int unsigned HEAD_CNT_W = $clog2(HEADS + 1);
+  localparam int unsigned WORD_W = STG_ADDR_W - STG_W;
   // Score pipeline: the store read, the decode stage and the array
   localparam int unsigned DOT_STAGES = 9;
   localparam int unsigned RD_STAGES = STG_RD_LAT;
   localparam int unsigned CHAIN = RD_STAGES + 1 + DOT_STAGES;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned STATE_W = 3;
+  localparam int unsigned QUEUE_SELS = 2;
+
+  typedef logic [BF16_W-1:0] bf16_t;
+  typedef bf16_t [HEAD_DIM-1:0] query_t;
+  typedef logic [HEADS-1:0][FP32_W-1:0] scores_t;
 
   typedef struct packed {
     logic [JOB_W-1:0] job;
     logic [HEADS_W-1:0] num_heads;
-    logic [31:0] sm_scale;
-    logic [31:0] k_scale;
+    logic [FP32_W-1:0] sm_scale;
+    logic [FP32_W-1:0] k_scale;
   } ent_t;
-
-  typedef struct packed {
-    ent_t ent;
-    logic [ADDR_W-1:0] q_addr;
-  } qjob_t;
 
   typedef struct packed {
     tok_kind_e kind;
@@ -79,40 +74,40 @@ module arn_qk #(
     logic [ROW_W-1:0] row;
     logic live;
     logic slot_last;
-    logic [3:0] heads;
-    logic [31:0] sm_scale;
-    logic [31:0] k_scale;
+    logic [HEAD_CNT_W-1:0] heads;
+    logic [FP32_W-1:0] sm_scale;
+    logic [FP32_W-1:0] k_scale;
   } meta_t;
 
   // Mark operands that are zero, infinite or NaN
-  function automatic logic [HEAD_DIM-1:0] skip_flags(logic [HEAD_DIM-1:0][15:0] values);
+  function automatic logic [HEAD_DIM-1:0] skip_flags(query_t values);
     logic [HEAD_DIM-1:0] flags;
     for (int i = 0; i < HEAD_DIM; i++) begin
-      flags[i] = (values[i][14:0] == '0) || (values[i][14:7] == 8'hFF);
+      flags[i] = (values[i][BF16_W-2:0] == '0) || (values[i][BF16_W-2:BF16_MANT_W] == '1);
     end
     return flags;
   endfunction
 
   // Keep the hidden bits apart and give a zero exponent field its value of 1,
   // so that the array adds exponents without decoding them
-  function automatic logic [HEAD_DIM-1:0] hidden_bits(logic [HEAD_DIM-1:0][15:0] values);
+  function automatic logic [HEAD_DIM-1:0] hidden_bits(query_t values);
     logic [HEAD_DIM-1:0] bits;
     for (int i = 0; i < HEAD_DIM; i++) begin
-      bits[i] = (values[i][14:7] != 8'h00);
+      bits[i] = (values[i][BF16_W-2:BF16_MANT_W] != '0);
     end
     return bits;
   endfunction
 
-  function automatic logic [HEAD_DIM-1:0][15:0] effective(logic [HEAD_DIM-1:0][15:0] values);
-    logic [HEAD_DIM-1:0][15:0] result;
+  function automatic query_t effective(query_t values);
+    query_t result;
     for (int i = 0; i < HEAD_DIM; i++) begin
       result[i] = values[i];
-      if (values[i][14:7] == 8'h00) result[i][7] = 1'b1;
+      if (values[i][BF16_W-2:BF16_MANT_W] == '0) result[i][BF16_MANT_W] = 1'b1;
     end
     return result;
   endfunction
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     ST_IDLE,
     ST_START,
     ST_WAIT,
@@ -131,250 +126,15 @@ module arn_qk #(
     end
   end
 
-  // Queue jobs
-  qjob_t job_in;
-  logic  job_fifo_ready;
-  logic  job_head_valid;
-  logic  job_pop;
-  qjob_t job_head;
-
-  always_comb begin
-    job_in.ent.job       = job_i.slot;
-    job_in.ent.num_heads = job_i.num_heads;
-    job_in.ent.sm_scale  = job_i.snap.sm_scale;
-    job_in.ent.k_scale   = job_i.snap.k_scale;
-    job_in.q_addr        = job_i.q_addr;
-  end
-
-  arn_fifo #(
-      .T    (qjob_t),
-      .DEPTH(2)
-  ) u_job_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (job_valid_i && alive_q),
-      .in_ready_o (job_fifo_ready),
-      .in_data_i  (job_in),
-      .out_valid_o(job_head_valid),
-      .out_ready_i(job_pop),
-      .out_data_o (job_head),
-      .count_o    ()
-  );
-
-  assign job_ready_o = job_fifo_ready && alive_q;
-
-  // Track query store entries
-  ent_t [QJOBS-1:0] ent_job_q;
-  logic [QJOBS-1:0][1:0] ent_err_q;
-  logic [QJOBS-1:0][HEADS_W-1:0] ent_heads_q;
-  logic [QJOB_W-1:0] alloc_ptr_q;
-  logic [QJOB_W-1:0] act_ptr_q;
-  logic [QJOB_W:0] ent_count_q;
-  logic ent_alloc;
+  // Read queries into the store
+  ent_t act_job_q;
+  logic act_valid;
+  logic [HEADS_W-1:0] act_heads_q;
+  logic [PASSES-1:0] act_err_q;
   logic ent_release;
-
-  // Generate query addresses
-  logic ar_busy_q;
-  logic ar_low_done_q;
-  logic ar_prepared_q;
-  logic [PAGE_OFFSET_W:0] ar_low_q;
-  logic [ADDR_W-1:0] ar_addr_q;
-  logic [BEAT_CNT_W-1:0] ar_left_q;
-  logic [7:0] ar_len_q;
-  logic [ADDR_W-1:0] ar_next_addr_q;
-  logic [BEAT_CNT_W-1:0] ar_next_left_q;
-  logic ar_more_q;
-  logic [BEAT_CNT_W-1:0] ar_burst;
-  logic [8:0] ar_to_page;
-  logic ar_fire;
-
-  assign ent_alloc = !ar_busy_q && job_head_valid && (ent_count_q != (QJOB_W + 1)'(QJOBS));
-  assign job_pop   = ent_alloc;
-
-  // Cut bursts at 16 beats and at 4 KB boundaries
-  always_comb begin
-    ar_to_page = 9'd256 - 9'(ar_addr_q[11:4]);
-    ar_burst   = (ar_left_q < BEAT_CNT_W'(BURST_BEATS)) ? ar_left_q : BEAT_CNT_W'(BURST_BEATS);
-    if (BEAT_CNT_W'(ar_to_page) < ar_burst) ar_burst = BEAT_CNT_W'(ar_to_page);
-  end
-
-  always_comb begin
-    sys_rd_req_o          = '0;
-    sys_rd_req_o.ar_valid = ar_busy_q && ar_prepared_q;
-    sys_rd_req_o.ar.addr  = ar_addr_q;
-    sys_rd_req_o.ar.len   = ar_len_q;
-    sys_rd_req_o.r_ready  = alive_q;
-  end
-
-  assign ar_fire = ar_busy_q && ar_prepared_q && sys_rd_rsp_i.ar_ready;
-
-  // Prepare each burst over two cycles before it is offered, so that AR ready
-  // only selects registered values. A burst never crosses 4 KB, so the page
-  // number above the offset only takes the carry. A burst carries 16 beats,
-  // so the idle cycles between requests cost nothing.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_busy_q <= 1'b0;
-      ar_low_done_q <= 1'b0;
-      ar_prepared_q <= 1'b0;
-      ar_addr_q <= '0;
-      ar_left_q <= '0;
-    end else if (ent_alloc) begin
-      ar_busy_q <= 1'b1;
-      ar_low_done_q <= 1'b0;
-      ar_prepared_q <= 1'b0;
-      ar_addr_q <= job_head.q_addr;
-      ar_left_q <= BEAT_CNT_W'(job_head.ent.num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
-    end else if (ar_fire) begin
-      ar_busy_q <= ar_more_q;
-      ar_low_done_q <= 1'b0;
-      ar_prepared_q <= 1'b0;
-      ar_addr_q <= ar_next_addr_q;
-      ar_left_q <= ar_next_left_q;
-    end else if (ar_busy_q) begin
-      ar_low_done_q <= 1'b1;
-      ar_prepared_q <= ar_low_done_q;
-    end
-  end
-
-  // The two preparation steps run only while AR valid is low
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_low_q <= '0;
-      ar_len_q <= '0;
-      ar_next_addr_q <= '0;
-      ar_next_left_q <= '0;
-      ar_more_q <= 1'b0;
-    end else if (ar_busy_q && !ar_low_done_q) begin
-      ar_low_q <= (PAGE_OFFSET_W + 1)'(ar_addr_q[PAGE_OFFSET_W-1:0]) + (PAGE_OFFSET_W + 1)'({ar_burst, 4'b0});
-      ar_len_q <= 8'(ar_burst - 1'b1);
-      ar_next_left_q <= ar_left_q - ar_burst;
-      ar_more_q <= (ar_left_q != ar_burst);
-    end else if (ar_busy_q && !ar_prepared_q) begin
-      ar_next_addr_q <= {
-        ar_addr_q[ADDR_W-1:PAGE_OFFSET_W] + (ADDR_W - PAGE_OFFSET_W)'(ar_low_q[PAGE_OFFSET_W]),
-        ar_low_q[PAGE_OFFSET_W-1:0]
-      };
-    end
-  end
-
-  // Read data into the query store, one head per word
-  logic [QJOB_W-1:0] rx_ptr_q;
-  logic [BEAT_CNT_W-1:0] rx_beat_q;
-  logic [QJOB_W:0] rx_count_q;
-  logic [BEATS_PER_HEAD-2:0][BEAT_BITS-1:0] rx_asm_q;
-  logic rx_fire;
-  logic rx_head_done;
-  logic rx_entry_done;
-  logic [BEAT_CNT_W-1:0] rx_total;
-  logic q_we;
-  logic [QADDR_W-1:0] q_waddr;
-  logic [HEAD_BITS-1:0] q_wdata;
   logic q_re;
-  logic [QADDR_W-1:0] q_raddr;
-  logic [HEAD_BITS-1:0] q_rdata;
+  query_t q_rdata;
 
-  // Register each read beat before it reaches the store
-  logic rx_valid_q;
-  logic [BEAT_BITS-1:0] rx_data_q;
-  logic rx_error_q;
-  logic rx_last_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_valid_q <= 1'b0;
-    end else begin
-      rx_valid_q <= sys_rd_rsp_i.r_valid && alive_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sys_rd_rsp_i.r_valid) begin
-      rx_data_q  <= sys_rd_rsp_i.r.data;
-      rx_error_q <= sys_rd_rsp_i.r.resp != RESP_OKAY;
-      rx_last_q  <= sys_rd_rsp_i.r.last;
-    end
-  end
-
-  assign rx_fire = rx_valid_q;
-  // The final beat index trails the pointer by a cycle. An entry takes at
-  // least one whole head of beats, so its first beat is never its last.
-  logic [BEAT_CNT_W-1:0] rx_final_q;
-
-  assign rx_total = BEAT_CNT_W'(ent_job_q[rx_ptr_q].num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_final_q <= '0;
-    end else begin
-      rx_final_q <= rx_total - 1'b1;
-    end
-  end
-
-  assign rx_head_done = rx_fire && (rx_beat_q[3:0] == 4'(BEATS_PER_HEAD - 1));
-  assign rx_entry_done = rx_fire && (rx_beat_q == rx_final_q);
-  assign q_we = rx_head_done;
-  assign q_waddr = {rx_ptr_q, rx_beat_q[HEAD_IDX_W+3:4]};
-  assign q_wdata = {rx_data_q, rx_asm_q};
-
-  always_ff @(posedge clk_i) begin
-    if (rx_fire) rx_asm_q[rx_beat_q[3:0]] <= rx_data_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_ptr_q   <= '0;
-      rx_beat_q  <= '0;
-      rx_count_q <= '0;
-    end else begin
-      if (rx_fire) begin
-        rx_beat_q <= rx_entry_done ? '0 : rx_beat_q + 1'b1;
-        if (rx_entry_done) rx_ptr_q <= rx_ptr_q + 1'b1;
-      end
-      rx_count_q <= rx_count_q + (QJOB_W + 1)'(ent_alloc) - (QJOB_W + 1)'(rx_entry_done);
-    end
-  end
-
-  arn_ram_1r1w #(
-      .WORDS(QWORDS),
-      .WIDTH(HEAD_BITS)
-  ) u_qstore (
-      .clk_i  (clk_i),
-      .we_i   (q_we),
-      .waddr_i(q_waddr),
-      .wdata_i(q_wdata),
-      .re_i   (q_re),
-      .raddr_i(q_raddr),
-      .rdata_o(q_rdata)
-  );
-
-  // Allocate and release entries
-  always_ff @(posedge clk_i) begin
-    if (ent_alloc) ent_job_q[alloc_ptr_q] <= job_head.ent;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ent_err_q   <= '0;
-      ent_heads_q <= '0;
-      alloc_ptr_q <= '0;
-      act_ptr_q   <= '0;
-      ent_count_q <= '0;
-    end else begin
-      if (ent_alloc) begin
-        ent_err_q[alloc_ptr_q]   <= '0;
-        ent_heads_q[alloc_ptr_q] <= '0;
-        alloc_ptr_q              <= alloc_ptr_q + 1'b1;
-      end
-      if (rx_fire && rx_error_q) begin
-        ent_err_q[rx_ptr_q][rx_beat_q[HEAD_IDX_W+3]] <= 1'b1;
-      end
-      if (rx_head_done) ent_heads_q[rx_ptr_q] <= ent_heads_q[rx_ptr_q] + 1'b1;
-      if (ent_release) act_ptr_q <= act_ptr_q + 1'b1;
-      ent_count_q <= ent_count_q + (QJOB_W + 1)'(ent_alloc) - (QJOB_W + 1)'(ent_release);
-    end
-  end
 
   // Queue slots
   logic  slot_fifo_ready;
@@ -416,7 +176,7 @@ module arn_qk #(
   logic [CREDIT_W-1:0] credit_q;
   logic out_pop;
   ent_t cur;
-  logic [3:0] pass_heads;
+  logic [HEAD_CNT_W-1:0] pass_heads;
   logic [HEADS_W-1:0] pass_end;
   logic two_pass;
   logic tok_in_read;
@@ -426,34 +186,14 @@ module arn_qk #(
   logic [ROW_W-1:0] row_stop;
   logic [ROW_W-1:0] row_cur;
   logic row_last;
-  logic [3:0] word_cur;
+  logic [WORD_W-1:0] word_cur;
   logic [CHAIN-1:0] chain_valid_q;
   meta_t [CHAIN-1:0] chain_meta_q;
 
-  // Hold a copy of the active entry, so that the pointer does not fan out into
-  // the sequencer. The copy trails by a cycle, and the sequencer leaves
-  // ST_IDLE a cycle after the pointer or the entry changes.
-  ent_t act_job_q;
-  logic [HEADS_W-1:0] act_heads_q;
-  logic [1:0] act_err_q;
-
-  always_ff @(posedge clk_i) begin
-    act_job_q <= ent_job_q[act_ptr_q];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      act_heads_q <= '0;
-      act_err_q   <= '0;
-    end else begin
-      act_heads_q <= ent_heads_q[act_ptr_q];
-      act_err_q   <= ent_err_q[act_ptr_q];
-    end
-  end
-
   assign cur = act_job_q;
   assign two_pass = (cur.num_heads > HEADS_W'(HEADS));
-  assign pass_heads = pass_count_q ? 4'(cur.num_heads - HEADS_W'(HEADS)) : (two_pass ? 4'(HEADS) : 4'(cur.num_heads));
+  assign pass_heads = pass_count_q ? HEAD_CNT_W'(cur.num_heads - HEADS_W'(HEADS)) :
+      (two_pass ? HEAD_CNT_W'(HEADS) : HEAD_CNT_W'(cur.num_heads));
   assign pass_end = pass_count_q ? cur.num_heads : HEADS_W'(pass_heads);
   // Walk the rows of the fetched words, two FP8 rows to a word
   always_comb begin
@@ -466,7 +206,7 @@ module arn_qk #(
     end
     row_cur  = row_active_q ? row_q : row_start;
     row_last = (row_cur == row_stop);
-    word_cur = (slot_head.fmt == FMT_FP8) ? row_cur[ROW_W-1:1] : row_cur[3:0];
+    word_cur = (slot_head.fmt == FMT_FP8) ? row_cur[ROW_W-1:1] : row_cur[WORD_W-1:0];
   end
 
   // Queries are read up to the alignment stage of the array
@@ -483,7 +223,6 @@ module arn_qk #(
     slot_pop = 1'b0;
     ent_release = 1'b0;
     q_re = 1'b0;
-    q_raddr = {act_ptr_q, pass_field_q, FILL_W'(fill_cnt_q)};
     emit_meta = '0;
     emit_meta.job = cur.job;
     emit_meta.pass = pass_field_q;
@@ -537,7 +276,7 @@ module arn_qk #(
     end else begin
       case (state_q)
         ST_IDLE: begin
-          if (ent_count_q != '0) state_q <= ST_START;
+          if (act_valid) state_q <= ST_START;
         end
         ST_START: begin
           if (emit) state_q <= ST_WAIT;
@@ -573,16 +312,43 @@ module arn_qk #(
     end
   end
 
+  arn_qk_query #(
+      .CFG         (CFG),
+      .sys_rd_req_t(sys_rd_req_t),
+      .sys_rd_rsp_t(sys_rd_rsp_t),
+      .ent_t       (ent_t),
+      .query_t     (query_t),
+      .PASSES      (PASSES)
+  ) u_query (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alive_i     (alive_q),
+      .job_valid_i (job_valid_i),
+      .job_ready_o (job_ready_o),
+      .job_i       (job_i),
+      .sys_rd_req_o(sys_rd_req_o),
+      .sys_rd_rsp_i(sys_rd_rsp_i),
+      .act_valid_o (act_valid),
+      .act_job_o   (act_job_q),
+      .act_heads_o (act_heads_q),
+      .act_err_o   (act_err_q),
+      .release_i   (ent_release),
+      .q_re_i      (q_re),
+      .q_pass_i    (pass_field_q),
+      .q_head_i    (FILL_W'(fill_cnt_q)),
+      .q_rdata_o   (q_rdata)
+  );
+
   // Load the active queries, zero for heads outside the pass
   logic fill_valid_q;
   logic [FILL_W-1:0] fill_idx_q;
-  logic [3:0] fill_heads_q;
-  logic [HEADS-1:0][HEAD_DIM-1:0][15:0] query_q;
+  logic [HEAD_CNT_W-1:0] fill_heads_q;
+  query_t [HEADS-1:0] query_q;
   logic [HEADS-1:0][HEAD_DIM-1:0] query_skip_q;
   logic [HEADS-1:0][HEAD_DIM-1:0] query_hidden_q;
-  logic [HEAD_DIM-1:0][15:0] fill_query;
+  query_t fill_query;
 
-  assign fill_query = (4'(fill_idx_q) < fill_heads_q) ? q_rdata : '0;
+  assign fill_query = (HEAD_CNT_W'(fill_idx_q) < fill_heads_q) ? q_rdata : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -625,11 +391,11 @@ module arn_qk #(
   assign k_rd_addr_o = {slot_head.stg, word_cur};
 
   // Decode keys, BF16 rows pass through and FP8 rows widen exactly
-  logic [HEAD_DIM-1:0][15:0] key_q;
+  query_t key_q;
   logic [HEAD_DIM-1:0] key_skip_q;
   logic [HEAD_DIM-1:0] key_hidden_q;
-  logic [HEAD_DIM-1:0][15:0] key_fp8;
-  logic [HEAD_DIM-1:0][15:0] key_in;
+  query_t key_fp8;
+  query_t key_in;
   logic key_valid;
   logic key_half;
 
@@ -638,7 +404,7 @@ module arn_qk #(
 
   for (genvar i = 0; i < HEAD_DIM; i++) begin : g_fp8
     arn_qk_fp8 u_fp8 (
-        .fp8_i (k_rd_data_i[(HEAD_DIM*8*32'(key_half))+8*i+:8]),
+        .fp8_i (k_rd_data_i[(HEAD_DIM*FP8_W*int'(key_half))+FP8_W*i+:FP8_W]),
         .bf16_o(key_fp8[i])
     );
   end
@@ -654,8 +420,8 @@ module arn_qk #(
   end
 
   // Hold the key two more cycles for the significand products
-  logic [HEAD_DIM-1:0][15:0] key_mid_q;
-  logic [HEAD_DIM-1:0][15:0] key_late_q;
+  query_t key_mid_q;
+  query_t key_late_q;
   logic [HEAD_DIM-1:0] key_mid_skip_q;
   logic [HEAD_DIM-1:0] key_late_skip_q;
   logic [HEAD_DIM-1:0] key_mid_hidden_q;
@@ -681,7 +447,7 @@ module arn_qk #(
 
   // Compute scores
   logic [HEADS-1:0] dot_valid;
-  logic [HEADS-1:0][31:0] dot_score;
+  scores_t dot_score;
 
   for (genvar h = 0; h < HEADS; h++) begin : g_head
     arn_qk_dot #(
@@ -714,15 +480,15 @@ module arn_qk #(
   logic queue_valid;
   logic queue_held_q;
   logic queue_held_d;
-  (* keep *) logic [1:0] queue_sel_q;
+  (* keep *) logic [QUEUE_SELS-1:0] queue_sel_q;
   logic push_token_q;
   logic [CREDIT_W-1:0] queue_count;
   logic out_meta_ready;
   logic out_data_ready;
   logic out_data_valid;
-  logic [HEADS-1:0][31:0] out_scores;
-  logic [HEADS-1:0][31:0] queue_scores;
-  logic [HEADS-1:0][31:0] push_scores;
+  scores_t out_scores;
+  scores_t queue_scores;
+  scores_t push_scores;
 
   assign out_push = chain_valid_q[CHAIN-1];
   assign push_scores = push_token_q ? dot_score : '0;
@@ -743,7 +509,7 @@ module arn_qk #(
       queue_sel_q  <= '0;
     end else begin
       queue_held_q <= queue_held_d;
-      queue_sel_q  <= {2{queue_held_d}};
+      queue_sel_q  <= {QUEUE_SELS{queue_held_d}};
     end
   end
 
@@ -764,7 +530,7 @@ module arn_qk #(
   );
 
   arn_fifo #(
-      .T    (logic [HEADS-1:0][31:0]),
+      .T    (scores_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_score_fifo (
       .clk_i      (clk_i),
@@ -829,18 +595,6 @@ module arn_qk #(
   a_slot_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_head_valid && !slot_head.end_mark |-> slot_head.word_lo <= slot_head.word_hi);
-  a_rx_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_fire |-> rx_count_q != '0);
-  a_rx_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_fire && rx_entry_done |-> rx_last_q);
-  a_ar_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid && $stable(
-      sys_rd_req_o.ar
-  ));
-  a_job_heads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_i && job_ready_o |-> job_i.num_heads != '0 && job_i.num_heads <= HEADS_W'(MAX_HEADS));
   a_hold_no_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) k_rd_hold_i |-> !k_rd_en_o);
   a_fill_idle :

@@ -1,34 +1,57 @@
 // FP8 E4M3 to BF16
 
-module arn_qk_fp8 (
-    input  logic [ 7:0] fp8_i,
-    output logic [15:0] bf16_o
+module arn_qk_fp8 #(
+    parameter int unsigned FP8_W  = 8,
+    parameter int unsigned BF16_W = 16
+) (
+    input  logic [ FP8_W-1:0] fp8_i,
+    output logic [BF16_W-1:0] bf16_o
 );
 
-  localparam logic [7:0] EXP_SHIFT = 8'd120;
+  localparam int unsigned EXP_W = 4;
+  localparam int unsigned MANT_W = 3;
+  localparam int unsigned BF_EXP_W = 8;
+  localparam int unsigned BF_MANT_W = 7;
+  localparam logic [BF_EXP_W-1:0] EXP_SHIFT = BF_EXP_W'(120);
+  localparam logic [BF_MANT_W-1:0] QNAN_MANT = BF_MANT_W'(7'h40);
 
-  logic sign;
-  logic [3:0] exponent;
-  logic [2:0] mantissa;
+  typedef struct packed {
+    logic sign;
+    logic [EXP_W-1:0] exp;
+    logic [MANT_W-1:0] mant;
+  } fp8_t;
 
-  assign sign = fp8_i[7];
-  assign exponent = fp8_i[6:3];
-  assign mantissa = fp8_i[2:0];
+  typedef struct packed {
+    logic sign;
+    logic [BF_EXP_W-1:0] exp;
+    logic [BF_MANT_W-1:0] mant;
+  } bf16_t;
+
+  fp8_t  in;
+  bf16_t out;
+
+  assign in = fp8_i;
+  assign bf16_o = out;
 
   // Widen normals, normalize subnormals, keep NaN (E4M3 has no infinity)
   always_comb begin
-    if (exponent == 4'hF && mantissa == 3'h7) begin
-      bf16_o = {sign, 8'hFF, 7'h40};
-    end else if (exponent != 4'h0) begin
-      bf16_o = {sign, 8'(exponent) + EXP_SHIFT, mantissa, 4'b0};
-    end else if (mantissa[2]) begin
-      bf16_o = {sign, 8'd120, mantissa[1:0], 5'b0};
-    end else if (mantissa[1]) begin
-      bf16_o = {sign, 8'd119, mantissa[0], 6'b0};
-    end else if (mantissa[0]) begin
-      bf16_o = {sign, 8'd118, 7'b0};
-    end else begin
-      bf16_o = {sign, 15'b0};
+    out.sign = in.sign;
+    out.exp  = '0;
+    out.mant = '0;
+    if (in.exp == '1 && in.mant == '1) begin
+      out.exp  = '1;
+      out.mant = QNAN_MANT;
+    end else if (in.exp != '0) begin
+      out.exp  = BF_EXP_W'(in.exp) + EXP_SHIFT;
+      out.mant = {in.mant, (BF_MANT_W - MANT_W)'(0)};
+    end else if (in.mant[2]) begin
+      out.exp  = EXP_SHIFT;
+      out.mant = {in.mant[1:0], (BF_MANT_W - MANT_W + 1)'(0)};
+    end else if (in.mant[1]) begin
+      out.exp  = EXP_SHIFT - BF_EXP_W'(1);
+      out.mant = {in.mant[0], (BF_MANT_W - MANT_W + 2)'(0)};
+    end else if (in.mant[0]) begin
+      out.exp = EXP_SHIFT - BF_EXP_W'(2);
     end
   end
 

@@ -12,6 +12,7 @@
 ../../../rtl/units/arn_fp_mul.sv
 ../../../rtl/units/arn_qk_fp8.sv
 ../../../rtl/units/arn_qk_dot.sv
+../../../rtl/units/arn_qk_query.sv
 ../../../rtl/units/arn_qk.sv
 ../../../rtl/units/arn_smx_exp2_rom.sv
 ../../../rtl/units/arn_smx_exp2.sv
