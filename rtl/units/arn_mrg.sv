@@ -7,7 +7,7 @@ module arn_mrg #(
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  arn_pkg::ring_cfg_t  [3:0] ring_cfg_i,
+    input  arn_pkg::ring_cfg_t  [CFG.NUM_RINGS-1:0] ring_cfg_i,
     // Jobs at dispatch
     input  logic                      job_valid_i,
     output logic                      job_ready_o,
@@ -70,31 +70,44 @@ module arn_mrg #(
   localparam int unsigned MAX_BURST = 64;
   localparam int unsigned HEAD_BYTES = 256;
   localparam int unsigned PASS_BYTES = HEAD_BYTES * PASS_HEADS;
-  localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
+  localparam int unsigned FP32_W = 32;
+  localparam int unsigned TAG_W = 32;
+  localparam int unsigned PAGES_W = 32;
+  localparam int unsigned PAGE_CNT_W = 16;
+  localparam int unsigned OPCODE_W = 8;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned BF16_W = 16;
+  localparam int unsigned STATE_W = 3;
+  localparam int unsigned SETS = 2;
+  localparam int unsigned RSP_STAGES = PV_RD_LAT;
+  localparam int unsigned BEAT_BYTE_W = 4;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned PAGE_BEATS = 1 << (PAGE_OFFSET_W - BEAT_BYTE_W);
+  localparam logic [FP32_W-1:0] FP32_ONE = FP32_W'(32'h3F80_0000);
 
   typedef struct packed {
     logic [JOB_W-1:0] slot;
     logic [RING_W-1:0] ring;
     logic [SEQ_W-1:0] seq;
-    logic [31:0] tag;
+    logic [TAG_W-1:0] tag;
     logic [POS_W-1:0] pos;
     logic [EPOCH_W-1:0] epoch;
     logic [HEADS_W-1:0] num_heads;
     logic [ADDR_W-1:0] out_addr;
-    logic [31:0] v_scale;
+    logic [FP32_W-1:0] v_scale;
   } job_info_t;
 
   typedef struct packed {
     logic [JOB_W-1:0] slot;
     logic [RING_W-1:0] ring;
     logic [SEQ_W-1:0] seq;
-    logic [31:0] tag;
+    logic [TAG_W-1:0] tag;
     logic [POS_W-1:0] pos;
     logic [EPOCH_W-1:0] epoch;
     logic [STATUS_W-1:0] status;
-    logic [31:0] pages_read;
-    logic [15:0] pages_new;
-    logic [15:0] pages_freed;
+    logic [PAGES_W-1:0] pages_read;
+    logic [PAGE_CNT_W-1:0] pages_new;
+    logic [PAGE_CNT_W-1:0] pages_freed;
   } cpl_entry_t;
 
   typedef struct packed {
@@ -102,11 +115,11 @@ module arn_mrg #(
     logic has_job;
     logic [JOB_W-1:0] job;
     logic [SEQ_W-1:0] seq;
-    logic [7:0] opcode;
+    logic [OPCODE_W-1:0] opcode;
     logic [STATUS_W-1:0] status;
     logic is_job;
     logic epoch_lsb;
-    logic [31:0] tag;
+    logic [TAG_W-1:0] tag;
   } rec_info_t;
 
   typedef struct packed {
@@ -117,7 +130,7 @@ module arn_mrg #(
     logic nan;
   } factor_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     OUT_WAIT,
     OUT_READ,
     OUT_DRAIN,
@@ -151,7 +164,7 @@ module arn_mrg #(
   logic out_job_done;
   logic [JOB_W-1:0] fac_slot;
   logic [HEADS_W-1:0] fac_heads;
-  logic [31:0] fac_scale;
+  logic [FP32_W-1:0] fac_scale;
   // The scale field of the output-side copy is read by the scale side only
   /* verilator lint_off UNUSEDSIGNAL */
   job_info_t out_job;
@@ -196,127 +209,38 @@ module arn_mrg #(
   end
 
   // Merge denominators and compute output scales
+  factor_t [SETS-1:0][HEADS-1:0] factors;
+  logic [SETS-1:0] set_ready_q;
+  logic [SETS-1:0][STATUS_W-1:0] set_status_q;
+  logic set_rd_q;
+  logic set_free;
 
-  logic fin_valid;
-  logic fin_ready;
-  logic [HEADS-1:0][SUM_W-1:0] fin_sum;
-  logic [HEADS-1:0] fin_nan;
-  logic [JOB_W-1:0] fin_job;
-  logic fin_pass;
-  logic [STATUS_W-1:0] fin_status;
-
-  arn_mrg_sum #(
-      .HEADS (HEADS),
-      .SUM_W (SUM_W),
-      .FRAC_W(FRAC_W)
-  ) u_sum (
+  arn_mrg_fac #(
+      .HEADS   (HEADS),
+      .SUM_W   (SUM_W),
+      .FRAC_W  (FRAC_W),
+      .MANT_W  (MANT_W),
+      .FEXP_W  (FEXP_W),
+      .SETS    (SETS),
+      .SCALE_W (FP32_W),
+      .factor_t(factor_t)
+  ) u_fac (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .part_valid_i(part_valid_i),
       .part_ready_o(part_ready_o),
       .part_i      (part_i),
-      .fin_valid_o (fin_valid),
-      .fin_ready_i (fin_ready),
-      .fin_sum_o   (fin_sum),
-      .fin_nan_o   (fin_nan),
-      .fin_job_o   (fin_job),
-      .fin_pass_o  (fin_pass),
-      .fin_status_o(fin_status)
+      .job_valid_i (fac_count_q != '0),
+      .job_slot_i  (fac_slot),
+      .job_heads_i (fac_heads),
+      .job_scale_i (fac_scale),
+      .job_done_o  (fac_job_done),
+      .set_rd_i    (set_rd_q),
+      .set_free_i  (set_free),
+      .set_ready_o (set_ready_q),
+      .set_status_o(set_status_q),
+      .factors_o   (factors)
   );
-
-  // Two factor sets, so one pass computes while the previous one writes
-  factor_t factors_q[2][HEADS];
-  logic [1:0] set_busy_q;
-  logic [1:0] set_ready_q;
-  logic [1:0][STATUS_W-1:0] set_status_q;
-  logic set_wr_q;
-  logic set_rd_q;
-  logic fac_pass_q;
-  logic stream_q;
-  logic [HEAD_W-1:0] stream_head_q;
-  logic stream_start;
-  logic stream_last;
-  logic set_free;
-
-  logic recip_valid;
-  logic [HEAD_W:0] recip_tag;
-  logic [MANT_W-1:0] recip_mant;
-  logic signed [FEXP_W-1:0] recip_exp;
-  logic recip_sign;
-  logic recip_zero;
-  logic recip_nan;
-
-  assign stream_start = !stream_q && fin_valid && (fac_count_q != '0) && !set_busy_q[set_wr_q];
-  assign stream_last = stream_q && (stream_head_q == HEAD_W'(HEADS - 1));
-  assign fin_ready = stream_last;
-  assign fac_job_done = stream_last && (fac_pass_q || (fac_heads <= HEADS_W'(HEADS)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stream_q <= 1'b0;
-      stream_head_q <= '0;
-      set_wr_q <= 1'b0;
-      set_busy_q <= '0;
-      set_ready_q <= '0;
-      set_status_q <= '0;
-      fac_pass_q <= 1'b0;
-    end else begin
-      if (stream_start) begin
-        stream_q <= 1'b1;
-        stream_head_q <= '0;
-        set_busy_q[set_wr_q] <= 1'b1;
-        set_status_q[set_wr_q] <= fin_status;
-      end else if (stream_last) begin
-        stream_q   <= 1'b0;
-        set_wr_q   <= !set_wr_q;
-        fac_pass_q <= fac_job_done ? 1'b0 : 1'b1;
-      end else if (stream_q) begin
-        stream_head_q <= stream_head_q + 1'b1;
-      end
-      if (recip_valid && (recip_tag[HEAD_W-1:0] == HEAD_W'(HEADS - 1))) begin
-        set_ready_q[recip_tag[HEAD_W]] <= 1'b1;
-      end
-      if (set_free) begin
-        set_busy_q[set_rd_q]  <= 1'b0;
-        set_ready_q[set_rd_q] <= 1'b0;
-      end
-    end
-  end
-
-  arn_mrg_recip #(
-      .SUM_W (SUM_W),
-      .FRAC_W(FRAC_W),
-      .TAG_W (HEAD_W + 1),
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W)
-  ) u_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (stream_q),
-      .in_tag_i   ({set_wr_q, stream_head_q}),
-      .in_sum_i   (fin_sum[stream_head_q]),
-      .in_nan_i   (fin_nan[stream_head_q]),
-      .in_scale_i (fac_scale),
-      .out_valid_o(recip_valid),
-      .out_tag_o  (recip_tag),
-      .out_mant_o (recip_mant),
-      .out_exp_o  (recip_exp),
-      .out_sign_o (recip_sign),
-      .out_zero_o (recip_zero),
-      .out_nan_o  (recip_nan)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (recip_valid) begin
-      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]] <= '{
-          mant: recip_mant,
-          exp: recip_exp,
-          sign: recip_sign,
-          zero: recip_zero,
-          nan: recip_nan
-      };
-    end
-  end
 
   // Take each bank, read it, convert and queue bursts
 
@@ -379,8 +303,8 @@ module arn_mrg #(
   logic bank_take;
   logic rd_issue;
   logic rd_last;
-  logic [1:0] rsp_valid_q;
-  logic [1:0][HEAD_W-1:0] rsp_head_q;
+  logic [RSP_STAGES-1:0] rsp_valid_q;
+  logic [RSP_STAGES-1:0][HEAD_W-1:0] rsp_head_q;
   logic [CVT_LAT-1:0] cvt_valid_q;
   logic release_q;
   logic last_pass;
@@ -393,13 +317,13 @@ module arn_mrg #(
   logic burst_valid;
   logic burst_fence;
   logic [ADDR_W-1:0] burst_addr;
-  logic [7:0] burst_len;
+  logic [AXI_LEN_W-1:0] burst_len;
   logic gen_active_q;
   logic [ADDR_W-1:0] gen_addr_q;
   logic [BEATS_W-1:0] gen_left_q;
   logic finish_go;
   logic beat_push;
-  logic [PV_RD_DIMS-1:0][15:0] beat_data;
+  logic [PV_RD_DIMS-1:0][BF16_W-1:0] beat_data;
 
   assign last_pass = out_pass_q || (out_job.num_heads <= HEADS_W'(HEADS));
   assign heads_now = out_pass_q ? (HEAD_W + 1)'(out_job.num_heads - HEADS_W'(HEADS)) :
@@ -453,7 +377,7 @@ module arn_mrg #(
     end else begin
       release_q   <= 1'b0;
       rsp_valid_q <= {rsp_valid_q[0], rd_issue};
-      cvt_valid_q <= {cvt_valid_q[CVT_LAT-2:0], rsp_valid_q[1]};
+      cvt_valid_q <= {cvt_valid_q[CVT_LAT-2:0], rsp_valid_q[RSP_STAGES-1]};
       in_flight_q <= in_flight_q + (BEAT_CNT_W + 1)'(rd_issue) - (BEAT_CNT_W + 1)'(beat_push);
       case (out_state_q)
         OUT_WAIT: begin
@@ -507,14 +431,14 @@ module arn_mrg #(
   assign bank_release_o = release_q;
 
   always_ff @(posedge clk_i) begin
-    if (rsp_valid_q[0]) rsp_head_q[1] <= rsp_head_q[0];
+    if (rsp_valid_q[0]) rsp_head_q[RSP_STAGES-1] <= rsp_head_q[0];
     if (rd_issue) rsp_head_q[0] <= rd_head_q;
   end
 
   // Convert eight dimensions per read
   for (genvar k = 0; k < PV_RD_DIMS; k++) begin : g_lane
     factor_t lane_factor;
-    assign lane_factor = factors_q[set_rd_q][rsp_head_q[1]];
+    assign lane_factor = factors[set_rd_q][rsp_head_q[RSP_STAGES-1]];
 
     arn_mrg_cvt #(
         .ACC_W (ACC_W),
@@ -540,7 +464,7 @@ module arn_mrg #(
   logic gen_push;
   logic fence_push;
 
-  assign to_boundary = BEATS_W'(256) - BEATS_W'(gen_addr_q[11:4]);
+  assign to_boundary = BEATS_W'(PAGE_BEATS) - BEATS_W'(gen_addr_q[PAGE_OFFSET_W-1:BEAT_BYTE_W]);
   always_comb begin
     gen_beats = gen_left_q;
     if (gen_beats > BEATS_W'(MAX_BURST)) gen_beats = BEATS_W'(MAX_BURST);
@@ -552,7 +476,7 @@ module arn_mrg #(
   assign burst_valid = gen_push || fence_push;
   assign burst_fence = !gen_active_q;
   assign burst_addr = gen_addr_q;
-  assign burst_len = 8'(gen_beats - 1'b1);
+  assign burst_len = AXI_LEN_W'(gen_beats - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -569,6 +493,25 @@ module arn_mrg #(
       if (gen_left_q == gen_beats) gen_active_q <= 1'b0;
     end
   end
+
+  // Take records from cmd through a skid buffer, so that the record address
+  // is formed from registers
+  logic rec_valid;
+  logic rec_ready;
+  rec_req_t rec;
+
+  arn_skid #(
+      .T(rec_req_t)
+  ) u_rec_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rec_valid_i),
+      .in_ready_o (rec_ready_o),
+      .in_data_i  (rec_i),
+      .out_valid_o(rec_valid),
+      .out_ready_i(rec_ready),
+      .out_data_o (rec)
+  );
 
   // Track jobs until their writes are acknowledged
   cpl_entry_t cpl_in;
@@ -610,9 +553,9 @@ module arn_mrg #(
       .cpl_i           (cpl_in),
       .fence_done_i    (fence_done),
       .fence_err_i     (fence_err),
-      .rec_valid_i     (rec_valid_i),
-      .rec_ready_o     (rec_ready_o),
-      .rec_i           (rec_i),
+      .rec_valid_i     (rec_valid),
+      .rec_ready_o     (rec_ready),
+      .rec_i           (rec),
       .rq_valid_o      (rq_valid),
       .rq_ready_i      (rq_taken),
       .rq_addr_o       (rq_addr),
@@ -682,9 +625,6 @@ module arn_mrg #(
   a_bank_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_take |-> (bank_i.job == out_job.slot) && (bank_i.pass == out_pass_q));
-  a_partial_matches_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stream_start |-> (fin_job == fac_slot) && (fin_pass == fac_pass_q));
   a_app_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_job_done |-> (app_head.job == out_job.slot));

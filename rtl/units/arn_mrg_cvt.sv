@@ -22,8 +22,9 @@ module arn_mrg_cvt #(
   localparam int unsigned E_W = 20;
   localparam int unsigned LZC_W = $clog2(ACC_W + 1);
   localparam int unsigned NORM_W = 26;
-  localparam int unsigned LO_W = 12;
-  localparam int unsigned HI_W = MANT_W - LO_W;
+  localparam int unsigned LO_W = 8;
+  localparam int unsigned MID_W = 8;
+  localparam int unsigned HI_W = MANT_W - LO_W - MID_W;
   localparam int unsigned PROD_W = NORM_W + MANT_W;
   localparam int unsigned SH_W = 5;
   localparam logic signed [15:0] EXP_NAN = 16'sh7FFF;
@@ -95,8 +96,9 @@ module arn_mrg_cvt #(
     fm2_q   <= fm1_q;
   end
 
-  // Multiply by the head scale in two halves
+  // Multiply by the head scale in three slices
   logic [NORM_W+HI_W-1:0] hi3_q;
+  logic [NORM_W+MID_W-1:0] mid3_q;
   logic [NORM_W+LO_W-1:0] lo3_q;
   logic [PROD_W-1:0] prod4_q;
   logic sign3_q;
@@ -109,7 +111,8 @@ module arn_mrg_cvt #(
   logic signed [E_W-1:0] exp4_q;
 
   always_ff @(posedge clk_i) begin
-    hi3_q   <= (NORM_W + HI_W)'(norm2_q) * (NORM_W + HI_W)'(fm2_q[MANT_W-1:LO_W]);
+    hi3_q   <= (NORM_W + HI_W)'(norm2_q) * (NORM_W + HI_W)'(fm2_q[MANT_W-1:LO_W+MID_W]);
+    mid3_q  <= (NORM_W + MID_W)'(norm2_q) * (NORM_W + MID_W)'(fm2_q[LO_W+:MID_W]);
     lo3_q   <= (NORM_W + LO_W)'(norm2_q) * (NORM_W + LO_W)'(fm2_q[LO_W-1:0]);
     sign3_q <= sign2_q;
     nan3_q  <= nan2_q;
@@ -118,7 +121,7 @@ module arn_mrg_cvt #(
   end
 
   always_ff @(posedge clk_i) begin
-    prod4_q <= (PROD_W'(hi3_q) << LO_W) + PROD_W'(lo3_q);
+    prod4_q <= (PROD_W'(hi3_q) << (LO_W + MID_W)) + (PROD_W'(mid3_q) << LO_W) + PROD_W'(lo3_q);
     sign4_q <= sign3_q;
     nan4_q  <= nan3_q;
     zero4_q <= zero3_q;

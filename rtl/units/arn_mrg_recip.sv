@@ -36,7 +36,7 @@ module arn_mrg_recip #(
   localparam int unsigned VSIG_W = 24;
   localparam int unsigned SPLIT = 13;
   localparam int unsigned T_SPLIT = 16;
-  localparam int unsigned V_SPLIT = 12;
+  localparam int unsigned V_SPLIT = 8;
 
   // Low product bits below the kept precision are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
@@ -187,20 +187,23 @@ module arn_mrg_recip #(
     r2_q <= prod[R1_W+A2_W-3-:R2_W];
   end
 
-  // Apply the value scale and normalize
+  // Apply the value scale in three slices of its significand, and normalize
   logic [R2_W+V_SPLIT-1:0] f_hi_q;
+  logic [R2_W+V_SPLIT-1:0] f_mid_q;
   logic [R2_W+V_SPLIT-1:0] f_lo_q;
   logic [MANT_W-1:0] mant_q;
   logic signed [EXP_W-1:0] exp_q;
 
   always_ff @(posedge clk_i) begin
-    f_hi_q <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[VSIG_W-1:V_SPLIT]);
-    f_lo_q <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[V_SPLIT-1:0]);
+    f_hi_q  <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[VSIG_W-1-:V_SPLIT]);
+    f_mid_q <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[V_SPLIT+:V_SPLIT]);
+    f_lo_q  <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[V_SPLIT-1:0]);
   end
 
   always_ff @(posedge clk_i) begin
     logic [R2_W+VSIG_W-1:0] prod;
-    prod = ((R2_W + VSIG_W)'(f_hi_q) << V_SPLIT) + (R2_W + VSIG_W)'(f_lo_q);
+    prod = ((R2_W + VSIG_W)'(f_hi_q) << (2 * V_SPLIT)) + ((R2_W + VSIG_W)'(f_mid_q) << V_SPLIT) +
+        (R2_W + VSIG_W)'(f_lo_q);
     if (prod[R2_W+VSIG_W-1]) begin
       mant_q <= prod[R2_W+VSIG_W-1-:MANT_W];
       exp_q  <= side_q[8].exp;
