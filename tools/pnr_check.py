@@ -27,11 +27,27 @@ FIGURES = [
 ]
 
 
+# Slacks that the corner report must give, each at least zero
+CORNER_CHECKS = [("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")]
+
+
+def corner_slacks(path):
+    """Read the per-corner slack lines; an unparsed line fails the check."""
+    slacks = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            raise ValueError(f"unparsed line in {path}: {line!r}")
+        slacks[(fields[0], fields[1])] = float(fields[2])
+    return slacks
+
+
 def main() -> int:
-    if len(sys.argv) != 2:
-        print("usage: pnr_check.py LOG_FOLDER")
+    if len(sys.argv) != 3:
+        print("usage: pnr_check.py LOG_FOLDER CORNER_SLACK_FILE")
         return 2
     folder = Path(sys.argv[1])
+    corner_file = Path(sys.argv[2])
     print(f"pnr check: metrics in {folder}")
 
     # Read every stage file once
@@ -59,7 +75,23 @@ def main() -> int:
             verdict = float(value) <= limit
         print(f"{'PASS' if verdict else 'FAIL'} {metric} = {value} ({rule} {limit})")
         failed += not verdict
-    print(f"pnr check: {failed} of {len(RULES)} rules failed")
+
+    # Judge setup and hold at each corner
+    if not corner_file.is_file():
+        print(f"FAIL missing {corner_file}")
+        return 1
+    try:
+        slacks = corner_slacks(corner_file)
+    except ValueError as error:
+        print(f"FAIL {error}")
+        return 1
+    for check, corner in CORNER_CHECKS:
+        value = slacks.get((check, corner))
+        verdict = value is not None and value >= 0.0
+        print(f"{'PASS' if verdict else 'FAIL'} {check} slack at {corner} = {value} (>= 0)")
+        failed += not verdict
+    total = len(RULES) + len(CORNER_CHECKS)
+    print(f"pnr check: {failed} of {total} rules failed")
     return 1 if failed else 0
 
 

@@ -26,6 +26,9 @@ SYN_ALLOW_MISS ?= 0
 # Arrays over this size belong in the RAM wrappers, so a larger one stops the run
 SYN_MEMORY_MAX_BITS ?= 4096
 
+# Unit runs keep the stages for the equivalence check of their layout
+SYN_UNIT_STAGES ?= $(abspath $(BUILD)/syn/arn_$*/stages)
+
 # Whole design, and one unit with its own parts and the shared helpers
 SYN_TOP ?= arn_top
 SYN_FILES ?= $(addprefix rtl/,$(shell cat rtl/arn.f))
@@ -33,7 +36,8 @@ SYN_UNITS = csr cmd bt alloc hz app fch qk smx pv mrg
 SYN_COMMON = rtl/pkg/arn_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/units/arn_fp_*.sv)
 syn_unit_files = $(SYN_COMMON) rtl/units/arn_$(1).sv $(wildcard rtl/units/arn_$(1)_*.sv)
 
-# Synthesis of one module: $(1) top, $(2) sources, $(3) output folder.
+# Synthesis of one module: $(1) top, $(2) sources, $(3) output folder,
+# $(4) the folder for the stages that guide the equivalence checker, if any.
 # The run fails when the tool fails, when its result line is missing,
 # and, unless SYN_ALLOW_MISS=1, when the clock is missed.
 define syn_run
@@ -43,7 +47,7 @@ define syn_run
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME names no flow installation"; exit 1; }
 	SYN_CELL_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_EFFORT=$(SYN_EFFORT) SYN_THREADS=$(SYN_THREADS) \
-	  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
+	  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) SYN_STAGES=$(4) \
 	  gatesyn tools/synth.tcl $(1) $(3) $(SYN_SDC) $(2) \
 	  > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
 	@grep -h -e 'FLOW-040' -e 'FLOW-046' $(3)/synth.log | sed 's/^Note: //' > $(3)/summary.txt
@@ -61,7 +65,7 @@ synth:
 	$(call syn_run,$(SYN_TOP),$(SYN_FILES),$(BUILD)/syn/$(SYN_TOP))
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call syn_run,arn_$*,$(call syn_unit_files,$*),$(BUILD)/syn/arn_$*)
+	$(call syn_run,arn_$*,$(call syn_unit_files,$*),$(BUILD)/syn/arn_$*,$(SYN_UNIT_STAGES))
 
 # Layout of one unit through the stock flow on the router, from the
 # synthesized netlist, judged by its own timing: make pnr PNR_UNIT=hz
@@ -69,6 +73,7 @@ PNR_UNIT ?= hz
 PNR_DIR = $(BUILD)/pnr/arn_$(PNR_UNIT)
 PNR_NETLIST = $(BUILD)/syn/arn_$(PNR_UNIT)/netlist.v
 PNR_LOGS = $(PNR_DIR)/logs/asap7/arn_$(PNR_UNIT)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/arn_$(PNR_UNIT)/base
 LAYPNR = $(shell command -v laypnr)
 
 .PHONY: pnr
@@ -85,4 +90,55 @@ pnr: synth-$(PNR_UNIT)
 	  OPENROAD_EXE=$(LAYPNR) \
 	  WORK_HOME=$(abspath $(PNR_DIR)) \
 	  NUM_CORES=$(SYN_THREADS)
-	$(PYTHON) tools/pnr_check.py $(PNR_LOGS)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=arn_$(PNR_UNIT) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+	  SDC_FILE=$(abspath $(SYN_SDC)) \
+	  OPENROAD_EXE=$(LAYPNR) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) \
+	  NUM_CORES=$(SYN_THREADS) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/corner_slack.tcl > $(PNR_DIR)/corner_slack.log 2>&1
+	$(PYTHON) tools/pnr_check.py $(PNR_LOGS) $(PNR_REPORTS)/6_corner_slack.txt
+
+# Equivalence of the routed netlist of one unit with its RTL, guided by the
+# stages of the unit's synthesis: make eqcheck PNR_UNIT=hz. The checker
+# refuses inputs in its own folder, so they go one folder below it.
+EQ_DIR = $(BUILD)/eq/arn_$(PNR_UNIT)
+EQ_ROUTED = $(PNR_DIR)/results/asap7/arn_$(PNR_UNIT)/base/6_final.v
+EQ_STAGES = $(BUILD)/syn/arn_$(PNR_UNIT)/stages
+EQ_WALL ?= 3600
+EQ_PHYSICAL = TAPCELL* FILLER* DECAP*
+
+.PHONY: eqcheck
+
+eqcheck:
+	@test -f $(EQ_ROUTED) || { echo "eqcheck: no routed netlist $(EQ_ROUTED)"; exit 1; }
+	@test -d $(EQ_STAGES) || { echo "eqcheck: no synthesis stages in $(EQ_STAGES)"; exit 1; }
+	@rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/in
+	@echo "eqcheck: arn_$(PNR_UNIT), routed netlist against the RTL in $(EQ_DIR)"
+	gatesyn ref --top arn_$(PNR_UNIT) $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	  --ignore-assertions --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v \
+	  $(call syn_unit_files,$(PNR_UNIT)) > $(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
+	cp $(EQ_ROUTED) $(EQ_DIR)/in/net.v
+	cp -r $(EQ_STAGES) $(EQ_DIR)/in/stages
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: arn_$(PNR_UNIT)"; \
+	  echo "verilog_design2_top: arn_$(PNR_UNIT)"; \
+	  echo "liberty_files: [$$(for f in $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS); do printf "'%s', " $$f; done | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "ignored_cells: [$$(for c in $(EQ_PHYSICAL); do printf "'%s', " "$$c"; done | sed 's/, $$//')]"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_WALL)"; \
+	  echo "threads: $(SYN_THREADS)"; \
+	  echo "report_json: report.json"; \
+	} > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; code=$$?; \
+	  tail -5 eqcheck.log; echo "eqcheck: arn_$(PNR_UNIT) exit $$code"; test $$code = 0

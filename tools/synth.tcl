@@ -27,8 +27,13 @@ read_rtl -top $top -ignore_assertions $sources
 set_reset_inputs rst_ni
 read_sdc $sdc_file
 
+# Write the inner stages that guide the equivalence checker when asked
 puts "synth: building $top"
-synthesize -effort $::env(SYN_EFFORT)
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -effort $::env(SYN_EFFORT) -stages $::env(SYN_STAGES)
+} else {
+  synthesize -effort $::env(SYN_EFFORT)
+}
 
 # Write the netlist and the reports
 write_netlist $out_dir/netlist.v
@@ -36,5 +41,6 @@ report_results > $out_dir/results.txt
 report_estimate > $out_dir/estimate.txt
 report_checks -path_count 1 > $out_dir/worst_path.txt
 report_checks -path_count 1 -from [all_registers] -to [all_registers] > $out_dir/worst_register_path.txt
+report_checks -path_count 1000 -slack_max 100 -format end > $out_dir/near_paths.txt
 report_cell_usage > $out_dir/cells.txt
 puts "synth: $top done"
