@@ -201,6 +201,9 @@ class EngineModel:
         if current is not None and current.open:
             expected.status = ST_SEQ_STATE
             return expected
+        if seq > 255:
+            expected.status = ST_BAD_PARAM
+            return expected
         if any(self.layers[layer].kind == 1 for layer in range(self.num_layers)):
             from model import local
 

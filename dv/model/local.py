@@ -7,6 +7,7 @@ import numpy as np
 from model import fp8, numerics
 from model.engine import (
     OP_CLOSE,
+    OP_JOB,
     OP_OPEN,
     PASS_HEADS,
     ST_BAD_PARAM,
@@ -14,6 +15,7 @@ from model.engine import (
     ST_OK,
     ST_RETRY,
     ST_SEQ_STATE,
+    ST_WRITE_ERR,
     TOKENS_PER_PAGE,
     Expected,
     Sequence,
@@ -54,8 +56,13 @@ def ring_entry(lpage, ring_len):
     return RING_ENTRY + lpage % ring_len
 
 
-def header_word(ring_len, newest):
-    return 1 << 31 | ring_len << 16 | newest
+def newest_high(lpage):
+    """NEWEST_HI of the header: bits [15:14] of the newest ring page's logical page."""
+    return lpage >> 14 & 3
+
+
+def header_word(ring_len, newest, newest_hi=0):
+    return 1 << 31 | ring_len << 16 | newest_hi << 11 | newest
 
 
 def new_page_kind(pos, sinks):
@@ -75,6 +82,7 @@ class LocalTable(Table):
     slides: dict = field(default_factory=dict)
     ring_len: int = 2
     newest: int = 0
+    newest_hi: int = 0
     sink_count: int = 0
     window: int = 1
 
@@ -160,6 +168,7 @@ def open_sequence(model, seq, base, length):
                 table.pages[lpage] = page
             if ring:
                 table.newest = ring[-1] % ring_len
+                table.newest_hi = newest_high(ring[-1])
         sequence.tables[key] = table
     sequence.reserved = reserve
     model.local_committed += reserve
@@ -237,6 +246,7 @@ def run_job(model, sequence, layer, kv_head, pos, heads, expected, key_row, valu
         assert page is not None, f"local pool empty in the model at t={pos}: reservation broken"
         table.pages[lpage] = page[0]
         table.newest = lpage % table.ring_len
+        table.newest_hi = newest_high(lpage)
         table.slides[pos] = freed
     stored = fp8.row_format(model, layer, kv_head)
     table.keys[pos] = stored.store(key_row, "k")[1]
@@ -260,6 +270,22 @@ def unrun_job(model, sequence, layer, kv_head, pos):
     table.values.pop(pos, None)
     kind = new_page_kind(pos, table.sink_count)
     return (1 if kind else 0), table.slides.get(pos, 0)
+
+
+def entry_write_failed(model, seq, layer, kv_head, pos):
+    """A job whose new ring or sink entry could not be written, predicted in place of run_job.
+
+    The entry still names what it named before, so a displaced page keeps its
+    reference and the header keeps its NEWEST. The new page was taken and is
+    released again, so it counts in pages_new but the pool is as it was. The
+    displaced page is not counted in pages_freed, and the sequence is faulted.
+    """
+    sequence = model.sequences[seq]
+    table = sequence.tables[(layer, kv_head)]
+    kind = new_page_kind(pos, table.sink_count)
+    assert kind, f"t={pos} maps no page in table ({layer}, {kv_head}) of seq {seq}"
+    sequence.faulted = True
+    return Expected(ST_WRITE_ERR, OP_JOB, seq=seq, arg=pos, epoch=model.epoch, pages_new=1, pages_freed=0)
 
 
 def output(model, layer, kv_head, table, pos, queries):

@@ -57,8 +57,10 @@ def remap(model, table, ring_len):
                 local.release(model, page)
                 released.append(page)
         table.newest = newest % ring_len
+        table.newest_hi = local.newest_high(newest)
     else:
         table.newest = 0
+        table.newest_hi = 0
     table.ring_len = ring_len
     return released
 
@@ -153,3 +155,39 @@ def relabel(model, first, second):
         pool.count = {swap(page): count for page, count in pool.count.items()}
     for store, key in list(stores(model)):
         store[key] = swap(store[key])
+
+
+def snapshot(table):
+    """The layout of a ring table, to restore when its remap fails."""
+    return {
+        "pages": dict(table.pages),
+        "ring_len": table.ring_len,
+        "newest": table.newest,
+        "newest_hi": table.newest_hi,
+    }
+
+
+def remap_failed(model, seq, key, before):
+    """A remap that stopped on a read error: the table keeps its old layout and releases no page.
+
+    The sequence is faulted and keeps the reservation of the old layout until
+    it closes, when CLOSE releases the larger of RING_LEN and the current R.
+    """
+    sequence = model.sequences[seq]
+    table = sequence.tables[key]
+    for lpage, page in before["pages"].items():
+        if lpage not in table.pages:
+            model.local_pool.take(page)
+            table.pages[lpage] = page
+            if page in getattr(model, "remap_released", []):
+                model.remap_released.remove(page)
+    table.ring_len = before["ring_len"]
+    table.newest = before["newest"]
+    table.newest_hi = before["newest_hi"]
+    sequence.faulted = True
+    reserve = 0
+    for (layer, _), other in sequence.tables.items():
+        if hasattr(other, "sinks"):
+            reserve += max(other.ring_len, local.ring_length(model.layers[layer].window))
+    model.local_committed += reserve - sequence.reserved
+    sequence.reserved = reserve
