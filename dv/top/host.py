@@ -9,8 +9,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import cover
 import local_host
-from model import engine, fp8, numerics
-from model.engine import Expected
+from model import engine, fp8, local, numerics
+from model.engine import Expected, Sequence, Table
 from tb_env import cycle, ROW_BYTES
 
 # Register map
@@ -140,6 +140,7 @@ class Host:
         self.errors_seen = 0
         self.confirmed = {}
         self.page_use = {}
+        self.shared = set()
 
     # Register access
     async def write_reg(self, address, value):
@@ -324,10 +325,11 @@ class Host:
         return self.next_tag
 
     def post_commit(self, ring=0):
+        change = cover.epoch_change(self.model)
         expected = self.model.commit()
         tag = self.tag()
         expected.tag = tag
-        return self.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected)
+        return self.post(ring, descriptor(engine.OP_COMMIT, tag=tag), expected, {"epoch_change": change})
 
     def post_rejected_commit(self, ring=0):
         """Post a COMMIT whose shadow check must fail: no flip, and the model is left as it is."""
@@ -363,6 +365,7 @@ class Host:
         return self.post(ring, descriptor(engine.OP_OPEN, tag=tag, seq=seq, arg=length, addrs=(base, 0, 0, 0)), expected, job)
 
     def post_close(self, seq, ring=0):
+        self.shared.discard(seq)
         expected = self.model.close(seq)
         tag = self.tag()
         expected.tag = tag
@@ -412,6 +415,7 @@ class Host:
             "out_bytes": out_bytes,
             "q_address": q_address,
             "rows": fp8.row_format(self.model, layer, kv_head) if expected.status == engine.ST_OK else None,
+            "layer_config": self.model.layers.get(layer),
         }
         if expected.status == engine.ST_OK:
             job["reference"], job["max_v"] = self.model.job_output(seq, layer, kv_head, pos, queries)
@@ -446,6 +450,138 @@ class Host:
         expected.tag = tag
         expected.epoch = self.model.epoch
         return self.post(ring, descriptor(opcode, tag=tag, seq=seq), expected, {"kind": f"opcode {opcode}"})
+
+    # FORK and shared pages
+    def fork_status(self, parent, child):
+        """Outcome of a FORK from the model's state, checked in the specified order."""
+        model = self.model
+        if parent > 255 or child > 255 or parent == child:
+            return engine.ST_BAD_PARAM
+        source = model.sequences.get(parent)
+        target = model.sequences.get(child)
+        if source is None or not source.open or (target is not None and target.open):
+            return engine.ST_SEQ_STATE
+        if source.faulted:
+            return engine.ST_SEQ_FAULTED
+        if model.local_committed + local.reservation(model) > local.local_capacity(model):
+            return engine.ST_RETRY
+        return engine.ST_OK
+
+    def fork_in_model(self, parent, child, unreadable=()):
+        """Mirror a FORK that passed its checks and return the references it adds.
+
+        The child maps every page of the parent, headers as they are, and takes
+        its own reservation. unreadable holds (key, entry) pairs of the parent
+        whose read fails; each is left 0 in the child and adds no reference.
+        """
+        model = self.model
+        source = model.sequences[parent]
+        copy = Sequence(base=self.bt_base(child))
+        added = 0
+        for key, table in source.tables.items():
+            if hasattr(table, "sinks"):
+                copied = local.LocalTable(
+                    pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
+                    ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
+                )
+                named = [(lpage, copied.pages, lpage, local.ring_entry(lpage, table.ring_len)) for lpage in table.pages]
+                named += [(("sink", index), copied.sinks, index, local.SINK_ENTRY + index) for index in table.sinks]
+            else:
+                copied = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
+                named = [(lpage, copied.pages, lpage, lpage) for lpage in table.pages]
+            for name, store, index, entry in named:
+                if (key, entry) in unreadable:
+                    del store[index]
+                    continue
+                page = store[index]
+                pool = model.global_pool if model.global_pool.owns(page) else model.local_pool
+                pool.count[page] += 1
+                self.confirmed[(child, key, name)] = page
+                added += 1
+            copy.tables[key] = copied
+        if hasattr(source, "reserved"):
+            copy.reserved = local.reservation(model)
+            model.local_committed += copy.reserved
+        copy.faulted = bool(unreadable)
+        model.sequences[child] = copy
+        self.shared.update((parent, child))
+        return added
+
+    def table_image(self, seq, key):
+        """The words that the model expects in one block table in memory."""
+        table = self.model.sequences[seq].tables[key]
+        words = [0] * (1 << (self.bt_log2 - 2))
+
+        def entry(lpage, page):
+            return 1 << 31 | (lpage & local.LPAGE_MASK) << 17 | page
+
+        if hasattr(table, "sinks"):
+            words[local.HEADER_ENTRY] = local.header_word(table.ring_len, table.newest)
+            for index, page in table.sinks.items():
+                words[local.SINK_ENTRY + index] = entry(index, page)
+            for lpage, page in table.pages.items():
+                words[local.ring_entry(lpage, table.ring_len)] = entry(lpage, page)
+        else:
+            for lpage, page in table.pages.items():
+                words[lpage] = entry(lpage, page)
+        return words
+
+    def predict_fork(self, submission, parent, child, unreadable=()):
+        """Give a posted FORK its expected record and, when it opens the child, mirror it in the model.
+
+        The parent's page IDs must be known (no job of it unchecked), because
+        the child's tables are compared with them when the record is checked.
+        """
+        status = self.fork_status(parent, child)
+        expected = Expected(status, engine.OP_FORK, seq=parent, epoch=self.model.epoch, tag=submission.tag)
+        expected.pages_read, expected.pages_new, expected.pages_freed = 0, 0, 0
+        if status == engine.ST_OK:
+            expected.pages_new = self.fork_in_model(parent, child, unreadable)
+            if unreadable:
+                expected.status = engine.ST_READ_ERR
+            submission.job["images"] = {key: self.table_image(child, key) for key in self.model.sequences[child].tables}
+        submission.expected = expected
+        submission.job.update({"kind": "fork", "seq": parent, "child": child})
+        return expected
+
+    def post_fork(self, parent, child, ring=0, clear=True, unreadable=()):
+        """Post a FORK with its outcome predicted; the tables of a child that is not open are cleared first."""
+        base = self.bt_base(child)
+        if clear:
+            self.memory.write(base, bytes(BT_SEQ_STRIDE))
+        tag = self.tag()
+        placeholder = Expected(engine.ST_OK, engine.OP_FORK, seq=parent, tag=tag)
+        desc = descriptor(engine.OP_FORK, tag=tag, seq=parent, seq2=child, addrs=(base, 0, 0, 0))
+        submission = self.post(ring, desc, placeholder, {"kind": "fork", "seq": parent, "child": child})
+        self.predict_fork(submission, parent, child, unreadable)
+        return submission
+
+    def check_fork(self, submission, name):
+        """The child's tables in memory against the parent's as the FORK found them."""
+        child = submission.job["child"]
+        for key, image in submission.job.get("images", {}).items():
+            raw = self.memory.read(self.table_address(child, *key), 1 << self.bt_log2)
+            seen = list(struct.unpack(f"<{len(raw) // 4}I", raw))
+            wrong = [f"entry {index}: 0x{got:08x}, expected 0x{want:08x}" for index, (got, want) in enumerate(zip(seen, image)) if got != want]
+            assert not wrong, f"{name}: child {child} table {key} differs from the parent's: {'; '.join(wrong[:4])}"
+        self.log.info("%s: child %d has the parent's %d tables, %d references added", name, child, len(submission.job.get("images", {})), submission.record.pages_new)
+
+    def page_references(self):
+        """Tables that map each page, over every open sequence of the model."""
+        references = {}
+        for page in self.model.mapped_pages():
+            references[page] = references.get(page, 0) + 1
+        return references
+
+    def check_references(self, when):
+        """A page mapped by several tables holds one reference per table in the model."""
+        model = self.model
+        for page, tables in self.page_references().items():
+            pool = model.global_pool if model.global_pool.owns(page) else model.local_pool
+            count = pool.count.get(page)
+            assert count is not None and count + 1 == tables, (
+                f"{when}: page {page} is mapped by {tables} tables, the model counts {None if count is None else count + 1} references"
+            )
 
     # Completion
     async def collect(self, ring, count, check=True):
@@ -552,8 +688,12 @@ class Host:
                 want = 1 << 31 | submission.ring << 24 | (record.seq & 0xFF) << 16 | record.opcode << 8 | record.status
                 assert log0 == want, f"{name}: ERR_LOG0 0x{log0:08x}, expected 0x{want:08x}"
                 assert log1 == submission.tag, f"{name}: ERR_LOG1 0x{log1:x}, expected the tag 0x{submission.tag:x}"
-        if expected.opcode not in (engine.OP_JOB, engine.OP_OPEN, engine.OP_CLOSE, engine.OP_ABORT):
-            counts = (record.pages_read, record.pages_new, record.pages_freed)
+        counts = (record.pages_read, record.pages_new, record.pages_freed)
+        if expected.opcode == engine.OP_FORK:
+            # A FORK carries the references it added, also when it fails on a read of the parent's table
+            added = expected.pages_new or 0
+            assert counts == (0, added, 0), f"{name}: page counts {counts}, expected (0, {added}, 0)"
+        elif expected.opcode not in (engine.OP_JOB, engine.OP_OPEN, engine.OP_CLOSE, engine.OP_ABORT):
             assert counts == (0, 0, 0), f"{name}: page counts {counts} on a record that carries none"
         kind = submission.job.get("kind")
         if kind == "open" and expected.status == engine.ST_OK:
@@ -564,6 +704,8 @@ class Host:
                     address = self.table_address(submission.job["seq"], layer, kv_head)
                     table = self.memory.read(address, 1 << self.bt_log2)
                     assert table == bytes(len(table)), f"{name}: table ({layer}, {kv_head}) not cleared by CLOSE"
+        if kind == "fork" and expected.status in (engine.ST_OK, engine.ST_READ_ERR):
+            self.check_fork(submission, name)
         if kind == "job":
             self.check_job(submission)
         cover.sample(record, submission.job)
@@ -632,8 +774,10 @@ class Host:
                 continue
             for lpage in range(pages_each):
                 self.bind_entry(seq, key, lpage)
-            entry = self.read_entry(seq, key, pages_each)
-            assert not entry >> 31, f"seq {seq} table {key} entry {pages_each} valid past the prompt"
+            # A table that the prompt fills has no entry past it
+            if pages_each < self.model.table_entries:
+                entry = self.read_entry(seq, key, pages_each)
+                assert not entry >> 31, f"seq {seq} table {key} entry {pages_each} valid past the prompt"
             if history is None:
                 keys = self.rng.standard_normal((length, numerics.HEAD_DIM))
                 values = self.rng.standard_normal((length, numerics.HEAD_DIM))
@@ -649,8 +793,7 @@ class Host:
                 self.memory.write(rows.k_address(base, row), k_bytes)
                 self.memory.write(rows.v_address(base, row), v_bytes)
                 self.model.fill_history(seq, key, pos, k_stored, v_stored)
-        pages = [page for page in self.model.mapped_pages()]
-        assert len(pages) == len(set(pages)), "one page is mapped twice"
+        self.check_references(f"after the OPEN of seq {seq}")
 
     def check_job(self, submission):
         job = submission.job
@@ -674,7 +817,9 @@ class Host:
         worst = self.accuracy.add(name, got, job["reference"], job["max_v"])
         assert worst <= numerics.Accuracy.WORST_LIMIT, f"{name}: output off by {worst:.1f} ulp, worst {self.accuracy.worst_where}"
 
-        # Appended row and its gate
+        # Appended row and its gate, unless the page may already serve another sequence
+        if job.get("row_unchecked"):
+            return
         key = (job["layer"], job["kv_head"])
         pos = job["pos"]
         lpage = pos // engine.TOKENS_PER_PAGE
@@ -739,7 +884,9 @@ async def finish(env, host, rings=(0,)):
     """End-of-test checks: idle engine, pool counters, conservation, accuracy, scoreboard."""
     await host.check_idle(rings)
     await host.check_pools("at the end")
-    mapped = host.model.mapped_pages()
+    # A page shared by several tables counts once, with one reference per table
+    host.check_references("at the end")
+    mapped = list(host.page_references())
     in_global = [page for page in mapped if host.model.global_pool.owns(page)]
     assert len(in_global) + host.model.global_free == host.global_size, "global pages lost or duplicated in the model"
     assert len(mapped) - len(in_global) + host.model.local_free == host.local_size, "local pages lost or duplicated in the model"

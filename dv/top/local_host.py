@@ -65,9 +65,11 @@ def check_table(host, seq, key, what=""):
     table = host.model.sequences[seq].tables[key]
     words = read_table(host, seq, key)
     where = f"seq {seq} table {key}{' ' + what if what else ''}"
-    header = local.header_word(table.ring_len, table.newest)
+    newest_hi = getattr(table, "newest_hi", 0)
+    header = local.header_word(table.ring_len, table.newest, newest_hi)
     assert words[local.HEADER_ENTRY] == header, (
-        f"{where}: header 0x{words[0]:08x}, expected 0x{header:08x} (RING_LEN {table.ring_len}, NEWEST {table.newest})"
+        f"{where}: header 0x{words[0]:08x}, expected 0x{header:08x} (RING_LEN {table.ring_len}, NEWEST {table.newest}, "
+        f"NEWEST_HI {newest_hi})"
     )
     for index in (0, 1):
         word = words[local.SINK_ENTRY + index]
@@ -126,8 +128,29 @@ def note_job(host, job):
     """At post time: mark a local job and remember its page as far as it is known."""
     job["local"] = True
     table = host.model.sequences[job["seq"]].tables[(job["layer"], job["kv_head"])]
+    job["ring_len"] = table.ring_len
     if local.new_page_kind(job["pos"], table.sink_count) is None:
         job["page"] = page_of(host, job["seq"], (job["layer"], job["kv_head"]), job["pos"])
+
+
+def layout_length(table, words, job, seq, key):
+    """Ring length that the table in memory is laid out with, checked against the two the job allows."""
+    header = words[local.HEADER_ENTRY]
+    ring_len = header >> 16 & 0x7FF
+    if not header >> 31 or ring_len == table.ring_len:
+        return table.ring_len
+
+    # Accept the length the table had when the job was posted. The model lays a ring
+    # out again when a window COMMIT is posted, but the engine remaps a table only
+    # after the flip and its walker only once every old-epoch job has completed, so
+    # the check of such a job can still find the old layout. The table check after
+    # REMAP_BUSY clears requires the new one.
+    before = job.get("ring_len")
+    assert ring_len == before, (
+        f"seq {seq} table {key}: header 0x{header:08x} at t={job['pos']}, expected RING_LEN {table.ring_len}"
+        f" or, before the remap, {before}"
+    )
+    return ring_len
 
 
 def job_page(host, job):
@@ -146,7 +169,10 @@ def job_page(host, job):
         assert valid and low == lpage, f"seq {seq} table {key}: sink entry of t={pos} is 0x{words[local.SINK_ENTRY + lpage]:08x}"
         page = claim(host, (seq, key, ("sink", lpage)), table.sinks, lpage, page)
     else:
-        valid, low, page = decode(words[local.ring_entry(lpage, table.ring_len)])
+        ring_len = layout_length(table, words, job, seq, key)
+        if ring_len != table.ring_len:
+            host.env.log.info("seq %d table %s t=%d: table not yet remapped, RING_LEN %d", seq, key, pos, ring_len)
+        valid, low, page = decode(words[local.ring_entry(lpage, ring_len)])
         if not valid or low != lpage & local.LPAGE_MASK:
             # A later job of this table has slid the ring past the page
             assert lpage not in table.pages, f"seq {seq} table {key}: ring entry of t={pos} does not map page {lpage}"

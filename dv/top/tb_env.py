@@ -14,6 +14,8 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 
+import cover
+
 CLOCK_PS = 2500
 MEM_BYTES = 64 << 20
 SYS_BYTES = 16
@@ -103,6 +105,8 @@ class SharedMemory:
         self.write_windows = {}
         self.id_windows = {}
         self.ar_log = []
+        # ARID of each entry of ar_log, kept apart so that the log keeps its form
+        self.ar_ids = []
         self.writes = []
         self.pending_writes = {}
         self.record_writes = {}
@@ -125,7 +129,28 @@ class SharedMemory:
 
     @staticmethod
     def hits(ranges, low, high):
-        return any(low < end and start < high for start, end in ranges)
+        return any(low < span[1] and span[0] < high for span in ranges)
+
+    # Name the target of an injected error response for its cover point. Traffic on
+    # the sys port is told apart by its AXI ID. KV traffic takes the label that a test
+    # may give a range as its third element, because a copy and the job's own reads
+    # or append can touch one page
+    SYS_READ_TARGETS = {0: "descriptor", 1: "block table", 2: "new K or V", 3: "query"}
+
+    def sample_error(self, port, direction, ident, low, high):
+        ranges = self.read_errors if direction == "read" else self.write_errors
+        labels = [span[2] for span in ranges if len(span) > 2 and low < span[1] and span[0] < high]
+        if labels:
+            target = labels[0]
+        elif port == "sys" and direction == "read":
+            target = self.SYS_READ_TARGETS.get(ident, "unknown")
+        elif port == "sys":
+            target = "block table" if ident == 0 else "record" if high - low < ROW_BYTES else "output"
+        elif direction == "read":
+            target = "page"
+        else:
+            target = "append" if high - low in (ROW_BYTES, FP8_ROW_BYTES) else "copy"
+        cover.sample_error(direction, target)
 
     def allow_id(self, port, direction, ident, low, high):
         """Say which sys client (by AXI ID) may touch a range."""
@@ -141,6 +166,14 @@ class SharedMemory:
     def extra_latency(self, low, high):
         """Extra cycles for a burst that touches a slow range, the largest that applies."""
         return max((extra for start, end, extra in self.slow_ranges if low < end and start < high), default=0)
+
+    def reads_of(self, low, high, since=0, port="sys"):
+        """AR handshakes on a port since a cycle that touch [low, high), as (cycle, low, high)."""
+        return [
+            (ar_cycle, read_low, read_high)
+            for ar_cycle, read_port, read_low, read_high in self.ar_log
+            if read_port == port and ar_cycle >= since and read_low < high and low < read_high
+        ]
 
     def writable(self, port, low, high):
         return any(start <= low and high <= end for start, end in self.write_windows.get(port, []))
@@ -207,6 +240,7 @@ class TimedRamRead(AxiRamRead):
                 self.scoreboard.fault(f"{self.port} AR lock/cache/prot {int(ar.arlock)}/{int(ar.arcache)}/{int(ar.arprot)}")
             self.memory.check_id(self.port, "read", arid, low, high)
             self.memory.ar_log.append((ar.cycle, self.port, low, high))
+            self.memory.ar_ids.append(arid)
             for (write_low, write_high), port in self.memory.pending_writes.items():
                 if port.startswith("kv") and write_low < high and low < write_high:
                     self.scoreboard.fault(
@@ -217,6 +251,8 @@ class TimedRamRead(AxiRamRead):
             if high > MEM_BYTES or self.memory.hits(self.memory.read_errors, low, high):
                 resp = AxiResp.SLVERR
                 data = bytes(high - low)
+                if high <= MEM_BYTES:
+                    self.memory.sample_error(self.port, "read", arid, low, high)
             else:
                 data = bytes(self.memory.data[low:high])
             latency = self.settings.burst_read_latency(self.port, low, high) + self.memory.extra_latency(low, high)
@@ -385,6 +421,8 @@ class TimedRamWrite(AxiRamWrite):
             resp = AxiResp.OKAY
             if high > MEM_BYTES or self.memory.hits(self.memory.write_errors, low, high):
                 resp = AxiResp.SLVERR
+                if high <= MEM_BYTES:
+                    self.memory.sample_error(self.port, "write", awid, low, high)
             latency = self.settings.write_latency() + self.memory.extra_latency(low, high)
             due = max(last_cycle + latency, self.last_due.get(awid, 0))
             self.last_due[awid] = due
@@ -539,3 +577,60 @@ class Env:
         except SimTimeoutError:
             raise AssertionError(f"watchdog: {name} did not finish within {cycles} cycles") from None
         self.scoreboard.check()
+
+
+def job_entries(host, seq, layer, kv_head, pos):
+    """Addresses of the block-table entries that a job at pos must translate, its new page's entry left out."""
+    table = host.model.sequences[seq].tables[(layer, kv_head)]
+    base = host.table_address(seq, layer, kv_head)
+    lpage = pos // 32
+    if not hasattr(table, "sinks"):
+        last = lpage if pos % 32 else lpage - 1
+        return [base + 4 * index for index in range(last + 1)]
+    sinks = min(table.sink_count, pos + 1)
+    window_first = max(pos - table.window, table.sink_count - 1) + 1
+    entries = [0] + [1 + index for index in range(-(-sinks // 32))]
+    new_page = pos >= table.sink_count and (pos % 32 == 0 or pos == table.sink_count)
+    for page in range(window_first // 32, lpage + 1):
+        if page == lpage and new_page:
+            continue
+        entries.append(3 + page % table.ring_len)
+    return [base + 4 * index for index in sorted(set(entries))]
+
+
+def check_cold(host, submission):
+    """Every block-table entry the job translates was read on m_axi_sys between its doorbell and its record.
+
+    A cached line would be answered without such a read, so this shows that the
+    job ran with its block-table lines out of the translation cache.
+    """
+    job = submission.job
+    entries = job_entries(host, job["seq"], job["layer"], job["kv_head"], job["pos"])
+    missing = [
+        address for address in entries
+        if not any(ar <= submission.record_cycle for ar, _, _ in host.memory.reads_of(address, address + 4, submission.doorbell_cycle))
+    ]
+    host.log.info(
+        "cold check: %d block-table entries of the job, %d read from memory after the doorbell at cycle %d",
+        len(entries), len(entries) - len(missing), submission.doorbell_cycle,
+    )
+    assert not missing, (
+        f"block-table entries at {', '.join(f'0x{a:x}' for a in missing)} were not read on m_axi_sys between the "
+        f"doorbell (cycle {submission.doorbell_cycle}) and the record (cycle {submission.record_cycle}), so the job was not cold"
+    )
+
+
+async def evict_tables(host, seqs, length, ring=0, tables=None):
+    """OPEN other sequences and run one job of each table of them (or of the listed tables), so that their block-table lines fill the translation cache."""
+    for seq in seqs:
+        host.post_open(seq, length, ring)
+    await host.doorbell(ring)
+    await host.collect(ring, len(seqs))
+    posted = 0
+    for seq in seqs:
+        for layer, kv_head in tables or host.model.tables_of():
+            host.post_job(seq, length, heads=1, layer=layer, kv_head=kv_head, ring=ring)
+            posted += 1
+    await host.doorbell(ring)
+    await host.collect(ring, posted)
+    host.log.info("eviction: %d other sequences opened with %d tokens and one job run on each of their tables", len(seqs), length)

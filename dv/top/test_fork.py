@@ -6,11 +6,12 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles
 
+import cover
 import host as host_module
 import local_host
 from host import Host, descriptor, finish, ring_reg
-from model import engine, local, numerics
-from model.engine import Expected, LayerConfig, Sequence, Table
+from model import engine, numerics
+from model.engine import Expected, LayerConfig
 from page_monitor import PageMonitor
 from tb_env import Env, PortSettings, ROW_BYTES, cycle
 
@@ -28,14 +29,14 @@ def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60))):
 
 
 def post_fork(host, parent, child, ring=0, clear=True):
-    """Post a FORK whose outcome the test checks itself; the tables of a closed child are cleared first."""
+    """Post a FORK that the reference model does not follow, for the tests of sequences it does not track."""
     base = host.bt_base(child)
     if clear:
         host.memory.write(base, bytes(host_module.BT_SEQ_STRIDE))
     tag = host.tag()
     expected = Expected(engine.ST_OK, engine.OP_FORK, seq=parent, tag=tag)
     desc = descriptor(engine.OP_FORK, tag=tag, seq=parent, seq2=child, addrs=(base, 0, 0, 0))
-    return host.post(ring, desc, expected, {"kind": "fork", "seq": parent, "child": child})
+    return host.post(ring, desc, expected, {"kind": "unfollowed fork", "seq": parent, "child": child})
 
 
 def post_free_job(host, seq, pos, heads=2, ring=0):
@@ -210,55 +211,16 @@ async def test_fork_holds_parent_and_child(dut):
     await env.run(body(), 200_000, "test_fork_holds_parent_and_child")
 
 
-# Reference-model side of FORK and copy-on-write on global layers
-
-
-def fork_in_model(host, parent, child):
-    """Mirror a good FORK: the child shares every page of the parent, one reference more each."""
-    source = host.model.sequences[parent]
-    copy = Sequence(base=host.bt_base(child))
-    added = 0
-    for key, table in source.tables.items():
-        copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
-        for lpage, page in table.pages.items():
-            host.model.global_pool.count[page] += 1
-            host.confirmed[(child, key, lpage)] = page
-            added += 1
-    host.model.sequences[child] = copy
-    host.shared.update((parent, child))
-    return added
-
-
-def close_in_model(host, seq, ring=0):
-    host.shared.discard(seq)
-    return host.post_close(seq, ring)
+# Copy-on-write on the reference model
 
 
 async def fork(host, parent, child, ring=0):
-    """Run one FORK that must succeed, and check its record and the child's tables in memory."""
-    submission = post_fork(host, parent, child, ring)
+    """Run one FORK that must succeed; the host checks its record and the child's tables in memory."""
+    submission = host.post_fork(parent, child, ring)
+    assert submission.expected.status == engine.ST_OK, f"model: FORK {parent} -> {child} predicted {engine.status_name(submission.expected.status)}"
     await host.doorbell(ring)
-    await host.collect(ring, 1, check=False)
-    check_fork(host, submission, parent, child)
+    await host.collect(ring, 1)
     return submission
-
-
-def check_fork(host, submission, parent, child, parent_tables=None):
-    expect_status(submission, engine.ST_OK)
-    added = fork_in_model(host, parent, child)
-    record = submission.record
-    assert record.opcode == engine.OP_FORK and record.seq == parent, f"FORK record {record}"
-    assert record.epoch == host.model.epoch, f"FORK record epoch {record.epoch}, expected {host.model.epoch}"
-    counts = (record.pages_read, record.pages_new, record.pages_freed)
-    assert counts == (0, added, 0), f"FORK {parent} -> {child}: page counts {counts}, expected (0, {added}, 0)"
-    entries = host.model.table_entries
-    for layer, kv_head in host.model.sequences[parent].tables:
-        if parent_tables is None:
-            want = host.memory.read(host.table_address(parent, layer, kv_head), entries * ENTRY_BYTES)
-        else:
-            want = parent_tables[(layer, kv_head)]
-        seen = host.memory.read(host.table_address(child, layer, kv_head), entries * ENTRY_BYTES)
-        assert seen == want, f"FORK {parent} -> {child}: table ({layer}, {kv_head}) differs from the parent's"
 
 
 def live_rows(host, page, rows):
@@ -295,6 +257,8 @@ def post_shared_job(host, seq, pos, heads=2, kv_head=0, ring=0, layer=0):
         submission.expected.pages_new, submission.expected.pages_freed = 1, 1
         submission.job["copy_source"] = source
         submission.job["copy_rows"] = live_rows(host, source, pos % engine.TOKENS_PER_PAGE)
+    if partial and seq in host.shared and submission.expected.status == engine.ST_OK:
+        submission.job["shared_append"] = "copy" if source is not None else "in place"
     return submission
 
 
@@ -353,13 +317,7 @@ async def run_jobs(host, submissions, ring=0):
 
 
 def new_host(env, seed, global_size=64, local_size=64, bt_log2=8):
-    host = Host(env, global_size=global_size, local_size=local_size, seed=seed, bt_log2=bt_log2)
-    host.shared = set()
-
-    # Count a shared page once, for the host's checks of mapped pages and conservation
-    mapped = host.model.mapped_pages
-    host.model.mapped_pages = lambda: list(dict.fromkeys(mapped()))
-    return host
+    return Host(env, global_size=global_size, local_size=local_size, seed=seed, bt_log2=bt_log2)
 
 
 async def open_global(host, seq, length, ring=0):
@@ -413,7 +371,7 @@ async def test_fork_append_sides(dut):
             assert submission.record.pages_new == 0, f"tag {submission.tag}: the last sharer copied"
 
         for seq in range(1, 7):
-            close_in_model(host, seq)
+            host.post_close(seq)
         await host.doorbell()
         await host.collect(0, 6)
         await finish(env, host)
@@ -456,7 +414,7 @@ async def test_fork_of_fork(dut):
 
         # CLOSE in an order unlike the FORKs; each gives back the pages of its last references
         for seq in (2, 4, 1, 3):
-            close = close_in_model(host, seq)
+            close = host.post_close(seq)
             await host.doorbell()
             await host.collect(0, 1)
             host.log.info("CLOSE of seq %d removed %d references", seq, close.record.pages_freed)
@@ -488,13 +446,11 @@ async def test_fork_count_limit(dut):
             posted = []
             for child in range(start, min(start + 4 * batch, 256)):
                 host.memory.write(host.bt_base(child), bytes(256))
-                posted.append((post_fork(host, 0, child, ring=child % 4, clear=False), child))
+                posted.append((host.post_fork(0, child, ring=child % 4, clear=False), child))
             for ring in range(4):
                 await host.doorbell(ring)
             for ring in range(4):
-                await host.collect(ring, sum(1 for submission, _ in posted if submission.ring == ring), check=False)
-            for submission, child in posted:
-                check_fork(host, submission, 0, child)
+                await host.collect(ring, sum(1 for submission, _ in posted if submission.ring == ring))
             host.log.info("FORKs up to seq %d done", posted[-1][1])
         for page in pages.values():
             assert host.model.global_pool.count[page] == 255, f"model: page {page} count {host.model.global_pool.count[page]}"
@@ -502,14 +458,11 @@ async def test_fork_count_limit(dut):
 
         # Every sequence is open: a further FORK fails on its child and changes nothing
         table_before = table_words(host, 0, 4)
-        refused = [post_fork(host, 0, 1, clear=False), post_fork(host, 200, 0, clear=False), post_fork(host, 0, 256, clear=False)]
-        await run(host, refused)
-        expect_status(refused[0], engine.ST_SEQ_STATE)
-        expect_status(refused[1], engine.ST_SEQ_STATE)
-        expect_status(refused[2], engine.ST_BAD_PARAM)
-        for submission in refused:
-            counts = (submission.record.pages_read, submission.record.pages_new, submission.record.pages_freed)
-            assert counts == (0, 0, 0), f"tag {submission.tag}: refused FORK reports page counts {counts}"
+        refused = [host.post_fork(0, 1, clear=False), host.post_fork(200, 0, clear=False), host.post_fork(0, 256, clear=False)]
+        statuses = [submission.expected.status for submission in refused]
+        assert statuses == [engine.ST_SEQ_STATE, engine.ST_SEQ_STATE, engine.ST_BAD_PARAM], f"model: refused FORKs predicted {statuses}"
+        await host.doorbell()
+        await host.collect(0, len(refused))
         assert table_words(host, 0, 4) == table_before, "a refused FORK changed the parent's table"
         await host.check_pools("after the refused FORKs")
 
@@ -520,7 +473,7 @@ async def test_fork_count_limit(dut):
 
         # CLOSE every sequence over four rings; the last CLOSE of each page frees it
         for start in range(0, 256, 4 * batch):
-            closes = [close_in_model(host, seq, ring=seq % 4) for seq in range(start, min(start + 4 * batch, 256))]
+            closes = [host.post_close(seq, ring=seq % 4) for seq in range(start, min(start + 4 * batch, 256))]
             for ring in range(4):
                 await host.doorbell(ring)
             for ring in range(4):
@@ -594,7 +547,7 @@ async def test_r2_close_during_copy(dut):
         await copy_pending(host, "the sibling's CLOSE")
 
         # The child closes and drops the last other reference; an OPEN then takes all but one free page
-        close = close_in_model(host, 2, ring=1)
+        close = host.post_close(2, ring=1)
         free = host.model.global_free
         reopen = host.post_open(3, 32 * ((free - 1) // 2), ring=1)
         await host.doorbell(1)
@@ -619,7 +572,7 @@ async def test_r2_close_during_copy(dut):
         host.log.info("copy job record at cycle %d, %s the OPEN's record at cycle %d", parent_copy.record_cycle,
                       "after" if pending else "before", reopen.record_cycle)
         env.kv_settings.read_delay = None
-        close_in_model(host, 3)
+        host.post_close(3)
         await host.doorbell()
         await host.collect(0, 1)
 
@@ -633,7 +586,7 @@ async def test_r2_close_during_copy(dut):
         checked = monitor.check()
         assert checked, "the page monitor saw no KV read"
 
-        close_in_model(host, 1)
+        host.post_close(1)
         await host.doorbell()
         await host.collect(0, 1)
         await finish(env, host, rings=(0, 1, 2))
@@ -653,7 +606,7 @@ async def test_r7_copy_source_read_error(dut):
         await open_global(host, 1, 40)
         await fork(host, 1, 2)
         source = host.model.sequences[1].tables[(0, 0)].pages[1]
-        host.memory.read_errors.append((host.page_address(source), host.page_address(source) + host.page_bytes))
+        host.memory.read_errors.append((host.page_address(source), host.page_address(source) + host.page_bytes, "copy source"))
 
         # The child's job copies page 1 and meets the error; its new page stays mapped until CLOSE
         failed = post_shared_job(host, 2, 40, heads=3)
@@ -682,7 +635,7 @@ async def test_r7_copy_source_read_error(dut):
         await host.check_pools("with the child faulted")
 
         for seq in (2, 1):
-            close_in_model(host, seq)
+            host.post_close(seq)
         await host.doorbell()
         await host.collect(0, 2)
         await finish(env, host)
@@ -704,15 +657,13 @@ async def test_m1_open_of_child_during_fork(dut):
 
         # A slow job of the parent holds the FORK; the OPEN of the child with a prompt comes meanwhile
         slow = post_shared_job(host, 9, 40, heads=16)
-        submission = post_fork(host, 9, 10)
+        submission = host.post_fork(9, 10)
         await host.doorbell(0)
         await ClockCycles(dut.clk_i, 200)
         child_open = host.post_control(engine.OP_OPEN, 10, ring=1, arg=64, base=host.bt_base(10), kind="open of the child")
         await host.doorbell(1)
-        await host.collect(0, 1)
-        await host.collect(0, 1, check=False)
+        await host.collect(0, 2)
         await host.collect(1, 1, check=False)
-        check_fork(host, submission, 9, 10)
         expect_status(child_open, engine.ST_SEQ_STATE)
         assert child_open.record_cycle > submission.record_cycle, "the OPEN of the child did not wait for the FORK"
         counts = (child_open.record.pages_read, child_open.record.pages_new, child_open.record.pages_freed)
@@ -724,7 +675,7 @@ async def test_m1_open_of_child_during_fork(dut):
         jobs = [post_shared_job(host, 10, 41, heads=4), post_shared_job(host, 9, 41), post_shared_job(host, 10, 42)]
         await run_jobs(host, jobs)
         for seq in (10, 9):
-            close_in_model(host, seq)
+            host.post_close(seq)
         await host.doorbell()
         await host.collect(0, 2)
         await finish(env, host, rings=(0, 1))
@@ -748,7 +699,7 @@ async def test_copy_write_error(dut):
         # Rows 0 to 7 of the K half of every page answer SLVERR, so only the copy's writes fail
         for page in range(host.global_size):
             low = host.page_address(page)
-            host.memory.write_errors.append((low, low + 8 * ROW_BYTES))
+            host.memory.write_errors.append((low, low + 8 * ROW_BYTES, "copy"))
         failed = post_shared_job(host, 1, 40, heads=2)
         assert "copy_source" in failed.job, "model: the parent's job does not copy"
         sequence = host.model.sequences[1]
@@ -774,7 +725,7 @@ async def test_copy_write_error(dut):
         await host.check_pools("with the parent faulted")
 
         for seq in (1, 2):
-            close_in_model(host, seq)
+            host.post_close(seq)
         await host.doorbell()
         await host.collect(0, 2)
         await finish(env, host)
@@ -838,37 +789,12 @@ async def test_fork_sharers_on_two_rings(dut):
         later = [post_shared_job(host, seq, length + 1, heads=2) for parent, child, length in families for seq in (parent, child)]
         await run_jobs(host, later)
         for seq in range(1, 7):
-            close_in_model(host, seq)
+            host.post_close(seq)
         await host.doorbell()
         await host.collect(0, 6)
         await finish(env, host, rings=(0, 1))
 
     await env.run(body(), 300_000, "test_fork_sharers_on_two_rings")
-
-
-def fork_local_in_model(host, parent, child):
-    """Mirror a good FORK of a sequence with local tables: shared pages, the header as it is, and the child's reservation."""
-    source = host.model.sequences[parent]
-    copy = Sequence(base=host.bt_base(child))
-    added = 0
-    for key, table in source.tables.items():
-        copy.tables[key] = local.LocalTable(
-            pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
-            ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
-        )
-        for lpage, page in table.pages.items():
-            host.model.local_pool.count[page] += 1
-            host.confirmed[(child, key, lpage)] = page
-            added += 1
-        for index, page in table.sinks.items():
-            host.model.global_pool.count[page] += 1
-            host.confirmed[(child, key, ("sink", index))] = page
-            added += 1
-    copy.reserved = local.reservation(host.model)
-    host.model.local_committed += copy.reserved
-    host.model.sequences[child] = copy
-    host.shared.update((parent, child))
-    return added
 
 
 @cocotb.test()
@@ -885,12 +811,7 @@ async def test_fork_local_copy(dut):
         # Layer 0 has ring pages 0 and 1, layer 1 sink pages 0 and 1, each page 1 with rows 0 to 3
         await open_global(host, 1, 36)
         await host.check_pools("after the OPEN")
-        submission = post_fork(host, 1, 2)
-        await host.doorbell()
-        await host.collect(0, 1, check=False)
-        expect_status(submission, engine.ST_OK)
-        added = fork_local_in_model(host, 1, 2)
-        assert submission.record.pages_new == added, f"FORK reports {submission.record.pages_new} references, expected {added}"
+        await fork(host, 1, 2)
         for key in host.model.sequences[1].tables:
             assert local_host.read_table(host, 2, key) == local_host.read_table(host, 1, key), f"child table {key} differs from the parent's"
         await host.check_pools("after the FORK, with the child's reservation")
@@ -909,7 +830,7 @@ async def test_fork_local_copy(dut):
         later = [post_shared_job(host, seq, pos, layer=layer, heads=4) for pos in (37, 38) for seq in (1, 2) for layer in (0, 1)]
         await run_jobs(host, later)
         for seq in (2, 1):
-            close_in_model(host, seq)
+            host.post_close(seq)
         await host.doorbell()
         await host.collect(0, 2)
         await finish(env, host)
@@ -935,8 +856,6 @@ async def test_s3_fork_and_close(dut):
             await ClockCycles(dut.clk_i, 100)
 
             # FORK on ring 0 and CLOSE on ring 1, doorbells in either order
-            entries = host.model.table_entries * ENTRY_BYTES
-            parent_tables = {(0, 0): host.memory.read(host.table_address(parent, 0, 0), entries)}
             fork_submission = post_fork(host, parent, child, ring=0)
             close = host.post_control(engine.OP_CLOSE, parent, ring=1, kind="close of the parent")
             for ring in (first_ring, 1 - first_ring):
@@ -948,7 +867,9 @@ async def test_s3_fork_and_close(dut):
             assert slow.record_cycle < min(fork_submission.record_cycle, close.record_cycle), "a command completed before the parent's job"
             if fork_submission.record.status == engine.ST_OK:
                 assert fork_submission.record_cycle < close.record_cycle, "the CLOSE ran before the FORK that succeeded"
-                check_fork(host, fork_submission, parent, child, parent_tables)
+                # The model still holds the parent as the FORK found it
+                host.predict_fork(fork_submission, parent, child)
+                await host.check(fork_submission)
                 host.shared.discard(parent)
                 expected = host.model.close(parent)
                 outcomes.append("FORK first")
@@ -968,7 +889,7 @@ async def test_s3_fork_and_close(dut):
         for seq in (6, 8):
             if seq in host.model.sequences and host.model.sequences[seq].open:
                 await run_jobs(host, [post_shared_job(host, seq, 41, heads=2)])
-                close_in_model(host, seq)
+                host.post_close(seq)
                 await host.doorbell()
                 await host.collect(0, 1)
         await finish(env, host, rings=(0, 1))

@@ -7,13 +7,16 @@ import numpy as np
 import cocotb
 from cocotb_coverage.coverage import CoverPoint
 
+import cover
 import host as host_module
 from host import Host, descriptor, finish
 from landing import LandingMonitor, inversions
 from model import engine, fp8, numerics
 from model.engine import Expected, LayerConfig, Sequence, Table
-from tb_env import Env, PortSettings
+from tb_env import Env, PortSettings, check_cold, evict_tables
 
+# Sequences whose tables push a cold job's lines out of the translation cache
+EVICTING_SEQS = range(150, 182)
 SM_SCALE = 1.0 / np.sqrt(128.0)
 LOG2E = 1.0 / np.log(2.0)
 BF16_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
@@ -585,6 +588,7 @@ async def run_late_page(dut, seed, fmt):
             others = [last for page, _, last in landed if page != late]
             late_first = [first for page, first, _ in landed if page == late][0]
             assert late_first > max(others), "the late page did not land last"
+            cover.sample_late_page(fmt, sign > 0)
             assert inversions(landed) > 0, "pages landed in page-list order"
             sample_landing(name, inversions(landed))
             outside = dead_reads(host, 13, (0, 0), pos, start_cycle, submission.record_cycle)
@@ -989,8 +993,11 @@ async def measure_latency(dut, seed, warm, local=False):
 
     async def body():
         layer = LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=4, window=128, sm_scale=SM_SCALE) if local else fp8_layer()
-        host = await start(env, seed, [layer], page_16k=False, local_size=128)
+        # A cold local case needs the reservations of the evicting sequences too
+        host = await start(env, seed, [layer], page_16k=False, local_size=128 if warm else 256)
         await open_sequence(host, 14, 160)
+        if not warm:
+            await evict_tables(host, list(EVICTING_SEQS), 31)
         if warm:
             host.post_job(14, 160, heads=8)
             await host.doorbell()
@@ -999,6 +1006,8 @@ async def measure_latency(dut, seed, warm, local=False):
         if local:
             assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
         latency.update(await host.timed_doorbell(submission))
+        if not warm:
+            check_cold(host, submission)
         await close_sequence(host, 14)
         await finish_fp8(env, host)
 
@@ -1016,7 +1025,12 @@ async def test_fp8_latency_warm(dut):
 
 @cocotb.test()
 async def test_fp8_latency_cold(dut):
-    """FP8 global job at t = 160 as the first job after OPEN, 200-cycle memory."""
+    """FP8 global job at t = 160 as the first job after OPEN, 200-cycle memory.
+
+    32 other sequences are opened and run one job each between the OPEN and the
+    job, so that the job's block-table lines have left the translation cache.
+    The test fails unless the job reads them from memory after its doorbell.
+    """
     env, latency = await measure_latency(dut, 50, False)
     env.log.info("LATENCY cold FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold FP8 job latency {latency['record']} cycles exceeds 1500"
@@ -1032,7 +1046,12 @@ async def test_fp8_latency_local_warm(dut):
 
 @cocotb.test()
 async def test_fp8_latency_local_cold(dut):
-    """FP8 local job at t = 160 (S = 4, W = 128) as the first job after OPEN, 200-cycle memory."""
+    """FP8 local job at t = 160 (S = 4, W = 128) as the first job after OPEN, 200-cycle memory.
+
+    32 other sequences are opened and run one job each between the OPEN and the
+    job, so that the job's block-table lines have left the translation cache.
+    The test fails unless the job reads them from memory after its doorbell.
+    """
     env, latency = await measure_latency(dut, 59, False, local=True)
     env.log.info("LATENCY cold local FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold local FP8 job latency {latency['record']} cycles exceeds 1500"

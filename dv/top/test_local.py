@@ -6,14 +6,17 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles, gather
 
+import cover
 import host as host_module
 import local_host
 from host import Host, finish, ring_reg
 from model import engine, local
 from model.engine import Expected, LayerConfig
 from page_monitor import PageMonitor, page_faults
-from tb_env import Env, PortSettings, cycle
+from tb_env import Env, PortSettings, cycle, check_cold, evict_tables
 
+# Sequences whose tables push a cold job's lines out of the translation cache
+EVICTING_SEQS = range(150, 182)
 SM_SCALE = 1.0 / np.sqrt(128.0)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
 
@@ -684,6 +687,8 @@ async def test_abort_in_flight(dut):
         ended = {s.record.status for s in jobs}
         env.log.info("jobs in flight at the ABORT ended with %s", sorted(engine.status_name(s) for s in ended))
         assert engine.ST_ABORTED in ended, "no job was cancelled, so the ABORT met no job in flight"
+        for job in jobs:
+            cover.sample_abort_in_flight(job.record.status)
         references = abort_outcome(env.log, jobs, abort, base)
         assert all(job.record.status != engine.ST_SEQ_NOT_OPEN for job in jobs), "a job ahead of the ABORT found the sequence closed"
         await check_closed(host, 40, abort, references)
@@ -837,14 +842,19 @@ async def measure_local_latency(dut, seed, warm, fmt=0):
 
     async def body():
         # FP8 pages are 8 KB, BF16 pages 16 KB
-        host = await start(env, seed, [local_layer(4, 128, fmt=fmt)], page_16k=not fmt)
+        # A cold case needs the reservations of the evicting sequences too
+        host = await start(env, seed, [local_layer(4, 128, fmt=fmt)], page_16k=not fmt, local_size=128 if warm else 256)
         await open_sequence(host, 70, 160)
+        if not warm:
+            await evict_tables(host, list(EVICTING_SEQS), 31)
         if warm:
             await run_jobs(host, [(70, 160, 8, 0, 0)])
         pos = 161 if warm else 160
         submission = host.post_job(70, pos, heads=8)
         assert submission.expected.pages_read == 6, f"the job reads {submission.expected.pages_read} pages, expected 6"
         latency.update(await host.timed_doorbell(submission))
+        if not warm:
+            check_cold(host, submission)
         await close_sequence(host, 70)
         await finish(env, host)
 
@@ -862,7 +872,12 @@ async def test_local_latency_warm(dut):
 
 @cocotb.test()
 async def test_local_latency_cold(dut):
-    """Local BF16 job at t = 160 (S = 4, W = 128) as the first job after OPEN."""
+    """Local BF16 job at t = 160 (S = 4, W = 128) as the first job after OPEN.
+
+    32 other sequences are opened and run one job each between the OPEN and the
+    job, so that the job's block-table lines have left the translation cache.
+    The test fails unless the job reads them from memory after its doorbell.
+    """
     env, latency = await measure_local_latency(dut, 51, False)
     env.log.info("LATENCY cold local BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold local job latency {latency['record']} cycles exceeds 1500"
@@ -878,7 +893,12 @@ async def test_local_latency_fp8_warm(dut):
 
 @cocotb.test()
 async def test_local_latency_fp8_cold(dut):
-    """Local FP8 job at t = 160 (S = 4, W = 128, 8 KB pages) as the first job after OPEN."""
+    """Local FP8 job at t = 160 (S = 4, W = 128, 8 KB pages) as the first job after OPEN.
+
+    32 other sequences are opened and run one job each between the OPEN and the
+    job, so that the job's block-table lines have left the translation cache.
+    The test fails unless the job reads them from memory after its doorbell.
+    """
     env, latency = await measure_local_latency(dut, 58, False, fmt=1)
     env.log.info("LATENCY cold local FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold local FP8 job latency {latency['record']} cycles exceeds 1500"

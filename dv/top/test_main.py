@@ -10,8 +10,10 @@ import host as host_module
 from host import Host, finish, ring_reg
 from model import engine, numerics
 from model.engine import LayerConfig
-from tb_env import Env, PortSettings, cycle
+from tb_env import Env, PortSettings, cycle, check_cold, evict_tables
 
+# Sequences whose tables push a cold job's lines out of the translation cache
+EVICTING_SEQS = range(150, 182)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=1.0 / np.sqrt(128.0))
 
 
@@ -731,6 +733,8 @@ async def measure_latency(dut, seed, warm):
         host = Host(env, seed=seed)
         await host.configure([GLOBAL_LAYER])
         await open_sequence(host, 130, 160)
+        if not warm:
+            await evict_tables(host, list(EVICTING_SEQS), 31)
         if warm:
             host.post_job(130, 160, heads=8)
             await host.doorbell()
@@ -738,6 +742,8 @@ async def measure_latency(dut, seed, warm):
         pos = 161 if warm else 160
         submission = host.post_job(130, pos, heads=8)
         latency.update(await host.timed_doorbell(submission))
+        if not warm:
+            check_cold(host, submission)
         await finish(env, host)
 
     await env.run(body(), 200_000, "latency measurement")
@@ -754,7 +760,13 @@ async def test_latency_warm(dut):
 
 @cocotb.test()
 async def test_latency_cold(dut):
-    """BF16 global job at t = 160 as the first job after OPEN, 200-cycle memory."""
+    """BF16 global job at t = 160 as the first job after OPEN, 200-cycle memory.
+
+    The OPEN leaves the table's lines in the translation cache, so 32 other
+    sequences are opened and run one job each before the job is rung, as they
+    would be on a loaded engine. The test fails unless the job reads its
+    block-table entries from memory after its doorbell.
+    """
     env, latency = await measure_latency(dut, 17, False)
     env.log.info("LATENCY cold BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold job latency {latency['record']} cycles exceeds 1500"

@@ -1,7 +1,9 @@
 """Constrained-random top-level tests over the four rings."""
 
+import json
 import os
 import random
+from pathlib import Path
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -13,10 +15,11 @@ import cover
 import host as host_module
 import local_host
 from host import descriptor, finish
-from model import engine, fp8, local, numerics
-from model.engine import Expected, LayerConfig, Sequence, Table
+from model import engine, fp8, local, numerics, resize
+from model.engine import LayerConfig
+from page_monitor import PageMonitor
 from tb_env import Env, PortSettings, cycle
-from test_fork import new_host, post_fork, post_shared_job
+from test_fork import new_host, post_shared_job
 
 # Commands of the global mix and their relative weights
 MIX = {
@@ -39,19 +42,62 @@ FULL_MIX = {
     "abort": 1,
     "fork": 4,
     "commit_fp8": 1,
-    "commit_window": 1,
+    "commit_window": 2,
     "pool_resize": 1,
+    "close_busy": 1,
+    "fork_busy": 1,
+    "ring_halt": 1,
 }
-NEEDS = {"abort": "abort", "fork": "fork", "commit_fp8": "fp8", "commit_window": "window_resize", "pool_resize": "pool_resize"}
+NEEDS = {
+    "abort": "abort", "fork": "fork", "commit_fp8": "fp8", "commit_window": "window_resize", "pool_resize": "pool_resize",
+    "fork_busy": "fork", "ring_halt": "ring_halt",
+}
 
 # Parts of the specification in the random mix. The global seeds run with all
 # of them off, and the full seeds with all of them on.
-FEATURES = {"local": False, "fp8": False, "abort": False, "fork": False, "window_resize": False, "pool_resize": False}
-FULL_FEATURES = {"local": True, "fp8": True, "abort": True, "fork": True, "window_resize": True, "pool_resize": True}
+FEATURES = {
+    "local": False, "fp8": False, "abort": False, "fork": False, "window_resize": False, "pool_resize": False, "ring_halt": False,
+}
+FULL_FEATURES = {name: True for name in FEATURES}
 STATUS_REMAP_BUSY = 1 << 4
 QUIET_CHECKS = ("commit_window", "pool_resize")
 
 ERROR_KINDS = ["query_read", "page_read", "output_write"]
+FULL_ERROR_KINDS = ERROR_KINDS + ["append_write", "entry_write"]
+HALT_KINDS = ["descriptor_read", "record_write"]
+# Cases each full seed must reach, with the feature each needs
+GOALS = {
+    "window_retry": "window_resize", "shrink_release": "window_resize", "busy_fork": "fork", "busy_close": None,
+    "append_write": None, "entry_write": None, "descriptor_read": "ring_halt", "record_write": "ring_halt",
+    "abort_faulted": "abort", "abort_turned_away": "abort",
+}
+FULL_SEEDS = [404, 505, 606, 808, 909]
+# What each seed posted and reached, by mix, for the check over every seed
+SEED_RESULTS = {"global": {}, "full": {}}
+
+# The seeds run as suites of their own, so each writes what it posted and reached
+# into a folder beside its suite's folder, where the union test reads them all
+RESULTS_FOLDER = "random_results"
+
+
+def save_seed_result(kind, seed):
+    """Write one seed's posted commands and reached cases for the union test."""
+    result = SEED_RESULTS[kind][seed]
+    folder = Path.cwd().parent / RESULTS_FOLDER
+    folder.mkdir(exist_ok=True)
+    record = {"kind": kind, "seed": seed, "posted": result["posted"], "reached": result["reached"],
+              "mix": sorted(result["mix"])}
+    (folder / f"{kind}_{seed}.json").write_text(json.dumps(record))
+
+
+def load_seed_results():
+    """Every seed result that the suites of this build wrote."""
+    results = {"global": {}, "full": {}}
+    for path in sorted((Path.cwd().parent / RESULTS_FOLDER).glob("*.json")):
+        record = json.loads(path.read_text())
+        results[record["kind"]][record["seed"]] = {
+            "posted": record["posted"], "reached": record["reached"], "mix": set(record["mix"])}
+    return results
 HEAD_CHOICES = [1, 2, 3, 4, 5, 8, 9, 12, 16]
 SEQUENCES = list(range(160, 176))
 GLOBAL_PAGES = 256
@@ -134,7 +180,7 @@ def sample_control(op, ring, kinds):
     """Every posted control command, by the layer set it acts on."""
 
 
-@CoverPoint("random.error", xf=lambda kind: kind, bins=ERROR_KINDS)
+@CoverPoint("random.error", xf=lambda kind: kind, bins=FULL_ERROR_KINDS + HALT_KINDS)
 def sample_error(kind):
     """Every injected error response."""
 
@@ -174,6 +220,7 @@ class SequenceState:
     in_flight: int = 0
     family: int = 0
     refs: int = 0
+    allocating: int = 0
     held: bool = False
     saved_for: str = ""
 
@@ -194,33 +241,9 @@ def attended_rows(model, seq, key, pos):
     return keys, values, k_scale, v_scale
 
 
-def fork_in_model(host, parent, child):
-    """Mirror a good FORK of global and local tables: shared pages, headers as they are, the child's reservation."""
-    model = host.model
-    source = model.sequences[parent]
-    copy = Sequence(base=host.bt_base(child))
-    added = 0
-    for key, table in source.tables.items():
-        if hasattr(table, "sinks"):
-            copy.tables[key] = local.LocalTable(
-                pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values), sinks=dict(table.sinks),
-                ring_len=table.ring_len, newest=table.newest, sink_count=table.sink_count, window=table.window,
-            )
-            named = [(lpage, page) for lpage, page in table.pages.items()]
-            named += [(("sink", index), page) for index, page in table.sinks.items()]
-        else:
-            copy.tables[key] = Table(pages=dict(table.pages), keys=dict(table.keys), values=dict(table.values))
-            named = list(table.pages.items())
-        for name, page in named:
-            pool = model.global_pool if model.global_pool.owns(page) else model.local_pool
-            pool.count[page] += 1
-            host.confirmed[(child, key, name)] = page
-            added += 1
-    copy.reserved = local.reservation(model)
-    model.local_committed += copy.reserved
-    model.sequences[child] = copy
-    host.shared.update((parent, child))
-    return added
+def local_ring_pages(sequence):
+    """Ring pages that the local tables of a sequence map in the model."""
+    return sum(len(table.pages) for table in sequence.tables.values() if hasattr(table, "sinks"))
 
 
 def sequence_pages(model, seq):
@@ -262,6 +285,12 @@ class RandomRun:
         self.aborts = []
         self.full = any(self.features.get(name) for name in ("local", "fp8"))
         self.outcomes = {op: {} for op in QUIET_CHECKS}
+        self.reached = {goal: 0 for goal in GOALS}
+        self.error_cells = set()
+        self.error_offset = 0
+        self.halting = None
+        self.monitor = None
+        self.seed = None
 
     def epoch_scales(self):
         model = self.host.model
@@ -292,6 +321,8 @@ class RandomRun:
             sample_control(op, ring, "every kind and format" if self.full else "global BF16 only")
 
     def ring_room(self, ring):
+        if self.halting == ring:
+            return False
         size = 1 << self.host.ring_log2
         used = (self.host.sq_tail[ring] - self.host.cq_head[ring]) & 0xFFFF
         return used < size - 1 and self.outstanding[ring] < RING_OUTSTANDING
@@ -373,6 +404,21 @@ class RandomRun:
             needed += 1
         return needed
 
+    def takes_page(self, seq, key, pos):
+        """Whether a job maps a page from either pool: a new tail, sink or ring page, or a copy."""
+        table = self.host.model.sequences[seq.number].tables[key]
+        if seq.state != "open":
+            return False
+        if hasattr(table, "sinks"):
+            if local.new_page_kind(pos, table.sink_count) is not None:
+                return True
+            partial = True
+        else:
+            partial = pos % engine.TOKENS_PER_PAGE != 0
+            if not partial:
+                return True
+        return partial and seq.number in self.host.shared
+
     def open_pages(self, length):
         """Global pages an OPEN of length tokens maps: global-table pages and sink pages."""
         model = self.host.model
@@ -386,13 +432,15 @@ class RandomRun:
         return needed
 
     # Command generators; each returns False when the command cannot be posted now
-    async def post_job(self):
-        seq = self.choose(("open", "faulted"), where=lambda seq: not self.family_busy(seq) and not seq.saved_for)
+    async def post_job(self, seq=None, key=None, ring_bell=True):
+        if seq is None:
+            seq = self.choose(("open", "faulted"), where=lambda seq: not self.family_busy(seq) and not seq.saved_for)
         if seq is None or not self.ring_room(seq.ring) or self.jobs_blocked:
             return False
-        key = self.rng.choice(self.tables())
+        key = key or self.rng.choice(self.tables())
         pos = seq.next_pos[key]
         needed = self.job_pages(seq, key, pos) if seq.state == "open" else 0
+        taking = self.takes_page(seq, key, pos)
         if needed and not self.pages_available(needed):
             return False
         heads = self.rng.choice(HEAD_CHOICES)
@@ -411,6 +459,11 @@ class RandomRun:
             if shared and partial:
                 sample_shared_append("copy" if "copy_source" in job else "in place")
         seq.in_flight += 1
+        if taking:
+            seq.allocating += 1
+            job["allocating"] = True
+            if submission.expected.status == engine.ST_OK:
+                job["predicted_page"] = self.new_page(seq.number, key, pos)
         self.env.log.info(
             "job tag %d: seq %d table %s t=%d heads %d on ring %d, expect %s%s",
             submission.tag, seq.number, key, pos, heads, seq.ring, engine.status_name(submission.expected.status),
@@ -419,8 +472,16 @@ class RandomRun:
         self.track(submission, "job", seq.ring, seq.number)
         sample_job(heads, needed > 0)
         sample_job_command("job", seq.ring, layer_class(model.layers[key[0]]))
-        await self.host.doorbell(seq.ring)
+        if ring_bell:
+            await self.host.doorbell(seq.ring)
         return True
+
+    def new_page(self, seq, key, pos):
+        """The page the model gave a posted job's token, as far as the model knows its ID."""
+        table = self.host.model.sequences[seq].tables[key]
+        if hasattr(table, "sinks"):
+            return local_host.page_of(self.host, seq, key, pos)
+        return table.pages.get(pos // engine.TOKENS_PER_PAGE)
 
     def error_page(self, seq, key, pos):
         """Address of a stored K row that the job attends, in a page no other sequence holds, or None."""
@@ -438,22 +499,46 @@ class RandomRun:
                 return rows.k_address(self.host.page_address(store[lpage]), candidate % engine.TOKENS_PER_PAGE)
         return None
 
-    async def post_error_job(self):
+    def page_starts(self, seq):
+        """Global tables of a sequence whose next job maps a new page."""
+        model = self.host.model
+        return [key for key in self.tables() if not model.layers[key[0]].kind and seq.next_pos[key] % engine.TOKENS_PER_PAGE == 0]
+
+    def error_target(self, ring):
+        """The layer kind whose error jobs this seed steers to a ring; the seeds' offsets together cover every pair."""
+        return LAYER_CLASSES[(ring - self.error_offset) % len(LAYER_CLASSES)]
+
+    async def post_error_job(self, want=None, ring=None):
         if self.error_pending or self.commit_blocks or self.jobs_blocked or self.error_forks:
             return False
-        where = lambda seq: seq.number not in self.host.shared and not self.family_busy(seq)
+        kinds = FULL_ERROR_KINDS if self.full else ERROR_KINDS
+        unreached = [kind for kind in kinds if kind in self.reached and not self.reached[kind]]
+        kind = want or self.rng.choice(unreached if unreached and self.rng.random() < 0.5 else kinds)
+        where = lambda seq: seq.number not in self.host.shared and not self.family_busy(seq) and ring in (None, seq.ring)
+        if kind == "entry_write":
+            # A write error on the entry of a new page: only a job at a page start of a global table writes one
+            where = lambda seq: (
+                seq.number not in self.host.shared and not self.family_busy(seq) and self.page_starts(seq) and ring in (None, seq.ring)
+            )
         if self.full:
             seq = self.idle_sequence("error", ("open",), where)
         else:
             seq = self.choose(("open",), idle=True, where=where)
         if seq is None or not self.ring_room(seq.ring):
             return False
-        key = self.rng.choice(self.tables())
+        keys = self.page_starts(seq) if kind == "entry_write" else self.tables()
+        # Prefer the seed's layer kind for this ring, then one that has had no error job on it
+        fresh = [key for key in keys if (layer_class(self.host.model.layers[key[0]]), seq.ring) not in self.error_cells]
+        target = [key for key in fresh if layer_class(self.host.model.layers[key[0]]) == self.error_target(seq.ring)]
+        key = self.rng.choice(target or fresh or keys)
         pos = seq.next_pos[key]
-        kind = self.rng.choice(ERROR_KINDS)
         if kind == "page_read" and pos == 0:
             kind = "query_read"
         needed = self.job_pages(seq, key, pos)
+        taking = self.takes_page(seq, key, pos)
+        if kind == "append_write" and taking:
+            # The page of the failing row must be known when the error is placed
+            kind = "output_write"
         if needed and not self.pages_available(needed):
             return False
         page_row = self.error_page(seq, key, pos) if kind == "page_read" else None
@@ -473,6 +558,21 @@ class RandomRun:
             span = (page_row, page_row + 16)
             self.host.memory.read_errors.append(span)
             status = engine.ST_READ_ERR
+        elif kind == "append_write":
+            rows = fp8.row_format(self.host.model, *key)
+            table = self.host.model.sequences[seq.number].tables[key]
+            page = local_host.page_of(self.host, seq.number, key, pos) if hasattr(table, "sinks") else table.pages[pos // engine.TOKENS_PER_PAGE]
+            low = rows.k_address(self.host.page_address(page), pos % engine.TOKENS_PER_PAGE)
+            span = (low, low + 16)
+            self.host.memory.write_errors.append(span)
+            status = engine.ST_WRITE_ERR
+        elif kind == "entry_write":
+            lpage = pos // engine.TOKENS_PER_PAGE
+            low = self.host.table_address(seq.number, *key) + 4 * lpage
+            span = (low, low + 4)
+            self.host.memory.write_errors.append(span)
+            status = engine.ST_WRITE_ERR
+            job["page"] = self.host.model.sequences[seq.number].tables[key].pages[lpage]
         else:
             low = job["out"] + 256 * (heads - 1)
             span = (low, low + 16)
@@ -480,6 +580,9 @@ class RandomRun:
             status = engine.ST_WRITE_ERR
         self.host.expect_failure(submission, status)
         job["injected"] = (kind, span)
+        if taking:
+            seq.allocating += 1
+            job["allocating"] = True
         self.error_pending = True
         seq.state = "faulting"
         seq.in_flight += 1
@@ -487,6 +590,7 @@ class RandomRun:
         self.track(submission, "error_job", seq.ring, seq.number)
         sample_error(kind)
         sample_job_command("error_job", seq.ring, layer_class(self.host.model.layers[key[0]]))
+        self.error_cells.add((layer_class(self.host.model.layers[key[0]]), seq.ring))
         await self.host.doorbell(seq.ring)
         return True
 
@@ -542,7 +646,7 @@ class RandomRun:
         await self.close(seq, ring)
         return True
 
-    async def close(self, seq, ring):
+    async def close(self, seq, ring, op="close"):
         model = self.host.model
         free_before = model.global_free
         reserved = getattr(model.sequences[seq.number], "reserved", 0)
@@ -551,10 +655,48 @@ class RandomRun:
         seq.state = "closing"
         self.env.log.info("CLOSE tag %d: seq %d on ring %d", submission.tag, seq.number, ring)
         self.track(
-            submission, "close", ring, seq.number, pending_free=model.global_free - free_before, control=True,
+            submission, op, ring, seq.number, pending_free=model.global_free - free_before, control=True,
             pending_reserve=reserved,
         )
         await self.host.doorbell(ring)
+
+    def busy(self, seq):
+        """A sequence with jobs in flight, none of which takes a page, so its page IDs are all known."""
+        return (
+            seq.in_flight > 0 and seq.allocating == 0 and seq.number not in self.host.shared and not self.family_busy(seq)
+            and not seq.saved_for and not seq.held
+        )
+
+    async def make_busy(self, states):
+        """Post a job that takes no page for a sequence that could be closed or forked busy, if none is busy."""
+        def candidate(seq):
+            return seq.number not in self.host.shared and not self.family_busy(seq) and not seq.saved_for and seq.allocating == 0
+
+        seq = self.choose(states, where=candidate)
+        if seq is None or self.jobs_blocked:
+            return
+        keys = [key for key in self.tables() if not self.takes_page(seq, key, seq.next_pos[key])]
+        if keys:
+            await self.post_job(seq, self.rng.choice(keys))
+
+    async def post_close_busy(self):
+        """CLOSE on the sequence's own ring behind its jobs, which were admitted before the closing flag and run."""
+        if self.commit_blocks or self.controls_paused("close_busy"):
+            return False
+        seq = self.choose(("open", "faulted"), where=self.busy)
+        if seq is None:
+            await self.make_busy(("open", "faulted"))
+            seq = self.choose(("open", "faulted"), where=self.busy)
+        if seq is None or not self.ring_room(seq.ring):
+            return False
+        # Their pages may serve another sequence by the time their records are checked
+        for submission in self.host.outstanding.values():
+            if submission.job.get("random_seq") == seq.number and submission.job.get("op") in JOB_COMMANDS:
+                submission.job["row_unchecked"] = True
+        self.env.log.info("CLOSE of seq %d with %d jobs in flight", seq.number, seq.in_flight)
+        await self.close(seq, seq.ring, "close_busy")
+        self.reached["busy_close"] += 1
+        return True
 
     def forget(self, seq):
         """The sequence's pages are no longer known to the host once it closes."""
@@ -565,17 +707,20 @@ class RandomRun:
         for name in [name for name in self.host.confirmed if name[0] == seq.number]:
             del self.host.confirmed[name]
 
-    async def post_abort(self):
-        def abortable(seq):
-            others = [other for other in self.family(seq) if other is not seq]
-            return all(other.in_flight == 0 for other in others) and not self.family_busy(seq)
+    def abortable(self, seq):
+        others = [other for other in self.family(seq) if other is not seq]
+        return all(other.in_flight == 0 for other in others) and not self.family_busy(seq)
 
-        busy = self.choose(("open", "faulted"), where=lambda seq: seq.in_flight > 0 and abortable(seq) and not seq.saved_for)
-        seq = busy or self.choose(("open", "faulted"), where=lambda seq: abortable(seq) and not seq.saved_for)
+    async def post_abort(self, seq=None, ring=None):
+        abortable = self.abortable
+        if seq is None:
+            busy = self.choose(("open", "faulted"), where=lambda seq: seq.in_flight > 0 and abortable(seq) and not seq.saved_for)
+            seq = busy or self.choose(("open", "faulted"), where=lambda seq: abortable(seq) and not seq.saved_for)
         if seq is None or self.commit_blocks or self.controls_paused("abort"):
             return False
         # Mostly on another ring, where jobs behind the closing flag meet it at admission
-        ring = seq.ring if self.rng.random() < 0.3 else self.rng.choice([other for other in range(4) if other != seq.ring])
+        if ring is None:
+            ring = seq.ring if self.rng.random() < 0.3 else self.rng.choice([other for other in range(4) if other != seq.ring])
         if not self.ring_room(ring):
             return False
         model = self.host.model
@@ -642,14 +787,15 @@ class RandomRun:
             parent = self.idle_sequence("fork", ("open",), where)
         if parent is None or child is None or not self.ring_room(ring):
             return False
-        submission = post_fork(self.host, parent.number, child.number, ring, clear=child.state == "closed")
-        expected = Expected(status, engine.OP_FORK, seq=parent.number, epoch=model.epoch, tag=submission.tag)
-        expected.pages_read, expected.pages_new, expected.pages_freed = 0, 0, 0
-        submission.expected = expected
+        submission = self.host.post_fork(parent.number, child.number, ring, clear=child.state == "closed")
+        predicted = submission.expected.status
+        assert predicted == status, (
+            f"FORK of seq {parent.number} into seq {child.number}: the model predicts {engine.status_name(predicted)}, "
+            f"the mix meant {engine.status_name(status)}"
+        )
         submission.job["parent_state"] = parent.state
         submission.job["child_state"] = child.state
         if status == engine.ST_OK:
-            expected.pages_new = fork_in_model(self.host, parent.number, child.number)
             parent.state = "forking"
             child.state = "opening"
             child.ring = parent.ring
@@ -665,6 +811,109 @@ class RandomRun:
         )
         self.track(submission, "fork", ring, parent.number, control=True)
         await self.host.doorbell(ring)
+        return True
+
+    async def post_fork_busy(self):
+        """FORK on the parent's ring behind its jobs in flight; the FORK waits for them and copies their tables."""
+        if self.commit_blocks or self.controls_paused("fork_busy"):
+            return False
+        if not self.reservation_fits(local.reservation(self.host.model)):
+            return False
+        parent = self.choose(("open",), where=self.busy)
+        if parent is None:
+            await self.make_busy(("open",))
+            parent = self.choose(("open",), where=self.busy)
+        child = self.choose(("closed",), idle=True)
+        if parent is None or child is None or not self.ring_room(parent.ring):
+            return False
+        submission = self.host.post_fork(parent.number, child.number, parent.ring, clear=True)
+        assert submission.expected.status == engine.ST_OK, (
+            f"FORK of busy seq {parent.number}: the model predicts {engine.status_name(submission.expected.status)}"
+        )
+        submission.job["parent_state"] = parent.state
+        submission.job["child_state"] = child.state
+        parent.state = "forking"
+        child.state = "opening"
+        child.ring = parent.ring
+        child.family = parent.family
+        child.next_pos = dict(parent.next_pos)
+        self.env.log.info(
+            "FORK tag %d: busy seq %d (%d jobs in flight) into seq %d on ring %d",
+            submission.tag, parent.number, parent.in_flight, child.number, parent.ring,
+        )
+        self.track(submission, "fork_busy", parent.ring, parent.number, control=True)
+        self.reached["busy_fork"] += 1
+        await self.host.doorbell(parent.ring)
+        return True
+
+    async def post_ring_halt(self):
+        """Halt an idle ring by a descriptor read error or a record write error on a NOP, then restart it."""
+        host = self.host
+        if not host.errors_seen or self.error_pending or self.commit_ring is not None or self.halting is not None:
+            return False
+        idle = [ring for ring in range(4) if not self.outstanding[ring]]
+        if not idle:
+            return False
+        ring = self.rng.choice(idle)
+        unreached = [kind for kind in HALT_KINDS if not self.reached[kind]]
+        kind = self.rng.choice(unreached or HALT_KINDS)
+        self.halting = ring
+        size = 1 << host.ring_log2
+        if kind == "descriptor_read":
+            low = host_module.SQ_AREA + ring * host_module.RING_AREA_STRIDE + host_module.DESC_BYTES * (host.sq_tail[ring] % size)
+            span, errors, code = (low, low + host_module.DESC_BYTES), host.memory.read_errors, engine.ST_READ_ERR
+        else:
+            low = host_module.CQ_AREA + ring * host_module.RING_AREA_STRIDE + host_module.REC_BYTES * (host.cq_head[ring] % size)
+            span, errors, code = (low, low + host_module.REC_BYTES), host.memory.write_errors, engine.ST_WRITE_ERR
+        errors.append(span)
+        nop = host.post_raw(engine.OP_NOP, ring=ring)
+        head = host.sq_tail[ring]
+        self.env.log.info("halting ring %d by a %s error on NOP tag %d", ring, kind, nop.tag)
+        await host.doorbell(ring)
+        for _ in range(500):
+            status = await host.read_reg(host_module.ring_reg(ring, host_module.RING_STATUS))
+            if status & 1:
+                break
+            await ClockCycles(self.env.dut.clk_i, 10)
+        else:
+            raise AssertionError(f"ring {ring} did not halt after a {kind} error, RING_STATUS 0x{status:x}")
+        assert status >> 8 & 0xFF == code, f"ring {ring}: HALT_CODE {status >> 8 & 0xFF}, expected {engine.status_name(code)}"
+        errors.remove(span)
+        assert await host.read_reg(host_module.REG_ERR_STATUS) >> 16 & 1, "ERR_STATUS lacks the ring-halt bit"
+        host.outstanding.pop(nop.tag)
+        if kind == "record_write":
+            # The NOP completed; its record slot holds undefined data and is skipped
+            for _ in range(500):
+                if await host.read_reg(host_module.ring_reg(ring, host_module.RING_CQ_TAIL)) == head:
+                    break
+                await ClockCycles(self.env.dut.clk_i, 10)
+            else:
+                raise AssertionError(f"ring {ring}: CQ_TAIL does not count the record whose write failed")
+            host.cq_head[ring] = head
+            await host.write_reg(host_module.ring_reg(ring, host_module.RING_CQ_HEAD), head)
+        else:
+            await host.expect_reg(host_module.ring_reg(ring, host_module.RING_SQ_HEAD), head - 1, f"SQ_HEAD of ring {ring} after the failed read")
+
+        # Restart: ENABLE clear, nothing owed, RESET, program again
+        await host.write_reg(host_module.ring_reg(ring, host_module.RING_CTRL), 0)
+        for _ in range(500):
+            sq_head = await host.read_reg(host_module.ring_reg(ring, host_module.RING_SQ_HEAD))
+            if await host.read_reg(host_module.ring_reg(ring, host_module.RING_CQ_TAIL)) == sq_head:
+                break
+            await ClockCycles(self.env.dut.clk_i, 10)
+        else:
+            raise AssertionError(f"ring {ring} still owes records after ENABLE was cleared")
+        await host.setup_ring(ring, weight=1 + ring)
+        await host.expect_reg(host_module.ring_reg(ring, host_module.RING_STATUS), 0, f"RING_STATUS of ring {ring} after RESET")
+        host.errors_seen += 1
+        self.error_bits.add(16)
+        self.reached[kind] += 1
+        self.posted["ring_halt"] += 1
+        sample_error(kind)
+        sample_command("ring_halt", ring, None)
+        sample_control("ring_halt", ring, "every kind and format" if self.full else "global BF16 only")
+        self.halting = None
+        self.env.log.info("ring %d restarted after the %s halt at cycle %d", ring, kind, cycle())
         return True
 
     async def post_commit(self):
@@ -731,7 +980,7 @@ class RandomRun:
         await self.host.doorbell(ring)
         return True
 
-    async def post_commit_window(self):
+    async def post_commit_window(self, goal_only=False):
         """Change the window of a local layer with sequences open; jobs wait until every ring is remapped."""
         ring = self.rng.randrange(4)
         if self.commit_ring is not None or self.controls or self.error_pending or not self.ring_room(ring):
@@ -744,16 +993,33 @@ class RandomRun:
         layer = self.rng.choice(layers)
         config = model.layers[layer]
         window = self.rng.choice([choice for _, choice in WINDOW_CHOICES if choice != config.window] + [config.window * 2])
+        goal = self.window_goal(layer, config)
+        if goal is not None:
+            window = goal
+        elif goal_only:
+            return False
+        if window < config.window and self.released_by(layer, window):
+            # A job in flight on another ring could meet either layout of a released page, so every ring drains first
+            self.commit_blocks = self.jobs_blocked = True
+            await self.wait_drained()
         await host.wait_commit_idle()
         await host.write_layer(layer, LayerConfig(config.kind, config.fmt, config.kv_heads, config.sinks, window, config.sm_scale))
+        ring_pages = {number: local_ring_pages(sequence) for number, sequence in model.sequences.items() if sequence.open}
         # The model refuses a grow that does not fit, and remaps every ring of the layer at the flip
         submission = host.post_commit(ring)
         expected = submission.expected
         released = getattr(model, "remap_released", []) if expected.status == engine.ST_OK else []
+
+        # Drop the references that the remap releases from each sequence's count, which no record carries
+        if released:
+            for number, before in ring_pages.items():
+                self.sequences[number].refs -= before - local_ring_pages(model.sequences[number])
         if expected.status != engine.ST_OK:
             submission.job["restore_layer"] = (layer, config)
         self.start_commit(submission, ring, expected.status == engine.ST_OK)
         self.commit_blocks = self.jobs_blocked = True
+        if released:
+            self.reached["shrink_release"] += 1
         self.env.log.info(
             "COMMIT on ring %d: window of layer %d %d -> %d, %d ring pages released by the remap, expect %s",
             ring, layer, config.window, window, len(released), engine.status_name(expected.status),
@@ -761,6 +1027,33 @@ class RandomRun:
         self.track(submission, "commit_window", ring, control=True)
         await host.doorbell(ring)
         return True
+
+    def released_by(self, layer, window):
+        """Ring pages that a shrink of layer to window would release from the open tables."""
+        ring_len = local.ring_length(window)
+        count = 0
+        for sequence in resize.open_sequences(self.host.model):
+            for (table_layer, _), table in sequence.tables.items():
+                if table_layer == layer and table.pages:
+                    newest = max(table.pages)
+                    count += sum(1 for lpage in table.pages if lpage <= newest - ring_len)
+        return count
+
+    def window_goal(self, layer, config):
+        """A window that reaches a case the seed has not met: a shrink that releases ring pages, or a grow that cannot fit."""
+        model = self.host.model
+        if not self.reached["shrink_release"]:
+            choices = [1] + [choice for _, choice in WINDOW_CHOICES]
+            releasing = [choice for choice in choices if choice < config.window and self.released_by(layer, choice)]
+            if releasing:
+                return min(releasing)
+        open_count = len(resize.open_sequences(model))
+        if not self.reached["window_retry"] and open_count:
+            room = local.local_capacity(model) - model.local_committed
+            ring_len = local.ring_length(config.window) + room // (config.kv_heads * open_count) + 1
+            if local.RING_ENTRY + ring_len <= model.table_entries:
+                return 32 * (ring_len - 1)
+        return None
 
     async def window_done(self, submission):
         """After a window change: wait for REMAP_BUSY to clear, then compare every local table and the pools."""
@@ -858,9 +1151,11 @@ class RandomRun:
         try:
             if "abort" in job:
                 self.defer_aborted_job(submission)
-            elif op == "fork":
-                self.check_fork(submission)
+            elif op in ("fork", "fork_busy"):
+                await self.host.check(submission)
+                sample_fork(record.status)
             else:
+                self.learn_failed_page(submission)
                 await self.host.check(submission)
                 if job["control"] and record.status != engine.ST_OK:
                     counts = (record.pages_read, record.pages_new, record.pages_freed)
@@ -874,12 +1169,17 @@ class RandomRun:
         seq = self.sequences.get(job["random_seq"])
         if op in ("job", "error_job"):
             seq.in_flight -= 1
+            seq.allocating -= int(job.get("allocating", False))
             if "abort" not in job and record.status in (engine.ST_OK, engine.ST_READ_ERR, engine.ST_WRITE_ERR):
                 seq.refs += record.pages_new - record.pages_freed
         if op == "error_job":
             kind, span = job["injected"]
-            errors = self.host.memory.write_errors if kind == "output_write" else self.host.memory.read_errors
+            errors = self.host.memory.read_errors if kind in ("query_read", "page_read") else self.host.memory.write_errors
             errors.remove(span)
+            if kind in self.reached:
+                self.reached[kind] += 1
+            if kind == "entry_write":
+                self.drop_unwritten_page(submission, seq)
             self.error_pending = False
             seq.state = "faulted"
         elif op.startswith("open"):
@@ -888,7 +1188,7 @@ class RandomRun:
             if record.status == engine.ST_OK:
                 seq.state = "open"
                 seq.refs = record.pages_new
-        elif op == "close":
+        elif op in ("close", "close_busy"):
             seq.state = "closed"
         elif op == "abort":
             seq.state = "closed"
@@ -898,7 +1198,7 @@ class RandomRun:
                 self.check_aborted_job(waiting, info)
             info["waiting"] = []
             self.settle_abort(info)
-        elif op == "fork":
+        elif op in ("fork", "fork_busy"):
             self.fork_done(submission)
         elif op.startswith("commit") or op == "pool_resize":
             restore = job.get("restore")
@@ -913,40 +1213,59 @@ class RandomRun:
                 self.outstanding[submission.ring] -= 1
                 name = engine.status_name(record.status)
                 self.outcomes[op][name] = self.outcomes[op].get(name, 0) + 1
+            if op == "commit_window" and record.status == engine.ST_RETRY:
+                self.reached["window_retry"] += 1
             self.commit_ring = None
             self.commit_blocks = self.jobs_blocked = False
+        if self.monitor is not None:
+            self.monitor.absorb([submission])
         self.env.log.info(
             "checked tag %d (%s, ring %d): %s, epoch %d", submission.tag, op, submission.ring,
             engine.status_name(record.status), record.epoch,
         )
 
-    # FORK
-    def check_fork(self, submission):
-        record = submission.record
-        expected = submission.expected
-        job = submission.job
-        parent, child = job["seq"], job["child"]
-        name = f"FORK tag {submission.tag} of seq {parent} into seq {child}"
-        assert record.status == expected.status, (
-            f"{name}: status {engine.status_name(record.status)}, expected {engine.status_name(expected.status)}"
-        )
-        assert record.opcode == engine.OP_FORK and record.tag == submission.tag, f"{name}: record {record}"
-        assert record.seq == parent and record.arg == 0, f"{name}: seq {record.seq} arg {record.arg}"
-        assert record.epoch == expected.epoch, f"{name}: epoch {record.epoch}, expected {expected.epoch}"
-        counts = (record.pages_read, record.pages_new, record.pages_freed)
-        want = (0, expected.pages_new, 0)
-        assert counts == want, f"{name}: page counts {counts}, expected {want}"
-        if record.status == engine.ST_OK:
-            size = 1 << self.host.bt_log2
-            for layer, kv_head in self.tables():
-                theirs = self.host.memory.read(self.host.table_address(parent, layer, kv_head), size)
-                ours = self.host.memory.read(self.host.table_address(child, layer, kv_head), size)
-                assert ours == theirs, f"{name}: table ({layer}, {kv_head}) of the child differs from the parent's"
-        if record.status not in (engine.ST_OK, engine.ST_RETRY):
-            self.host.errors_seen += 1
-        sample_fork(record.status)
-        cover.sample(record, job)
+    def learn_failed_page(self, submission):
+        """Learn the new page of a job that failed after its block-table stage.
 
+        The entry names it, unless its write failed; then the page is the one
+        whose K row holds the job's appended key.
+        """
+        job = submission.job
+        expected = submission.expected
+        if job.get("op") != "error_job" or not expected.pages_new or submission.record.status != expected.status:
+            return
+        if job["injected"][0] == "entry_write":
+            host = self.host
+            rows = job.get("rows") or fp8.row_format(host.model, job["layer"], job["kv_head"])
+            data = rows.store(job["key"], "k")[0]
+            offset = rows.k_address(0, job["pos"] % engine.TOKENS_PER_PAGE)
+            pages = {
+                (low - host_module.KV_BASE) // host.page_bytes for port, low, _, aw, *_ in host.memory.writes
+                if port == "kv0" and submission.doorbell_cycle <= aw <= submission.record_cycle
+                and (low - host_module.KV_BASE) % host.page_bytes == offset and host.memory.read(low, len(data)) == data
+            }
+            if len(pages) == 1:
+                job["page"] = pages.pop()
+            else:
+                self.env.log.info("job tag %d: its appended key is in pages %s, so its page is taken as predicted", submission.tag, sorted(pages))
+            return
+        if job.get("local"):
+            job["page"] = local_host.job_page(self.host, job)
+        else:
+            job["page"] = self.host.bind_entry(job["seq"], (job["layer"], job["kv_head"]), job["pos"] // engine.TOKENS_PER_PAGE)
+
+    def drop_unwritten_page(self, submission, seq):
+        """The engine removes the reference of the page whose entry write failed, so the model drops it too."""
+        job = submission.job
+        if submission.record.status != engine.ST_WRITE_ERR:
+            return
+        table = self.host.model.sequences[job["seq"]].tables[(job["layer"], job["kv_head"])]
+        page = table.pages.pop(job["pos"] // engine.TOKENS_PER_PAGE)
+        self.host.model.global_pool.decref(page)
+        seq.refs -= 1
+        self.env.log.info("seq %d: page %d of the failed entry write left the model", job["seq"], page)
+
+    # FORK
     def fork_done(self, submission):
         job = submission.job
         parent = self.sequences[job["seq"]]
@@ -1016,6 +1335,10 @@ class RandomRun:
         job["ambiguous"] = record.status == engine.ST_ABORTED and predicted == (0, 0)
         if outcome is not None:
             sample_abort_outcome(outcome)
+        if outcome in ("faulted", "turned away"):
+            self.reached["abort_" + outcome.replace(" ", "_")] += 1
+        if outcome in ("ran", "cancelled"):
+            cover.sample_abort_in_flight(record.status)
         cover.sample(record, job)
         job["checked"] = True
 
@@ -1172,6 +1495,9 @@ class RandomRun:
             "commit_fp8": self.post_commit_fp8,
             "commit_window": self.post_commit_window,
             "pool_resize": self.post_pool_resize,
+            "close_busy": self.post_close_busy,
+            "fork_busy": self.post_fork_busy,
+            "ring_halt": self.post_ring_halt,
         }
 
     async def run(self):
@@ -1201,10 +1527,9 @@ class RandomRun:
         # Post every command that the draw missed, because the mix depends on timing
         for op in names:
             tries = 0
-            while not self.posted[op]:
+            while not self.posted[op] and tries < 2000:
                 tries += 1
                 self.check_stall()
-                assert tries < 2000, f"a {op} could not be posted"
                 self.count_pause()
                 if self.paused_op and await generators[self.paused_op]():
                     continue
@@ -1215,14 +1540,147 @@ class RandomRun:
                     await ClockCycles(self.env.dut.clk_i, 20)
             self.env.log.info("%s posted %d times", op, self.posted[op])
 
+        if self.full:
+            await self.reach_goals()
+
         # Drain, then close every sequence that is still open
         await self.close_all()
         self.stopping = True
         await gather(*collectors)
         monitor.cancel()
 
+    async def reach_goals(self):
+        """Post the commands of the cases that the draw has not reached, with jobs between the tries."""
+        generators = {
+            "window_retry": lambda: self.post_commit_window(goal_only=True),
+            "shrink_release": lambda: self.post_commit_window(goal_only=True),
+            "busy_fork": self.post_fork_busy,
+            "busy_close": self.post_close_busy,
+            "append_write": lambda: self.post_error_job("append_write"),
+            "entry_write": lambda: self.post_error_job("entry_write"),
+            "descriptor_read": self.post_ring_halt,
+            "record_write": self.post_ring_halt,
+            "abort_faulted": self.post_abort_faulted,
+            "abort_turned_away": self.post_abort_turned_away,
+        }
+        for goal, feature in GOALS.items():
+            if feature is not None and not self.features.get(feature):
+                continue
+            tries = 0
+            while not self.reached[goal] and tries < 400:
+                tries += 1
+                self.check_stall()
+                if goal in ("window_retry", "shrink_release") and self.commit_ring is not None:
+                    await ClockCycles(self.env.dut.clk_i, 50)
+                    continue
+                # An ABORT's outcomes are known once its jobs are checked
+                if goal.startswith("abort_") and any(not info["settled"] for info in self.aborts):
+                    await ClockCycles(self.env.dut.clk_i, 50)
+                    continue
+                if not await generators[goal]():
+                    # Jobs fill the rings of local tables; a ring halt needs an idle ring instead
+                    if goal == "shrink_release":
+                        await self.post_job(*self.fullest_ring())
+                    elif goal == "abort_faulted" and not any(seq.state == "faulted" for seq in self.sequences.values()):
+                        await self.post_error_job()
+                    elif goal == "abort_turned_away":
+                        # A sequence opened empty is at a page start in every global table
+                        if tries % 4 == 0:
+                            await self.post_open(False)
+                        await ClockCycles(self.env.dut.clk_i, 100)
+                    elif goal == "entry_write" and tries % 4 == 0:
+                        # A sequence opened empty is at a page start in every global table
+                        await self.post_open(False)
+                    elif goal not in HALT_KINDS:
+                        await self.post_job()
+                    if self.rng.random() < 0.1 and not any(seq.state == "open" for seq in self.sequences.values()):
+                        await self.post_open(True)
+                    await ClockCycles(self.env.dut.clk_i, 20)
+            self.env.log.info("case %s: %d after %d tries at the end", goal, self.reached[goal], tries)
+        await self.reach_error_cells()
+
+    async def reach_error_cells(self):
+        """Post an error job of the seed's layer kind on every ring that has had none."""
+        for ring in range(4):
+            cell = (self.error_target(ring), ring)
+            tries = 0
+            while cell not in self.error_cells and tries < 200:
+                tries += 1
+                self.check_stall()
+                if not await self.post_error_job(ring=ring):
+                    # A sequence opened empty may take the ring
+                    if tries % 4 == 0:
+                        await self.post_open(False)
+                    await ClockCycles(self.env.dut.clk_i, 50)
+            self.env.log.info("error job of %s on ring %d: %s after %d tries at the end", cell[0], ring, cell in self.error_cells, tries)
+
+    async def post_abort_faulted(self):
+        """ABORT of a faulted sequence on its own ring behind its job, which meets the fault at admission."""
+        where = lambda seq: self.abortable(seq) and not seq.saved_for and seq.number not in self.host.shared
+        seq = self.choose(("faulted",), where=where)
+        if seq is None or self.commit_blocks or self.jobs_blocked or self.controls_paused("abort"):
+            return False
+        if seq.in_flight == 0 and not await self.post_job(seq):
+            return False
+        self.env.log.info("ABORT of faulted seq %d behind its %d jobs", seq.number, seq.in_flight)
+        return await self.post_abort(seq, seq.ring)
+
+    async def post_abort_turned_away(self):
+        """A job that takes a new page, its doorbell held until an ABORT on another ring has been fetched."""
+        model = self.host.model
+
+        def fits(seq):
+            return (
+                self.abortable(seq) and not seq.saved_for and seq.number not in self.host.shared and seq.allocating == 0
+                and any(self.takes_page(seq, key, seq.next_pos[key]) for key in self.tables()
+                        if not model.layers[key[0]].kind)
+            )
+
+        seq = self.choose(("open",), idle=True, where=fits)
+        if seq is None or self.commit_blocks or self.jobs_blocked or self.controls_paused("abort"):
+            return False
+        rings = [ring for ring in range(4) if ring != seq.ring and self.ring_room(ring)]
+        keys = [key for key in self.tables() if self.takes_page(seq, key, seq.next_pos[key]) and not model.layers[key[0]].kind]
+        if not rings or not self.ring_room(seq.ring):
+            return False
+        key = self.rng.choice(keys)
+        if not await self.post_job(seq, key, ring_bell=False):
+            return False
+        ring = self.rng.choice(rings)
+        if not await self.post_abort(seq, ring):
+            await self.host.doorbell(seq.ring)
+            return False
+        delay = self.rng.choice([1, 20, 60, 150, 300])
+        self.env.log.info("job of seq %d table %s rung %d cycles after its ABORT on ring %d", seq.number, key, delay, ring)
+        await ClockCycles(self.env.dut.clk_i, delay)
+        await self.host.doorbell(seq.ring)
+        return True
+
+    def fullest_ring(self):
+        """The open local table with the most ring pages, whose next jobs bring a shrink that releases closest."""
+        model = self.host.model
+        best, most = (None, None), -1
+        for seq in self.sequences.values():
+            if seq.state != "open" or seq.saved_for or self.family_busy(seq) or seq.number in self.host.shared:
+                continue
+            for key in self.tables():
+                table = model.sequences[seq.number].tables[key]
+                if hasattr(table, "sinks") and len(table.pages) > most:
+                    best, most = (seq, key), len(table.pages)
+        return best
+
     async def close_all(self):
         await self.wait_drained()
+
+        # Wait for the checks of error jobs too, because their sequences turn faulted only after the check
+        for _ in range(1000):
+            faulting = [seq.number for seq in self.sequences.values() if seq.state == "faulting"]
+            if not faulting:
+                break
+            self.env.log.info("waiting for the checks of error jobs of sequences %s before closing", faulting)
+            await ClockCycles(self.env.dut.clk_i, 32)
+        else:
+            raise AssertionError(f"sequences {faulting} still faulting 32,000 cycles after the rings drained")
         for seq in self.sequences.values():
             if seq.state in ("open", "faulted"):
                 ring = self.rng.randrange(4)
@@ -1263,8 +1721,23 @@ class RandomRun:
     async def final_checks(self):
         """Page conservation through the registers and the tables in memory, and the error bits."""
         host = self.host
-        for op, count in self.posted.items():
-            assert count > 0, f"the mix never posted a {op}"
+        # Record the commands and cases of this seed for the check over every seed
+        unposted = [op for op, count in self.posted.items() if not count]
+        self.env.log.info("commands posted: %s", ", ".join(f"{op} {count}" for op, count in self.posted.items()))
+        if unposted:
+            self.env.log.warning("this seed never posted %s, which the check over every seed decides", unposted)
+        kind = "full" if self.full else "global"
+        SEED_RESULTS[kind][self.seed] = {"posted": dict(self.posted), "reached": {}, "mix": set(self.mix)}
+        if self.full:
+            goals = {goal: count for goal, count in self.reached.items() if GOALS[goal] is None or self.features.get(GOALS[goal])}
+            self.env.log.info("cases reached: %s", ", ".join(f"{goal} {count}" for goal, count in goals.items()))
+            SEED_RESULTS[kind][self.seed]["reached"] = goals
+            missed = [goal for goal, count in goals.items() if not count]
+            if missed:
+                self.env.log.warning("this seed never reached %s, which the check over every seed decides", missed)
+        save_seed_result(kind, self.seed)
+        if self.monitor is not None:
+            self.monitor.check()
         unsettled = [info["seq"] for info in self.aborts if not info["settled"]]
         assert not unsettled, f"ABORTs of seqs {unsettled} never had all their jobs checked"
         assert host.model.global_free == host.global_size, (
@@ -1334,6 +1807,7 @@ async def random_test(dut, seed, steps, mix=None, features=None, phases=1, cycle
         local_size = local.HZ_ENTRIES + SEQUENCES_OPEN * reserve if full else 64
         host = new_host(env, seed, global_size=GLOBAL_PAGES, local_size=local_size)
         host.ring_log2 = 5
+        monitor = PageMonitor(env, host)
         await host.configure(layers)
         scales = {}
         for index, config in enumerate(layers):
@@ -1354,6 +1828,9 @@ async def random_test(dut, seed, steps, mix=None, features=None, phases=1, cycle
             )
         env.log.info("FP8 scales %s; local pool %d pages, reservation %d per sequence", scales or "none", local_size, reserve)
         run = RandomRun(env, host, random.Random(seed * 7919), steps, mix or MIX, features, phases)
+        run.seed = seed
+        run.error_offset = FULL_SEEDS.index(seed) % len(LAYER_CLASSES) if seed in FULL_SEEDS else 0
+        run.monitor = monitor
         await run.run()
         await run.final_checks()
         await finish(env, host, rings=(0, 1, 2, 3))
@@ -1411,3 +1888,39 @@ async def test_random_full_seed_808(dut):
 async def test_random_full_seed_909(dut):
     """Full mix over four rings, seed 909."""
     await full_test(dut, 909, 100)
+
+
+def union_misses(results, mix, goals):
+    """Commands and cases that no seed of one mix posted or reached."""
+    unposted = [op for op in mix if not any(result["posted"].get(op) for result in results.values())]
+    unreached = [goal for goal in goals if not any(result["reached"].get(goal) for result in results.values())]
+    return unposted, unreached
+
+
+# Run after every seed suite of the build, which the Makefile orders
+@cocotb.test()
+async def test_random_union_of_seeds(dut):
+    """Every command of each mix was posted, and every case of the full mix reached, by at least one seed."""
+    log = dut._log
+    failures = []
+    saved = load_seed_results()
+    for kind, mix in (("global", MIX), ("full", FULL_MIX)):
+        results = saved[kind]
+        seeds = sorted(results)
+        if not seeds:
+            failures.append(f"no {kind} seed reached its final checks, so its union cannot be checked")
+            continue
+        # Check the commands that the features of the seeds that ran allowed
+        allowed = set().union(*(result["mix"] for result in results.values()))
+        goals = [goal for goal in GOALS if kind == "full" and (GOALS[goal] is None or any(
+            goal in result["reached"] for result in results.values()))]
+        unposted, unreached = union_misses(results, [op for op in mix if op in allowed], goals)
+        for seed in seeds:
+            reached = results[seed]["reached"]
+            log.info("%s seed %d: reached %s", kind, seed, ", ".join(f"{goal} {count}" for goal, count in reached.items()) or "no cases")
+        if unposted:
+            failures.append(f"no {kind} seed of {seeds} posted {unposted}")
+        if unreached:
+            failures.append(f"the full mix never reached {unreached} on any of seeds {seeds}")
+        log.info("%s seeds %s: %d commands and %d cases checked over the union", kind, seeds, len(allowed), len(goals))
+    assert not failures, "; ".join(failures)

@@ -6,6 +6,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles, SimTimeoutError, gather, with_timeout
 
+import cover
 import host as host_module
 import local_host
 from host import descriptor, finish
@@ -910,6 +911,7 @@ async def test_s5_shrink_bubble(dut):
             f"a job of another sequence rung while the walker ran took {max(complete['walker'])} cycles to its record, "
             f"against the latency target of {LATENCY_TARGET} ({max(complete['before'])} before the COMMIT)"
         )
+        cover.sample_remap_other_layers(len(dispatch["walker"]))
 
     await run_checked(env, body(), 400_000, "test_s5_shrink_bubble")
 

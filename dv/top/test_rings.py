@@ -4,23 +4,23 @@ import random
 
 import numpy as np
 import cocotb
-from cocotb.triggers import gather
+from cocotb.triggers import ClockCycles, gather
 
 import host as host_module
-from host import Host, finish, ring_reg
+from host import Host, Record, finish, ring_reg
 from model import engine
 from model.engine import LayerConfig
-from tb_env import Env, PortSettings
+from tb_env import Env, PortSettings, cycle
 
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=1.0 / np.sqrt(128.0))
 RING_LOG2 = 9
 DESCRIPTORS_PER_BURST = 4
 
 
-def make_env(dut, seed, sys=((20, 40), (20, 40)), pause=0.0):
+def make_env(dut, seed, sys=((20, 40), (20, 40)), pause=0.0, kv=((20, 40), (20, 40))):
     rng = random.Random(seed)
     sys_settings = PortSettings(rng, sys[0], sys[1], pause)
-    kv_settings = PortSettings(rng, (20, 40), (20, 40))
+    kv_settings = PortSettings(rng, kv[0], kv[1])
     return Env(dut, seed=seed, sys=sys_settings, kv=kv_settings)
 
 
@@ -178,3 +178,177 @@ async def test_rings_weighted_backpressure(dut):
 async def test_rings_equal_weights(dut):
     """Equal weights 3, then weights 0 and 1, which act alike, with random pauses on every channel."""
     await weighted_test(dut, 33, [(3, 3, 3, 3), (0, 1, 0, 1)], 160, pause=0.3)
+
+
+# Ring halt with jobs in flight
+HALT_RING = 1
+HALT_JOBS = 6
+HALT_LOG2 = 4
+
+
+async def poll(host, what, condition, limit=20_000, step=10):
+    """Poll until condition() (a coroutine) returns a true value; returns it."""
+    begin = cycle()
+    while True:
+        value = await condition()
+        if value:
+            return value
+        assert cycle() - begin < limit, f"{what} not seen within {limit} cycles"
+        await ClockCycles(host.env.dut.clk_i, step)
+
+
+async def start_halt(env, seed):
+    """One global layer, seq 3 (70 tokens) for the halted ring and seq 5 (40 tokens) for ring 0."""
+    await env.reset()
+    host = Host(env, global_size=32, local_size=64, seed=seed, ring_log2=HALT_LOG2)
+    await host.configure([GLOBAL_LAYER])
+    await host.setup_ring(HALT_RING)
+    for seq, length in ((3, 70), (5, 40)):
+        host.post_open(seq, length)
+    await host.doorbell(0)
+    await host.collect(0, 2)
+    return host
+
+
+async def halted_status(host, code, index, owed):
+    """Wait for the halt, then check RING_STATUS, ERR_STATUS, irq_error and the error log."""
+    ring = HALT_RING
+    status = await poll(host, f"halt of ring {ring}", lambda: halted(host))
+    tail = await host.read_reg(ring_reg(ring, host_module.RING_CQ_TAIL))
+    head = await host.read_reg(ring_reg(ring, host_module.RING_SQ_HEAD))
+    host.log.info("ring %d halted by cycle %d: RING_STATUS 0x%x, SQ_HEAD %d, CQ_TAIL %d", ring, cycle(), status, head, tail)
+    assert tail < owed, f"ring {ring} halted with CQ_TAIL {tail}: no job of the {owed} was still in flight, so the stimulus missed"
+    assert status >> 8 & 0xFF == code, f"HALT_CODE {engine.status_name(status >> 8 & 0xFF)}, expected {engine.status_name(code)}"
+    errors = await host.read_reg(host_module.REG_ERR_STATUS)
+    assert errors >> 16 & 1, f"ERR_STATUS 0x{errors:x} lacks the ring-halt bit"
+    await ClockCycles(host.env.dut.clk_i, 2)
+    assert int(host.env.dut.irq_error.value) == 1, "irq_error low after a ring halt"
+    want = 1 << 31 | ring << 24 | code
+    await host.expect_reg(host_module.REG_ERR_LOG0, want, "ERR_LOG0 after the ring halt")
+    await host.expect_reg(host_module.REG_ERR_LOG1, index, "ERR_LOG1 (the failing index) after the ring halt")
+    return head
+
+
+async def halted(host):
+    status = await host.read_reg(ring_reg(HALT_RING, host_module.RING_STATUS))
+    return status if status & 1 else 0
+
+
+async def restart(host, dropped):
+    """Clear ENABLE, wait until the ring owes no record, reset and program it again."""
+    ring = HALT_RING
+    for submission in dropped:
+        host.outstanding.pop(submission.tag)
+    await host.write_reg(ring_reg(ring, host_module.RING_CTRL), 0)
+
+    async def settled():
+        head = await host.read_reg(ring_reg(ring, host_module.RING_SQ_HEAD))
+        return await host.read_reg(ring_reg(ring, host_module.RING_CQ_TAIL)) == head
+
+    await poll(host, f"ring {ring} owing no record", settled)
+    await host.setup_ring(ring)
+    await host.expect_reg(ring_reg(ring, host_module.RING_STATUS), 0, "RING_STATUS after RING_CTRL.RESET")
+    for offset in (host_module.RING_SQ_HEAD, host_module.RING_CQ_TAIL):
+        await host.expect_reg(ring_reg(ring, offset), 0, f"ring {ring} register 0x{offset:x} after RING_CTRL.RESET")
+    await host.write_reg(host_module.REG_ERR_STATUS, 0xFFFFFFFF)
+
+
+async def after_restart(env, host, next_pos, other_pos):
+    """Jobs of both sequences run on the restarted ring and on ring 0, then both close."""
+    resumed = [host.post_job(3, next_pos + step, heads=3, ring=HALT_RING) for step in range(2)]
+    others = [host.post_job(5, other_pos, heads=2)]
+    await host.doorbell(HALT_RING)
+    await host.doorbell(0)
+    await host.collect(HALT_RING, len(resumed))
+    await host.collect(0, len(others))
+    for seq in (3, 5):
+        host.post_close(seq)
+    await host.doorbell(0)
+    await host.collect(0, 2)
+    await finish(env, host, rings=(0, HALT_RING))
+
+
+@cocotb.test()
+async def test_ring_halt_descriptor_error_jobs_in_flight(dut):
+    """A descriptor read error halts ring 1 while six of its jobs are in flight; they complete, ring 0 runs on, RESET restarts it."""
+    env = make_env(dut, 34, kv=((400, 600), (100, 200)))
+
+    async def body():
+        host = await start_halt(env, 34)
+        ring = HALT_RING
+        jobs = [host.post_job(3, 70 + step, heads=4, ring=ring) for step in range(HALT_JOBS)]
+        await host.doorbell(ring)
+
+        async def all_read():
+            return await host.read_reg(ring_reg(ring, host_module.RING_SQ_HEAD)) == HALT_JOBS
+
+        await poll(host, "the read of the six job descriptors", all_read, step=2)
+
+        # Slot 6 answers SLVERR, so the next descriptor read halts the ring with the jobs in flight
+        slot = host_module.SQ_AREA + ring * host_module.RING_AREA_STRIDE + host_module.DESC_BYTES * HALT_JOBS
+        host.memory.read_errors.append((slot, slot + host_module.DESC_BYTES))
+        lost = host.post_raw(engine.OP_NOP, ring=ring)
+        await host.doorbell(ring)
+        others = [host.post_job(5, 40, heads=2), host.post_job(5, 41, heads=9)]
+        await host.doorbell(0)
+        head = await halted_status(host, engine.ST_READ_ERR, HALT_JOBS, HALT_JOBS)
+        assert head == HALT_JOBS, f"SQ_HEAD {head} counts the descriptor whose read failed"
+
+        # The dispatched jobs complete and are checked against the model; ring 0 runs on
+        await host.collect(ring, len(jobs))
+        await host.collect(0, len(others))
+        await ClockCycles(dut.clk_i, 200)
+        await host.expect_reg(ring_reg(ring, host_module.RING_SQ_HEAD), HALT_JOBS, "SQ_HEAD of the halted ring")
+        await host.expect_reg(ring_reg(ring, host_module.RING_CQ_TAIL), HALT_JOBS, "CQ_TAIL of the halted ring")
+        host.memory.read_errors.clear()
+        await restart(host, [lost])
+        await after_restart(env, host, 70 + HALT_JOBS, 42)
+
+    await env.run(body(), 200_000, "test_ring_halt_descriptor_error_jobs_in_flight")
+
+
+@cocotb.test()
+async def test_ring_halt_record_error_jobs_in_flight(dut):
+    """The first record of ring 1 fails to write while its other jobs are in flight; each still completes and is counted."""
+    env = make_env(dut, 35, kv=((400, 600), (100, 200)))
+
+    async def body():
+        host = await start_halt(env, 35)
+        ring = HALT_RING
+        size = 1 << host.ring_log2
+        cq = host_module.CQ_AREA + ring * host_module.RING_AREA_STRIDE
+        host.memory.write_errors.append((cq, cq + host_module.REC_BYTES))
+        jobs = [host.post_job(3, 70 + step, heads=4, ring=ring) for step in range(HALT_JOBS)]
+        await host.doorbell(ring)
+        head = await halted_status(host, engine.ST_WRITE_ERR, 0, HALT_JOBS)
+        assert head == HALT_JOBS, f"only {head} of {HALT_JOBS} descriptors were read before the halt, so the stimulus missed"
+
+        # Every dispatched job completes, and CQ_TAIL counts the record whose write failed
+        async def all_counted():
+            return await host.read_reg(ring_reg(ring, host_module.RING_CQ_TAIL)) == HALT_JOBS
+
+        await poll(host, "the records of the six jobs", all_counted)
+        assert int(dut.irq_ring.value) >> ring & 1, "irq_ring[1] low with six records counted"
+        host.memory.write_errors.clear()
+        for index in range(1, HALT_JOBS):
+            address = cq + host_module.REC_BYTES * (index % size)
+            record = Record.decode(host.memory.read(address, host_module.REC_BYTES))
+            submission = host.outstanding.pop(record.tag, None)
+            assert submission is not None, f"record {index} of ring {ring} has unknown tag {record.tag}: {record}"
+            submission.record = record
+            submission.record_cycle = host.memory.record_writes[address][0]
+            await host.check(submission)
+            host.done.append(submission)
+
+        # The job whose record was lost has still appended its token and written its output
+        missing = [submission for submission in jobs if submission.record is None]
+        assert len(missing) == 1, f"{len(missing)} jobs without a readable record, expected 1"
+        host.outstanding.pop(missing[0].tag)
+        host.check_job(missing[0])
+        host.log.info("the record of job tag %d (t=%d) was lost; its output and append are checked", missing[0].tag, missing[0].job["pos"])
+        host.cq_head[ring] = HALT_JOBS
+        await host.write_reg(ring_reg(ring, host_module.RING_CQ_HEAD), HALT_JOBS)
+        await restart(host, [])
+        await after_restart(env, host, 70 + HALT_JOBS, 40)
+
+    await env.run(body(), 200_000, "test_ring_halt_record_error_jobs_in_flight")
