@@ -6,20 +6,25 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 
-def load_known(path):
+def load_known(path, simulator):
+    """Known issues by test name; a name that starts with 'verilator:' holds only for the Verilator runs."""
     known = {}
     for line in Path(path).read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         name, _, reason = line.partition(" ")
+        if name.startswith("verilator:"):
+            if simulator != "verilator":
+                continue
+            name = name.removeprefix("verilator:")
         known[name] = reason.strip()
     return known
 
 
 def main():
     build = Path(sys.argv[1])
-    known = load_known(sys.argv[2])
+    known = load_known(sys.argv[2], build.name)
     suites = sys.argv[3:]
     passed, failed, known_failed, errors = 0, 0, 0, []
     for suite in suites:

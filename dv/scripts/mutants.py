@@ -219,7 +219,10 @@ def prove(row, work):
     folder.mkdir()
     (folder / "proof.eqy").write_text(config)
     try:
-        proc = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, capture_output=True, text=True,
+        # Run the partitions side by side, because a flattened unit gives thousands
+        # of small proofs whose tool start-up dominates on a loaded machine
+        proc = subprocess.run(["eqy", "-j", str(os.cpu_count() or 1), "-f", "proof.eqy"], cwd=folder,
+                              capture_output=True, text=True,
                               timeout=2400)
     except subprocess.TimeoutExpired:
         return "survived (proof timed out)"
@@ -242,6 +245,8 @@ def run_test(row, work):
     env["ARN_WATCHDOG_SCALE"] = WATCHDOG_SCALE
     if subset == "smoke":
         env["COCOTB_TEST_FILTER"] = TOP_SMOKE
+    elif subset:
+        env["COCOTB_TEST_FILTER"] = subset
     proc = subprocess.run(["make", "-s", "-C", str(work), f"sim-{suite}", "BUILD=build"],
                           capture_output=True, text=True, env=env)
     folder = work / "build" / "sim" / suite
@@ -257,13 +262,28 @@ def run_test(row, work):
     return row, "killed" if check.returncode != 0 else "survived"
 
 
+def baseline_tests(rows):
+    """One test entry a suite that selects every test the rows name in it."""
+    filters = {}
+    for row in rows:
+        suite, _, subset = row["test"].partition(":")
+        subset = TOP_SMOKE if subset == "smoke" else subset
+        filters.setdefault(suite, set()).add(subset)
+    tests = []
+    for suite, subsets in sorted(filters.items()):
+        whole = "" in subsets
+        tests.append(suite if whole else f"{suite}:{'|'.join(sorted(subsets))}")
+    return tests
+
+
 def run(args):
     began = time.monotonic()
     rows = read_table()
     enabled = set(args.units.split(",")) if args.units else set()
-    todo = [r for r in rows if r["unit"] in enabled]
+    chosen = set(args.ids.split(",")) if args.ids else set()
+    todo = [r for r in rows if r["unit"] in enabled or r["id"] in chosen]
     if not todo:
-        print("mutants: no unit enabled, nothing to run")
+        print("mutants: no unit or row enabled, nothing to run")
         print("0 passed, 0 failed")
         return 0
     # Work below the caller's build folder, which make passes down as BUILD
@@ -281,8 +301,9 @@ def run(args):
         print(f"mutants: {len(waived)} waivers, or a waiver without its reason, in {waiver_file.name}")
         print("0 passed, 1 failed")
         return 1
-    # The unmutated tree must pass every test that the mutants run against
-    tests = sorted({r["test"] for r in todo})
+    # The unmutated tree must pass every test that the mutants run against,
+    # in one run a suite with the union of the rows' test filters
+    tests = baseline_tests(todo)
     baselines = [{"id": "baseline", "unit": "-", "file": "-", "line": "0", "operator": "none",
                   "test": t, "old": "", "new": ""} for t in tests]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -321,6 +342,7 @@ def main():
     d.add_argument("--seed", default="arneb")
     r = sub.add_parser("run")
     r.add_argument("--units", default="")
+    r.add_argument("--ids", default="", help="rows to run by id, beside those of --units")
     r.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.cmd == "draw":
