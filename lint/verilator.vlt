@@ -2,7 +2,7 @@
 // FIFO occupancy is left open where the instance flow-controls on ready or keeps its own credit
 lint_off -rule PINCONNECTEMPTY -file "*/arn_*.sv" -match "*empty reference: 'count_o'"
 // The value token buffer is pushed in step with the row buffer beside it, whose count gates the push
-lint_off -rule PINCONNECTEMPTY -file "*/arn_pv.sv" -match "*empty reference: 'in_ready_o'"
+lint_off -rule PINCONNECTEMPTY -file "*/arn_pv_in.sv" -match "*empty reference: 'in_ready_o'"
 // Output beats are pushed only against the merge's own beat credit, so the writer's ready is not needed
 lint_off -rule PINCONNECTEMPTY -file "*/arn_mrg.sv" -match "*empty reference: 'beat_ready_o'"
 // The append request is held until the copy reports done, so the copy start needs no ready
