@@ -12,7 +12,7 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options
 # The longest suites come first, so that make -j starts them first
-SUITES = top_resize top_resize_pool top_random top unit_alloc_hz unit_qk_smx top_local top_fp8 top_rings top_epochs top_fork top_perf
+SUITES = top_resize top_resize_pool top_errors $(RANDOM_SUITES) top unit_alloc_hz unit_qk_smx top_local top_fp8 top_gaps top_rings top_epochs top_fork top_perf
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -30,7 +30,7 @@ SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
 SUITE_top_local_TOP = arn_tb_top
-SUITE_top_local_MODULES = test_local
+SUITE_top_local_MODULES = test_local,test_holds
 SUITE_top_local_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_local_SRC = $(SUITE_top_SRC)
 
@@ -44,10 +44,25 @@ SUITE_top_rings_MODULES = test_rings
 SUITE_top_rings_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_rings_SRC = $(SUITE_top_SRC)
 
-SUITE_top_random_TOP = arn_tb_top
-SUITE_top_random_MODULES = test_random
-SUITE_top_random_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_random_SRC = $(SUITE_top_SRC)
+# The random mix runs one suite a seed, so that its long seeds run side by side,
+# and a last suite checks what the seeds reached together
+RANDOM_FULL_SEEDS = 404 505 606 808 909
+RANDOM_SEED_SUITES = $(addprefix top_random_,$(RANDOM_FULL_SEEDS)) top_random_global
+RANDOM_SUITES = $(RANDOM_SEED_SUITES) top_random_union
+
+$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_TOP = arn_tb_top))
+$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_MODULES = test_random))
+$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_PYPATH = $(SUITE_top_PYPATH)))
+$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_SRC = $(SUITE_top_SRC)))
+$(foreach n,$(RANDOM_FULL_SEEDS),$(eval sim-top_random_$(n) sim-verilator-top_random_$(n): export COCOTB_TEST_FILTER := test_random_full_seed_$(n)))
+sim-top_random_global sim-verilator-top_random_global: export COCOTB_TEST_FILTER := test_random_seed_
+sim-top_random_union sim-verilator-top_random_union: export COCOTB_TEST_FILTER := test_random_union_of_seeds
+sim-top_random_union: $(addprefix sim-,$(RANDOM_SEED_SUITES))
+sim-verilator-top_random_union: $(addprefix sim-verilator-,$(RANDOM_SEED_SUITES))
+
+# All of the random suites
+sim-top_random: $(addprefix sim-,$(RANDOM_SUITES))
+	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(RANDOM_SUITES)
 
 SUITE_top_epochs_TOP = arn_tb_top
 SUITE_top_epochs_MODULES = test_epochs
@@ -58,6 +73,11 @@ SUITE_top_fork_TOP = arn_tb_top
 SUITE_top_fork_MODULES = test_fork
 SUITE_top_fork_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_fork_SRC = $(SUITE_top_SRC)
+
+SUITE_top_gaps_TOP = arn_tb_top
+SUITE_top_gaps_MODULES = test_gaps
+SUITE_top_gaps_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_gaps_SRC = $(SUITE_top_SRC)
 
 SUITE_top_perf_TOP = arn_tb_top
 SUITE_top_perf_MODULES = test_throughput
@@ -74,6 +94,11 @@ SUITE_top_resize_pool_MODULES = test_pool_resize
 SUITE_top_resize_pool_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_resize_pool_SRC = $(SUITE_top_SRC)
 
+SUITE_top_errors_TOP = arn_tb_top
+SUITE_top_errors_MODULES = test_errors
+SUITE_top_errors_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_errors_SRC = $(SUITE_top_SRC)
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
@@ -88,7 +113,13 @@ SUITE_top_perf_long_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_perf_long_SRC = $(SUITE_top_SRC)
 LONG_SUITES += top_perf_long
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model clean sim-top-verilator sim-verilator coverage-verilator $(addprefix sim-,$(SUITES) $(LONG_SUITES)) $(addprefix sim-verilator-,$(SUITES))
+SUITE_top_gaps_long_TOP = arn_tb_top
+SUITE_top_gaps_long_MODULES = test_gaps_long
+SUITE_top_gaps_long_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_gaps_long_SRC = $(SUITE_top_SRC)
+LONG_SUITES += top_gaps_long
+
+.PHONY: sim-top_random all lint lint-verilator lint-slang test elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES)) $(addprefix sim-verilator-,$(SUITES))
 
 all: lint test elab
 
@@ -106,10 +137,22 @@ $(addprefix sim-,$(SUITES) $(LONG_SUITES)): sim-%:
 	$(call cocotb_sim,$(CURDIR)/$(BUILD)/sim/$*,$(SUITE_$*_TOP),$(SUITE_$*_MODULES),$(SUITE_$*_PYPATH),$(SUITE_$*_SRC),$(SEED))
 
 # The suites on Verilator from a random start, with assertions and line and
-# branch coverage (outside CI: each build takes minutes)
-COVERAGE_PREFIXES = rtl/units rtl/common
+# branch coverage. Suites of one top share its model, which is built first.
+# Coverage counts the shipped RTL (rtl/macros holds simulation models of the
+# macros), and the suites on the top-level testbench sample the test plan's
+# cover points
+COVERAGE_PREFIXES = rtl/units rtl/common rtl/top rtl/pkg
+COVERAGE_EXCLUSIONS = dv/coverage_exclusions.txt
+COVER_SUITES = $(foreach s,$(SUITES),$(if $(filter arn_tb_top,$(SUITE_$(s)_TOP)),$(s)))
+VERILATOR_TOPS = $(sort $(foreach s,$(SUITES),$(SUITE_$(s)_TOP)))
+first_suite_of = $(firstword $(foreach s,$(SUITES),$(if $(filter $(1),$(SUITE_$(s)_TOP)),$(s))))
 
-$(addprefix sim-verilator-,$(SUITES)): sim-verilator-%:
+.PHONY: $(addprefix verilator-model-,$(VERILATOR_TOPS))
+$(addprefix verilator-model-,$(VERILATOR_TOPS)): verilator-model-%:
+	$(PYTHON) dv/top/run_verilator.py build $(CURDIR)/$(BUILD)/verilator $* -- $(SUITE_$(call first_suite_of,$*)_SRC)
+
+.SECONDEXPANSION:
+$(addprefix sim-verilator-,$(SUITES)): sim-verilator-%: verilator-model-$$(SUITE_$$*_TOP)
 	$(PYTHON) dv/top/run_verilator.py run $(CURDIR)/$(BUILD)/verilator $* $(SUITE_$*_TOP) \
 	  $(SUITE_$*_MODULES) $(SUITE_$*_PYPATH) $(SEED) -- $(SUITE_$*_SRC)
 
@@ -118,8 +161,19 @@ sim-top-verilator: sim-verilator-top
 sim-verilator: $(addprefix sim-verilator-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/verilator dv/known_issues.txt $(SUITES)
 
+# The checks of coverage on the Verilator runs already in BUILD
 coverage-verilator:
-	$(PYTHON) dv/top/run_verilator.py coverage $(CURDIR)/$(BUILD)/verilator $(SUITES) --prefix $(COVERAGE_PREFIXES)
+	$(PYTHON) dv/top/run_verilator.py coverage $(CURDIR)/$(BUILD)/verilator $(SUITES) \
+	  --prefix $(COVERAGE_PREFIXES) --exclusions $(COVERAGE_EXCLUSIONS) --cover $(COVER_SUITES) \
+	  --known dv/known_issues.txt
+
+# Every suite on Verilator, then the result check and every coverage goal; a
+# failed suite and a missed goal both fail the target
+coverage: $(addprefix sim-verilator-,$(SUITES))
+	@status=0; \
+	$(PYTHON) dv/scripts/check_results.py $(BUILD)/verilator dv/known_issues.txt $(SUITES) || status=1; \
+	$(MAKE) --no-print-directory coverage-verilator || status=1; \
+	exit $$status
 
 test: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)
@@ -130,6 +184,13 @@ MUTANT_JOBS ?= 6
 
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+# Formal proofs at small sizes, each as <folder>/<sby file>:<task> under formal/
+FORMAL_PROOFS = alloc_hz/alloc_hz.sby:prove alloc_hz/alloc_hz.sby:cover wrr/wrr.sby:prove \
+	fch/ready.sby:prove fch/ready.sby:cover fch/freelist.sby:prove
+
+formal:
+	bash formal/run_proofs.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_PROOFS)
 
 elab:
 	@echo "elab: whole design, no latches, loops, undriven or multiply driven nets"
