@@ -7,7 +7,8 @@ who had no part in it. They worked concrete cases through
 the plan, recomputed its budgets, and reported only faults that they could show
 with a failing case. Every fix below is part of the architecture and of the
 interface specification. A second review of the plan settled five more cases
-(S1 to S5), which the interface specification states as rules.
+(S1 to S5), which the interface specification states as rules. S6 was found in
+the RTL by the test of R2.
 
 The last column names the test or run that covers each finding. Tests named there
 are in the modules of ``dv/top`` (``test_main.py``, ``test_review.py``,
@@ -52,12 +53,10 @@ First review
        An atomic release-if-shared decides the copy, and the copy's last read
        retires the registration.
      - ``test_fork_append_sides`` and ``test_fork_of_fork`` (appends from both
-       sides, pages conserved), and the page-lifecycle model (``make model``).
-       ``test_r2_close_during_copy`` (copy-source reads 20,000 cycles late,
-       sibling's CLOSE during them, page monitor) fails and is a known issue,
-       because the block-table stage waits for the copy to finish, so the
-       sibling's CLOSE never completes inside the window. The hang case is not
-       tested
+       sides, pages conserved), the page-lifecycle model (``make model``), and
+       ``test_r2_close_during_copy`` (copy-source reads 20,000 cycles late, the
+       sibling's CLOSE and an OPEN that takes all but one free page while they
+       are in flight, page monitor). The hang case is not tested
    * - R3
      - A commit shrinks a window while an old-epoch job of the same ring waits
        behind a full in-flight tracker. The walker remaps the ring and frees
@@ -244,6 +243,78 @@ Second review
        and job latency against the same stream before the COMMIT) and ``test_resize_no_bubble`` (doorbell to new K
        or V read on three rings with a window shrink and with a POOL_RESIZE
        waiting on ring 0, against a NOP, at most 8 cycles more)
+   * - S6
+     - A job of a shared sequence copies its tail page, and the reads of the copy
+       source are slow. The block-table stage waits for the copy to finish, so
+       the jobs and control commands of every other sequence wait as long, and a
+       sibling's CLOSE cannot complete while the copy reads are in flight.
+     - Target miss
+     - The append request with its copy is taken at once, and the copy runs
+       beside the job. The gate entry of the append also holds the copied rows
+       until the copy's writes have their B responses, so only reads of the new
+       page wait. Copy reads pass page reads that wait in the gate, so the copy
+       always finishes, and a page read that waits goes to the back of its port's
+       queue once the parking places are taken, so reads of other pages go on.
+     - ``test_r2_close_during_copy`` (the sibling's CLOSE and an OPEN complete
+       while the copy-source reads are in flight, and the copy job completes
+       after them)
+
+Block-table errors
+==================
+
+These faults were found by reasoning after the second review and listed as
+weaknesses. The interface specification now states the rules that fix them, and
+the tests named in the last column are in ``test_errors.py`` (``make
+sim-top_errors``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - E1
+     - A slide releases the page displaced from entry 3 + (``p`` mod ``R``) and
+       then writes the entry. The write answers SLVERR, so the entry still names
+       the released page, and the CLOSE releases it a second time.
+     - Data corruption
+     - The slide takes its new page, writes the entry and releases the displaced
+       page only after an OKAY response. On an error the new page is released, the
+       header keeps its ``NEWEST``, and the job completes with ``ST_WRITE_ERR``.
+     - ``test_slide_entry_write_error``
+   * - E2
+     - An entry write answers SLVERR while its translation-cache line is still
+       filling, or the write is the walker's. The line keeps the written value,
+       and a later CLOSE reads a page that memory does not name.
+     - Data corruption
+     - Every failed entry write marks its line, and the next access to the line
+       reads it from memory again once the line's pins and writes have drained.
+     - ``test_table_write_error_reread``
+   * - E3
+     - The walker cannot read a header or an old ring entry, or a remap write
+       fails. Pages are released during the scan, so the table and the pool
+       disagree, and nothing reports the error.
+     - Data corruption
+     - A remap reads the header and the whole old ring before it writes. It then
+       clears the entries that change, writes each kept page to its new entry and
+       writes the header last. Each write's response decides whether its page is
+       released, so a stop at any write leaves a table that CLOSE accounts
+       exactly. The walker sets ``ERR_STATUS`` bit 18 and faults the sequence. A
+       job that remaps its own table reports the error in its record, and the
+       walker then leaves that table as it is.
+     - ``test_remap_header_read_error``, ``test_remap_entry_read_error``,
+       ``test_remap_entry_write_error``, ``test_remap_header_write_error``,
+       ``test_grow_remap_read_error`` and ``test_remap_other_table_errors``
+   * - E4
+     - A ring maps logical pages from 16,384 on. The walker rebuilds ``N`` from the
+       14-bit ``LPAGE`` of the newest entry, so it keeps the wrong pages.
+     - Data corruption
+     - The header holds bits [15:14] of ``N`` in ``NEWEST_HI``, which OPEN, every
+       job that moves ``NEWEST`` and the remap write.
+     - ``test_window_change_high_pages``
 
 Protocol models
 ===============
@@ -311,3 +382,52 @@ window resize and POOL_RESIZE.
        resize counts only pages that are not held.
      - ``make model`` (pool model, planted bug 22) and the allocator's unit test
        ``test_move_refused``
+
+Faults found in the RTL
+=======================
+
+These faults were found in the RTL after the reviews, by reasoning about the
+allocator's accounting and the register view, and by the formal proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - H1
+     - An OPEN's walk draws fewer global pages than admission held for it, or
+       fails after drawing part of its hold. The undrawn pages stay held until the
+       next ``POOL_INIT``, or the failed OPEN returns its whole hold and takes part
+       of another OPEN's hold with it.
+     - Leak
+     - The walker reports how many pages it drew from the hold, and the OPEN
+       returns exactly the rest when it completes, whatever its status. FORK
+       holds no global page.
+     - ``test_open_fork_holds_returned`` (``top_local``), with an OPEN whose
+       hold is raised above what its walk draws, and the assertion of
+       ``arn_cmd`` that no walk draws more than its hold
+   * - H2
+     - A POOL_RESIZE moves its pages in the allocator a few cycles before
+       ``EPOCH`` and the size registers change at its flip. A read of a free
+       count in that gap returns the new value while ``EPOCH`` still holds the
+       old one.
+     - Wrong register value
+     - The register view keeps the free counts of the cycle before the move until
+       the flip, so every register changes in the flip's cycle.
+     - ``test_pool_resize_register_view`` (``top_local``), which checks the
+       register values every cycle and through back-to-back reads
+   * - F1
+     - The tracker is full and entry 0 holds a deferred free of a global page. A
+       free of a local page reaches the tracker while the registration bus, idle,
+       still shows that page. The tracker takes the free as deferred into the
+       entry a registration would take, entry 0, and overwrites its pool, so the
+       global page later returns to the local stack.
+     - Page accounting
+     - A free is deferred into a new entry only together with the registration
+       that allocates that entry in the same cycle.
+     - ``make formal`` (``alloc_hz_prove``, page conservation by k-induction,
+       with no assumption on the idle registration bus)

@@ -425,14 +425,14 @@ Global registers
      - Local pages promised to open sequences
    * - 0x040
      - ``ERR_STATUS``
-     - [17:0]
+     - [18:0]
      - W1C
      - 0
      - Bit ``n`` for status code ``n`` (3 to 11), bit 16 for a ring halt, bit 17 for
-       a dropped shadow write
+       a dropped shadow write, bit 18 for a remap error
    * - 0x044
      - ``ERR_ENABLE``
-     - [17:0]
+     - [18:0]
      - RW
      - 0
      - ``irq_error`` is high while ``ERR_STATUS & ERR_ENABLE`` is not 0
@@ -1003,6 +1003,10 @@ bits of ``p`` does not map ``p``.
    * - [26:16]
      - ``RING_LEN``
      - ``R`` that the ring is laid out with, 2 to 1,025
+   * - [12:11]
+     - ``NEWEST_HI``
+     - Bits [15:14] of the logical page of the newest mapped ring page, 0 when
+       none is mapped
    * - [10:0]
      - ``NEWEST``
      - Entry offset (``p`` mod ``R``) of the newest mapped ring page, 0 when
@@ -1151,10 +1155,14 @@ A local job needs a new page when its token is the first of a page in its store.
 That is a sink page when ``t`` < ``S`` and ``t`` mod 32 = 0, and a ring page when
 ``t`` >= ``S`` and either ``t`` mod 32 = 0 or ``t`` = ``S``. A new ring page for
 logical page ``p`` goes to entry 3 + (``p`` mod ``R``). If that entry maps another
-logical page, the engine releases that page before it takes the new one. When the
-jobs of the table run in order that page is ``p`` - ``R``, whose tokens have all
-left the window. The job then writes the entry and sets ``NEWEST`` in the header to
-``p`` mod ``R``.
+logical page, the engine replaces it. When the jobs of the table run in order that
+page is ``p`` - ``R``, whose tokens have all left the window. The job writes the
+entry, removes the reference of the displaced page once that write has completed
+with OKAY, and sets ``NEWEST`` to ``p`` mod ``R`` and ``NEWEST_HI`` to bits [15:14]
+of ``p`` in the header. If the entry write fails, the entry still names the
+displaced page, which keeps its reference, and the new page is released (see
+`Completion record`_). The job completes with ``ST_WRITE_ERR``, its
+``pages_freed`` does not count the displaced page, and the sequence is faulted.
 
 A sink or window page whose entry is invalid, or whose ``LPAGE`` differs from the
 low 14 bits of its logical page, is left out of the job's page list and its keys
@@ -1309,9 +1317,13 @@ The copy is made entry for entry, with the header of a local table copied as it
 is, and a global table is copied up to its first invalid entry. A page is
 referenced by at most one table of each sequence, so it never has more than 256
 references and FORK can always add one. A read error on an entry of the parent
-does not stop the copy. That entry is left 0 in the child, and FORK completes with
-``ST_READ_ERR``, which leaves the child open and faulted. ``pages_new`` of the FORK
-record is the number of references added.
+does not stop the copy of the other tables. In a local table the entry that could
+not be read is left 0 in the child. In a global table it ends the copy of that
+table, so the entry and every entry after it stay 0 in the child and gain no
+reference, and the child's CLOSE, which stops at the first invalid entry, meets
+every reference the FORK added. FORK then completes with ``ST_READ_ERR``, which
+leaves the child open and faulted. ``pages_new`` of the FORK record is the number
+of references added.
 
 A job of a shared sequence whose token goes into a partly filled page (``t`` mod 32
 not 0, and for a local layer ``t`` not equal to ``S``) copies the page first if it
@@ -1319,7 +1331,8 @@ is still shared:
 
 #. At admission a global-layer job, or a local job with ``t`` < ``S``, takes a spare
    page from the global pool (``ST_RETRY`` if there is none). A ring page copy
-   takes its page from the sequence's reservation.
+   takes its page from the sequence's reservation, and waits while the local
+   pool is empty (see `Reservations`_).
 #. The engine removes the job's reference from the old page only if another table
    still references it. If it did, the live rows of the old page (rows 0 to ``t``
    mod 32 - 1 of both halves) are copied to the new page, the new page is mapped
@@ -1329,6 +1342,18 @@ is still shared:
 The sharer that removes the last other reference appends in place, so a page is
 copied at most once per extra sharer. Which sharer copies is decided by the order
 in which their jobs reach the block-table stage.
+
+The copy runs beside the job and does not hold up the block-table stage. The old
+page is registered as a page with reads in flight before its reference is
+removed, and stays out of its pool until the copy's last read has landed. The
+new page is mapped and handed to the read side at once, and from then on reads
+of its rows 0 to ``t`` mod 32 wait in the read gate until both the copy's writes
+and the append's writes have their B responses. The copy's writes and the
+append's carry the same ``AWID`` (the job slot), so the engine never has writes of
+both in flight at once. The append waits for at most one copy burst, and the copy
+starts no burst while the append's writes are in flight. A copy always finishes,
+because its reads wait only for appends to the old page, which never wait for a
+copy of another job, and they pass page reads that wait in the read gate.
 
 POOL_RESIZE
 -----------
@@ -1355,8 +1380,10 @@ enough free pages, so it completes with ``ST_RETRY`` too. A POOL_RESIZE with ``N
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
 acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
 job of the old epoch has completed. It does not change the active configuration.
-At the flip, both free counts, both size registers and the limit on
-``POOL_LOCAL_COMMITTED`` change at once. The record's ``pages_new`` and
+At the flip, both free counts, both size registers, the limit on
+``POOL_LOCAL_COMMITTED`` and ``EPOCH`` change at once. A register read returns
+either the values of all of them before the flip or the values of all of them
+after it. The record's ``pages_new`` and
 ``pages_freed`` are 0. The page IDs
 move in the background and keep their addresses. Until they have moved, the
 receiving pool takes its pages from the giving pool's stack, and a page taken there
@@ -1519,17 +1546,26 @@ page that a job has listed for reading counts as in flight from then on, because
 the engine registers every page of a job with its tracker before it releases a
 page for any later job.
 
-An entry holds only the low 14 bits of its logical page. The walker takes the bits
-of ``N`` above them as 0, and a job that remaps its own table takes them from its
-own ``t``. A window change is therefore supported only while every ring of the
-changed layers maps logical pages below 16,384 (positions below 524,288).
+An entry holds only the low 14 bits of its logical page, and the header holds bits
+[15:14] of ``N`` in ``NEWEST_HI``, so a remap finds the whole of ``N`` at every
+position that a JOB can carry.
 
-A remap reads every old ring entry before it writes any. If it cannot read the
-header, it leaves the table as it is, and the table keeps its old layout after
-``REMAP_BUSY`` clears. An old ring entry that cannot be read is neither kept nor
-released, and the page it maps keeps its reference until the next ``POOL_INIT``.
-A failed entry write of a remap is not retried. No record reports these errors,
-so you should close a sequence whose block tables meet read errors.
+A remap reads the header and every old ring entry before it writes any entry. A
+remap that meets an error stops, and its sequence becomes faulted:
+
+* a read error on the header or on an old ring entry leaves the table as it is,
+  with its old ``RING_LEN``, and releases no page,
+* a write error on a ring entry or on the header leaves a table from which a later
+  CLOSE or ABORT removes the reference of every page that the engine still counts
+  for it exactly once.
+
+In both cases no page is released twice or lost, ``POOL_LOCAL_COMMITTED`` keeps
+the reservation of the table until its sequence is closed (CLOSE releases the
+larger of the header's ``RING_LEN`` and the current ``R``, as always), and
+``REMAP_BUSY`` clears when every other table has been remapped. A remap by the
+walker reports its error by setting ``ERR_STATUS`` bit 18 (see `Errors`_). A job that
+remaps its own table reports the error in its record, with ``ST_READ_ERR`` or
+``ST_WRITE_ERR``, like any other block-table error of the job.
 
 
 Admission and reservations
@@ -1590,9 +1626,19 @@ Local pages are promised at OPEN and FORK, not at admission. A sequence reserves
 ``R`` = ceil(``W``/32) + 1 pages for every local table, and the pool's committed
 count (``POOL_LOCAL_COMMITTED``) must stay at or below ``POOL_LOCAL_SIZE`` -
 ``HZ_ENTRIES``. A request that would pass it completes with ``ST_RETRY``. A ring
-never maps more than ``R`` pages, and a slide or a copy releases the old page
-before it takes the new one. A local job therefore never waits for a page and
-never fails for want of one.
+never maps more than ``R`` pages, and a copy releases the old page before it takes
+the new one. A slide takes its new page first and releases the displaced page once
+the new entry is written (see `Keys a job attends`_), so for that moment the ring
+holds one page more.
+
+The margin of ``HZ_ENTRIES`` pages covers the frees that the tracker defers, but
+not freed pages that are still on their way back to the pool, nor the extra pages
+of earlier slides. If the local pool is empty when a slide or a ring page copy asks
+for its page, the job waits in the block-table stage and asks again until a page
+returns, and the jobs behind it in that stage wait with it. Those pages return
+without any help from the waiting job, so a local job never fails for want of a
+page. A refused request changes no count, and the job's record counts only the
+page that it was given.
 
 
 Ordering and shared resources
@@ -1665,6 +1711,15 @@ resource, or states that the order is free.
      - ``ST_CONFIG_INVALID``
    * - Two sharers append to one shared partial page
      - One copies and the other appends in place. Which one copies is free
+   * - A copy-on-write and jobs or commands of other sequences
+     - The copy holds back only the copying job's reads of the new page and the
+       later jobs of the same table, through the read gate of the append. Jobs and
+       control commands of other sequences are translated and dispatched while
+       the copy runs. Only a ring page copy that waits for its local page holds
+       the block-table stage, until a page returns (see `Reservations`_)
+   * - A copy-on-write and the append of the same job
+     - They write disjoint rows of the new page in either order. A read of rows 0
+       to ``t`` mod 32 of the new page waits for both
    * - A sharer closes while another copies from the shared page
      - The copy source stays out of the pool until the copy's reads have landed
    * - Records and output writes on ``m_axi_sys``
@@ -1745,8 +1800,9 @@ stale row. A faulted sequence completes every job with ``ST_SEQ_FAULTED`` until 
 close or abort it.
 
 A record with a status other than ``ST_OK``, ``ST_RETRY`` and ``ST_ABORTED`` sets
-``ERR_STATUS`` bit ``status``. A ring halt sets bit 16, and a dropped shadow write
-bit 17. The log holds the first of these events.
+``ERR_STATUS`` bit ``status``. A ring halt sets bit 16, a dropped shadow write
+bit 17, and a remap error of the background walker bit 18. The log holds the first
+of these events.
 
 .. list-table::
    :header-rows: 1
@@ -1764,18 +1820,37 @@ bit 17. The log holds the first of these events.
    * - Dropped shadow write
      - ``CODE`` 0x11 (the ``ERR_STATUS`` bit), ``OPCODE`` 0, ``SEQ`` 0, ``RING`` 0.
        ``ERR_LOG1`` = the register address
+   * - Remap error of the background walker
+     - ``CODE`` = ``ST_READ_ERR`` or ``ST_WRITE_ERR``, ``OPCODE`` 0, ``SEQ`` = the
+       sequence, ``RING`` 0. ``ERR_LOG1`` = the table index, 16 × ``layer`` +
+       ``kv_head``
 
-A control command that meets a read or write error completes with that status. An
-OPEN or FORK that fails this way leaves its new sequence open and faulted, so you
-must close it. A CLOSE or ABORT that fails this way still closes the sequence, and
+A control command that meets a read or write error completes with that status. The
+engine can read the 64 B block that holds an entry before it writes the entry, so
+an OPEN or FORK can also meet a read error on a table of its new sequence. An OPEN
+or FORK that fails this way leaves its new sequence open and faulted, so you must
+close it. When the write of an entry that maps a page fails, the engine removes
+the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
+count it. When the write of a local table's header fails, the header stays invalid
+and the sink and ring entries that were written keep their pages. CLOSE reaches
+them, because it reads entries 0 to 2 + ``R`` of a table whose header is invalid.
+Every global page that admission held for an OPEN and that its walk did not map is
+returned to the global pool when the OPEN completes, whatever its status, so
+``POOL_GLOBAL_FREE`` after the record counts every page that no table references.
+The same holds for the pages a FORK holds.
+
+A block-table write that fails leaves the entry in memory unknown to the engine,
+so the engine never answers a later read of that entry from a copy it kept. It
+reads the entry from memory again. A CLOSE or ABORT that fails this way still closes the sequence, and
 pages that it could not release stay allocated until the next ``POOL_INIT``.
 
 A descriptor whose read failed is not counted in ``SQ_HEAD``. A record whose write
 failed is counted in ``CQ_TAIL`` like any other, and ``irq_ring`` rises for it, but
 its slot holds undefined data. The command or job it reports has completed, and the
-failed record write does not fault its sequence. A halted ring reads no more descriptors. Descriptors it had
-already dispatched complete, and their
-records are written and counted in ``CQ_TAIL``. To restart a
+failed record write does not fault its sequence. A halted ring reads no more
+descriptors. Every descriptor that ``SQ_HEAD`` counts, dispatched or still waiting
+in the engine, is dispatched and completes, and its record is written and counted
+in ``CQ_TAIL``. To restart a
 halted ring, clear ``RING_CTRL.ENABLE``, wait until the ring owes no record, write
 ``RING_CTRL.RESET``, program the ring again and set ``ENABLE``.
 
@@ -1904,8 +1979,10 @@ checks the following.
   of max(``RING_LEN``, ``R``), or of the reservation of an OPEN or FORK that has
   not written its header yet. With every sequence closed it is 0.
 * A ring takes a local page only while the pages that the rings hold are fewer
-  than the committed count, and every allocation finds a page on its stack, so a
-  local job never waits.
+  than the committed count, and every allocation finds a page on its stack. The
+  model returns a freed page that no read holds to its stack in the step that
+  frees it, so it does not show the wait of `Reservations`_ for pages still on
+  their way back.
 * No page is taken while a read of it is in flight or listed by a job, and every
   pending read is registered with the tracker.
 

@@ -102,10 +102,10 @@ beside it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,390 and 1,395 cycles (1,595 and 1,600 to the interrupt) | `make test` (`test_local_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,281 and 1,281 cycles (1,486 and 1,486 to the interrupt) | `make test` (`test_local_latency_fp8_warm`, `_cold`) |
-| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,499 and 1,503 cycles (1,704 and 1,708 to the interrupt), cold missed | `make test` (`test_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,281 and 1,285 cycles | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,390 warm, 1,681 cold (missed), measured before the merge's skid buffer added one cycle to every job. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,282 warm, 1,438 cold (cold measured before the skid buffer's cycle) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
+| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,500 warm, 1,739 cold (missed), 1,705 and 1,944 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,282 warm, 1,434 cold (cold measured before the skid buffer's cycle) | `make test` (`test_fp8_latency_warm`, `_cold`) |
 | Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units). Over the FP8 suite, 100% of 168,448 outputs | `make test` (`test_fp8_accuracy_summary`) |
 | Worst output error | at most 4 ulps | 0.50 ulp (FP8 suite, rescale and read-rate tests) | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
@@ -114,86 +114,313 @@ beside it.
 | Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 9, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 9 cycles (53 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
 | Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 4,030 cycles | `make test` (`test_resize_no_bubble`) |
-| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 79 cycles during the remap against 83 before the COMMIT, doorbell to record at most 625 cycles against 505 | `make test` (`test_s5_shrink_bubble`) |
+| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 80 cycles during the remap against 83 before the COMMIT, doorbell to record at most 686 cycles against 505 | `make test` (`test_s5_shrink_bubble`) |
 
 The specification's section "Performance targets" says how each figure is
 measured at the ports. With 10% of cycles paused on the KV read ports, the ports
 themselves carry at most 115.2 B/cycle, so the read-rate figure is at that
 ceiling.
 
-The random suite (`top_random`, in `make test`) runs three fixed seeds of a
-global BF16 mix and five of the full mix over all four rings: global and local
+The random suites (`top_random_404` to `top_random_909`, one a full seed,
+`top_random_global` and `top_random_union`, in `make test`, all run by `make
+sim-top_random`) run three fixed seeds of a global BF16 mix and five of the
+full mix over all four rings: global and local
 layers in BF16 and FP8, OPEN with and without history, JOB, CLOSE, ABORT with
 jobs in flight, FORK with copy-on-write, scale, FP8 and window COMMITs,
 POOL_RESIZE and injected error responses, under random latency, pauses and
 interleaved read beats. Every record and output is checked against the
 reference model, and page conservation through the registers and the tables at
-the end.
+the end. Each seed logs the commands it posted and the cases it reached (a window
+COMMIT that ends in RETRY, a shrink that releases ring pages, FORK and CLOSE of
+busy sequences, append, block-table, descriptor and record errors, and an ABORT
+whose job in flight meets the fault of its sequence or is turned away). The last
+test of the module, `test_random_union_of_seeds`, fails unless the seeds together
+posted every command of each mix and reached every case.
 
-The top-level tests sample cover points of the test plan with cocotb-coverage
-(opcodes, statuses, rings, head counts, positions in the page, page counts, FP8
-head counts, passes and landing order) and write them to `coverage.xml` beside
-the results. They are reported, not yet gated.
+The top-level tests sample the cover points of the test plan with
+cocotb-coverage (opcodes, statuses, rings, head counts, positions and page
+counts, layer kinds by format, sink and window cases, control commands with
+each status they can return, epoch changes, copy-on-write, the late page,
+ABORT with jobs in flight, remap alongside other layers' jobs, injected errors
+by target, FP8 head counts, passes and landing order) and write them to
+`coverage.xml` beside the results. `make coverage` merges the files of every
+suite and fails on any bin that no suite hit. `dv/top/README.rst` lists the
+cover points and where each is sampled.
 
 `make mutants` runs the drawn mutants of `dv/mutants.tsv` (deliberate test bugs,
 each applied to a copy of the tree) for the units listed in the Makefile's
-`MUTANT_UNITS`. The table has 30 rows. Two rows whose lines an earlier release
-rewrote, and two rows that did not build, were moved to
-`dv/mutants_removed.tsv`, and rows were drawn in their place. All 30 rows run in
-CI. In the last run (`make mutants`, 1,507 s with 6 jobs on a loaded machine) 22
-are killed by their tests, seven survive and are proved equivalent (four by eqy,
-three that change only a reset value by the sequential miter of
-`dv/scripts/reset_miter.py`, because eqy's proof treats two reset values as
-equal, with the proof files in `dv/mutant_proofs/`), and one survives and is
-waived with its reason (`dv/mutant_waivers.txt`): mutant 34 of `arn_csr` only
-changes the order in which changed scale entries are copied into the new shadow,
-which the specification leaves free. `arn_hz`, `arn_fch` and `arn_smx` drew no
-row. The eqy proof of mutant 32 takes about 19 minutes of the run.
+`MUTANT_UNITS`. The table has 30 rows. Three rows whose lines were rewritten or
+moved to another file (mutant 16 went with the row decode of `arn_pv` into
+`arn_pv_dec.sv`), and two rows that did not build, were moved to
+`dv/mutants_removed.tsv`, and rows were drawn in their place. Mutant 35, drawn
+for mutant 16 by `python3 dv/scripts/mutants.py draw --count 1 --seed split`,
+changes the exponent of a subnormal BF16 value in the append's FP8 conversion.
+It survived top:smoke, which appends no such value, so its row names
+`top_fp8:test_fp8_append_corners` (a row's test may name a suite and a test
+filter), which appends BF16 subnormals to FP8 layers and compares the stored
+bytes. That test kills it (`python3 dv/scripts/mutants.py run --ids 35`, 92 s).
+All 30 rows run in CI. Each row names the test that kills it, a suite with a
+test filter where one test of the suite is enough, and the unmutated tree runs
+once a suite against the union of those tests first, so that no mutant result
+counts if the design already fails one of them. The per-row tests were read off
+a run against the smoke set (`make mutants MUTANT_JOBS=4` on a loaded machine,
+before the rows named single tests). In that run mutant 19 (the fill length of
+the table cache's line reads) survived the smoke set, and a run of the mutated copy kills it with
+`test_s2_interleaved_read_beats`, which its row now names. Seven rows survive
+their tests and are proved equivalent (four by eqy, three that change only a
+reset value by the sequential miter of `dv/scripts/reset_miter.py`, because
+eqy's proof treats two reset values as equal, with the proof files in
+`dv/mutant_proofs/`), and one survives and is waived with its reason
+(`dv/mutant_waivers.txt`): mutant 34 of `arn_csr` only changes the order in
+which changed scale entries are copied into the new shadow, which the
+specification leaves free. `arn_hz`, `arn_fch` and `arn_smx` drew no row.
+The eqy proofs run their partitions side by side (`eqy -j` with one job a
+core). The proof of mutant 32 has 6,427 partitions, and with eight jobs it took
+16.6 minutes on a machine loaded by other work (37 minutes of process time),
+where the same proof with one job at a time had finished 608 partitions 18
+minutes after it started.
 
-Line and branch coverage of the RTL comes from every suite of `make test` run
-on Verilator from a random start with assertions on (`make sim-verilator`, then
-`make coverage-verilator`): 94.7% of the line points and 97.3% of the branch
-points in `rtl/units` and `rtl/common`, with no exclusion. In that run, on the
-final RTL of this release and the testbench before the last fixes of the random
-suite, 155 tests passed, none failed, and the two known issues failed as on the
-simulator. Coverage is not a CI gate yet.
+Line and branch coverage comes from `make coverage`, which runs every suite of
+`make test` on Verilator from a random start with assertions on and counts the
+shipped RTL in `rtl/units`, `rtl/common`, `rtl/top` and `rtl/pkg`. The goal is
+90% of the line points and of the branch points, and `dv/coverage_exclusions.txt`
+holds no exclusion. The last full CI run of the earlier tree (one make of
+`coverage` and `test` with eight jobs) reached 94.6% of the line points and
+97.7% of the branch points of those four folders and met both goals. Its
+cover-point check missed four bins of the random mix's own points (an ABORT of
+a sequence that is not open, and three command-and-ring pairs that the seeds
+posted only on other rings). A bin listed in `dv/known_issues.txt` as
+`cover.POINT[BIN]` with its reason is reported as a known miss and does not fail
+the target, and those four are listed. `make coverage` was not run to the end
+on the final tree.
+
+`make formal` runs the SymbiYosys proofs of `formal/` at small sizes. Each proof
+must end in a pass, so a failed or undecided proof, or a missing tool, fails the
+target. The proofs are unbounded unless the table says otherwise.
+
+| Proof | Unit and size | What it shows | Method |
+|---|---|---|---|
+| `alloc_hz_prove` | `arn_alloc` with `arn_hz`, 8 pages (`POOL_PAGES` = 8, pool sizes of any split up to 8 pages), 2 tracker entries, 2 sequences | Page conservation: every page is on a free stack, on its way back to one (free FIFO, deferred in the tracker, tracker output) or held by references, exactly once, its stored count is the number of references less one, and each pool's free count matches. No reuse in flight: an allocation pops only a page with no references and no registered read that has not retired. | k-induction, depth 1, with the 87 invariant assertions of `formal/alloc_hz/arn_alloc_hz_fv_inv.svh` |
+| `alloc_hz_cover` | the same | An allocation, a release of a deferred free, a local allocation under a reservation and a return to the local stack are reached | cover, 17 cycles |
+| `wrr_prove` | `arn_cmd_wrr`, 4 rings, any weights | While a ring requests and the weights in use stay unchanged, the other rings are granted at most twice the sum of their turns per round (a weight of 0 counts as 1) before it, so at most 90 grants with every weight at 15 | k-induction, depth 4 |
+| `ready_prove` | `arn_fch_ready`, 4 slots, 2 queued end markers, up to 3 words a slot | Each allocated slot is handed to compute exactly once, after all its words have landed and within its own pass. End markers leave in pass order and only after every slot of their pass. | PDR |
+| `ready_cover` | the same | Two passes with slots are handed over | cover, 16 cycles |
+| `freelist_prove` | `arn_fch_freelist`, 4 slots | Exclusive ownership: a staging slot is handed out only while no owner holds it, and every slot is listed exactly once or held | k-induction, depth 1 |
+
+The harnesses model the clients. The allocator's clients count references on a
+page one operation at a time, only on pages they hold, and register reads only
+while they hold the page and no count operation of it is in progress. Reset is
+asserted in the first cycle only and the pools are initialized once. The
+allocator proof does not cover `POOL_RESIZE` (no `AL_MOVE` is requested), a
+second `POOL_INIT`, or more than 3 references or 3 reads in flight on a page.
+The registration bus may carry any page while it is idle. Without the tracker fix
+of design-review row F1 the proof fails there, because a free that met the idle
+bus's page overwrote the pool of a deferred entry. Each proved property is
+also checked in simulation by concurrent assertions of its unit:
+`a_pop_free`, `a_pop_distinct`, `a_push_held` and `a_freed_held` in `arn_alloc`,
+`a_out_no_reads` in `arn_hz`, `a_wait_bound` in
+`arn_cmd_wrr`, `a_take_once`, `a_take_in_pass` and `a_end_after_pass` in
+`arn_fch_ready`, and `a_take_free` and `a_give_taken` in `arn_fch_freelist`. These
+are the units' own forms of the proved statements, because a unit cannot see the
+clients' references. With them in place, `unit_alloc_hz` passed on the simulator
+and on Verilator, and four tests of `top` (`test_single_job_t0`,
+`test_interleaved_sequences`, `test_pool_full_and_empty`,
+`test_reset_mid_traffic`) passed on the simulator. The other suites were not run
+with these assertions.
 
 `make synth` synthesizes the whole top at the ASAP7 slow corner. Its last run,
-on the final tree of this release, met 400 MHz by the synthesis estimate with
-66 ps to spare (2,967,121 cells), with a path into the value array's products as
-the latest one. Before the estimate's repair of wires and buffers, the same run
+on the tree before the timing changes to `arn_pv` and `arn_mrg` described below,
+met 400 MHz by the synthesis estimate with 66 ps to spare (2,967,121 cells),
+with a path into the value array's products as the latest one. It was not rerun
+after those changes. Before the estimate's repair of wires and buffers, the same run
 reports its worst slack as -557 ps, on a path of `arn_alloc` from the count of
 held global pages through the free-page check into the address of the count
-RAM. Neither is a sign-off figure. Unit by unit (`make synth-<unit>`, synthesis
+RAM. Neither is a sign-off figure, and that run predates the pipelining of
+`arn_cmd` below. Unit by unit (`make synth-<unit>`, synthesis
 estimate, on the merged resize work) the margins are 60 ps (`csr`), 36 ps
-(`bt`), 10 ps (`hz`), 9 ps (`alloc`) and 0 ps (`cmd`, a path of the descriptor
-fetch), and from the earlier release 27 ps (`qk`), 24 ps (`fch`), 14 ps
-(`app`), and 1 ps each for `pv` and `mrg`; `smx` was not rerun. `make pnr PNR_UNIT=hz`, run on the `arn_hz` of the earlier release
-(before its deferred frees carried a pool bit), reached a routed layout with no router DRC violation, 168 ps of setup
-slack and 37 ps of hold slack. `arn_alloc` was laid out in an earlier release,
-before this release's changes to it. No other unit has been laid out, and no
-netlist has been checked for equivalence yet.
+(`bt`) and 10 ps (`hz`), from this release's `make pnr PNR_UNIT=smx` 32 ps (`smx`), and from
+the earlier release 27 ps (`qk`), 24 ps (`fch`) and 14 ps (`app`). The unit
+synthesis of this release's layout runs (`make pnr PNR_UNIT=<unit>`) gives
+10 ps (`app`) and 6 ps (`fch`), and `bt` misses by 32 ps there.
+
+The synthesis tool aims its estimate at 1 ps of slack and spends any further
+slack on area, so the estimate alone says little about how close a path is.
+Its own timing before the repair of wires and buffers (ideal clocks, wires by
+fan-out) is given beside it below, from `results.txt` of each run, and
+`near_paths.txt` lists every endpoint within 100 ps of the clock by that timing. The value array and the merge
+were changed as follows, without a change of the clock or of the constraints.
+
+| Unit | Change | Estimate before and after | Before repair, before and after | Cells after | Make target |
+|---|---|---|---|---|---|
+| `arn_pv` | Each head multiplies its own copy of the V significands and each group of 16 dimensions its own copy of the probabilities; the exponent maximum moved a stage later; probabilities enter through a skid buffer | 1 ps, 68 ps | -280.5 ps, -224.2 ps (total -1,035,039 ps, -679,964 ps) | 1,691,002 (184,282 registers) | `make synth-pv SYN_THREADS=3` |
+| `arn_mrg` | Value-scale and head-scale products in three slices; partials and command records enter through skid buffers | 1 ps, 8 ps (24 ps after the split into `arn_mrg_fac`) | -149.3 ps, -219.1 ps (total -5,685 ps, -7,379 ps) | 71,809 (15,595 registers), 71,419 after the split | `make synth-mrg SYN_THREADS=3` |
+
+The skid buffer on the merge's partials adds one cycle to every job (the
+global BF16 job now takes 1,500 cycles warm and 1,504 cold). After the change
+the latest paths before repair are the accumulator adds of `arn_pv` (the sign
+and bank select fanned out to every lane) and, in `arn_mrg`, the record address
+from the ring settings, the reciprocal's multiplies, the output converters and
+the denominator shift, so both units still miss the 100 ps guide before repair
+(see Known issues).
+
+Each unit is laid out on its own from `syn/config.mk` and `syn/constraints.sdc`
+by `make pnr PNR_UNIT=<unit> SYN_THREADS=3`, which checks every router DRC and
+antenna figure and the worst setup and hold slack at the slow (WC) and the fast
+(BC) corner. `make eqcheck PNR_UNIT=<unit>` then proves the routed netlist
+equal to the unit's RTL. The layout rule allows 40,000 cells a block. The
+configuration struct cannot reduce a unit below its package-fixed widths (the
+value array, the score array and the merge check or use `HEAD_DIM` 128 and 8
+heads a pass), so no reduced layout was built, and `arn_smx` was laid out whole
+at 160,928 cells and `arn_mrg` at 71,419, past that limit. The layout of
+`arn_mrg` misses setup at the slow corner by 33.66 ps (113 ps in all) on the
+path from the pv read data port into the output converter's magnitude, which
+carries the port budget of 40% of the clock; at the top level that port is a
+register of `arn_pv` with no logic on the way.
+
+`arn_alloc` (9,854 cells) was laid out again on this release's RTL and passes
+every check. `arn_csr` (73,033 cells) and `arn_cmd` (69,449 cells) were laid
+out whole, past the 40,000-cell rule, and neither closes. In both, the router
+leaves spacing, end-of-line and short violations on M4 at the pin edges of the
+register-file macros (`fakeregfile_128x64`) behind their RAM wrappers, and it
+stops after five rounds because the count no longer falls. Every violation of
+the first `arn_csr` layout lies within 1.5 um of the pin edge of 2 of its 16
+macros, and 1,908 of the 1,940 of `arn_cmd` lie as close to the pin edges of 11
+of its 14 macros. The one open net of `arn_cmd` is elsewhere, on M1. In the
+first `arn_csr` layout, the wires that land on pins next to the macro's own M4
+supply rails end 0.019 um from the ends of those rails. The cause was not
+found. Of two macros of `arn_csr` placed alike (same row, orientation and gap
+to the next macro), one routes clean and the other has 391 violations at its
+pin edge, and more room around the macros (the second attempt below) did not
+help.
+The flow stopped in detailed routing for `arn_cmd`, on the open net, and for
+`arn_csr` at the final report, which extracts no parasitics from routing with
+shorts, so neither unit has setup or hold figures.
+
+`syn/config.mk` keeps cells 2 um clear of each RAM macro (`MACRO_PLACE_HALO`).
+The RAM macros have all their pins on M4 along one edge, and the second runs of
+`arn_app` and `arn_fch` below set the halo to 5 um for that run to give the
+router more room at those pins. Neither unit passed with it, and `arn_alloc`
+passes with 2 um, so the committed setting stays at 2 um. `arn_hz`, `arn_smx`
+and `arn_mrg` hold no macros, and the flow reads the halo only where there are
+macros. `arn_alloc`, `arn_csr`, `arn_cmd`, `arn_app`, `arn_bt` and `arn_fch`
+were laid out with `SYN_THREADS=2`.
+
+| Unit | Cells (synthesis) | Cells placed, area | Setup WC, BC | Hold WC, BC | Router DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|
+| `arn_hz` | 15,550 | 17,893, 2,197 um^2 | 222.51 ps, 898.76 ps | 81.21 ps, 32.07 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=hz`, `make eqcheck PNR_UNIT=hz` |
+| `arn_smx` | 160,928 | 187,306, 24,867 um^2 | 460.97 ps, 961.89 ps | 44.47 ps, 18.37 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=smx`, `make eqcheck PNR_UNIT=smx` |
+| `arn_mrg` | 71,419 | 95,130, 12,777 um^2 | -33.66 ps (missed), 808.42 ps | 41.91 ps, 20.94 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=mrg`, `make eqcheck PNR_UNIT=mrg` |
+| `arn_alloc` | 9,854 | 48,483 and 48 macros, 165,672 um^2 | 69.66 ps, 837.52 ps | 48.34 ps, 23.09 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=alloc SYN_THREADS=2`, `make eqcheck PNR_UNIT=alloc SYN_THREADS=2` |
+| `arn_csr` | 73,033 | 93,521 and 16 macros, 16,834 um^2 at global route | not measured | not measured | 720 (missed), no antenna violation | proved | `make pnr PNR_UNIT=csr SYN_THREADS=2`, `make eqcheck PNR_UNIT=csr SYN_THREADS=2` |
+| `arn_cmd` | 69,449 | 101,629 and 14 macros, 16,799 um^2 at global route | not measured | not measured | 1,940 and 1 unrouted net (missed), no antenna violation | failed, no routed netlist | `make pnr PNR_UNIT=cmd SYN_THREADS=2`, `make eqcheck PNR_UNIT=cmd SYN_THREADS=2` |
+| `arn_app` | 44,466 | 86,384 and 24 macros, 16,627 um^2 | -37.84 ps (missed), 263.31 ps | -81.06 ps (missed), -78.19 ps (missed) | 338 (missed), no antenna violation | proved | `make pnr PNR_UNIT=app SYN_THREADS=2`, `make eqcheck PNR_UNIT=app SYN_THREADS=2` |
+| `arn_bt` | 117,324 | 160,653 and 2 macros, 27,208 um^2 | -58.45 ps (missed), 794.93 ps | 68.45 ps, 17.65 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=bt SYN_THREADS=2`, `make eqcheck PNR_UNIT=bt SYN_THREADS=2` |
+| `arn_fch` | 184,294 | not routed (326,888 and 80 macros, 140,539 um^2 at global route) | none, the flow stopped in detailed routing | none | 7,535 left with unrouted nets (missed), no antenna violation | not run, no routed netlist | `make pnr PNR_UNIT=fch SYN_THREADS=2` |
+
+Of the 48,483 cells placed in `arn_alloc`, 29,285 are tap cells, because its
+48 RAM macros (162,575 um^2 of the area) set the die at 415,035 um^2. The
+`arn_csr` row is its first attempt, the better of two. For the second, the
+macro halo of `syn/config.mk` was raised from 2 um to the platform's 10 um,
+which keeps cells and other macros 10 um off a macro's pin side. The router
+then left 1,816 violations, so the setting was not kept. `arn_cmd` was tried
+once, because that halo was the only setting in view that the one config could
+take for every unit. The `arn_csr` proof is of the routed netlist of the first
+attempt, violations included. `make eqcheck PNR_UNIT=cmd` fails because the
+router wrote no netlist. The unit runs (`SYN_THREADS=2`) took 7.2 minutes
+(`alloc`), 13.3 and 17.6 minutes (`csr`, to the failed final report) and 12.0
+minutes (`cmd`, to the stop in detailed routing), and the proofs 25 s (`alloc`)
+and 113 s (`csr`).
+
+`arn_app` was laid out twice. The first run, with the 2 um halo, left 3,163
+router violations, most of them spacing and shorts on M4 at the pin edges of its
+24 register-file macros, and the flow stopped in its final report because
+extraction refused the shorts, so that run has no sign-off timing. The second
+run, with the 5 um halo, gave the row above. Its 338 violations are on M4 at the
+pin edge of one macro that was placed 6.9 um from its neighbour. The two runs of
+`make pnr PNR_UNIT=app SYN_THREADS=2` took 12 min 5 s and 10 min 55 s, and
+`make eqcheck PNR_UNIT=app SYN_THREADS=2` 34 s. `arn_bt` was laid out once
+(17 min 51 s), from the block-table RTL of this release, and
+`make eqcheck PNR_UNIT=bt SYN_THREADS=2` took 6 min 38 s.
+
+`arn_fch` was laid out twice, and both runs stopped in detailed routing with
+unrouted nets. The first run used the 2 um halo. The second, with the 5 um halo,
+took 36 min 56 s and left 7,535 violations after four rounds, most of them
+spacing and shorts on M4 and M2, and the places with the most of them lie among
+cells where the router found more nets than tracks, away from the macros. The
+clock tree reaches 584 to 600 ps, and the hold repair added 50,453 buffers after
+the tree and 24,132 at global route, so the placed unit holds 326,888 cells
+against 184,294 from synthesis. With no routed netlist there is no sign-off
+timing and no equivalence check. The first run was recorded with 176,624 cells
+from synthesis.
+
+The setup and hold misses of `arn_app` and `arn_bt` are on paths from input
+ports. The constraints time a port from the ideal clock edge with a minimum
+delay of 0, while the unit's registers see the propagated clock tree (latency
+240 to 490 ps), so the hold repair puts buffers on the inputs, and the same
+buffers lengthen the setup paths that leave that input. In `arn_app` the hold
+repair at global route stopped at its buffer limit after 14,397 buffers. The
+worst setup path runs from `glb_cfg_i[46]` to `u_copy.page_part_q[15]`, with
+1.08 ns of hold buffers beside 0.87 ns of logic, and the worst hold path from
+`req_valid_i` to `req_ptr_q[0]`. The failing setup paths of `arn_bt` are `req_i[38]` to
+`markers_q[0]` (-58.45 ps) and `markers_q[1]` (-39.0 ps) and `req_i[646]` to
+`cur_q[61]` (-33.5 ps). The worst of them carries 1.27 ns of hold buffers
+beside 0.54 ns of logic. The path figures beyond the table were read with
+`report_checks` at the slow corner on the routed result of each `make pnr` run.
+
+The admission and descriptor paths of `arn_cmd` were pipelined against the worst
+slack that synthesis reports before the estimate's repair, which counts wires by
+fan-out alone. The unit registers the ring settings, `POOL_READY` and the global
+settings it uses, so it sees a register write one cycle later, except a doorbell,
+which it still takes at once. A descriptor buffer is refilled from its RAM only
+once its head is empty, so the RAM's read address no longer waits for admission.
+The table gives both figures of `make synth-alloc` and `make synth-cmd` (run with
+`SYN_THREADS=2`). The target of at least 100 ps before the repair is not met, and
+`arn_alloc` is unchanged.
+
+| Unit | Before the repair | Estimate | Worst path before the repair |
+|---|---|---|---|
+| `arn_alloc` | -343 ps | 12 ps | the response count of the request stage through the arbiter, the allocation check and the free-count update |
+| `arn_cmd`, before | -850 ps | 2 ps | a ring's reset request from the port through admission into the descriptor buffer's read address |
+| `arn_cmd`, after | -232 ps | 2 ps | a ring's reset request and doorbell from the port into the fetch's burst sizing, then the burst order queue into the descriptor buffers |
 
 ## Running
 
-You need Verilator 5.052, slang, Python 3 with the packages in
-`dv/requirements.txt`, and the simulator, synthesis and equivalence-checking
-tools that `tools/README.rst` lists with their versions and the steps they run.
-The tool commands themselves are in `tools/flow.mk` and `tools/synth.mk`.
-CI runs `bash .ci/run`, which installs the Python packages and runs `make lint`,
-`make test`, `make elab` and `make mutants`.
+You need Verilator 5.052, slang, Yosys with eqy and SymbiYosys, Python 3 with
+the packages in `dv/requirements.txt`, and the simulator, synthesis and
+equivalence-checking tools that `tools/README.rst` lists with their versions
+and the steps they run. The tool commands themselves are in `tools/flow.mk` and
+`tools/synth.mk`.
+
+CI runs `bash .ci/run`, which installs the Python packages and runs six make
+targets: `make lint`, then `make test` and `make coverage` in one make with one
+job per core (the simulator suites, which take several times longer than their
+Verilator runs, fill the slots first and the Verilator suites follow) while `make formal` and `make mutants` (half as many jobs as
+cores) run beside them with their output kept in `build/ci/`, and last
+`make elab`. Every stage runs even when another one fails, and the run ends
+with the time of each stage and fails if any stage failed. `CI_JOBS=<n>` and
+`CI_MUTANT_JOBS=<n>` in the environment set the job counts. The last complete
+run of `.ci/run` (on the tree before this release's mutant and testbench
+changes) took 5,951 s, about three times the half hour that CI aims at. The
+simulator suites take most of it: in a later rehearsal of `.ci/run`, on a
+machine that also ran other work, `top_errors` took 3,417 s, `top_fp8` 2,685 s
+and `top` 2,174 s, several times their Verilator runs, and `make mutants` took
+2,170 s and `make formal` 228 s. The final tree was not run through `.ci/run` to
+the end.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `lint/verilator.vlt` |
 | `make test` | All cocotb suites on the simulator (unit suites and the top level), then the result check against `dv/known_issues.txt` |
+| `make coverage` | Every suite of `make test` on Verilator from a random start with assertions on, the same result check, then line and branch coverage of the shipped RTL (at least 90% of each, exclusions in `dv/coverage_exclusions.txt`) and every cover-point bin of the merged `coverage.xml` files |
 | `make elab` | Elaborates the whole design in synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | Applies each drawn one-line mutant of `dv/mutants.tsv` to a copy of the tree and runs the test named in its row; every mutant must be killed, proved equivalent or waived |
+| `make formal` | The SymbiYosys proofs and cover checks of `formal/`, three at a time, printing each result as it finishes (3 min 53 s to 5 min 52 s in three runs on a machine loaded by other jobs, 4 min 14 s in the last) |
 | `make model` | Runs the page-lifecycle protocol models with rumur and their planted checks (outside CI) |
-| `make sim-verilator` | Every suite on Verilator from a random start, with assertions and line and branch coverage (outside CI) |
-| `make coverage-verilator` | The line and branch coverage of `rtl/units` and `rtl/common` from those runs |
+| `make sim-verilator` | Every suite on Verilator with the result check only (outside CI) |
+| `make coverage-verilator` | The coverage checks of `make coverage` on the Verilator runs already in the build folder (outside CI) |
 | `make synth` | Synthesis of the whole top at the ASAP7 slow corner (outside CI) |
-| `make pnr PNR_UNIT=<unit>` | Synthesis and the OpenROAD flow for one unit, with the routed result checked (outside CI) |
+| `make pnr PNR_UNIT=<unit>` | Synthesis and the OpenROAD flow for one unit, with the routed result checked at both corners (outside CI) |
+| `make eqcheck PNR_UNIT=<unit>` | Proves the routed netlist of that unit equal to its RTL (outside CI) |
 
 `make sim-<suite>` runs one suite: `unit_alloc_hz` and `unit_qk_smx` (the unit
 testbenches), and the top-level suites `top` (main path and second-review
@@ -202,7 +429,9 @@ cases), `top_local` (local layers, reservations, ABORT and the ring halt),
 `top_epochs` (commits and acknowledgements), `top_rings` (ring shares),
 `top_resize` (window grow and shrink, the remap and the design-review cases of
 reconfiguration), `top_resize_pool` (POOL_RESIZE, acknowledgements and dispatch
-bubbles of every epoch change), `top_random` (random command mix) and
+bubbles of every epoch change), the random suites (random command mix, one
+suite a full seed, then `top_random_union`, which checks that the seeds together
+reached every case) and
 `top_perf` (read rate). Two long suites
 run outside CI: `top_local_long` (a window of 32,768 tokens sliding) and
 `top_perf_long` (the full read-rate case).
@@ -224,88 +453,144 @@ does not list.
 | `sw/` | C register header |
 | `model/` | Protocol models of the page lifecycle |
 | `lint/` | Lint waivers |
+| `formal/` | Formal harnesses, SymbiYosys files and the proof runner |
 | `tools/` | Everything that names a particular tool of the flow |
 
 ## Known issues
 
 Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
 
-- `test_latency_cold`: a cold BF16 global job of 161 keys takes 1,503 cycles to
-  its record's last W beat against the 1,500-cycle target. The plan's budget
-  predicted this miss for cold BF16 jobs. The requirement's own case, a local
-  job with one sink page and 128 window tokens, meets the target in both
-  formats, warm and cold. The warm global case passes at 1,499 cycles, so no
-  stage can be added to the job path without a miss.
-- `test_r2_close_during_copy`: the block-table stage waits for a copy-on-write
-  to finish, so the sibling's CLOSE completes only after the copying job, and
-  the test cannot reach the race window of design-review row R2. No data error
-  is seen. A slow copy source also holds back the jobs and commands of every
-  other sequence while it lasts.
+- `test_latency_cold` and `test_local_latency_cold`: the cold BF16 cases miss
+  the 1,500-cycle target. A cold case now evicts the job's block-table lines
+  with other sequences' traffic first and fails unless the job's table reads are
+  seen on `m_axi_sys` after the doorbell, so it pays a block-table round trip
+  that the earlier cold figures (1,503 and 1,395 cycles) did not. The global job
+  of 161 keys takes 1,739 cycles and the requirement's local case 1,681 cycles
+  (measured before the merge's skid buffer added one cycle to every job).
+  Behind the descriptor and the table round trips come about 66 KB of page
+  reads at 128 B/cycle, the compute tail, 128 output beats and the output's B
+  response, which add up to about 1,570 cycles for the local case even with no
+  gap between them, so a round trip must leave the chain before BF16 can meet
+  the target cold. The FP8 cold cases pass (1,434 global, 1,438 local). Two
+  attempts at reordering the sys reads (table read ahead of the query reads,
+  then of the new K and V reads too) reached 1,617 and 1,588 cycles for the
+  local case but broke other tests or were not run through every suite, so
+  neither is in this release.
+- `test_cow_other_sequences_run`: while a copy-on-write waits 2,000 cycles for
+  its source, the jobs of other sequences are translated and dispatched and
+  their page data lands within 150 cycles of the same traffic without the copy,
+  but the engine computes jobs and writes their records in dispatch order, so
+  their records come about 3,300 and 3,700 cycles late, right after the copying
+  job's record. Records that pass a stalled job need compute that can switch
+  jobs, which this release does not have.
 
 Verification gaps:
 
-- Cover points are reported, not gated, and no cover-point goal is set yet.
-- The FORK tests check FORK records and tables themselves, because the host's
-  record check expects zero page counts on a FORK record and its table read-back
-  refuses a page that two tables share.
-- The page monitor that fails on a read of a reused page knows BF16 pages only,
-  so it is not attached in the FP8 and ABORT tests. The ring-halt test halts a
-  ring that carries only NOPs.
+- The page monitor starts a copied page's use at the first write into its copy
+  range after the copying job's doorbell, because it does not see when the job
+  was admitted. A write of the page's previous owner into those rows between
+  the doorbell and the admission would start the use too early and give a false
+  fault, not hide one. `test_fork`'s own check of copy starts still scans the
+  whole page over the doorbell-to-record window.
+- The two KV read port models draw their latencies from one random generator,
+  in the order in which their coroutines take the ARs of a cycle. Verilator's
+  random initial values of `clk_i` and `rst_ni` change that order, so a seed's
+  run on Verilator from a random start follows other timing than on the
+  simulator or from zeros (seed 404 ended at 62,000 cycles with a random fill
+  and 48,500 with zeros). The engine's outputs were compared cycle by cycle
+  between the two fills up to the first read data and did not differ, and no
+  register that is not reset was found to steer control. Each run is still
+  repeatable, because the Makefile fixes both seeds.
+- `test_gap_epoch_wrap` (the wrap of `EPOCH` at 2^16) runs only in the long
+  suite `top_gaps_long`, outside CI, because no shorter test can reach the wrap.
+  It passed once (`make sim-top_gaps_long`, 4.78 ms simulated, 29.1 cycles an
+  epoch change, 6,904 s of wall time on a loaded machine).
 - The sliding window of 32,768 tokens runs only in `make sim-top_local_long`
   (about 130,000 cycles a job). `top_local` checks the OPEN and CLOSE of such a
-  window.
+  window. With the simulation pools of 2,048 pages only one sequence of W =
+  32,768 can be open, so the bubble of a shrink is judged on W = 8,192 to 128
+  (`test_s5_shrink_bubble`) and the shrink from 32,768 only logs its timings.
 - The arrival-order tests show right results under out-of-order landing and that
   landing was out of order, but not that partials were merged in arrival order.
   The FP8 row-pair gate test relies on timing to see a read wait.
-- A FORK that meets a read error on the parent's table, ``ST_RETRY`` for want of
-  a spare page of a shared sequence, and the epoch counter's wrap are not tested.
-- Resize is not tested with FP8 layers, with an ABORT or a block-table error
-  during a remap, or with windows at logical pages of 16,384 or more. S4 is
-  covered for an OPEN in progress at the flip, not for a FORK, CLOSE or ABORT.
-  With the simulation pools of 2,048 pages only one sequence of W = 32,768 can
-  be open, so the bubble of a shrink is judged on W = 8,192 to 128
-  (`test_s5_shrink_bubble`) and the shrink from 32,768 only logs its timings.
-- The random mix posts one to four window COMMITs and POOL_RESIZEs per full
-  seed. On its fixed seeds no window COMMIT ends in RETRY and no shrink releases
-  a ring page, so those paths are covered by `top_resize` alone. It forks only
-  idle parents, closes only idle sequences, and injects no append, block-table,
-  descriptor or record error.
-  Copy-on-write pages are checked through later outputs and the tables, not
-  byte for byte.
+- No directed test runs a later job of the same table while a copy-on-write is
+  in flight (its reads must wait for the copy), an ABORT of a copying job, a
+  copy whose source page has appends of a sharer in flight, or a copy that
+  meets a full tracker. The random mix and the FORK tests pass on the RTL that
+  runs the copy beside its job. Copy-on-write pages are checked through later
+  outputs and the tables, not byte for byte.
+- The random mix requires each of its cases (a window COMMIT that ends in
+  RETRY, a shrink that releases ring pages, FORK and CLOSE of busy sequences,
+  append, block-table, descriptor and record errors, and the ABORT outcomes) of
+  its full seeds together, not of each seed, because the design's timing decides
+  which seed reaches which case.
 - The host's check that no read of a row is issued before its append starts at
   the append that began the page's current use, because reads of the page's
   previous use may still be in flight. An early read of a job's own row before
   that append would show only as a wrong output.
+- The register view of a `POOL_RESIZE` is checked in `top_errors` through
+  register reads, which are slower than the few-cycle gap that the fix closed,
+  so that test passed before the fix too. The test of the same name in
+  `top_local` samples the registers every cycle and fails without the fix.
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- A failed block-table entry write during a window slide leaves the entry naming
-  the page that the slide released, so a later CLOSE could release it a second
-  time. A failed write on a translation-cache line that is still filling is not
-  re-read, and the walker's own write errors keep their values in the cache.
-- The background walker takes the bits of a ring's newest logical page above
-  its 14-bit `LPAGE` as 0, so a window change is supported only while the
-  changed layers' rings map logical pages below 16,384 (positions below
-  524,288), as the specification says. A job's own remap uses its position and
-  has no such limit.
+- The OPEN and FORK walker follows each entry write to its response and
+  releases the page of a failed one (`test_open_walk_errors`,
+  `test_fork_walk_errors`). By reading the walker, and with no test: when a
+  global entry write fails and a later write of the same table succeeds, CLOSE
+  stops at the invalid entry, so the later pages stay allocated until
+  `POOL_INIT`; when a local header write fails and the window later shrinks,
+  ring pages above entry 2 + R stay allocated after the CLOSE; when an OPEN's
+  allocation is refused after a failed write, its undo stops at the failed
+  entry; and an OPEN or FORK reports `ST_READ_ERR` for any failed line fill
+  under its walk, even of a beat that holds no entry it needs.
+- A failed entry write marks its translation-cache line for a fresh read from
+  memory. Lookups that were already queued on the line when the failure arrived
+  are still answered from the line, which holds the written value.
+- A remap clears each kept ring page that moves before it writes the page into
+  its new slot, so a step writes up to `R_old` + `R_new` entries, about twice as
+  many as a remap that writes each slot once. After a failed clear it releases
+  the kept pages that it had already taken out of the table.
 - During a remap, every job of a layer being remapped and every control
   command waits for the whole walker step, and each such job first waits for the
   block-table stage to empty. Only jobs of other layers run inside a paused
   step. A 1,025-entry shrink step took 6,554 cycles before the pause was added.
 - A shrink returns its reservation at the end of the table's step, not at its
-  start. A table whose header cannot be read stays at its old layout after
-  `REMAP_BUSY` clears, and a failed remap write is not retried or reported.
+  start. A failed remap write is reported but not retried.
 - A COMMIT taken within about 68 cycles of a write of a layer's kind, head
   count or window, or of `NUM_LAYERS`, waits for the grow sum before its check.
-  POOL_RESIZE changes the free counts and sizes a few cycles before `EPOCH`
-  increments, so a register read can see the gap.
 - The pool mover carries single IDs only in cycles with no allocation, and an
   allocation borrows owed IDs only when enough are owed for all of it.
-- A local-page allocation that fails during a ring copy is only asserted, not
-  handled. The reservation rule makes it unreachable.
-- If the OPEN walker maps fewer global pages than admission held for it, the rest
-  stay held until the next `POOL_INIT`. A failed OPEN or FORK that returns its
-  whole hold after the walker drew part of it fires an assertion.
+- A slide or a ring page copy whose local-page allocation is refused waits in
+  the block-table stage and asks again until a page returns, as the specification's
+  section "Reservations" describes, and the jobs behind it in that stage wait with
+  it. The reservation rule does not rule the refusal out: a slide holds one page
+  more than `R` until its entry write is answered, and a cover trace of the
+  allocator and tracker (`formal/alloc_hz`, task `reserve`) refuses a local
+  allocation within the committed count while freed pages are still in the
+  allocator's free queue, its update stage and the tracker's output queue, which
+  the spare of `HZ_ENTRIES` pages does not cover. Assertions in `arn_bt_emit`
+  check that a refused request is asked again for the same job with its status,
+  release and copy unchanged, and that a slide or copy maps only the page of a
+  granted response (`a_refused_waits`, `a_refused_stays`, `a_copy_granted`,
+  `a_slide_granted`). No test of the suites reaches the refusal. The wait ran
+  only in a probe on a copy of the tree whose allocator refused every other
+  local allocation of the block-table stage. On it `make sim-top_fork` passed all
+  12 tests, with the ring copy of `test_fork_local_copy` refused once and then
+  granted, and `test_local_positions` and `test_local_slide_reuse` of
+  `top_local` passed with each of their 21 slides refused once and then granted.
+  By reasoning, not by a test or proof, the refusal cannot be reached at the
+  top level with the specification's sizes. Beyond what the reservations leave
+  free, the pool can lack only one page for each slide still in flight (its
+  displaced page before the entry write is answered, or a page it released that
+  reads of an earlier job still pin), so at most `JOB_SLOTS` - 1 = 31 pages, where
+  a refusal needs `HZ_ENTRIES` + 1 = 65. Pages freed by CLOSE, ABORT or a shrink
+  are matched by the reservation they give up. The reasoning assumes that every
+  read of a job lands before the job's record, and records are written in
+  dispatch order.
+  The OPEN walker's allocation of ring pages for a history still ends the OPEN in
+  `ST_RETRY` when it is refused, which the specification allows for an OPEN.
 - Admission takes one descriptor at a time (about 4 cycles a NOP), and OPEN waits
   up to about 67 cycles after each COMMIT while the per-sequence need is summed
   again.
@@ -313,16 +598,75 @@ Weaknesses found by reasoning or probes, with no failing test:
   63. The error that this leaves is below 2^-234 of the largest |V| by
   reasoning, and no test reaches it.
 - Copy reads wait for any append to their page and always use `m_axi_kv0`.
+- A copy-on-write no longer holds up the block-table stage, but records of jobs
+  are still written in dispatch order. A job dispatched after a copying job
+  writes its record only after the copying job's record, so a slow copy source
+  delays the records of other sequences' later jobs, and dispatch stops at the
+  latest when the merge unit's 16 job entries are taken. In a probe with
+  copy-source reads 2,000 cycles late, the first job of each of two other
+  sequences wrote its record about 3,300 and 3,700 cycles later than without the
+  copy, while their new K reads came 72 cycles later and an OPEN and a CLOSE of
+  a third sequence took 72 and 0 cycles longer. Their page data landed 134 to
+  150 cycles later than without the copy, so only the in-order compute and
+  records hold them back (`test_cow_other_sequences_run`, a known issue). The
+  append of a copying job can wait for one burst of its own copy, and the
+  appends queued behind it wait with it.
+- A BF16 copy gives the K and V chunks of one index the same buffer slot in
+  `arn_app_copy`, so the V reads of a copy wait until the K chunks have been
+  written, and a copy takes about two source read latencies instead of one.
 - Reads of different words of the reference counts run at half rate, because
   the count RAM is single-port.
-- Timing margins by the synthesis estimate are 0 ps in `arn_cmd` and 1 ps in
-  `arn_pv` and `arn_mrg`, and the allocator's path from the held-page count to
-  the count RAM's address is 557 ps short before the estimate's repair (see
-  Results).
-- `arn_cmd.sv` is about 1,400 lines and `arn_bt.sv` about 1,010, and
-  `arn_bt_emit.sv`, `arn_bt_walk.sv`, `arn_alloc.sv`, `arn_csr.sv` and
-  `arn_csr_epoch.sv` have 710 to 760 lines each, past the 600-line guide for
-  splitting a module.
+- Timing margins by the synthesis estimate are 2 ps in `arn_cmd`, 12 ps in
+  `arn_alloc`, 68 ps in `arn_pv` and 8 ps in `arn_mrg`. Before the estimate's
+  repair, `arn_alloc` is 343 ps short and `arn_cmd` 232 ps short, `arn_pv` 224 ps short (the accumulator adds) and
+  `arn_mrg` 219 ps short (the record address from the ring settings, the
+  reciprocal's multiplies, the output converters and the denominator shift),
+  with hundreds of endpoints within 100 ps of the clock (see Results). Paths
+  from unit ports carry 40% of the clock as their budget in the unit runs, so
+  some of these, such as the ring settings into the merge, are register to
+  register with no logic outside the unit at the top level.
+- The KV read ports raise RREADY one cycle after the engine leaves reset, where
+  the interface specification's "Manager ports" asks for RREADY high at all
+  times outside reset. No read can be outstanding in that cycle. The top-level
+  assertion `a_kv_rready` therefore starts one cycle after reset.
+- Of the units, `arn_hz`, `arn_smx`, `arn_alloc`, `arn_mrg`, `arn_app`,
+  `arn_bt` and `arn_csr` have been laid out and their routed netlists proved
+  equal to their RTL in this release (see Results), and only `arn_hz`, `arn_smx`
+  and `arn_alloc` pass every layout check. `arn_smx` (160,928 cells) was laid
+  out whole, past the 40,000-cell layout rule, because the configuration struct
+  cannot shrink it, or `arn_mrg` (71,809), `arn_pv` (1,691,002) and `arn_qk`,
+  below the package's fixed head dimension and heads a pass. `arn_app` (44,466
+  cells), `arn_bt` (117,324), `arn_csr` (73,033) and `arn_cmd` (69,449) were
+  also laid out whole, and whether the configuration struct can reduce them was
+  not examined. The layout of `arn_mrg` misses setup at the slow corner by
+  33.66 ps after one attempt. The layout of `arn_app` misses after two attempts,
+  with 338 router violations, setup at the slow corner by 37.84 ps and hold at
+  both corners by 81.06 ps and 78.19 ps. The layout of `arn_bt` misses setup at
+  the slow corner by 58.45 ps after one attempt. The timing misses of `arn_app`
+  and `arn_bt` are on input-port paths that the hold repair lengthens (see
+  Results). Referring the port delays to a clock that follows the tree, or a
+  register at each affected input, could remove that conflict. Neither was
+  tried. The router leaves DRC violations at the pin edges of the register-file
+  macros of `arn_csr` (720, the better of two attempts) and `arn_cmd` (1,940 and
+  one unrouted net, one attempt), so neither has final timing, and `arn_cmd`
+  has no routed netlist to prove. `arn_fch` (184,294 cells with its staging
+  RAMs) was laid out whole twice, the second time with the 5 um macro halo, and
+  both times the router stopped with unrouted nets, so it has neither sign-off
+  timing nor an equivalence proof. The hold repair added about 75,000 buffers
+  to it, and the router ran out of tracks among its cells. `arn_pv` and `arn_qk`
+  were not laid out.
+- Mutant 19 (the length of the table cache's line fills) survives the
+  top-level smoke tests: a fill of six beats where four are due passes
+  `test_long_history` and the smoke set, and only
+  `test_s2_interleaved_read_beats` sees the wrong table entries that follow.
+- Bit ranges are named in `arn_pv*`, `arn_mrg.sv`, `arn_mrg_fac.sv`, `arn_qk.sv`,
+  `arn_qk_query.sv` and `arn_qk_fp8.sv`. `arn_smx*`, `arn_qk_dot.sv`,
+  `arn_fp_*.sv` and `arn_mrg_{sum,recip,cvt,wr,rec}.sv` still write some widths
+  as literals.
+- `arn_cmd.sv` is about 1,400 lines, `arn_bt.sv` about 1,070 and
+  `arn_bt_remap.sv` about 830, and `arn_bt_emit.sv`, `arn_bt_walk.sv`,
+  `arn_alloc.sv`, `arn_csr.sv` and `arn_csr_epoch.sv` have 710 to 780 lines
+  each, past the 600-line guide for splitting a module.
 - The protocol models are small (one local table per sequence, one token a page,
   resizes of one page). The interface specification's section "Protocol
   models" lists what they leave out.
