@@ -980,6 +980,16 @@ module arn_top #(
   ));
   a_irq_quiet_in_reset :
   assert property (p_quiet_in_reset(irq_ring != '0 || irq_error));
+
+  // Outside reset every driven VALID, READY and interrupt is known
+  a_handshakes_known :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown({
+      s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+      m_axi_sys_awvalid, m_axi_sys_wvalid, m_axi_sys_bready, m_axi_sys_arvalid, m_axi_sys_rready,
+      m_axi_kv0_awvalid, m_axi_kv0_wvalid, m_axi_kv0_bready, m_axi_kv0_arvalid, m_axi_kv0_rready,
+      m_axi_kv1_awvalid, m_axi_kv1_wvalid, m_axi_kv1_bready, m_axi_kv1_arvalid, m_axi_kv1_rready,
+      irq_ring, irq_error
+  }));
 `endif
 
 endmodule
