@@ -40,12 +40,6 @@ def stamp_handshakes(channel):
     channel.bus.sample = sample_stamped
 
 
-def pause_pattern(rng, probability):
-    """Random per-cycle pause, or never when probability is zero."""
-    while True:
-        yield probability > 0 and rng.random() < probability
-
-
 class Latency:
     """Per-transaction latency in cycles: fixed, or uniform over a range."""
 
@@ -474,7 +468,7 @@ class Env:
         self.reset_checks = 0
 
         dut.rst_ni.value = 0
-        self.clock = cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False))
+        self.clock = cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False))
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni, reset_active_level=False)
         self.ports = {}
         for port, lanes, settings in (
@@ -486,6 +480,7 @@ class Env:
             read = TimedRamRead(port, bus.read, dut.clk_i, dut.rst_ni, self.memory, settings, self.scoreboard, lanes)
             write = TimedRamWrite(port, bus.write, dut.clk_i, dut.rst_ni, self.memory, settings, self.scoreboard, lanes)
             self.ports[port] = (read, write)
+        self.pause_task = None
         self.set_pause(self.sys_settings.pause, self.kv_settings.pause)
 
         # Drive idle payloads to 0 rather than X. The engine may route READY by ID,
@@ -499,6 +494,11 @@ class Env:
         cocotb.start_soon(self._watch_reset_outputs())
 
     def set_pause(self, sys_pause, kv_pause):
+        """Random per-cycle pauses of every channel, or none where the probability is zero.
+
+        One coroutine draws the pauses of all channels each cycle, each channel from
+        its own generator, instead of one coroutine a channel waking every cycle.
+        """
         register_channels = (
             self.axil.write_if.aw_channel,
             self.axil.write_if.w_channel,
@@ -506,20 +506,31 @@ class Env:
             self.axil.read_if.ar_channel,
             self.axil.read_if.r_channel,
         )
+        paused = []
         for channel in register_channels:
+            channel.clear_pause_generator()
+            channel.pause = False
             if sys_pause > 0:
-                channel.set_pause_generator(pause_pattern(random.Random(self.rng.random()), sys_pause))
-            else:
-                channel.clear_pause_generator()
-                channel.pause = False
+                paused.append((channel, random.Random(self.rng.random()), sys_pause))
         for port, (read, write) in self.ports.items():
             pause = sys_pause if port == "sys" else kv_pause
             for channel in (read.ar_channel, read.r_channel, write.aw_channel, write.w_channel, write.b_channel):
+                channel.clear_pause_generator()
+                channel.pause = False
                 if pause > 0:
-                    channel.set_pause_generator(pause_pattern(random.Random(self.rng.random()), pause))
-                else:
-                    channel.clear_pause_generator()
-                    channel.pause = False
+                    paused.append((channel, random.Random(self.rng.random()), pause))
+        if self.pause_task is not None:
+            self.pause_task.cancel()
+            self.pause_task = None
+        if paused:
+            self.pause_task = cocotb.start_soon(self._drive_pauses(paused))
+
+    async def _drive_pauses(self, paused):
+        edge = RisingEdge(self.dut.clk_i)
+        while True:
+            for channel, rng, probability in paused:
+                channel.pause = rng.random() < probability
+            await edge
 
     async def reset(self, cycles=10):
         # Start with a real falling edge of rst_ni, because a simulator that
@@ -558,10 +569,10 @@ class Env:
         while True:
             await RisingEdge(self.dut.clk_i)
             if str(self.dut.rst_ni.value) != "0":
-                await First(FallingEdge(self.dut.rst_ni), *[signal.value_change for signal in signals])
-                for name, signal in zip(names, signals):
-                    if str(signal.value) not in ("0", "1"):
-                        self.scoreboard.fault(f"{name} is {signal.value} outside reset")
+                # Outside reset, arn_top's assertion a_handshakes_known checks that
+                # these outputs are known, at a fraction of the cost of waking here
+                # on each of their changes
+                await FallingEdge(self.dut.rst_ni)
                 continue
             self.reset_checks += 1
             for name, signal in zip(names, signals):

@@ -151,7 +151,7 @@ class Env:
         ):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns", impl="gpi").start())
         self.task = cocotb.start_soon(self.loop())
         await self.cycles(5)
         await self.release_reset()

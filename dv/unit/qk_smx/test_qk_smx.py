@@ -561,7 +561,7 @@ class Bench:
 
 async def start(dut, seed):
     """Start the clock and reset the testbench."""
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
     bench = Bench(dut, seed)
     bench.idle_inputs()
     dut.rst_n.value = 0
