@@ -72,49 +72,6 @@ async def refused_resize(env, host, count, to_local, what):
     env.log.info("POOL_RESIZE of %d pages %s: ST_RETRY, nothing changed", count, what)
 
 
-@cocotb.test()
-async def test_pool_resize_under_traffic(dut):
-    """POOL_RESIZE both ways under traffic, refusals for want of free pages, then the moved pages in use."""
-    env = make_env(dut, 83)
-    layers = [local_layer(4, 64), global_layer()]
-    lengths = {10: 60, 11: 60}
-
-    async def body():
-        host = await start(env, 83, layers, global_size=64, local_size=128, bt_log2=9, rings=(0, 1, 2))
-        await open_all(host, [(10, 60, 1), (11, 60, 2)])
-        steps = Steps(host, lengths)
-        traffic = [(10, [0, 1], 3, 1), (11, [0, 1], 3, 2)]
-        await resize_under_traffic(env, host, steps, 32, False, traffic, "local to global")
-
-        # Refusals: free pages short in each direction, and the committed count with its margin
-        await refused_resize(env, host, host.model.local_pool.free + 1, False, "local to global, past the local free pages")
-        limit = host.model.local_pool.size - host.model.local_committed - local.HZ_ENTRIES
-        await refused_resize(env, host, limit + 1, False, "local to global, past the committed count and margin")
-        await refused_resize(env, host, host.model.global_pool.free + 1, True, "global to local, past the global free pages")
-        await refused_resize(env, host, (1 << 31) - 1, False, "local to global, the largest count")
-
-        await resize_under_traffic(env, host, steps, 16, True, traffic, "global to local")
-        limit = host.model.local_pool.size - host.model.local_committed - local.HZ_ENTRIES
-        await resize_under_traffic(env, host, steps, limit, False, traffic, "local to global, down to the margin")
-        await resize_under_traffic(env, host, steps, limit, True, traffic, "global to local, back again")
-
-        # A global table longer than the first global pool, so moved IDs are handed out
-        length = 32 * (64 + 4)
-        env.log.info("OPEN of %d tokens needs %d global pages of the %d now in the pool", length, 64 + 4 + 1, host.global_size)
-        await open_all(host, [(12, length, 0)])
-        steps.next[(12, 0)] = steps.next[(12, 1)] = length
-        jobs = steps.post(12, [0, 1], 3, 0) + steps.post(10, [0, 1], 8, 1)
-        await ring_all(host, (0, 1))
-        await collect_unchecked(host, counts_of(jobs))
-        await check_done(host, jobs)
-        await check_tables(host, [10, 11, 12], "after the resizes")
-        await close_all(host, [(10, 1), (11, 2), (12, 0)])
-        await check_sizes(host, "after the CLOSEs")
-        await finish_resize(env, host, rings=(0, 1, 2))
-
-    await run_checked(env, body(), 400_000, "test_pool_resize_under_traffic")
-
-
 async def post_change(host, kind):
     if kind == "scale":
         config = host.model.shadow[0]

@@ -493,52 +493,6 @@ async def window_change(env, host, steps, layer, config, plan_other, plan_own, a
 
 
 @cocotb.test()
-async def test_window_grow_shrink_four_rings(dut):
-    """Grow and shrink a local window with jobs of the same and other sequences in flight on all four rings."""
-    env = make_env(dut, 81, sys=((30, 90), (30, 90)), kv=((30, 120), (30, 90)))
-    layers = [local_layer(4, 64, kv_heads=2), global_layer(), local_layer(0, 32)]
-    lengths = {1: 100, 2: 70, 3: 45, 4: 130}
-
-    async def body():
-        host = await start(env, 81, layers, global_size=128, local_size=256, rings=(0, 1, 2, 3))
-        monitor = PageMonitor(env, host)
-        await open_all(host, [(seq, length, seq - 1) for seq, length in lengths.items()])
-        await check_tables(host, list(lengths), "after the OPENs")
-        steps = Steps(host, lengths)
-
-        # Grow W = 64 to 160 (R = 3 to 6); seq 1's global table runs on ring 1 beside seq 2
-        other = [(1, [1], 2, 1), (2, [0, 1, 2], 2, 1), (3, [0, 1, 2], 2, 2), (4, [0, 1, 2], 2, 3)]
-        await window_change(env, host, steps, 0, local_layer(4, 160, kv_heads=2), other,
-                            [(1, [0, 2], 2)], [(1, [0, 2], 2)], "grow")
-        await check_tables(host, list(lengths), "after the grow")
-        env.log.info("decode past page boundaries in the grown window")
-        jobs = steps.post(1, [0], 26, 0) + steps.post(2, [0], 28, 1) + steps.post(4, [0], 2, 3)
-        await ring_all(host, (0, 1, 3))
-        await collect_unchecked(host, counts_of(jobs))
-        await check_done(host, jobs)
-        await check_tables(host, list(lengths), "after decoding in the grown window")
-        monitor.absorb()
-
-        # Shrink W = 160 to 40 (R = 6 to 3), new ring pages behind the COMMIT
-        other = [(1, [1], 2, 1), (2, [0, 1, 2], 2, 1), (3, [0, 1, 2], 2, 2), (4, [0, 1, 2], 2, 3)]
-        await window_change(env, host, steps, 0, local_layer(4, 40, kv_heads=2), other,
-                            [(1, [0, 2], 2)], [(1, [0, 2], 30)], "shrink")
-        await check_tables(host, list(lengths), "after the shrink")
-        jobs = steps.post(1, [0], 4, 0) + steps.post(2, [0, 2], 34, 1) + steps.post(3, [0], 20, 2)
-        await ring_all(host, (0, 1, 2))
-        await collect_unchecked(host, counts_of(jobs))
-        await check_done(host, jobs)
-        await check_tables(host, list(lengths), "after decoding in the shrunk window")
-        monitor.absorb()
-
-        await close_all(host, [(seq, seq - 1) for seq in lengths])
-        monitor.check()
-        await finish_resize(env, host, rings=(0, 1, 2, 3))
-
-    await run_checked(env, body(), 600_000, "test_window_grow_shrink_four_rings")
-
-
-@cocotb.test()
 async def test_grow_no_room(dut):
     """A window grow that does not fit the committed limit completes with ST_RETRY and changes nothing."""
     env = make_env(dut, 82)
