@@ -10,9 +10,14 @@ include tools/synth.mk
 RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
-# Simulation suites: top, test modules, Python path, sources and options
-# The longest suites come first, so that make -j starts them first
-SUITES = top_resize top_resize_pool top_errors $(RANDOM_SUITES) top unit_alloc_hz unit_qk_smx top_local top_fp8 top_gaps top_rings top_epochs top_fork top_perf
+# Simulation suites: top, test modules, Python path, sources and options.
+# The longest suites come first, so that make -j starts them first. The suites
+# of the longest test modules are split into parts (see SPLITS below), so that
+# no suite holds up the end of a run
+SUITES = top_gaps_1 top_random_909 top_errors_1 top_errors_2 top_errors_3 top_errors top_fp8_1 \
+  top_random_505 top_fp8_2 top_fp8 top_random_606 top_resize_1 top_resize top_local_1 top_local_2 top_local_3 top_local \
+  top_1 top_2 top top_epochs_1 top_epochs top_resize_pool_1 top_resize_pool top_random_global top_random_union \
+  top_fork top_gaps top_rings top_perf unit_alloc_hz unit_qk_smx
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -45,8 +50,11 @@ SUITE_top_rings_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_rings_SRC = $(SUITE_top_SRC)
 
 # The random mix runs one suite a seed, so that its long seeds run side by side,
-# and a last suite checks what the seeds reached together
-RANDOM_FULL_SEEDS = 404 505 606 808 909
+# and a last suite checks what the seeds reached together. Full seeds 404 and 808
+# run outside CI (RANDOM_LONG_SEEDS): each of 505 and 606 reaches every case of
+# the full mix on its own, and CI runs them with 909
+RANDOM_FULL_SEEDS = 505 606 909
+RANDOM_LONG_SEEDS = 404 808
 RANDOM_SEED_SUITES = $(addprefix top_random_,$(RANDOM_FULL_SEEDS)) top_random_global
 RANDOM_SUITES = $(RANDOM_SEED_SUITES) top_random_union
 
@@ -54,7 +62,7 @@ $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_TOP = arn_tb_top))
 $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_MODULES = test_random))
 $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_PYPATH = $(SUITE_top_PYPATH)))
 $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_SRC = $(SUITE_top_SRC)))
-$(foreach n,$(RANDOM_FULL_SEEDS),$(eval sim-top_random_$(n) sim-verilator-top_random_$(n): export COCOTB_TEST_FILTER := test_random_full_seed_$(n)))
+$(foreach n,$(RANDOM_FULL_SEEDS) $(RANDOM_LONG_SEEDS),$(eval sim-top_random_$(n) sim-verilator-top_random_$(n): export COCOTB_TEST_FILTER := test_random_full_seed_$(n)))
 sim-top_random_global sim-verilator-top_random_global: export COCOTB_TEST_FILTER := test_random_seed_
 sim-top_random_union sim-verilator-top_random_union: export COCOTB_TEST_FILTER := test_random_union_of_seeds
 sim-top_random_union: $(addprefix sim-,$(RANDOM_SEED_SUITES))
@@ -99,6 +107,45 @@ SUITE_top_errors_MODULES = test_errors
 SUITE_top_errors_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_errors_SRC = $(SUITE_top_SRC)
 
+# Parts of the longest suites. Part N of suite S runs the tests that SPLIT_S_N
+# names, and S itself runs every other test of its modules, so that a new test
+# always runs somewhere. A test filter given in the environment (as the mutant
+# runs give) takes the place of these, so `make sim-S` then runs the named tests
+# of all of S's modules
+SPLIT_top_gaps_1 = test_gap_resize_fp8_layers
+SPLIT_top_errors_1 = test_remap_header_read_error test_remap_entry_read_error
+SPLIT_top_errors_2 = test_remap_entry_write_error test_remap_header_write_error
+SPLIT_top_errors_3 = test_grow_remap_read_error test_remap_other_table_errors test_open_walk_errors test_fork_walk_errors
+SPLIT_top_fp8_1 = test_fp8_head_counts_mixed test_random_landing
+SPLIT_top_fp8_2 = test_fp8_random_mix test_fp8_local_layers test_late_page_bf16
+SPLIT_top_resize_1 = test_window_commit_fences test_fork_waits_for_remap
+SPLIT_top_local_1 = test_local_positions test_local_long_history test_local_window_limits
+SPLIT_top_local_2 = test_local_random test_local_slide_reuse
+SPLIT_top_local_3 = test_local_four_rings test_local_window_32768 test_local_reservation_retry
+SPLIT_top_1 = test_s2_interleaved_read_beats test_long_history
+SPLIT_top_2 = test_latency_cold test_interleaved_sequences test_s2_interleaved_sys_beats test_s3_two_closes test_r1_slow_sys_fast_kv test_latency_warm
+SPLIT_top_epochs_1 = test_commit_ack_output_traffic
+SPLIT_top_resize_pool_1 = test_m2_resize_back_and_forth test_r11_ack_every_change
+SPLITS = $(patsubst SPLIT_%,%,$(filter SPLIT_%,$(.VARIABLES)))
+
+# A filter that matches a test's full name (module.test) for the names given
+empty :=
+space := $(empty) $(empty)
+names_regex = \.($(subst $(space),|,$(strip $(1))))(?!\w)
+
+define split_part
+SUITE_$(1)_TOP = $$(SUITE_$(2)_TOP)
+SUITE_$(1)_MODULES = $$(SUITE_$(2)_MODULES)
+SUITE_$(1)_PYPATH = $$(SUITE_$(2)_PYPATH)
+SUITE_$(1)_SRC = $$(SUITE_$(2)_SRC)
+sim-$(1) sim-verilator-$(1): export COCOTB_TEST_FILTER ?= $$(call names_regex,$$(SPLIT_$(1)))
+endef
+split_base = $(patsubst %_$(lastword $(subst _, ,$(1))),%,$(1))
+$(foreach p,$(SPLITS),$(eval $(call split_part,$(p),$(call split_base,$(p)))))
+split_bases = $(sort $(foreach p,$(SPLITS),$(call split_base,$(p))))
+parts_of = $(foreach p,$(SPLITS),$(if $(filter $(1),$(call split_base,$(p))),$(p)))
+$(foreach b,$(split_bases),$(eval sim-$(b) sim-verilator-$(b): export COCOTB_TEST_FILTER ?= ^(?!.*$$(call names_regex,$$(foreach p,$$(call parts_of,$(b)),$$(SPLIT_$$(p)))))))
+
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
@@ -112,6 +159,19 @@ SUITE_top_perf_long_MODULES = test_throughput_long
 SUITE_top_perf_long_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_perf_long_SRC = $(SUITE_top_SRC)
 LONG_SUITES += top_perf_long
+
+$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_TOP = arn_tb_top))
+$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_MODULES = test_random))
+$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_PYPATH = $(SUITE_top_PYPATH)))
+$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_SRC = $(SUITE_top_SRC)))
+LONG_SUITES += $(addprefix top_random_,$(RANDOM_LONG_SEEDS))
+
+# Window and pool changes under traffic whose suites keep shorter tests in CI
+SUITE_top_resize_long_TOP = arn_tb_top
+SUITE_top_resize_long_MODULES = test_resize_long
+SUITE_top_resize_long_PYPATH = $(SUITE_top_PYPATH)
+SUITE_top_resize_long_SRC = $(SUITE_top_SRC)
+LONG_SUITES += top_resize_long
 
 SUITE_top_gaps_long_TOP = arn_tb_top
 SUITE_top_gaps_long_MODULES = test_gaps_long
