@@ -121,10 +121,11 @@ measured at the ports. With 10% of cycles paused on the KV read ports, the ports
 themselves carry at most 115.2 B/cycle, so the read-rate figure is at that
 ceiling.
 
-The random suites (`top_random_404` to `top_random_909`, one a full seed,
-`top_random_global` and `top_random_union`, in `make test`, all run by `make
-sim-top_random`) run three fixed seeds of a global BF16 mix and five of the
-full mix over all four rings: global and local
+The random suites (`top_random_505`, `top_random_606` and `top_random_909`,
+one a full seed, `top_random_global` and `top_random_union`, in `make test`, all
+run by `make sim-top_random`) run three fixed seeds of a global BF16 mix and
+three of the full mix over all four rings, and the long suites `top_random_404`
+and `top_random_808` run two more full seeds outside CI: global and local
 layers in BF16 and FP8, OPEN with and without history, JOB, CLOSE, ABORT with
 jobs in flight, FORK with copy-on-write, scale, FP8 and window COMMITs,
 POOL_RESIZE and injected error responses, under random latency, pauses and
@@ -165,8 +166,10 @@ once a suite against the union of those tests first, so that no mutant result
 counts if the design already fails one of them. The per-row tests were read off
 a run against the smoke set (`make mutants MUTANT_JOBS=4` on a loaded machine,
 before the rows named single tests). In that run mutant 19 (the fill length of
-the table cache's line reads) survived the smoke set, and a run of the mutated copy kills it with
-`test_s2_interleaved_read_beats`, which its row now names. Seven rows survive
+the table cache's line reads) survived the smoke set, and a run of the mutated
+copy killed it with `test_s2_interleaved_read_beats`. Its row now names the
+shorter `test_s2_interleaved_sys_beats`, which kills it too
+(`python3 dv/scripts/mutants.py run --ids 19`, 112 s). Seven rows survive
 their tests and are proved equivalent (four by eqy, three that change only a
 reset value by the sequential miter of `dv/scripts/reset_miter.py`, because
 eqy's proof treats two reset values as equal, with the proof files in
@@ -432,9 +435,21 @@ reconfiguration), `top_resize_pool` (POOL_RESIZE, acknowledgements and dispatch
 bubbles of every epoch change), the random suites (random command mix, one
 suite a full seed, then `top_random_union`, which checks that the seeds together
 reached every case) and
-`top_perf` (read rate). Two long suites
-run outside CI: `top_local_long` (a window of 32,768 tokens sliding) and
-`top_perf_long` (the full read-rate case).
+`top_perf` (read rate). The longest suites also run in parts, so that no one
+suite holds up the end of a CI run: `top_errors_1` to `_3`, `top_fp8_1` and
+`_2`, `top_local_1` to `_3`, `top_1` and `_2`, `top_gaps_1`, `top_epochs_1`,
+`top_resize_1` and `top_resize_pool_1` each run the tests that the Makefile's
+`SPLIT_<part>` lists, and the suite of the same name without the number runs the
+rest of its tests. A filter in the environment overrides these lists, so
+`COCOTB_TEST_FILTER=<regex> make sim-top` runs the matching tests of all of
+`top`. Five long suites run outside CI, each where CI keeps shorter tests of the
+same feature: `top_local_long` (a window of 32,768 tokens sliding),
+`top_perf_long` (the full read-rate case), `top_gaps_long` (the wrap of
+`EPOCH`), `top_random_404` and `top_random_808` (two more full seeds of the
+random mix; each of seeds 505 and 606 reached every case of the full mix on its
+own in the simulator), and `top_resize_long` (`test_window_grow_shrink_four_rings`
+and `test_pool_resize_under_traffic`, whose features `top_resize`, `top_gaps`
+and `top_resize_pool` keep in CI with shorter tests).
 `COCOTB_TEST_FILTER=<regex>` in the environment runs only the tests it matches.
 `BUILD=<folder>` puts the build in another folder and `SEED=<n>` changes the
 random seed. A failed cocotb test does not change the simulator's exit code, so
@@ -657,8 +672,9 @@ Weaknesses found by reasoning or probes, with no failing test:
   were not laid out.
 - Mutant 19 (the length of the table cache's line fills) survives the
   top-level smoke tests: a fill of six beats where four are due passes
-  `test_long_history` and the smoke set, and only
-  `test_s2_interleaved_read_beats` sees the wrong table entries that follow.
+  `test_long_history` and the smoke set, and only the interleaved-beat tests
+  `test_s2_interleaved_read_beats` and `test_s2_interleaved_sys_beats` see the
+  wrong table entries that follow.
 - Bit ranges are named in `arn_pv*`, `arn_mrg.sv`, `arn_mrg_fac.sv`, `arn_qk.sv`,
   `arn_qk_query.sv` and `arn_qk_fp8.sv`. `arn_smx*`, `arn_qk_dot.sv`,
   `arn_fp_*.sv` and `arn_mrg_{sum,recip,cvt,wr,rec}.sv` still write some widths
