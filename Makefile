@@ -14,8 +14,8 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 # The longest suites come first, so that make -j starts them first. The suites
 # of the longest test modules are split into parts (see SPLITS below), so that
 # no suite holds up the end of a run
-SUITES = top_gaps_1 top_random_909 top_errors_1 top_errors_2 top_errors_3 top_errors top_fp8_1 \
-  top_random_505 top_fp8_2 top_fp8 top_random_606 top_resize_1 top_resize top_local_1 top_local_2 top_local_3 top_local \
+SUITES = top_gaps_1 top_random_404 top_random_909 top_errors_1 top_errors_2 top_errors_3 top_errors top_fp8_1 \
+  top_random_505 top_fp8_2 top_fp8 top_random_606 top_random_808 top_resize_1 top_resize top_local_1 top_local_2 top_local_3 top_local \
   top_1 top_2 top top_epochs_1 top_epochs top_resize_pool_1 top_resize_pool top_random_global top_random_union \
   top_fork top_gaps top_rings top_perf unit_alloc_hz unit_qk_smx
 
@@ -50,11 +50,8 @@ SUITE_top_rings_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_rings_SRC = $(SUITE_top_SRC)
 
 # The random mix runs one suite a seed, so that its long seeds run side by side,
-# and a last suite checks what the seeds reached together. Full seeds 404 and 808
-# run outside CI (RANDOM_LONG_SEEDS): each of 505 and 606 reaches every case of
-# the full mix on its own, and CI runs them with 909
-RANDOM_FULL_SEEDS = 505 606 909
-RANDOM_LONG_SEEDS = 404 808
+# and a last suite checks what the seeds reached together
+RANDOM_FULL_SEEDS = 404 505 606 808 909
 RANDOM_SEED_SUITES = $(addprefix top_random_,$(RANDOM_FULL_SEEDS)) top_random_global
 RANDOM_SUITES = $(RANDOM_SEED_SUITES) top_random_union
 
@@ -62,7 +59,7 @@ $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_TOP = arn_tb_top))
 $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_MODULES = test_random))
 $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_PYPATH = $(SUITE_top_PYPATH)))
 $(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_SRC = $(SUITE_top_SRC)))
-$(foreach n,$(RANDOM_FULL_SEEDS) $(RANDOM_LONG_SEEDS),$(eval sim-top_random_$(n) sim-verilator-top_random_$(n): export COCOTB_TEST_FILTER := test_random_full_seed_$(n)))
+$(foreach n,$(RANDOM_FULL_SEEDS),$(eval sim-top_random_$(n) sim-verilator-top_random_$(n): export COCOTB_TEST_FILTER := test_random_full_seed_$(n)))
 sim-top_random_global sim-verilator-top_random_global: export COCOTB_TEST_FILTER := test_random_seed_
 sim-top_random_union sim-verilator-top_random_union: export COCOTB_TEST_FILTER := test_random_union_of_seeds
 sim-top_random_union: $(addprefix sim-,$(RANDOM_SEED_SUITES))
@@ -159,12 +156,6 @@ SUITE_top_perf_long_MODULES = test_throughput_long
 SUITE_top_perf_long_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_perf_long_SRC = $(SUITE_top_SRC)
 LONG_SUITES += top_perf_long
-
-$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_TOP = arn_tb_top))
-$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_MODULES = test_random))
-$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_PYPATH = $(SUITE_top_PYPATH)))
-$(foreach n,$(RANDOM_LONG_SEEDS),$(eval SUITE_top_random_$(n)_SRC = $(SUITE_top_SRC)))
-LONG_SUITES += $(addprefix top_random_,$(RANDOM_LONG_SEEDS))
 
 # Window and pool changes under traffic whose suites keep shorter tests in CI
 SUITE_top_resize_long_TOP = arn_tb_top

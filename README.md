@@ -121,11 +121,10 @@ measured at the ports. With 10% of cycles paused on the KV read ports, the ports
 themselves carry at most 115.2 B/cycle, so the read-rate figure is at that
 ceiling.
 
-The random suites (`top_random_505`, `top_random_606` and `top_random_909`,
-one a full seed, `top_random_global` and `top_random_union`, in `make test`, all
-run by `make sim-top_random`) run three fixed seeds of a global BF16 mix and
-three of the full mix over all four rings, and the long suites `top_random_404`
-and `top_random_808` run two more full seeds outside CI: global and local
+The random suites (`top_random_404` to `top_random_909`, one a full seed,
+`top_random_global` and `top_random_union`, in `make test`, all run by `make
+sim-top_random`) run three fixed seeds of a global BF16 mix and five of the
+full mix over all four rings: global and local
 layers in BF16 and FP8, OPEN with and without history, JOB, CLOSE, ABORT with
 jobs in flight, FORK with copy-on-write, scale, FP8 and window COMMITs,
 POOL_RESIZE and injected error responses, under random latency, pauses and
@@ -442,12 +441,10 @@ suite holds up the end of a CI run: `top_errors_1` to `_3`, `top_fp8_1` and
 `SPLIT_<part>` lists, and the suite of the same name without the number runs the
 rest of its tests. A filter in the environment overrides these lists, so
 `COCOTB_TEST_FILTER=<regex> make sim-top` runs the matching tests of all of
-`top`. Five long suites run outside CI, each where CI keeps shorter tests of the
+`top`. Four long suites run outside CI, each where CI keeps shorter tests of the
 same feature: `top_local_long` (a window of 32,768 tokens sliding),
 `top_perf_long` (the full read-rate case), `top_gaps_long` (the wrap of
-`EPOCH`), `top_random_404` and `top_random_808` (two more full seeds of the
-random mix; each of seeds 505 and 606 reached every case of the full mix on its
-own in the simulator), and `top_resize_long` (`test_window_grow_shrink_four_rings`
+`EPOCH`), and `top_resize_long` (`test_window_grow_shrink_four_rings`
 and `test_pool_resize_under_traffic`, whose features `top_resize`, `top_gaps`
 and `top_resize_pool` keep in CI with shorter tests).
 `COCOTB_TEST_FILTER=<regex>` in the environment runs only the tests it matches.
