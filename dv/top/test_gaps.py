@@ -710,3 +710,47 @@ async def test_gap_new_kv_read_error(dut):
         await finish(env, host)
 
     await env.run(body(), 100_000, "test_gap_new_kv_read_error")
+
+
+@cocotb.test()
+async def test_gap_fork_of_faulted_parent(dut):
+    """FORK of a faulted parent: ST_SEQ_FAULTED, the child's tables untouched, no page taken, then the parent's CLOSE."""
+    env = fork_env(dut, 215)
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 215)
+        await host.configure([TWO_HEADS])
+        host.post_open(58, 64)
+        await host.doorbell()
+        await host.collect(0, 1)
+
+        # Fault the parent with a read error on the new K of a job that maps a new page
+        failing = host.post_job(58, 64, heads=2)
+        assert failing.expected.status == engine.ST_OK
+        low = job_addresses(host, failing)[1]
+        host.memory.read_errors.append((low + 64, low + 80))
+        host.expect_failure(failing, engine.ST_READ_ERR)
+        await run_ring(host, [failing])
+        host.memory.read_errors.clear()
+        await host.check_pools("after the read error that faulted the parent")
+
+        # The FORK of the faulted parent is refused before it reads or writes a table
+        fork = host.post_fork(58, 59)
+        assert fork.expected.status == engine.ST_SEQ_FAULTED
+        await run_ring(host, [fork])
+        assert host.memory.read(host.bt_base(59), host_module.BT_SEQ_STRIDE) == bytes(host_module.BT_SEQ_STRIDE), (
+            "the refused FORK wrote the child's tables"
+        )
+        await host.check_pools("after the FORK of the faulted parent")
+
+        # The child was never opened, and the parent's CLOSE frees its pages
+        child_job = host.post_job(59, 10, heads=2)
+        assert child_job.expected.status == engine.ST_SEQ_NOT_OPEN
+        await run_ring(host, [child_job])
+        host.post_close(58)
+        await host.doorbell()
+        await host.collect(0, 1)
+        await finish(env, host)
+
+    await env.run(body(), 100_000, "test_gap_fork_of_faulted_parent")
