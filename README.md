@@ -186,15 +186,22 @@ Line and branch coverage comes from `make coverage`, which runs every suite of
 `make test` on Verilator from a random start with assertions on and counts the
 shipped RTL in `rtl/units`, `rtl/common`, `rtl/top` and `rtl/pkg`. The goal is
 90% of the line points and of the branch points, and `dv/coverage_exclusions.txt`
-holds no exclusion. The last full CI run of the earlier tree (one make of
-`coverage` and `test` with eight jobs) reached 94.6% of the line points and
-97.7% of the branch points of those four folders and met both goals. Its
-cover-point check missed four bins of the random mix's own points (an ABORT of
-a sequence that is not open, and three command-and-ring pairs that the seeds
-posted only on other rings). A bin listed in `dv/known_issues.txt` as
-`cover.POINT[BIN]` with its reason is reported as a known miss and does not fail
-the target, and those four are listed. `make coverage` was not run to the end
-on the final tree.
+holds no exclusion. A rehearsal of `.ci/run` on a clean clone with an empty
+HOME, on this release's tree before `test_gap_fork_of_faulted_parent` was added,
+reached 94.5% of the line points and 97.7% of the branch points of those four
+folders. Its cover-point check missed four bins: a FORK of a faulted parent, in
+the control-status point and in the random mix's FORK outcomes, and a job with an
+injected error on a local BF16 layer on rings 1 and 3. The seeds' outcomes
+follow the testbench's timing, and the testbench's new pause driver changed
+them: the same seeds had reached these bins before it, and now reach two
+command-and-ring pairs that they had missed. `test_gap_fork_of_faulted_parent`
+was added for the control-status bin. With it, `make sim-top_gaps`,
+`make sim-verilator-top_gaps` and `make coverage-verilator` were run again in
+the rehearsal's build folder: every bin is hit but five of the random mix's own
+points (an ABORT of a sequence that is not open, a CLOSE of a busy sequence on
+ring 1, a FORK of a faulted parent, and the two error jobs above). A bin listed
+in `dv/known_issues.txt` as `cover.POINT[BIN]` with its reason is reported as a
+known miss and does not fail the target, and those five are listed.
 
 `make formal` runs the SymbiYosys proofs of `formal/` at small sizes. Each proof
 must end in a pass, so a failed or undecided proof, or a missing tool, fails the
@@ -400,14 +407,23 @@ Verilator runs, fill the slots first and the Verilator suites follow) while `mak
 cores) run beside them with their output kept in `build/ci/`, and last
 `make elab`. Every stage runs even when another one fails, and the run ends
 with the time of each stage and fails if any stage failed. `CI_JOBS=<n>` and
-`CI_MUTANT_JOBS=<n>` in the environment set the job counts. The last complete
-run of `.ci/run` (on the tree before this release's mutant and testbench
-changes) took 5,951 s, about three times the half hour that CI aims at. The
-simulator suites take most of it: in a later rehearsal of `.ci/run`, on a
-machine that also ran other work, `top_errors` took 3,417 s, `top_fp8` 2,685 s
-and `top` 2,174 s, several times their Verilator runs, and `make mutants` took
-2,170 s and `make formal` 228 s. The final tree was not run through `.ci/run` to
-the end.
+`CI_MUTANT_JOBS=<n>` in the environment set the job counts. A rehearsal of
+`.ci/run` on a clean clone of this release's tree with an empty HOME, before
+`test_gap_fork_of_faulted_parent` and the cover-miss entries above were added,
+took 3,834 s on this machine (8 cores): lint 20 s, test and coverage 3,810 s,
+formal 243 s and mutants 1,578 s beside them, elab 2 s. Every test passed but
+the three known issues, on the simulator and on Verilator, and only the
+cover-point check failed, as described above. That is about twice the half hour
+that CI aims at. The simulator takes about five times as long as Verilator for
+the same tests (`top_errors` 3,211 s against 617 s in an earlier rehearsal,
+before the suites ran in parts) and about 0.5 ms a clock cycle even with the design idle, so the
+simulator suites set the figure. The testbench draws the random pauses of every
+channel in one coroutine a cycle, toggles the clock in the simulator interface
+and leaves the check that outputs are known outside reset to an assertion of
+`arn_top`. In a run of `top_rings` alone, the pause driver and the assertion
+took the simulator's wall time from 227 s to 132 s and Verilator's test time
+from 149 s to 109 s; the clock change was measured only on three tests of the
+same suite (83 s to 74 s beside other work).
 
 | Command | What it does |
 |---|---|
