@@ -423,7 +423,7 @@ and leaves the check that outputs are known outside reset to an assertion of
 `arn_top`. In a run of `top_rings` alone, the pause driver and the assertion
 took the simulator's wall time from 227 s to 132 s and Verilator's test time
 from 149 s to 109 s; the clock change was measured only on three tests of the
-same suite (83 s to 74 s beside other work).
+same suite (109 s to 96 s beside other work).
 
 | Command | What it does |
 |---|---|
