@@ -539,6 +539,16 @@ def job_addresses(host, submission):
     return struct.unpack_from("<QQQQ", desc, 16)
 
 
+def post_kv_read_error(host, seq, pos, index, heads):
+    """Post a job whose read of one address of its descriptor (1 new K, 2 new V) fails with ST_READ_ERR."""
+    submission = host.post_job(seq, pos, heads=heads)
+    assert submission.expected.status == engine.ST_OK
+    low = job_addresses(host, submission)[index]
+    host.memory.read_errors.append((low + 64, low + 80))
+    host.expect_failure(submission, engine.ST_READ_ERR)
+    return submission
+
+
 async def run_ring(host, submissions, ring=0):
     await host.doorbell(ring)
     await host.collect(ring, len(submissions))
@@ -684,14 +694,7 @@ async def test_gap_new_kv_read_error(dut):
         await host.collect(0, 2)
 
         # Fail the new K of a job that maps a new page, and the new V of a mid-page job
-        failing = []
-        for seq, pos, index in ((55, 64, 1), (56, 70, 2)):
-            submission = host.post_job(seq, pos, heads=3)
-            assert submission.expected.status == engine.ST_OK
-            low = job_addresses(host, submission)[index]
-            host.memory.read_errors.append((low + 64, low + 80))
-            host.expect_failure(submission, engine.ST_READ_ERR)
-            failing.append(submission)
+        failing = [post_kv_read_error(host, seq, pos, index, heads=3) for seq, pos, index in ((55, 64, 1), (56, 70, 2))]
         await run_ring(host, failing)
         host.memory.read_errors.clear()
         env.log.info("new K read error: counts %s; new V read error: counts %s",
@@ -726,11 +729,7 @@ async def test_gap_fork_of_faulted_parent(dut):
         await host.collect(0, 1)
 
         # Fault the parent with a read error on the new K of a job that maps a new page
-        failing = host.post_job(58, 64, heads=2)
-        assert failing.expected.status == engine.ST_OK
-        low = job_addresses(host, failing)[1]
-        host.memory.read_errors.append((low + 64, low + 80))
-        host.expect_failure(failing, engine.ST_READ_ERR)
+        failing = post_kv_read_error(host, 58, 64, 1, heads=2)
         await run_ring(host, [failing])
         host.memory.read_errors.clear()
         await host.check_pools("after the read error that faulted the parent")
