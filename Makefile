@@ -34,20 +34,25 @@ SUITE_top_MODULES = test_main,test_review
 SUITE_top_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
 SUITE_top_SRC = -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/arn.f $(CURDIR)/dv/top/arn_tb_top.sv
 
+# A suite that runs on another suite's top, Python path and sources: $(1) the
+# new suite, $(2) the suite it follows, $(3) its test modules (those of $(2)
+# when empty)
+define suite_like
+SUITE_$(1)_TOP = $$(SUITE_$(2)_TOP)
+SUITE_$(1)_MODULES = $$(or $(3),$$(SUITE_$(2)_MODULES))
+SUITE_$(1)_PYPATH = $$(SUITE_$(2)_PYPATH)
+SUITE_$(1)_SRC = $$(SUITE_$(2)_SRC)
+endef
+
+# Its module list holds a comma, so it is set here rather than through suite_like
 SUITE_top_local_TOP = arn_tb_top
 SUITE_top_local_MODULES = test_local,test_holds
-SUITE_top_local_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
+SUITE_top_local_PYPATH = $(SUITE_top_PYPATH)
 SUITE_top_local_SRC = $(SUITE_top_SRC)
 
-SUITE_top_fp8_TOP = arn_tb_top
-SUITE_top_fp8_MODULES = test_fp8
-SUITE_top_fp8_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
-SUITE_top_fp8_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_fp8,top,test_fp8))
 
-SUITE_top_rings_TOP = arn_tb_top
-SUITE_top_rings_MODULES = test_rings
-SUITE_top_rings_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_rings_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_rings,top,test_rings))
 
 # The random mix runs one suite a seed, so that its long seeds run side by side,
 # and a last suite checks what the seeds reached together
@@ -55,10 +60,7 @@ RANDOM_FULL_SEEDS = 404 505 606 808 909
 RANDOM_SEED_SUITES = $(addprefix top_random_,$(RANDOM_FULL_SEEDS)) top_random_global
 RANDOM_SUITES = $(RANDOM_SEED_SUITES) top_random_union
 
-$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_TOP = arn_tb_top))
-$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_MODULES = test_random))
-$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_PYPATH = $(SUITE_top_PYPATH)))
-$(foreach s,$(RANDOM_SUITES),$(eval SUITE_$(s)_SRC = $(SUITE_top_SRC)))
+$(foreach s,$(RANDOM_SUITES),$(eval $(call suite_like,$(s),top,test_random)))
 $(foreach n,$(RANDOM_FULL_SEEDS),$(eval sim-top_random_$(n) sim-verilator-top_random_$(n): export COCOTB_TEST_FILTER := test_random_full_seed_$(n)))
 sim-top_random_global sim-verilator-top_random_global: export COCOTB_TEST_FILTER := test_random_seed_
 sim-top_random_union sim-verilator-top_random_union: export COCOTB_TEST_FILTER := test_random_union_of_seeds
@@ -69,40 +71,19 @@ sim-verilator-top_random_union: $(addprefix sim-verilator-,$(RANDOM_SEED_SUITES)
 sim-top_random: $(addprefix sim-,$(RANDOM_SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(RANDOM_SUITES)
 
-SUITE_top_epochs_TOP = arn_tb_top
-SUITE_top_epochs_MODULES = test_epochs
-SUITE_top_epochs_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_epochs_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_epochs,top,test_epochs))
 
-SUITE_top_fork_TOP = arn_tb_top
-SUITE_top_fork_MODULES = test_fork
-SUITE_top_fork_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_fork_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_fork,top,test_fork))
 
-SUITE_top_gaps_TOP = arn_tb_top
-SUITE_top_gaps_MODULES = test_gaps
-SUITE_top_gaps_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_gaps_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_gaps,top,test_gaps))
 
-SUITE_top_perf_TOP = arn_tb_top
-SUITE_top_perf_MODULES = test_throughput
-SUITE_top_perf_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_perf_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_perf,top,test_throughput))
 
-SUITE_top_resize_TOP = arn_tb_top
-SUITE_top_resize_MODULES = test_resize
-SUITE_top_resize_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_resize_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_resize,top,test_resize))
 
-SUITE_top_resize_pool_TOP = arn_tb_top
-SUITE_top_resize_pool_MODULES = test_pool_resize
-SUITE_top_resize_pool_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_resize_pool_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_resize_pool,top,test_pool_resize))
 
-SUITE_top_errors_TOP = arn_tb_top
-SUITE_top_errors_MODULES = test_errors
-SUITE_top_errors_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_errors_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_errors,top,test_errors))
 
 # Parts of the longest suites. Part N of suite S runs the tests that SPLIT_S_N
 # names, and S itself runs every other test of its modules, so that a new test
@@ -130,15 +111,9 @@ empty :=
 space := $(empty) $(empty)
 names_regex = \.($(subst $(space),|,$(strip $(1))))(?!\w)
 
-define split_part
-SUITE_$(1)_TOP = $$(SUITE_$(2)_TOP)
-SUITE_$(1)_MODULES = $$(SUITE_$(2)_MODULES)
-SUITE_$(1)_PYPATH = $$(SUITE_$(2)_PYPATH)
-SUITE_$(1)_SRC = $$(SUITE_$(2)_SRC)
-sim-$(1) sim-verilator-$(1): export COCOTB_TEST_FILTER ?= $$(call names_regex,$$(SPLIT_$(1)))
-endef
 split_base = $(patsubst %_$(lastword $(subst _, ,$(1))),%,$(1))
-$(foreach p,$(SPLITS),$(eval $(call split_part,$(p),$(call split_base,$(p)))))
+$(foreach p,$(SPLITS),$(eval $(call suite_like,$(p),$(call split_base,$(p)))))
+$(foreach p,$(SPLITS),$(eval sim-$(p) sim-verilator-$(p): export COCOTB_TEST_FILTER ?= $$(call names_regex,$$(SPLIT_$(p)))))
 split_bases = $(sort $(foreach p,$(SPLITS),$(call split_base,$(p))))
 parts_of = $(foreach p,$(SPLITS),$(if $(filter $(1),$(call split_base,$(p))),$(p)))
 $(foreach b,$(split_bases),$(eval sim-$(b) sim-verilator-$(b): export COCOTB_TEST_FILTER ?= ^(?!.*$$(call names_regex,$$(foreach p,$$(call parts_of,$(b)),$$(SPLIT_$$(p)))))))
@@ -146,28 +121,16 @@ $(foreach b,$(split_bases),$(eval sim-$(b) sim-verilator-$(b): export COCOTB_TES
 # Suites outside CI: each job of a 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
-SUITE_top_local_long_TOP = arn_tb_top
-SUITE_top_local_long_MODULES = test_local_long
-SUITE_top_local_long_PYPATH = $(CURDIR)/dv/top:$(CURDIR)/dv
-SUITE_top_local_long_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_local_long,top,test_local_long))
 
-SUITE_top_perf_long_TOP = arn_tb_top
-SUITE_top_perf_long_MODULES = test_throughput_long
-SUITE_top_perf_long_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_perf_long_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_perf_long,top,test_throughput_long))
 LONG_SUITES += top_perf_long
 
 # Window and pool changes under traffic whose suites keep shorter tests in CI
-SUITE_top_resize_long_TOP = arn_tb_top
-SUITE_top_resize_long_MODULES = test_resize_long
-SUITE_top_resize_long_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_resize_long_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_resize_long,top,test_resize_long))
 LONG_SUITES += top_resize_long
 
-SUITE_top_gaps_long_TOP = arn_tb_top
-SUITE_top_gaps_long_MODULES = test_gaps_long
-SUITE_top_gaps_long_PYPATH = $(SUITE_top_PYPATH)
-SUITE_top_gaps_long_SRC = $(SUITE_top_SRC)
+$(eval $(call suite_like,top_gaps_long,top,test_gaps_long))
 LONG_SUITES += top_gaps_long
 
 .PHONY: sim-top_random all lint lint-verilator lint-slang test elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES)) $(addprefix sim-verilator-,$(SUITES))
