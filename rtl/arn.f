@@ -15,6 +15,8 @@ units/arn_cmd_fetch.sv
 units/arn_cmd_ctx.sv
 units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
+units/arn_cmd_park.sv
+units/arn_cmd_ctl.sv
 units/arn_cmd.sv
 units/arn_bt_slot.sv
 units/arn_bt_remap.sv
