@@ -15,6 +15,7 @@ units/arn_cmd_fetch.sv
 units/arn_cmd_ctx.sv
 units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
+units/arn_cmd_job.sv
 units/arn_cmd_park.sv
 units/arn_cmd_ctl.sv
 units/arn_cmd.sv

@@ -81,7 +81,6 @@ module arn_cmd #(
   localparam int unsigned RINGS = 4;
   localparam int unsigned SEQS = 1 << SEQ_W;
   localparam int unsigned SLOTS = 1 << JOB_W;
-  localparam int unsigned MAX_HEADS = 16;
   localparam int unsigned REC_CNT_W = 13;
 
   function automatic logic is_control(input logic [7:0] opcode);
@@ -432,227 +431,58 @@ module arn_cmd #(
   end
 
   // Job admission path
-  typedef enum logic [3:0] {
-    J_IDLE,
-    J_DECODE,
-    J_SNAP_REQ,
-    J_SNAP_WAIT,
-    J_CHECK,
-    J_WAIT_SLOT,
-    J_ALLOC_REQ,
-    J_ALLOC_RSP,
-    J_DISPATCH,
-    J_REC
-  } job_state_e;
-
-  job_state_e job_state_q;
-  logic [RING_W-1:0] job_ring_q;
-  desc_t job_q;
-  logic job_seq_in_range;
-  logic [RING_IDX_W-1:0] job_index_q;
-  logic [ADDR_W-1:0] job_base_q;
-  snap_rsp_t snap_q;
-  logic [EPOCH_W-1:0] job_epoch_q;
-  logic [STATUS_W-1:0] job_status_q;
-  adm_pages_t adm_q;
-  logic [STATUS_W-1:0] check_status;
-  logic bad_param;
-  logic beyond_table;
-  logic [4:0] entries_log2;
-  logic need_page;
-  logic need_spare;
-  logic job_rec_send;
   logic job_alloc_valid;
   logic job_alloc_rsp_ready;
+  logic job_alloc_wait;
+  alloc_req_t job_alloc;
   bt_req_t job_bt;
+  logic job_rec_push;
   rec_req_t job_rec;
+  logic [RING_W-1:0] job_ring;
+  logic job_epoch_bank;
 
-  assign job_seq = job_q.seq[SEQ_W-1:0];
-  assign job_seq_in_range = (job_q.seq < 16'(SEQS));
-  assign job_busy = (job_state_q != J_IDLE);
-
-  // A global job's page must fall inside its block table
-  assign entries_log2 = (table_log2_q < 5'd2) ? 5'd0 : table_log2_q - 5'd2;
-  assign beyond_table = (snap_q.snap.kind == KIND_GLOBAL) &&
-      ((32'(job_q.arg[POS_W-1:5]) >> entries_log2) != 32'd0);
-
-  assign bad_param = !job_seq_in_range || (job_q.layer >= 8'(1 << LAYER_W)) ||
-      (job_q.kv_head >= 8'(1 << KVH_W)) || !snap_q.layer_ok || !snap_q.head_ok ||
-      (job_q.num_heads == 8'd0) || (job_q.num_heads > 8'(MAX_HEADS)) ||
-      (job_q.arg > 32'(MAX_POS)) || beyond_table;
-
-  // A global job takes its tail page at the first token of a page, a local job only its sink page
-  assign need_page = (job_q.arg[4:0] == 5'd0) &&
-      ((snap_q.snap.kind == KIND_GLOBAL) || (job_q.arg < 32'(snap_q.snap.sinks)));
-
-  // A shared sequence's token that goes into a partly filled global-pool page may copy it, so
-  // the job takes a spare. A ring page copy draws on the reservation instead.
-  assign need_spare = seq_shared && (job_q.arg[4:0] != 5'd0) &&
-      ((snap_q.snap.kind == KIND_GLOBAL) || (job_q.arg < 32'(snap_q.snap.sinks)));
-
-  // The first check that fails decides the record
-  always_comb begin
-    check_status = ST_OK;
-    if (bad_param) check_status = ST_BAD_PARAM;
-    else if (!seq_open) check_status = ST_SEQ_NOT_OPEN;
-    else if (seq_closing) check_status = ST_ABORTED;
-    else if (seq_forking) check_status = ST_RETRY;
-    else if (seq_faulted) check_status = ST_SEQ_FAULTED;
-  end
-
-  assign dispatch = (job_state_q == J_DISPATCH) && bt_room && job_room;
-  assign job_rec_send = (job_state_q == J_REC) && rec_room;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_state_q <= J_IDLE;
-      job_ring_q <= '0;
-      job_q <= '0;
-      job_index_q <= '0;
-      job_base_q <= '0;
-      snap_q <= '0;
-      job_epoch_q <= '0;
-      job_status_q <= ST_OK;
-      adm_q <= '0;
-    end else begin
-      unique case (job_state_q)
-        J_IDLE: begin
-          if (job_take) begin
-            job_state_q <= J_DECODE;
-            job_ring_q <= adm_ring;
-            job_q <= head[adm_ring];
-            job_index_q <= take_index[adm_ring];
-            adm_q <= '0;
-          end
-        end
-
-        // Sort the command, with the table base now out of the context RAM
-        J_DECODE: begin
-          job_base_q   <= base_rdata;
-          job_status_q <= ST_OK;
-          unique case (job_q.opcode)
-            OP_JOB: job_state_q <= J_SNAP_REQ;
-            OP_NOP: job_state_q <= J_REC;
-            default: begin
-              job_status_q <= ST_BAD_OPCODE;
-              job_state_q  <= J_REC;
-            end
-          endcase
-        end
-
-        // Take the snapshot and the epoch together
-        J_SNAP_REQ: begin
-          if (snap_req_ready_i) begin
-            job_epoch_q <= epoch_i;
-            job_state_q <= J_SNAP_WAIT;
-          end
-        end
-
-        J_SNAP_WAIT: begin
-          if (snap_rsp_valid_i) begin
-            snap_q <= snap_rsp_i;
-            job_state_q <= J_CHECK;
-          end
-        end
-
-        J_CHECK: begin
-          job_status_q <= check_status;
-          job_state_q  <= (check_status == ST_OK) ? J_WAIT_SLOT : J_REC;
-        end
-
-        // Wait for a job slot, then ask for the tail page of a new logical page
-        J_WAIT_SLOT: begin
-          if (slot_free_any) begin
-            job_state_q <= (need_page || need_spare) ? J_ALLOC_REQ : J_DISPATCH;
-          end
-        end
-
-        J_ALLOC_REQ: begin
-          if (alloc_req_ready_i) job_state_q <= J_ALLOC_RSP;
-        end
-
-        J_ALLOC_RSP: begin
-          if (alloc_rsp_valid_i) begin
-            if (alloc_rsp_i.ok) begin
-              if (need_spare) begin
-                adm_q.spare_valid <= 1'b1;
-                adm_q.spare <= alloc_rsp_i.pages[0];
-              end else if (snap_q.snap.kind == KIND_LOCAL) begin
-                adm_q.sink_valid <= 1'b1;
-                adm_q.sink <= alloc_rsp_i.pages[0];
-              end else begin
-                adm_q.tail_valid <= 1'b1;
-                adm_q.tail <= alloc_rsp_i.pages[0];
-              end
-              job_state_q <= J_DISPATCH;
-            end else begin
-              job_status_q <= ST_RETRY;
-              job_state_q  <= J_REC;
-            end
-          end
-        end
-
-        J_DISPATCH: begin
-          if (dispatch) job_state_q <= J_IDLE;
-        end
-
-        J_REC: begin
-          if (job_rec_send) job_state_q <= J_IDLE;
-        end
-
-        default: job_state_q <= J_IDLE;
-      endcase
-    end
-  end
-
-  assign snap_req_valid_o = (job_state_q == J_SNAP_REQ);
-  assign snap_req_o.layer = job_q.layer[LAYER_W-1:0];
-  assign snap_req_o.kv_head = job_q.kv_head[KVH_W-1:0];
-  assign job_alloc_valid = (job_state_q == J_ALLOC_REQ);
-  assign job_alloc_rsp_ready = (job_state_q == J_ALLOC_RSP);
-
-  // Job header
-  always_comb begin
-    job_in = '0;
-    job_in.slot = slot_free_idx;
-    job_in.ring = job_ring_q;
-    job_in.ring_idx = job_index_q;
-    job_in.seq = job_seq;
-    job_in.layer = job_q.layer[LAYER_W-1:0];
-    job_in.kv_head = job_q.kv_head[KVH_W-1:0];
-    job_in.pos = job_q.arg[POS_W-1:0];
-    job_in.num_heads = job_q.num_heads[HEADS_W-1:0];
-    job_in.epoch = job_epoch_q;
-    job_in.snap = snap_q.snap;
-    job_in.q_addr = job_q.addr0[ADDR_W-1:0];
-    job_in.k_addr = job_q.addr1[ADDR_W-1:0];
-    job_in.v_addr = job_q.addr2[ADDR_W-1:0];
-    job_in.out_addr = job_q.addr3[ADDR_W-1:0];
-    job_in.bt_base = job_base_q;
-    job_in.tag = job_q.tag;
-    job_in.shared = seq_shared;
-    job_in.adm = adm_q;
-  end
-
-  always_comb begin
-    job_bt = '0;
-    job_bt.op = BT_JOB;
-    job_bt.job = job_in;
-    job_bt.arg = job_q.arg;
-  end
-
-  // Record of a job that fails its checks, a NOP or an unknown opcode
-  always_comb begin
-    job_rec = '0;
-    job_rec.kind = REC_IMMEDIATE;
-    job_rec.rec.ring = 8'(job_ring_q);
-    job_rec.rec.epoch = epoch_i;
-    job_rec.rec.status = job_status_q;
-    job_rec.rec.opcode = job_q.opcode;
-    job_rec.rec.tag = job_q.tag;
-    job_rec.rec.seq = job_q.seq;
-    job_rec.rec.arg = job_q.arg;
-  end
+  arn_cmd_job u_job (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .table_log2_i     (table_log2_q),
+      .start_i          (job_take),
+      .start_ring_i     (adm_ring),
+      .start_desc_i     (head[adm_ring]),
+      .start_index_i    (take_index[adm_ring]),
+      .busy_o           (job_busy),
+      .alloc_wait_o     (job_alloc_wait),
+      .ring_o           (job_ring),
+      .epoch_bank_o     (job_epoch_bank),
+      .seq_o            (job_seq),
+      .open_i           (seq_open),
+      .closing_i        (seq_closing),
+      .forking_i        (seq_forking),
+      .faulted_i        (seq_faulted),
+      .shared_i         (seq_shared),
+      .base_rdata_i     (base_rdata),
+      .slot_free_any_i  (slot_free_any),
+      .slot_free_idx_i  (slot_free_idx),
+      .snap_req_valid_o (snap_req_valid_o),
+      .snap_req_ready_i (snap_req_ready_i),
+      .snap_req_o       (snap_req_o),
+      .snap_rsp_valid_i (snap_rsp_valid_i),
+      .snap_rsp_i       (snap_rsp_i),
+      .epoch_i          (epoch_i),
+      .alloc_req_valid_o(job_alloc_valid),
+      .alloc_req_ready_i(alloc_req_ready_i),
+      .alloc_req_o      (job_alloc),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i),
+      .alloc_rsp_ready_o(job_alloc_rsp_ready),
+      .alloc_rsp_i      (alloc_rsp_i),
+      .bt_room_i        (bt_room),
+      .job_room_i       (job_room),
+      .dispatch_o       (dispatch),
+      .bt_o             (job_bt),
+      .job_o            (job_in),
+      .rec_room_i       (rec_room),
+      .rec_push_o       (job_rec_push),
+      .rec_o            (job_rec)
+  );
 
   // Control-command sequencer
   logic ctl_alloc_valid;
@@ -745,22 +575,13 @@ module arn_cmd #(
 
   // Shared ports
   // Only the path that holds a command drives them, so the selects are the registered busy flags
-  always_comb begin
-    alloc_req_o = ctl_alloc;
-    if (job_busy) begin
-      alloc_req_o = '0;
-      alloc_req_o.op = AL_ALLOC;
-      alloc_req_o.pool = POOL_GLOBAL;
-      alloc_req_o.count = 2'd1;
-    end
-  end
-
+  assign alloc_req_o = job_busy ? job_alloc : ctl_alloc;
   assign alloc_req_valid_o = job_alloc_valid || ctl_alloc_valid;
   assign alloc_rsp_ready_o = job_alloc_rsp_ready || ctl_alloc_rsp_ready;
   assign bt_push = dispatch || ctl_bt_push;
   assign bt_in = job_busy ? job_bt : ctl_bt;
   assign job_push = dispatch;
-  assign rec_push = job_rec_send || ctl_rec_push;
+  assign rec_push = job_rec_push || ctl_rec_push;
   assign rec_in = job_busy ? job_rec : ctl_rec;
 
   // Count records owed on the bypass path per ring. A control command holds its ring until
@@ -769,7 +590,7 @@ module arn_cmd #(
   logic [RING_W-1:0] rec_ring;
   logic rec_done;
 
-  assign rec_ring = job_busy ? job_ring_q : ctl_ring;
+  assign rec_ring = job_busy ? job_ring : ctl_ring;
   assign rec_done = cpl_done_valid_i && !cpl_done_i.has_job;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -810,7 +631,7 @@ module arn_cmd #(
       idle_q <= 1'b1;
     end else begin
       hz_start_q <= dispatch;
-      if (dispatch) hz_epoch_q <= job_epoch_q[0];
+      if (dispatch) hz_epoch_q <= job_epoch_bank;
       idle_q <= quiet;
     end
   end
@@ -819,7 +640,7 @@ module arn_cmd #(
   logic unused_fields;
   assign unused_fields = ^{glb_cfg_i.kv_base, glb_cfg_i.page_16k, glb_cfg_i.num_layers,
                            glb_cfg_i.local_size, glb_cfg_i.global_size, alloc_rsp_i.released,
-                           job_q.reserved, job_q.seq2, cpl_done_i.opcode, ctl_alloc_wait};
+                           cpl_done_i.opcode};
 
   assign hz_job_start_o = hz_start_q;
   assign hz_job_epoch_o = hz_epoch_q;
@@ -828,29 +649,20 @@ module arn_cmd #(
   // Assertions
 
 `ifndef SYNTHESIS
-  a_snap_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snap_req_valid_o && !snap_req_ready_i |=> snap_req_valid_o && $stable(
-      snap_req_o
-  ));
   a_alloc_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_req_valid_o && !alloc_req_ready_i |=> alloc_req_valid_o && $stable(
       alloc_req_o
   ));
-  a_snap_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snap_rsp_valid_i |-> job_state_q == J_SNAP_WAIT);
   a_alloc_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_rsp_valid_i |-> (job_state_q == J_ALLOC_RSP) || (job_state_q == J_ALLOC_REQ) ||
-      ctl_alloc_wait);
+      alloc_rsp_valid_i |-> job_alloc_wait || ctl_alloc_wait);
   a_one_path_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(job_busy && ctl_busy));
   a_one_bt_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch && ctl_bt_push));
   a_one_record_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(job_rec_send && ctl_rec_push));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(job_rec_push && ctl_rec_push));
   a_rec_owed_never_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_done |-> rec_owed_q[cpl_done_i.ring] != '0);

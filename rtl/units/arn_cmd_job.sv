@@ -1,0 +1,310 @@
+// Job admission
+
+module arn_cmd_job (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                [                    4:0] table_log2_i,
+    // Commands taken at the ring heads
+    input  logic                                          start_i,
+    input  logic                [    arn_pkg::RING_W-1:0] start_ring_i,
+    input  arn_pkg::desc_t                                start_desc_i,
+    input  logic                [arn_pkg::RING_IDX_W-1:0] start_index_i,
+    output logic                                          busy_o,
+    output logic                                          alloc_wait_o,
+    output logic                [    arn_pkg::RING_W-1:0] ring_o,
+    output logic                                          epoch_bank_o,
+    // Sequence context
+    output logic                [     arn_pkg::SEQ_W-1:0] seq_o,
+    input  logic                                          open_i,
+    input  logic                                          closing_i,
+    input  logic                                          forking_i,
+    input  logic                                          faulted_i,
+    input  logic                                          shared_i,
+    input  logic                [    arn_pkg::ADDR_W-1:0] base_rdata_i,
+    input  logic                                          slot_free_any_i,
+    input  logic                [     arn_pkg::JOB_W-1:0] slot_free_idx_i,
+    // Snapshot
+    output logic                                          snap_req_valid_o,
+    input  logic                                          snap_req_ready_i,
+    output arn_pkg::snap_req_t                            snap_req_o,
+    input  logic                                          snap_rsp_valid_i,
+    input  arn_pkg::snap_rsp_t                            snap_rsp_i,
+    input  logic                [   arn_pkg::EPOCH_W-1:0] epoch_i,
+    // Admission pages
+    output logic                                          alloc_req_valid_o,
+    input  logic                                          alloc_req_ready_i,
+    output arn_pkg::alloc_req_t                           alloc_req_o,
+    input  logic                                          alloc_rsp_valid_i,
+    output logic                                          alloc_rsp_ready_o,
+    input  arn_pkg::alloc_rsp_t                           alloc_rsp_i,
+    // Queue pushes
+    input  logic                                          bt_room_i,
+    input  logic                                          job_room_i,
+    output logic                                          dispatch_o,
+    output arn_pkg::bt_req_t                              bt_o,
+    output arn_pkg::job_t                                 job_o,
+    input  logic                                          rec_room_i,
+    output logic                                          rec_push_o,
+    output arn_pkg::rec_req_t                             rec_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned SEQS = 1 << SEQ_W;
+  localparam int unsigned MAX_HEADS = 16;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_DECODE,
+    S_SNAP_REQ,
+    S_SNAP_WAIT,
+    S_CHECK,
+    S_WAIT_SLOT,
+    S_ALLOC_REQ,
+    S_ALLOC_RSP,
+    S_DISPATCH,
+    S_REC
+  } state_e;
+
+  state_e state_q;
+  logic [RING_W-1:0] ring_q;
+  desc_t cur_q;
+  logic [SEQ_W-1:0] cur_seq;
+  logic seq_in_range;
+  logic [RING_IDX_W-1:0] index_q;
+  logic [ADDR_W-1:0] base_q;
+  snap_rsp_t snap_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [STATUS_W-1:0] status_q;
+  adm_pages_t adm_q;
+  logic [STATUS_W-1:0] check_status;
+  logic bad_param;
+  logic beyond_table;
+  logic [4:0] entries_log2;
+  logic need_page;
+  logic need_spare;
+  logic rec_send;
+
+  assign cur_seq = cur_q.seq[SEQ_W-1:0];
+  assign seq_in_range = (cur_q.seq < 16'(SEQS));
+
+  // A global job's page must fall inside its block table
+  assign entries_log2 = (table_log2_i < 5'd2) ? 5'd0 : table_log2_i - 5'd2;
+  assign beyond_table = (snap_q.snap.kind == KIND_GLOBAL) &&
+      ((32'(cur_q.arg[POS_W-1:5]) >> entries_log2) != 32'd0);
+
+  assign bad_param = !seq_in_range || (cur_q.layer >= 8'(1 << LAYER_W)) ||
+      (cur_q.kv_head >= 8'(1 << KVH_W)) || !snap_q.layer_ok || !snap_q.head_ok ||
+      (cur_q.num_heads == 8'd0) || (cur_q.num_heads > 8'(MAX_HEADS)) ||
+      (cur_q.arg > 32'(MAX_POS)) || beyond_table;
+
+  // A global job takes its tail page at the first token of a page, a local job only its sink page
+  assign need_page = (cur_q.arg[4:0] == 5'd0) &&
+      ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
+
+  // A shared sequence's token that goes into a partly filled global-pool page may copy it, so
+  // the job takes a spare. A ring page copy draws on the reservation instead.
+  assign need_spare = shared_i && (cur_q.arg[4:0] != 5'd0) &&
+      ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
+
+  // The first check that fails decides the record
+  always_comb begin
+    check_status = ST_OK;
+    if (bad_param) check_status = ST_BAD_PARAM;
+    else if (!open_i) check_status = ST_SEQ_NOT_OPEN;
+    else if (closing_i) check_status = ST_ABORTED;
+    else if (forking_i) check_status = ST_RETRY;
+    else if (faulted_i) check_status = ST_SEQ_FAULTED;
+  end
+
+  assign dispatch_o = (state_q == S_DISPATCH) && bt_room_i && job_room_i;
+  assign rec_send   = (state_q == S_REC) && rec_room_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      ring_q <= '0;
+      cur_q <= '0;
+      index_q <= '0;
+      base_q <= '0;
+      snap_q <= '0;
+      epoch_q <= '0;
+      status_q <= ST_OK;
+      adm_q <= '0;
+    end else begin
+      unique case (state_q)
+        S_IDLE: begin
+          if (start_i) begin
+            state_q <= S_DECODE;
+            ring_q  <= start_ring_i;
+            cur_q   <= start_desc_i;
+            index_q <= start_index_i;
+            adm_q   <= '0;
+          end
+        end
+
+        // Sort the command, with the table base now out of the context RAM
+        S_DECODE: begin
+          base_q   <= base_rdata_i;
+          status_q <= ST_OK;
+          unique case (cur_q.opcode)
+            OP_JOB: state_q <= S_SNAP_REQ;
+            OP_NOP: state_q <= S_REC;
+            default: begin
+              status_q <= ST_BAD_OPCODE;
+              state_q  <= S_REC;
+            end
+          endcase
+        end
+
+        // Take the snapshot and the epoch together
+        S_SNAP_REQ: begin
+          if (snap_req_ready_i) begin
+            epoch_q <= epoch_i;
+            state_q <= S_SNAP_WAIT;
+          end
+        end
+
+        S_SNAP_WAIT: begin
+          if (snap_rsp_valid_i) begin
+            snap_q  <= snap_rsp_i;
+            state_q <= S_CHECK;
+          end
+        end
+
+        S_CHECK: begin
+          status_q <= check_status;
+          state_q  <= (check_status == ST_OK) ? S_WAIT_SLOT : S_REC;
+        end
+
+        // Wait for a job slot, then ask for the tail page of a new logical page
+        S_WAIT_SLOT: begin
+          if (slot_free_any_i) begin
+            state_q <= (need_page || need_spare) ? S_ALLOC_REQ : S_DISPATCH;
+          end
+        end
+
+        S_ALLOC_REQ: begin
+          if (alloc_req_ready_i) state_q <= S_ALLOC_RSP;
+        end
+
+        S_ALLOC_RSP: begin
+          if (alloc_rsp_valid_i) begin
+            if (alloc_rsp_i.ok) begin
+              if (need_spare) begin
+                adm_q.spare_valid <= 1'b1;
+                adm_q.spare <= alloc_rsp_i.pages[0];
+              end else if (snap_q.snap.kind == KIND_LOCAL) begin
+                adm_q.sink_valid <= 1'b1;
+                adm_q.sink <= alloc_rsp_i.pages[0];
+              end else begin
+                adm_q.tail_valid <= 1'b1;
+                adm_q.tail <= alloc_rsp_i.pages[0];
+              end
+              state_q <= S_DISPATCH;
+            end else begin
+              status_q <= ST_RETRY;
+              state_q  <= S_REC;
+            end
+          end
+        end
+
+        S_DISPATCH: begin
+          if (dispatch_o) state_q <= S_IDLE;
+        end
+
+        S_REC: begin
+          if (rec_send) state_q <= S_IDLE;
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign snap_req_valid_o   = (state_q == S_SNAP_REQ);
+  assign snap_req_o.layer   = cur_q.layer[LAYER_W-1:0];
+  assign snap_req_o.kv_head = cur_q.kv_head[KVH_W-1:0];
+  assign alloc_req_valid_o  = (state_q == S_ALLOC_REQ);
+  assign alloc_rsp_ready_o  = (state_q == S_ALLOC_RSP);
+
+  // Job header
+  always_comb begin
+    job_o = '0;
+    job_o.slot = slot_free_idx_i;
+    job_o.ring = ring_q;
+    job_o.ring_idx = index_q;
+    job_o.seq = cur_seq;
+    job_o.layer = cur_q.layer[LAYER_W-1:0];
+    job_o.kv_head = cur_q.kv_head[KVH_W-1:0];
+    job_o.pos = cur_q.arg[POS_W-1:0];
+    job_o.num_heads = cur_q.num_heads[HEADS_W-1:0];
+    job_o.epoch = epoch_q;
+    job_o.snap = snap_q.snap;
+    job_o.q_addr = cur_q.addr0[ADDR_W-1:0];
+    job_o.k_addr = cur_q.addr1[ADDR_W-1:0];
+    job_o.v_addr = cur_q.addr2[ADDR_W-1:0];
+    job_o.out_addr = cur_q.addr3[ADDR_W-1:0];
+    job_o.bt_base = base_q;
+    job_o.tag = cur_q.tag;
+    job_o.shared = shared_i;
+    job_o.adm = adm_q;
+  end
+
+  always_comb begin
+    bt_o = '0;
+    bt_o.op = BT_JOB;
+    bt_o.job = job_o;
+    bt_o.arg = cur_q.arg;
+  end
+
+  // Record of a job that fails its checks, a NOP or an unknown opcode
+  always_comb begin
+    rec_o = '0;
+    rec_o.kind = REC_IMMEDIATE;
+    rec_o.rec.ring = 8'(ring_q);
+    rec_o.rec.epoch = epoch_i;
+    rec_o.rec.status = status_q;
+    rec_o.rec.opcode = cur_q.opcode;
+    rec_o.rec.tag = cur_q.tag;
+    rec_o.rec.seq = cur_q.seq;
+    rec_o.rec.arg = cur_q.arg;
+  end
+
+  // Ask for one page of the global pool
+  always_comb begin
+    alloc_req_o = '0;
+    alloc_req_o.op = AL_ALLOC;
+    alloc_req_o.pool = POOL_GLOBAL;
+    alloc_req_o.count = 2'd1;
+  end
+
+  assign busy_o = (state_q != S_IDLE);
+  assign alloc_wait_o = (state_q == S_ALLOC_REQ) || (state_q == S_ALLOC_RSP);
+  assign rec_push_o = rec_send;
+  assign ring_o = ring_q;
+  assign epoch_bank_o = epoch_q[0];
+  assign seq_o = cur_seq;
+
+  // Fields that other units act on
+  logic unused_fields;
+  assign unused_fields = ^{cur_q.reserved, cur_q.seq2, alloc_rsp_i.released, alloc_rsp_i.pages[2:1]};
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_snap_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_req_valid_o && !snap_req_ready_i |=> snap_req_valid_o && $stable(
+      snap_req_o
+  ));
+  a_snap_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_rsp_valid_i |-> state_q == S_SNAP_WAIT);
+  a_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE);
+  a_dispatch_with_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_o |-> slot_free_any_i);
+`endif
+
+endmodule
