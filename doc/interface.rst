@@ -153,11 +153,11 @@ Ports
    * - ``m_axi_kv0_*``
      - AXI4 manager
      - 512-bit data, 48-bit address, 6-bit ID
-     - Page reads, K appends, copy-on-write writes
+     - Page reads, K appends, copy-on-write reads and writes of K rows
    * - ``m_axi_kv1_*``
      - AXI4 manager
      - 512-bit data, 48-bit address, 6-bit ID
-     - Page reads, V appends, copy-on-write writes
+     - Page reads, V appends, copy-on-write reads and writes of V rows
    * - ``irq_ring[3:0]``
      - out
      - 4
@@ -1348,7 +1348,10 @@ page is registered as a page with reads in flight before its reference is
 removed, and stays out of its pool until the copy's last read has landed. The
 new page is mapped and handed to the read side at once, and from then on reads
 of its rows 0 to ``t`` mod 32 wait in the read gate until both the copy's writes
-and the append's writes have their B responses. The copy's writes and the
+and the append's writes have their B responses. The copy reads the K rows of the
+old page on ``m_axi_kv0`` and its V rows on ``m_axi_kv1``, in bursts of at most
+1 KB, and holds a buffer slot for every burst, so all of its reads are issued
+without waiting for its writes. The copy's writes and the
 append's carry the same ``AWID`` (the job slot), so the engine never has writes of
 both in flight at once. The append waits for at most one copy burst, and the copy
 starts no burst while the append's writes are in flight. A copy always finishes,

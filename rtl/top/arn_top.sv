@@ -409,11 +409,11 @@ module arn_top #(
   logic app_req_ready;
   app_req_t app_req;
   gate_t [GATES-1:0] gate;
-  logic copy_rd_valid;
-  logic copy_rd_ready;
-  copy_rd_t copy_rd;
-  logic copy_beat_valid;
-  copy_beat_t copy_beat;
+  logic [1:0] copy_rd_valid;
+  logic [1:0] copy_rd_ready;
+  copy_rd_t [1:0] copy_rd;
+  logic [1:0] copy_beat_valid;
+  copy_beat_t [1:0] copy_beat;
   logic app_sts_valid;
   logic app_sts_ready;
   app_sts_t app_sts;

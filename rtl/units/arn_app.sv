@@ -29,12 +29,12 @@ module arn_app #(
     input  kv_wr_rsp_t                      kv1_wr_rsp_i,
     // Read gate
     output arn_pkg::gate_t      [GATES-1:0] gate_o,
-    // Copy-source reads through fch
-    output logic                            copy_rd_valid_o,
-    input  logic                            copy_rd_ready_i,
-    output arn_pkg::copy_rd_t               copy_rd_o,
-    input  logic                            copy_beat_valid_i,
-    input  arn_pkg::copy_beat_t             copy_beat_i,
+    // Copy-source reads through fch, K chunks on kv0 and V chunks on kv1
+    output logic                [      1:0] copy_rd_valid_o,
+    input  logic                [      1:0] copy_rd_ready_i,
+    output arn_pkg::copy_rd_t   [      1:0] copy_rd_o,
+    input  logic                [      1:0] copy_beat_valid_i,
+    input  arn_pkg::copy_beat_t [      1:0] copy_beat_i,
     output logic                            hz_ret_valid_o,
     input  logic                            hz_ret_ready_i,
     output arn_pkg::hz_page_t               hz_ret_o,

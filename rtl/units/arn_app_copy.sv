@@ -23,12 +23,12 @@ module arn_app_copy #(
     input  logic                                                             hold_i,
     input  logic                                                             append_out_i,
     output logic                                                             wr_busy_o,
-    // Source reads through fch
-    output logic                                                             copy_rd_valid_o,
-    input  logic                                                             copy_rd_ready_i,
-    output arn_pkg::copy_rd_t                                                copy_rd_o,
-    input  logic                                                             copy_beat_valid_i,
-    input  arn_pkg::copy_beat_t                                              copy_beat_i,
+    // Source reads through fch, K chunks on kv0 and V chunks on kv1
+    output logic                [                   1:0]                     copy_rd_valid_o,
+    input  logic                [                   1:0]                     copy_rd_ready_i,
+    output arn_pkg::copy_rd_t   [                   1:0]                     copy_rd_o,
+    input  logic                [                   1:0]                     copy_beat_valid_i,
+    input  arn_pkg::copy_beat_t [                   1:0]                     copy_beat_i,
     output logic                                                             hz_ret_valid_o,
     input  logic                                                             hz_ret_ready_i,
     output arn_pkg::hz_page_t                                                hz_ret_o,
@@ -48,9 +48,11 @@ module arn_app_copy #(
 
   localparam int unsigned CHUNK_BEATS = 16;
   localparam int unsigned BEAT_W = $clog2(CHUNK_BEATS);
+  localparam int unsigned HALVES = 2;
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned IDX_W = 5;
+  localparam int unsigned HALF_IDX_W = 4;
   localparam int unsigned CHUNK_BYTES = 1024;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned PENDING_W = 5;
@@ -129,34 +131,23 @@ module arn_app_copy #(
     end
   end
 
-  // Issue the source reads in chunk order, one buffer slot each, up to eight ahead
-  logic [IDX_W-1:0] rd_idx_q;
-  chunk_t rd_chunk;
-  logic [SLOT_W-1:0] rd_slot;
-  logic [SLOTS-1:0] slot_busy_q;
-  logic [SLOTS-1:0] slot_landed_q;
-  logic [SLOTS-1:0][BEAT_W:0] slot_beats_q;
-  logic [SLOTS-1:0][BEAT_W:0] land_count_q;
-  logic rd_fire;
+  // Buffer slots per half, one per chunk of the half, owned from the read to the end of the write
+  logic [HALVES-1:0][SLOTS-1:0] slot_busy_q;
+  logic [HALVES-1:0][SLOTS-1:0] slot_landed_q;
+  logic [HALVES-1:0][SLOTS-1:0][BEAT_W:0] slot_beats_q;
+  logic [HALVES-1:0][SLOTS-1:0][BEAT_W:0] land_count_q;
 
-  assign rd_chunk = chunk_of(rd_idx_q, per_half_q, rows_q, fp8_q);
-  assign rd_slot = rd_chunk.page_chunk[SLOT_W-1:0];
-  assign copy_rd_valid_o = active_q && (rd_idx_q < total) && !slot_busy_q[rd_slot];
-  assign copy_rd_o.page = src_q;
-  assign copy_rd_o.chunk = rd_chunk.page_chunk;
-  assign copy_rd_o.last_word = rd_chunk.last_word;
-  assign rd_fire = copy_rd_valid_o && copy_rd_ready_i;
-
-  // Land each beat in its chunk's slot
-  logic [SLOT_W-1:0] beat_slot;
-  logic beat_last;
+  // Read side of each half: chunk reads on the half's port and beats into the half's slots
+  logic [HALVES-1:0][HALF_IDX_W-1:0] rd_idx_q;
+  chunk_t [HALVES-1:0] rd_chunk;
+  logic [HALVES-1:0][SLOT_W-1:0] rd_slot;
+  logic [HALVES-1:0] rd_fire;
+  logic [HALVES-1:0][SLOT_W-1:0] beat_slot;
+  logic [HALVES-1:0] beat_last;
+  logic [HALVES-1:0][KV_DATA_W-1:0] chunk_rdata;
   logic [PENDING_W-1:0] reads_out_q;
 
-  assign beat_slot = copy_beat_i.chunk[SLOT_W-1:0];
-  assign beat_last = copy_beat_valid_i &&
-      (land_count_q[beat_slot] == slot_beats_q[beat_slot] - (BEAT_W + 1)'(1));
-
-  // Write the landed chunks in order, each on its half's port
+  // Write side, read back from the slot of the chunk being written
   wr_state_e wr_state_q;
   logic [IDX_W-1:0] wr_idx_q;
   chunk_t wr_chunk;
@@ -166,11 +157,48 @@ module arn_app_copy #(
   logic wr_finish;
   logic port;
   logic granted;
+  logic [SLOT_W+BEAT_W-1:0] rd_addr_q;
+  logic rd_en;
+  logic rd_port_q;
 
+  // A slot never waits for a write, so the reads of both halves all go out within the first read
+  // latency. The slot of chunk c is c's low page-chunk bits.
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    logic [IDX_W-1:0] chunk_idx;
+
+    assign chunk_idx = IDX_W'(rd_idx_q[h]) + ((h == 0) ? IDX_W'(0) : IDX_W'(per_half_q));
+    assign rd_chunk[h] = chunk_of(chunk_idx, per_half_q, rows_q, fp8_q);
+    assign rd_slot[h] = rd_chunk[h].page_chunk[SLOT_W-1:0];
+    assign copy_rd_valid_o[h] = active_q && (rd_idx_q[h] < per_half_q);
+    assign copy_rd_o[h].page = src_q;
+    assign copy_rd_o[h].chunk = rd_chunk[h].page_chunk;
+    assign copy_rd_o[h].last_word = rd_chunk[h].last_word;
+    assign rd_fire[h] = copy_rd_valid_o[h] && copy_rd_ready_i[h];
+
+    // Land each beat in its chunk's slot
+    assign beat_slot[h] = copy_beat_i[h].chunk[SLOT_W-1:0];
+    assign beat_last[h] = copy_beat_valid_i[h] &&
+        (land_count_q[h][beat_slot[h]] == slot_beats_q[h][beat_slot[h]] - (BEAT_W + 1)'(1));
+
+    arn_ram_1r1w #(
+        .WORDS(SLOTS * CHUNK_BEATS),
+        .WIDTH(KV_DATA_W)
+    ) u_chunks (
+        .clk_i  (clk_i),
+        .we_i   (copy_beat_valid_i[h]),
+        .waddr_i({beat_slot[h], land_count_q[h][beat_slot[h]][BEAT_W-1:0]}),
+        .wdata_i(copy_beat_i[h].data),
+        .re_i   (rd_en && (port == 1'(h))),
+        .raddr_i(rd_addr_q),
+        .rdata_o(chunk_rdata[h])
+    );
+  end
+
+  // Write the landed chunks in order, each on its half's port
   assign wr_chunk = chunk_of(wr_idx_q, per_half_q, rows_q, fp8_q);
   assign wr_slot = wr_chunk.page_chunk[SLOT_W-1:0];
-  assign wr_ready = active_q && (wr_idx_q < total) && slot_landed_q[wr_slot];
   assign port = wr_chunk.half;
+  assign wr_ready = active_q && (wr_idx_q < total) && slot_landed_q[port][wr_slot];
   assign granted = (wr_state_q == WR_PORT) && port_idle_i[port];
 
   // A failed read fails the job, so its chunks are dropped instead of written
@@ -188,30 +216,13 @@ module arn_app_copy #(
   logic w_fire;
   logic [BEAT_W:0] w_left_q;
   logic [BEAT_W:0] rd_left_q;
-  logic [SLOT_W+BEAT_W-1:0] rd_addr_q;
-  logic rd_en;
   logic rd_pending_q;
-  logic [KV_DATA_W-1:0] rd_data;
   logic out_valid;
   logic [KV_DATA_W-1:0] out_data;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic out_in_ready;
   logic out_push;
   logic out_pop;
-
-  // Chunk buffer of eight slots, read back one beat a cycle
-  arn_ram_1r1w #(
-      .WORDS(SLOTS * CHUNK_BEATS),
-      .WIDTH(KV_DATA_W)
-  ) u_chunks (
-      .clk_i  (clk_i),
-      .we_i   (copy_beat_valid_i),
-      .waddr_i({beat_slot, land_count_q[beat_slot][BEAT_W-1:0]}),
-      .wdata_i(copy_beat_i.data),
-      .re_i   (rd_en),
-      .raddr_i(rd_addr_q),
-      .rdata_o(rd_data)
-  );
 
   assign aw_fire = aw_valid_q && wr_rsp_i[port].aw_ready;
   assign rd_en = (wr_state_q == WR_BURST) && (rd_left_q != '0) &&
@@ -233,7 +244,7 @@ module arn_app_copy #(
       .flush_i    (1'b0),
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
-      .in_data_i  (rd_data),
+      .in_data_i  (chunk_rdata[rd_port_q]),
       .out_valid_o(out_valid),
       .out_ready_i(out_pop),
       .out_data_o (out_data),
@@ -271,11 +282,13 @@ module arn_app_copy #(
   logic ret_pending_q;
   logic ret_done_q;
   logic ret_fire;
+  logic reads_issued;
   logic reads_landed;
   logic finished;
 
   assign ret_fire = hz_ret_valid_o && hz_ret_ready_i;
-  assign reads_landed = (rd_idx_q == total) && (reads_out_q == '0);
+  assign reads_issued = (rd_idx_q[0] == per_half_q) && (rd_idx_q[1] == per_half_q);
+  assign reads_landed = reads_issued && (reads_out_q == '0);
   assign finished = active_q && !done_q && ret_done_q && (wr_idx_q == total) &&
       (wr_state_q == WR_IDLE) && (b_pending_q == '0) && (b_mine == '0);
 
@@ -299,6 +312,7 @@ module arn_app_copy #(
       w_left_q <= '0;
       rd_left_q <= '0;
       rd_addr_q <= '0;
+      rd_port_q <= 1'b0;
       rd_pending_q <= 1'b0;
       own_o <= '0;
       b_pending_q <= '0;
@@ -320,17 +334,22 @@ module arn_app_copy #(
         done_q   <= 1'b0;
       end
 
-      // Reads out and beats in
-      reads_out_q <= reads_out_q + PENDING_W'(rd_fire) - PENDING_W'(beat_last);
-      if (rd_fire) begin
-        rd_idx_q <= rd_idx_q + IDX_W'(1);
-        slot_busy_q[rd_slot] <= 1'b1;
-        slot_beats_q[rd_slot] <= (BEAT_W + 1)'({rd_chunk.last_word, 2'b11}) + (BEAT_W + 1)'(1);
-      end
-      if (copy_beat_valid_i) begin
-        land_count_q[beat_slot] <= beat_last ? '0 : land_count_q[beat_slot] + (BEAT_W + 1)'(1);
-        if (beat_last) slot_landed_q[beat_slot] <= 1'b1;
-        if (copy_beat_i.err) read_err_q <= 1'b1;
+      // Reads out and beats in on both halves
+      reads_out_q <= reads_out_q + PENDING_W'(rd_fire[0]) + PENDING_W'(rd_fire[1]) -
+          PENDING_W'(beat_last[0]) - PENDING_W'(beat_last[1]);
+      for (int h = 0; h < HALVES; h++) begin
+        if (rd_fire[h]) begin
+          rd_idx_q[h] <= rd_idx_q[h] + HALF_IDX_W'(1);
+          slot_busy_q[h][rd_slot[h]] <= 1'b1;
+          slot_beats_q[h][rd_slot[h]] <= (BEAT_W + 1)'({rd_chunk[h].last_word, 2'b11}) +
+              (BEAT_W + 1)'(1);
+        end
+        if (copy_beat_valid_i[h]) begin
+          land_count_q[h][beat_slot[h]] <= beat_last[h] ? '0 :
+              land_count_q[h][beat_slot[h]] + (BEAT_W + 1)'(1);
+          if (beat_last[h]) slot_landed_q[h][beat_slot[h]] <= 1'b1;
+          if (copy_beat_i[h].err) read_err_q <= 1'b1;
+        end
       end
 
       // Chunk writes
@@ -339,13 +358,14 @@ module arn_app_copy #(
       if (rd_en) begin
         rd_left_q <= rd_left_q - (BEAT_W + 1)'(1);
         rd_addr_q <= rd_addr_q + (SLOT_W + BEAT_W)'(1);
+        rd_port_q <= port;
       end
       if (w_fire) w_left_q <= w_left_q - (BEAT_W + 1)'(1);
       case (wr_state_q)
         WR_IDLE: begin
           if (wr_drop) begin
-            slot_busy_q[wr_slot] <= 1'b0;
-            slot_landed_q[wr_slot] <= 1'b0;
+            slot_busy_q[port][wr_slot] <= 1'b0;
+            slot_landed_q[port][wr_slot] <= 1'b0;
             wr_idx_q <= wr_idx_q + IDX_W'(1);
           end else if (wr_ready && !hold_i) begin
             wr_state_q <= WR_PORT;
@@ -367,8 +387,8 @@ module arn_app_copy #(
           if (wr_finish) begin
             wr_state_q <= WR_IDLE;
             own_o <= '0;
-            slot_busy_q[wr_slot] <= 1'b0;
-            slot_landed_q[wr_slot] <= 1'b0;
+            slot_busy_q[port][wr_slot] <= 1'b0;
+            slot_landed_q[port][wr_slot] <= 1'b0;
             wr_idx_q <= wr_idx_q + IDX_W'(1);
           end
         end
@@ -396,33 +416,74 @@ module arn_app_copy #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{out_in_ready, copy_beat_i.last, copy_beat_i.chunk[3], wr_rsp_i[0].b_valid,
+  assign unused = ^{out_in_ready, copy_beat_i[0].last, copy_beat_i[0].chunk[3],
+                    copy_beat_i[1].last, copy_beat_i[1].chunk[3], wr_rsp_i[0].b_valid,
                     wr_rsp_i[0].b, wr_rsp_i[1].b_valid, wr_rsp_i[1].b, glb_cfg_i,
-                    rd_chunk.half, rd_chunk.write_beats, wr_chunk.last_word};
+                    rd_chunk[0].half, rd_chunk[0].write_beats, rd_chunk[1].half,
+                    rd_chunk[1].write_beats, wr_chunk.last_word};
 
 `ifndef SYNTHESIS
   a_start_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_fire |-> start_rows_i != '0);
-  a_beat_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_beat_valid_i |-> active_q && slot_busy_q[beat_slot] && !slot_landed_q[beat_slot]);
-  a_beat_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_beat_valid_i |-> copy_beat_i.last == beat_last);
-  logic [SLOTS-1:0][3:0] slot_chunk_q;
+
+  // Slot ownership: a chunk's slot is free when its read goes out, serves exactly one chunk of a
+  // copy, and is held until the write of that chunk has gone or been dropped
+  logic [HALVES-1:0][SLOTS-1:0][3:0] slot_chunk_q;
+  logic [HALVES-1:0][SLOTS-1:0] slot_used_q;
 
   always_ff @(posedge clk_i) begin
-    if (rd_fire) slot_chunk_q[rd_slot] <= rd_chunk.page_chunk;
+    for (int h = 0; h < HALVES; h++) begin
+      if (rd_fire[h]) slot_chunk_q[h][rd_slot[h]] <= rd_chunk[h].page_chunk;
+    end
   end
 
-  a_beat_chunk :
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_used_q <= '0;
+    end else begin
+      if (start_fire) slot_used_q <= '0;
+      for (int h = 0; h < HALVES; h++) begin
+        if (rd_fire[h]) slot_used_q[h][rd_slot[h]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half_checks
+    a_read_on_own_half :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_rd_valid_o[h] |-> rd_chunk[h].half == 1'(h));
+    a_slot_free_at_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_fire[h] |-> !slot_busy_q[h][rd_slot[h]] && !slot_landed_q[h][rd_slot[h]]);
+    a_slot_once_per_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_fire[h] |-> !slot_used_q[h][rd_slot[h]]);
+    a_beat_expected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_beat_valid_i[h] |->
+        active_q && slot_busy_q[h][beat_slot[h]] && !slot_landed_q[h][beat_slot[h]]);
+    a_beat_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_beat_valid_i[h] |-> copy_beat_i[h].last == beat_last[h]);
+    a_beat_chunk :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_beat_valid_i[h] |-> copy_beat_i[h].chunk == slot_chunk_q[h][beat_slot[h]]);
+    a_landed_owned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (slot_landed_q[h] & ~slot_busy_q[h]) == '0);
+    a_rd_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_rd_valid_o[h] && !copy_rd_ready_i[h] |=> copy_rd_valid_o[h] && $stable(
+        copy_rd_o[h]
+    ));
+  end
+
+  a_write_owns_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_beat_valid_i |-> copy_beat_i.chunk == slot_chunk_q[beat_slot]);
-  a_rd_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_rd_valid_o && !copy_rd_ready_i |=> copy_rd_valid_o && $stable(
-      copy_rd_o
-  ));
+      wr_state_q != WR_IDLE |-> slot_busy_q[port][wr_slot] && slot_landed_q[port][wr_slot] &&
+      (slot_chunk_q[port][wr_slot] == wr_chunk.page_chunk));
+  a_read_back_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pending_q |-> rd_port_q == port);
   a_ret_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hz_ret_valid_o && !hz_ret_ready_i |=> hz_ret_valid_o && $stable(
@@ -451,7 +512,8 @@ module arn_app_copy #(
       32'(b_mine[0]) + 32'(b_mine[1]) <= 32'(b_pending_q) + 32'(aw_fire));
   a_reads_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_last |-> (reads_out_q != '0) || rd_fire);
+      32'(beat_last[0]) + 32'(beat_last[1]) <= 32'(reads_out_q) + 32'(rd_fire[0]) +
+      32'(rd_fire[1]));
   a_no_write_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_i && (wr_state_q == WR_IDLE) |=> (wr_state_q == WR_IDLE));

@@ -24,12 +24,12 @@ module arn_fch #(
     output logic                                          hz_ret_valid_o,
     input  logic                                          hz_ret_ready_i,
     output arn_pkg::hz_page_t                             hz_ret_o,
-    // Copy-source reads for app
-    input  logic                                          copy_rd_valid_i,
-    output logic                                          copy_rd_ready_o,
-    input  arn_pkg::copy_rd_t                             copy_rd_i,
-    output logic                                          copy_beat_valid_o,
-    output arn_pkg::copy_beat_t                           copy_beat_o,
+    // Copy-source reads for app, K chunks on kv0 and V chunks on kv1
+    input  logic                [                    1:0] copy_rd_valid_i,
+    output logic                [                    1:0] copy_rd_ready_o,
+    input  arn_pkg::copy_rd_t   [                    1:0] copy_rd_i,
+    output logic                [                    1:0] copy_beat_valid_o,
+    output arn_pkg::copy_beat_t [                    1:0] copy_beat_o,
     // Ready slots in job order
     output logic                                          slot_valid_o,
     input  logic                                          slot_ready_i,
@@ -291,30 +291,36 @@ module arn_fch #(
       .count_o    ()
   );
 
-  // Take copy-source reads for app, one at a time into a register. They go out on kv0 ahead of
-  // page bursts, past any that wait on the gate, with the gate covering the whole page because
-  // the request carries no format.
-  logic copy_valid_q;
-  copy_rd_t copy_q;
+  // Take copy-source reads for app, one at a time per port into a register. Each goes out on
+  // its port ahead of page bursts, past any that wait on the gate, with the gate covering the
+  // whole page because the request carries no format.
+  logic [1:0] copy_valid_q;
+  copy_rd_t [1:0] copy_q;
+  logic [1:0][ADDR_W-1:0] copy_addr;
+  logic [1:0] copy_port_ready;
   logic port0_ready;
   logic port1_ready;
-  logic [ADDR_W-1:0] copy_addr;
-  logic copy_go;
-  logic copy_port_ready;
 
-  assign copy_rd_ready_o = live_q && !copy_valid_q;
-  assign copy_go = copy_valid_q && copy_port_ready;
-  assign copy_addr = kv_base_q + (ADDR_W'(copy_q.page) << (page_16k_q ? PAGE_16K_SHIFT : PAGE_8K_SHIFT)) +
-      (ADDR_W'(copy_q.chunk) << CHUNK_SHIFT);
+  for (genvar p = 0; p < 2; p++) begin : g_copy
+    logic copy_take;
+    logic copy_go;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) copy_valid_q <= 1'b0;
-    else if (copy_rd_valid_i && copy_rd_ready_o) copy_valid_q <= 1'b1;
-    else if (copy_go) copy_valid_q <= 1'b0;
-  end
+    assign copy_rd_ready_o[p] = live_q && !copy_valid_q[p];
+    assign copy_take = copy_rd_valid_i[p] && copy_rd_ready_o[p];
+    assign copy_go = copy_valid_q[p] && copy_port_ready[p];
+    assign copy_addr[p] = kv_base_q +
+        (ADDR_W'(copy_q[p].page) << (page_16k_q ? PAGE_16K_SHIFT : PAGE_8K_SHIFT)) +
+        (ADDR_W'(copy_q[p].chunk) << CHUNK_SHIFT);
 
-  always_ff @(posedge clk_i) begin
-    if (copy_rd_valid_i && copy_rd_ready_o) copy_q <= copy_rd_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) copy_valid_q[p] <= 1'b0;
+      else if (copy_take) copy_valid_q[p] <= 1'b1;
+      else if (copy_go) copy_valid_q[p] <= 1'b0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (copy_take) copy_q[p] <= copy_rd_i[p];
+    end
   end
 
   // Split each slot into bursts of one 1 KB block
@@ -389,13 +395,6 @@ module arn_fch #(
   logic [REF_W-1:0] v_word_ref;
   logic v_err_valid;
   logic [STG_W-1:0] v_err_stg;
-  // No copy burst goes to kv1
-  logic v_copy_valid;
-  copy_beat_t v_copy_beat;
-  logic unused_copy;
-  logic v_copy_rd_ready;
-
-  assign unused_copy = ^{v_copy_beat, v_copy_rd_ready};
 
   arn_fch_port #(
       .CFG        (CFG),
@@ -416,12 +415,12 @@ module arn_fch #(
       .burst_gate_hi_i  (gate_hi),
       .burst_live_lo_i  (live_lo),
       .burst_live_hi_i  (live_hi),
-      .copy_rd_valid_i  (copy_valid_q),
-      .copy_rd_ready_o  (copy_port_ready),
-      .copy_rd_addr_i   (copy_addr),
-      .copy_rd_words_i  (copy_q.last_word),
-      .copy_rd_page_i   (copy_q.page),
-      .copy_rd_chunk_i  (copy_q.chunk),
+      .copy_rd_valid_i  (copy_valid_q[0]),
+      .copy_rd_ready_o  (copy_port_ready[0]),
+      .copy_rd_addr_i   (copy_addr[0]),
+      .copy_rd_words_i  (copy_q[0].last_word),
+      .copy_rd_page_i   (copy_q[0].page),
+      .copy_rd_chunk_i  (copy_q[0].chunk),
       .gate_i           (gate_i),
       .rd_req_o         (kv0_rd_req_o),
       .rd_rsp_i         (kv0_rd_rsp_i),
@@ -431,8 +430,8 @@ module arn_fch #(
       .word_ref_o       (k_word_ref),
       .err_valid_o      (k_err_valid),
       .err_stg_o        (k_err_stg),
-      .copy_valid_o     (copy_beat_valid_o),
-      .copy_beat_o      (copy_beat_o)
+      .copy_valid_o     (copy_beat_valid_o[0]),
+      .copy_beat_o      (copy_beat_o[0])
   );
 
   arn_fch_port #(
@@ -454,12 +453,12 @@ module arn_fch #(
       .burst_gate_hi_i  (gate_hi),
       .burst_live_lo_i  (live_lo),
       .burst_live_hi_i  (live_hi),
-      .copy_rd_valid_i  (1'b0),
-      .copy_rd_ready_o  (v_copy_rd_ready),
-      .copy_rd_addr_i   ('0),
-      .copy_rd_words_i  ('0),
-      .copy_rd_page_i   ('0),
-      .copy_rd_chunk_i  ('0),
+      .copy_rd_valid_i  (copy_valid_q[1]),
+      .copy_rd_ready_o  (copy_port_ready[1]),
+      .copy_rd_addr_i   (copy_addr[1]),
+      .copy_rd_words_i  (copy_q[1].last_word),
+      .copy_rd_page_i   (copy_q[1].page),
+      .copy_rd_chunk_i  (copy_q[1].chunk),
       .gate_i           (gate_i),
       .rd_req_o         (kv1_rd_req_o),
       .rd_rsp_i         (kv1_rd_rsp_i),
@@ -469,8 +468,8 @@ module arn_fch #(
       .word_ref_o       (v_word_ref),
       .err_valid_o      (v_err_valid),
       .err_stg_o        (v_err_stg),
-      .copy_valid_o     (v_copy_valid),
-      .copy_beat_o      (v_copy_beat)
+      .copy_valid_o     (copy_beat_valid_o[1]),
+      .copy_beat_o      (copy_beat_o[1])
   );
 
   // Staging stores
@@ -654,11 +653,11 @@ module arn_fch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) v_landed |-> ref_left_q[v_landed_ref] != '0);
   a_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !handed_q[slot_next]);
-  a_no_copy_on_kv1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !v_copy_valid);
-  a_copy_rd_hold :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_rd_valid_i && !copy_rd_ready_o |=> copy_rd_valid_i && $stable(copy_rd_i));
+  for (genvar p = 0; p < 2; p++) begin : g_copy_checks
+    a_copy_rd_hold :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_rd_valid_i[p] && !copy_rd_ready_o[p] |=> copy_rd_valid_i[p] && $stable(copy_rd_i[p]));
+  end
 `endif
 // verilog_format: on
 
