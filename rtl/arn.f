@@ -31,6 +31,7 @@ units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app_recip.sv
 units/arn_app_cvt.sv
+units/arn_app_rd.sv
 units/arn_app_copy.sv
 units/arn_app_wr.sv
 units/arn_app.sv
