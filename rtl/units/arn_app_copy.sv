@@ -54,7 +54,9 @@ module arn_app_copy #(
   localparam int unsigned IDX_W = 5;
   localparam int unsigned HALF_IDX_W = 4;
   localparam int unsigned CHUNK_BYTES = 1024;
-  localparam int unsigned OUT_DEPTH = 2;
+  // A beat read from the buffer lands a cycle later, so the output queue needs more than two
+  // places to keep a burst at one beat a cycle
+  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned PENDING_W = 5;
 
   typedef struct packed {
