@@ -31,8 +31,8 @@ async def watch_reads(dut, reads):
 
 async def measure(dut, layer, name):
     rng = random.Random(5)
-    fixed = ((LATENCY, LATENCY), (LATENCY, LATENCY))
-    env = Env(dut, seed=5, sys=PortSettings(rng, *fixed[0], 0.0), kv=PortSettings(rng, *fixed[1], 0.0))
+    fixed = (LATENCY, LATENCY)
+    env = Env(dut, seed=5, sys=PortSettings(rng, fixed, fixed, 0.0), kv=PortSettings(rng, fixed, fixed, 0.0))
     result = {}
 
     async def body():
