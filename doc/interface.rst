@@ -153,11 +153,11 @@ Ports
    * - ``m_axi_kv0_*``
      - AXI4 manager
      - 512-bit data, 48-bit address, 6-bit ID
-     - Page reads, K appends, copy-on-write writes
+     - Page reads, K appends, copy-on-write reads and writes of K rows
    * - ``m_axi_kv1_*``
      - AXI4 manager
      - 512-bit data, 48-bit address, 6-bit ID
-     - Page reads, V appends, copy-on-write writes
+     - Page reads, V appends, copy-on-write reads and writes of V rows
    * - ``irq_ring[3:0]``
      - out
      - 4
@@ -1348,7 +1348,10 @@ page is registered as a page with reads in flight before its reference is
 removed, and stays out of its pool until the copy's last read has landed. The
 new page is mapped and handed to the read side at once, and from then on reads
 of its rows 0 to ``t`` mod 32 wait in the read gate until both the copy's writes
-and the append's writes have their B responses. The copy's writes and the
+and the append's writes have their B responses. The copy reads the K rows of the
+old page on ``m_axi_kv0`` and its V rows on ``m_axi_kv1``, in bursts of at most
+1 KB, and holds a buffer slot for every burst, so all of its reads are issued
+without waiting for its writes. The copy's writes and the
 append's carry the same ``AWID`` (the job slot), so the engine never has writes of
 both in flight at once. The append waits for at most one copy burst, and the copy
 starts no burst while the append's writes are in flight. A copy always finishes,
@@ -1923,6 +1926,32 @@ the README with the make target that produced them.
        arbitration turn. The same bound holds while ``REMAP_BUSY`` is set after
        a window change, for jobs of the layers that the change leaves alone,
        against the same jobs before the COMMIT
+
+A copy-on-write adds to the copying job's time from acceptance of the doorbell
+write to acceptance of the record's last W beat. It is measured against the same
+job (8 heads, ``t`` = 63) of a sequence that was not forked, at 200-cycle read and
+write-response latency, with a tail page of 31 rows, by ``make sim-top_cow``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Copy
+     - Without the FORK
+     - Copying job, K and V chunks sharing slots, copy reads on ``m_axi_kv0``
+     - Copying job, a slot per chunk, copy reads on both ports
+   * - BF16, 16 reads of 1 KB
+     - 1,306 cycles
+     - 2,087 cycles (+781), last read 637 cycles after the first
+     - 1,938 cycles (+632), last read 14 cycles after the first
+   * - FP8, 8 reads of 1 KB
+     - 1,325 cycles
+     - 1,791 cycles (+466), last read 14 cycles after the first
+     - 1,737 cycles (+412), last read 6 cycles after the first
+
+Every copy read is issued within one read latency of the first. The rest of the
+added time is the copy's writes, which go one 1 KB burst at a time and wait for
+the B responses of the job's own append, and the B responses of the last burst.
 
 
 Protocol models
