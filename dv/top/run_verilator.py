@@ -11,7 +11,10 @@ The build command compiles the model of a top in BUILD/model_TOP, which suites
 of one top share. The run command builds it if needed, runs the tests in
 BUILD/SUITE and writes results.xml and exit_code there, as the simulator runs
 do. COCOTB_TEST_FILTER selects tests. VERILATOR_RESET_FILL picks the initial
-state: 2 random (default), 0 zeros. The coverage command merges the suites'
+state: 2 random (default), 0 zeros. Under make -j the model's compile takes its
+jobs from the calling make's job slots, and otherwise runs VERILATOR_BUILD_JOBS
+jobs, or one a core that this process may use. The coverage command runs no
+suite. It fails when a suite's results are missing, merges the suites'
 coverage.dat, drops the points that the exclusion file lists, and fails below
 90% of the line or the branch points of the files under each prefix. With
 --cover it also merges the coverage.xml of the named suites and fails on any
@@ -49,6 +52,31 @@ BUILD_ARGS = [
 ]
 
 
+def build_jobs():
+    """Compile jobs of a model build outside make -j: VERILATOR_BUILD_JOBS, or one a core this process may use."""
+    return int(os.environ.get("VERILATOR_BUILD_JOBS", 0)) or len(os.sched_getaffinity(0))
+
+
+def compile_command(command, shared):
+    """The runner's build commands with the compile's job count of this run.
+
+    The runner gives the model's make -j with at most four jobs whatever the
+    machine, which overloads two cores beside other jobs and leaves eight half
+    used. Under make -j the model's make joins the calling make's job slots
+    instead, so that the build and the suites beside it share one count.
+    """
+
+    def build_command():
+        commands = command()
+        for words in commands:
+            if words[:1] == ["make"] and "-j" in words:
+                at = words.index("-j")
+                words[at : at + 2] = [] if shared else ["-j", str(build_jobs())]
+        return commands
+
+    return build_command
+
+
 def build_model(build, top, sources):
     """Build the model of a top, which every suite of that top shares."""
     build = Path(build).resolve()
@@ -58,9 +86,14 @@ def build_model(build, top, sources):
     # Keep the compiler's optimization low, because the largest generated
     # functions take it tens of minutes at -Os; VERILATOR_OPT trades build time
     # against run time
-    os.environ["MAKEFLAGS"] = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O1')} OPT_GLOBAL=-O1"
-    print(f"verilator: building {top} in {model}", flush=True)
+    options = f"OPT_FAST={os.environ.get('VERILATOR_OPT', '-O1')} OPT_GLOBAL=-O1"
+    flags = os.environ.get("MAKEFLAGS", "").split(" -- ")[0]
+    shared = "--jobserver-auth=" in flags
+    os.environ["MAKEFLAGS"] = f"{flags} -- {options}" if shared else options
+    jobs = "the calling make's job slots" if shared else f"{build_jobs()} jobs"
+    print(f"verilator: building {top} in {model} with {jobs}", flush=True)
     runner = get_runner("verilator")
+    runner._build_command = compile_command(runner._build_command, shared)
     # Suites that make -j starts together would compile the shared model at
     # once, so each takes a lock on it and the later ones find it built
     with open(build / f"model_{top}.lock", "w") as lock:
@@ -258,6 +291,11 @@ def cover_points(build, suites, known=None):
 
 def coverage(build, suites, prefixes, exclusions, cover_suites, known_file=None):
     build = Path(build).resolve()
+    missing = [suite for suite in suites
+               if not ((build / suite / "results.xml").exists() and (build / suite / "exit_code").exists())]
+    if missing:
+        print(f"coverage: no results of {', '.join(missing)} in {build}; make test runs the suites")
+        return 1
     status = line_coverage(build, suites, prefixes, read_exclusions(exclusions))
     if cover_suites:
         status |= cover_points(build, cover_suites, known_misses(known_file))
