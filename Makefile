@@ -11,13 +11,14 @@ RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 
 # Simulation suites: top, test modules, Python path, sources and options.
-# The longest suites come first, so that make -j starts them first. The suites
-# of the longest test modules are split into parts (see SPLITS below), so that
-# no suite holds up the end of a run
-SUITES = top_gaps_1 top_random_404 top_random_909 top_errors_1 top_errors_2 top_errors_3 top_errors top_fp8_1 \
-  top_random_505 top_fp8_2 top_fp8 top_random_606 top_random_808 top_resize_1 top_resize top_local_1 top_local_2 top_local_3 top_local \
-  top_1 top_2 top top_epochs_1 top_epochs top_resize_pool_1 top_resize_pool top_random_global top_random_union \
-  top_fork top_gaps top_rings top_perf unit_alloc_hz unit_qk_smx
+# CI runs them on Verilator, the longest first by their Verilator run times, so
+# that make -j starts them first. The longest test modules are split into parts
+# (see SPLITS below), so that no suite holds up the end of a run
+SUITES = top_random_505 top_random_909 top_random_808 top_local_1 top_local top_resize_pool_1 top_fork \
+  top_fp8 top_resize_1 top_resize top_resize_pool top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
+  top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
+  top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
+  top_fp8_1 top_random_union unit_qk_smx unit_alloc_hz
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -96,14 +97,18 @@ SPLIT_top_errors_2 = test_remap_entry_write_error test_remap_header_write_error
 SPLIT_top_errors_3 = test_grow_remap_read_error test_remap_other_table_errors test_open_walk_errors test_fork_walk_errors
 SPLIT_top_fp8_1 = test_fp8_head_counts_mixed test_random_landing
 SPLIT_top_fp8_2 = test_fp8_random_mix test_fp8_local_layers test_late_page_bf16
-SPLIT_top_resize_1 = test_window_commit_fences test_fork_waits_for_remap
+SPLIT_top_resize_1 = test_window_commit_fences
+SPLIT_top_resize_2 = test_fork_waits_for_remap
+SPLIT_top_resize_3 = test_r3_shrink_old_jobs_queued test_s5_shrink_bubble
 SPLIT_top_local_1 = test_local_positions test_local_long_history test_local_window_limits
-SPLIT_top_local_2 = test_local_random test_local_slide_reuse
+SPLIT_top_local_2 = test_local_random
 SPLIT_top_local_3 = test_local_four_rings test_local_window_32768 test_local_reservation_retry
+SPLIT_top_local_4 = test_local_slide_reuse
 SPLIT_top_1 = test_s2_interleaved_read_beats test_long_history
 SPLIT_top_2 = test_latency_cold test_interleaved_sequences test_s2_interleaved_sys_beats test_s3_two_closes test_r1_slow_sys_fast_kv test_latency_warm
 SPLIT_top_epochs_1 = test_commit_ack_output_traffic
-SPLIT_top_resize_pool_1 = test_m2_resize_back_and_forth test_r11_ack_every_change
+SPLIT_top_resize_pool_1 = test_m2_resize_back_and_forth
+SPLIT_top_resize_pool_2 = test_r11_ack_every_change
 SPLITS = $(patsubst SPLIT_%,%,$(filter SPLIT_%,$(.VARIABLES)))
 
 # A filter that matches a test's full name (module.test) for the names given
@@ -133,7 +138,37 @@ LONG_SUITES += top_resize_long
 $(eval $(call suite_like,top_gaps_long,top,test_gaps_long))
 LONG_SUITES += top_gaps_long
 
-.PHONY: sim-top_random all lint lint-verilator lint-slang test elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES)) $(addprefix sim-verilator-,$(SUITES))
+# The simulator's share of make test: the unit testbenches, the smoke set of
+# the mutant runs (TOP_SMOKE in dv/scripts/mutants.py) and a short test of every
+# top-level suite, each in a suite named after the suite it comes from. The
+# read-rate suite has one test only, so it runs whole
+EVENT_top = test_s3_two_opens
+EVENT_top_local = test_close_read_error
+EVENT_top_fp8 = test_fp8_append_corners
+EVENT_top_rings = test_rings_weighted_backpressure
+EVENT_top_random = test_random_full_seed_404
+EVENT_top_epochs = test_commit_ack_idle
+EVENT_top_fork = test_s3_fork_and_close
+EVENT_top_gaps = test_gap_fork_bad_param
+EVENT_top_perf = test_kv_rate_short
+EVENT_top_resize = test_s4_commit_during_open
+EVENT_top_resize_pool = test_close_behind_shrink
+EVENT_top_errors = test_slide_entry_write_error
+EVENT_LISTS = $(patsubst EVENT_%,%,$(filter EVENT_top%,$(.VARIABLES)))
+SHORT_SUITES = $(addsuffix _short,$(EVENT_LISTS))
+# The longest first, as for SUITES: make test starts them before the Verilator suites
+EVENT_SUITES = top_perf_short top_smoke top_random_short top_resize_short unit_qk_smx unit_alloc_hz \
+  $(filter-out top_perf_short top_random_short top_resize_short,$(SHORT_SUITES))
+
+$(eval $(call suite_like,top_random_short,top,test_random))
+$(foreach b,$(filter-out top_random,$(EVENT_LISTS)),$(eval $(call suite_like,$(b)_short,$(b))))
+$(foreach b,$(EVENT_LISTS),$(eval sim-$(b)_short: export COCOTB_TEST_FILTER = $$(call names_regex,$$(EVENT_$(b)))))
+
+SMOKE_FILTER = $(shell $(PYTHON) -c 'import sys; sys.path[:0] = ["dv/scripts"]; import mutants; print(mutants.TOP_SMOKE)')
+$(eval $(call suite_like,top_smoke,top))
+sim-top_smoke: export COCOTB_TEST_FILTER = $(SMOKE_FILTER)
+
+.PHONY: sim-top_random all lint lint-verilator lint-slang test regress elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES) $(EVENT_SUITES)) $(addprefix sim-verilator-,$(SUITES))
 
 all: lint test elab
 
@@ -147,7 +182,7 @@ lint-slang:
 	@echo "lint: slang on arn_top"
 	slang --top arn_top $(MACRO_MODELS) $(RTL_FILES)
 
-$(addprefix sim-,$(SUITES) $(LONG_SUITES)): sim-%:
+$(addprefix sim-,$(sort $(SUITES) $(LONG_SUITES) $(EVENT_SUITES))): sim-%:
 	$(call cocotb_sim,$(CURDIR)/$(BUILD)/sim/$*,$(SUITE_$*_TOP),$(SUITE_$*_MODULES),$(SUITE_$*_PYPATH),$(SUITE_$*_SRC),$(SEED))
 
 # The suites on Verilator from a random start, with assertions and line and
@@ -175,22 +210,37 @@ sim-top-verilator: sim-verilator-top
 sim-verilator: $(addprefix sim-verilator-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/verilator dv/known_issues.txt $(SUITES)
 
-# The checks of coverage on the Verilator runs already in BUILD
-coverage-verilator:
+# Every suite on Verilator with coverage, and the simulator's share, then the
+# result check of both. The simulator's suites come first in the list, because
+# they run several times longer than the Verilator suites, but its top-level
+# suites wait for the Verilator model of arn_tb_top, so that the model's compile,
+# which every top-level Verilator suite waits for, gets the free job slots first
+test: $(addprefix sim-,$(EVENT_SUITES)) $(addprefix sim-verilator-,$(SUITES))
+	@status=0; \
+	$(PYTHON) dv/scripts/check_results.py $(BUILD)/verilator dv/known_issues.txt $(SUITES) || status=1; \
+	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(EVENT_SUITES) || status=1; \
+	exit $$status
+
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+$(addprefix sim-,$(filter top%,$(EVENT_SUITES))): | verilator-model-arn_tb_top
+endif
+
+# Line, branch and cover-point coverage of the Verilator runs of make test,
+# which must already be in BUILD; a missing suite fails the target
+coverage:
 	$(PYTHON) dv/top/run_verilator.py coverage $(CURDIR)/$(BUILD)/verilator $(SUITES) \
 	  --prefix $(COVERAGE_PREFIXES) --exclusions $(COVERAGE_EXCLUSIONS) --cover $(COVER_SUITES) \
 	  --known dv/known_issues.txt
 
-# Every suite on Verilator, then the result check and every coverage goal; a
-# failed suite and a missed goal both fail the target
-coverage: $(addprefix sim-verilator-,$(SUITES))
-	@status=0; \
-	$(PYTHON) dv/scripts/check_results.py $(BUILD)/verilator dv/known_issues.txt $(SUITES) || status=1; \
-	$(MAKE) --no-print-directory coverage-verilator || status=1; \
-	exit $$status
+coverage-verilator: coverage
 
-test: $(addprefix sim-,$(SUITES))
+# Every suite of make test on the simulator, outside CI, before each release
+regress: $(addprefix sim-,$(SUITES))
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/sim dv/known_issues.txt $(SUITES)
+
+# The top of a suite, for scripts
+suite-top-%:
+	@echo $(SUITE_$*_TOP)
 
 # Units whose drawn mutants are all killed, proved equivalent or waived; their share runs in CI
 MUTANT_UNITS = alloc,hz,qk,smx,app,bt,cmd,csr,fch,mrg,pv
