@@ -401,63 +401,86 @@ and the steps they run. The tool commands themselves are in `tools/flow.mk` and
 `tools/synth.mk`.
 
 CI runs `bash .ci/run`, which installs the Python packages and runs six make
-targets: `make lint`, then `make test` and `make coverage` in one make with one
-job per core (the simulator suites, which take several times longer than their
-Verilator runs, fill the slots first and the Verilator suites follow) while `make formal` and `make mutants` (half as many jobs as
-cores) run beside them with their output kept in `build/ci/`, and last
-`make elab`. Every stage runs even when another one fails, and the run ends
-with the time of each stage and fails if any stage failed. `CI_JOBS=<n>` and
-`CI_MUTANT_JOBS=<n>` in the environment set the job counts. A rehearsal of
-`.ci/run` on a clean clone of this release's tree with an empty HOME, before
-`test_gap_fork_of_faulted_parent` and the cover-miss entries above were added,
-took 3,834 s on this machine (8 cores): lint 20 s, test and coverage 3,810 s,
-formal 243 s and mutants 1,578 s beside them, elab 2 s. Every test passed but
-the three known issues, on the simulator and on Verilator, and only the
-cover-point check failed, as described above. That is about twice the half hour
-that CI aims at. The simulator takes about five times as long as Verilator for
-the same tests (`top_errors` 3,211 s against 617 s in an earlier rehearsal,
-before the suites ran in parts) and about 0.5 ms a clock cycle even with the design idle, so the
-simulator suites set the figure. The testbench draws the random pauses of every
-channel in one coroutine a cycle, toggles the clock in the simulator interface
-and leaves the check that outputs are known outside reset to an assertion of
-`arn_top`. In a run of `top_rings` alone, the pause driver and the assertion
-took the simulator's wall time from 227 s to 132 s and Verilator's test time
-from 149 s to 109 s; the clock change was measured only on three tests of the
-same suite (109 s to 96 s beside other work).
+targets. `make lint` comes first. `make test` then runs in one make with one job
+per core, while `make formal` and `make mutants` (half as many jobs as cores)
+run beside it with their output kept in `build/ci/`. `make coverage` follows,
+and `make elab` comes last. Every stage runs even when another one fails, and
+the run ends with the time of each stage and fails if any stage failed.
+`CI_JOBS=<n>` and `CI_MUTANT_JOBS=<n>` in the environment set the job counts.
+
+`make test` runs every CI suite on Verilator, from a random start with
+assertions and line, branch and cover-point coverage on. The simulator runs its
+own share beside them: the two unit testbenches, the smoke set of the mutant
+runs (`top_smoke`) and a short test of every top-level suite (the `<suite>_short` suites, whose tests the Makefile's
+`EVENT_<suite>` lists name). `make coverage` judges the coverage of the
+Verilator runs that `make test` left in the build folder and runs no test
+itself. `make regress` runs every CI suite on the simulator and is run before
+each release, outside CI. It has not been run on this release yet.
+
+`make mutants` runs each row's test on the simulator that the row's `simulator`
+column names (`event` or `verilator`), the faster of the two for that test in
+`python3 dv/scripts/mutants.py measure`, which a mutated copy pays with a
+Verilator model build of its own. A surviving mutant that has a proof in
+`dv/mutant_proofs` counts only by that proof. Beside each proof,
+`m<id>.record` holds the SHA-256 of every file that the proof reads (the RTL
+files it names, the mutated copy, the proof file, the stubs and, for the reset
+miters, `dv/scripts/reset_miter.py`), the versions of the proof tools and the
+result. A run counts the recorded result, and says so, only when every hash
+matches, and reruns the proof on a mismatch or a missing record.
+`python3 dv/scripts/mutants.py record --ids <id>,...` runs proofs and writes
+their records.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `lint/verilator.vlt` |
-| `make test` | All cocotb suites on the simulator (unit suites and the top level), then the result check against `dv/known_issues.txt` |
-| `make coverage` | Every suite of `make test` on Verilator from a random start with assertions on, the same result check, then line and branch coverage of the shipped RTL (at least 90% of each, exclusions in `dv/coverage_exclusions.txt`) and every cover-point bin of the merged `coverage.xml` files |
+| `make test` | Every CI suite on Verilator from a random start with assertions and coverage on, and the simulator's share (unit testbenches, smoke set, short tests of every top-level suite), then the result check of both against `dv/known_issues.txt` |
+| `make coverage` | Line and branch coverage of the shipped RTL in the Verilator runs of `make test` (at least 90% of each, exclusions in `dv/coverage_exclusions.txt`) and every cover-point bin of the merged `coverage.xml` files; fails when a suite has no results |
+| `make regress` | Every CI suite on the simulator, then the result check (outside CI, before each release) |
 | `make elab` | Elaborates the whole design in synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make mutants` | Applies each drawn one-line mutant of `dv/mutants.tsv` to a copy of the tree and runs the test named in its row; every mutant must be killed, proved equivalent or waived |
+| `make mutants` | Applies each drawn one-line mutant of `dv/mutants.tsv` to a copy of the tree and runs the test named in its row on the simulator the row names; every mutant must be killed, proved equivalent (by a current proof record or a rerun proof) or waived |
 | `make formal` | The SymbiYosys proofs and cover checks of `formal/`, three at a time, printing each result as it finishes (3 min 53 s to 5 min 52 s in three runs on a machine loaded by other jobs, 4 min 14 s in the last) |
 | `make model` | Runs the page-lifecycle protocol models with rumur and their planted checks (outside CI) |
 | `make sim-verilator` | Every suite on Verilator with the result check only (outside CI) |
-| `make coverage-verilator` | The coverage checks of `make coverage` on the Verilator runs already in the build folder (outside CI) |
+| `make coverage-verilator` | The same as `make coverage` |
 | `make synth` | Synthesis of the whole top at the ASAP7 slow corner (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | Synthesis and the OpenROAD flow for one unit, with the routed result checked at both corners (outside CI) |
 | `make eqcheck PNR_UNIT=<unit>` | Proves the routed netlist of that unit equal to its RTL (outside CI) |
 
-`make sim-<suite>` runs one suite: `unit_alloc_hz` and `unit_qk_smx` (the unit
-testbenches), and the top-level suites `top` (main path and second-review
-cases), `top_local` (local layers, reservations, ABORT and the ring halt),
-`top_fp8` (FP8 and arrival order), `top_fork` (FORK and copy-on-write),
-`top_epochs` (commits and acknowledgements), `top_rings` (ring shares),
-`top_resize` (window grow and shrink, the remap and the design-review cases of
-reconfiguration), `top_resize_pool` (POOL_RESIZE, acknowledgements and dispatch
-bubbles of every epoch change), the random suites (random command mix, one
-suite a full seed, then `top_random_union`, which checks that the seeds together
-reached every case) and
-`top_perf` (read rate). The longest suites also run in parts, so that no one
-suite holds up the end of a CI run: `top_errors_1` to `_3`, `top_fp8_1` and
-`_2`, `top_local_1` to `_3`, `top_1` and `_2`, `top_gaps_1`, `top_epochs_1`,
-`top_resize_1` and `top_resize_pool_1` each run the tests that the Makefile's
-`SPLIT_<part>` lists, and the suite of the same name without the number runs the
-rest of its tests. A filter in the environment overrides these lists, so
+`make sim-<suite>` runs one suite on the simulator and `make
+sim-verilator-<suite>` on Verilator. The suites are `unit_alloc_hz` and
+`unit_qk_smx` (the unit testbenches), and the top-level suites `top` (main path
+and second-review cases), `top_local` (local layers, reservations, ABORT and the
+ring halt), `top_fp8` (FP8 and arrival order), `top_fork` (FORK and
+copy-on-write), `top_epochs` (commits and acknowledgements), `top_rings` (ring
+shares), `top_resize` (window grow and shrink, the remap and the design-review
+cases of reconfiguration), `top_resize_pool` (POOL_RESIZE, acknowledgements and
+dispatch bubbles of every epoch change), `top_gaps` and `top_errors` (further
+cases and error paths), the random suites (random command mix, one suite a full
+seed, then `top_random_union`, which checks that the seeds together reached
+every case) and `top_perf` (read rate). The longest suites also run in parts,
+so that no one suite holds up the end of a CI run. Each part `<suite>_<n>` runs
+the tests that the Makefile's `SPLIT_<suite>_<n>` lists, and the suite of the
+same name without the number runs the rest of its tests. The parts are
+`top_1` and `_2`, `top_local_1` to `_4`, `top_fp8_1` and `_2`, `top_resize_1`
+to `_3`, `top_resize_pool_1` and `_2`, `top_epochs_1`, `top_gaps_1` and
+`top_errors_1` to `_3`. A filter in the environment overrides these lists, so
 `COCOTB_TEST_FILTER=<regex> make sim-top` runs the matching tests of all of
-`top`. Four long suites run outside CI, each where CI keeps shorter tests of the
+`top`.
+
+The targets below run each suite. Every test of a CI suite runs in CI on
+Verilator, the simulator's share runs on the simulator as well, and every test
+but those of the long suites runs in `make regress`.
+
+| Suites | `make test` on Verilator | `make test` on the simulator | `make regress` |
+|---|---|---|---|
+| `unit_alloc_hz`, `unit_qk_smx` | every test | every test | every test |
+| `top` and its parts | every test | the smoke set (`top_smoke`) and `top_short` | every test |
+| `top_local`, `top_fp8`, `top_fork`, `top_epochs`, `top_rings`, `top_resize`, `top_resize_pool`, `top_gaps`, `top_errors` and their parts | every test | one short test each (`<suite>_short`) | every test |
+| The random suites | every test | one full seed (`top_random_short`) | every test |
+| `top_perf` | every test | its one test (`top_perf_short`) | every test |
+| `top_local_long`, `top_perf_long`, `top_gaps_long`, `top_resize_long` | none | none | none (`make sim-<suite>` only) |
+
+The four long suites run outside CI, each where CI keeps shorter tests of the
 same feature: `top_local_long` (a window of 32,768 tokens sliding),
 `top_perf_long` (the full read-rate case), `top_gaps_long` (the wrap of
 `EPOCH`), and `top_resize_long` (`test_window_grow_shrink_four_rings`
@@ -466,8 +489,8 @@ and `top_resize_pool` keep in CI with shorter tests).
 `COCOTB_TEST_FILTER=<regex>` in the environment runs only the tests it matches.
 `BUILD=<folder>` puts the build in another folder and `SEED=<n>` changes the
 random seed. A failed cocotb test does not change the simulator's exit code, so
-`make test` reads each suite's results file and exit code, prints every test as
-PASS, FAIL or KNOWN ISSUE, and fails on any failure that `dv/known_issues.txt`
+`make test` and `make regress` read each suite's results file and exit code,
+print every test as PASS, FAIL or KNOWN ISSUE, and fail on any failure that `dv/known_issues.txt`
 does not list.
 
 ## Repository
