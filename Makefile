@@ -222,7 +222,7 @@ test: $(addprefix sim-,$(EVENT_SUITES)) $(addprefix sim-verilator-,$(SUITES))
 	exit $$status
 
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-$(addprefix sim-,$(filter top%,$(EVENT_SUITES))): | verilator-model-arn_tb_top
+$(addprefix sim-,$(filter top%,$(EVENT_SUITES))): | $(addprefix verilator-model-,$(filter arn_tb_top,$(VERILATOR_TOPS)))
 endif
 
 # Line, branch and cover-point coverage of the Verilator runs of make test,
