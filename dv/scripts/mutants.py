@@ -332,17 +332,21 @@ def proof_jobs():
     return int(os.environ.get("MUTANT_PROOF_JOBS", 0)) or len(os.sched_getaffinity(0))
 
 
-def run_proof(row, work):
+def run_proof(row, work, timeout=PROOF_TIMEOUT):
     if proof_file(row).suffix == ".eqy":
-        return prove(row, work)
-    return prove_miter(row, work)
+        return prove(row, work, timeout)
+    return prove_miter(row, work, timeout)
 
 
-def prove_miter(row, work):
+# Wall-clock limit of one proof in a mutant run; a proof that runs out of it is undecided, never a pass
+PROOF_TIMEOUT = 2400
+
+
+def prove_miter(row, work, timeout=PROOF_TIMEOUT):
     """Prove a surviving reset-value mutant equivalent with the sequential miter."""
     try:
         proc = subprocess.run([sys.executable, str(ROOT / "dv/scripts/reset_miter.py"), row["id"],
-                               str(work / "miter")], capture_output=True, text=True, timeout=2400)
+                               str(work / "miter")], capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "survived (miter proof timed out)"
     (work / "miter.log").write_text(proc.stdout + proc.stderr)
@@ -351,7 +355,7 @@ def prove_miter(row, work):
     return "survived (miter proof failed)"
 
 
-def prove(row, work):
+def prove(row, work, timeout=PROOF_TIMEOUT):
     """Prove a surviving mutant equivalent to the original with eqy."""
     config = (PROOFS / f"m{row['id']}.eqy").read_text()
     config = config.replace("{rtl}", str(ROOT / "rtl")).replace("{gold}", str(ROOT / row["file"]))
@@ -366,8 +370,7 @@ def prove(row, work):
         # Run the partitions side by side, because a flattened unit gives thousands
         # of small proofs whose tool start-up dominates on a loaded machine
         proc = subprocess.run(["eqy", "-j", str(proof_jobs()), "-f", "proof.eqy"], cwd=folder,
-                              capture_output=True, text=True,
-                              timeout=2400)
+                              capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "survived (proof timed out)"
     if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
@@ -524,7 +527,7 @@ def record(args):
         hashes = proof_hashes(row)
         print(f"mutant {row['id']}: proving with {proof_file(row).name}", flush=True)
         begin = time.monotonic()
-        result = run_proof(row, work)
+        result = run_proof(row, work, args.timeout)
         seconds = time.monotonic() - begin
         # Write no record of an undecided proof, or of one whose files changed while it ran
         written = result in RECORDED_RESULTS and proof_hashes(row) == hashes
@@ -628,6 +631,7 @@ def main():
     p = sub.add_parser("record", help="run the proofs of the rows given and write their records")
     p.add_argument("--ids", default="", help="rows by id, every row with a proof when empty")
     p.add_argument("--jobs", type=int, default=1)
+    p.add_argument("--timeout", type=int, default=PROOF_TIMEOUT, help="seconds a proof may take")
     m = sub.add_parser("measure", help="time each row's test on both simulators")
     m.add_argument("--ids", default="", help="rows by id, every row when empty")
     m.add_argument("--write", action="store_true", help="write the faster simulator into the rows")
