@@ -166,7 +166,7 @@ $(foreach b,$(EVENT_LISTS),$(eval sim-$(b)_short: export COCOTB_TEST_FILTER = $$
 
 SMOKE_FILTER = $(shell $(PYTHON) -c 'import sys; sys.path[:0] = ["dv/scripts"]; import mutants; print(mutants.TOP_SMOKE)')
 $(eval $(call suite_like,top_smoke,top))
-sim-top_smoke: export COCOTB_TEST_FILTER = $(SMOKE_FILTER)
+sim-top_smoke: export COCOTB_TEST_FILTER = $(or $(SMOKE_FILTER),$(error no smoke set read from dv/scripts/mutants.py))
 
 .PHONY: sim-top_random all lint lint-verilator lint-slang test regress elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES) $(EVENT_SUITES)) $(addprefix sim-verilator-,$(SUITES))
 

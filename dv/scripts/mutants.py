@@ -71,6 +71,9 @@ TOP_SMOKE = ("test_reset_values|test_single_job_t0|test_page_boundaries|test_hea
 # Watchdog scale for mutant runs; the baseline run shows the unmutated design passes with it
 WATCHDOG_SCALE = "0.2"
 
+# Wall-clock limit of one proof in a mutant run; a proof that runs out of it is undecided, never a pass
+PROOF_TIMEOUT = 2400
+
 # A mutant run is one job of several, so a Verilator model build of its own compiles with one job
 RUN_ENV = {"ARN_WATCHDOG_SCALE": WATCHDOG_SCALE, "VERILATOR_BUILD_JOBS": "1"}
 
@@ -167,8 +170,8 @@ def read_table():
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product\n")
-        handle.write("# simulator: where the row's test runs, event (the simulator) or verilator, whichever "
-                     "mutants.py measure found faster for that test\n")
+        handle.write("# simulator: where the row's test runs, event (the simulator) or verilator; "
+                     "mutants.py measure --write sets the faster one\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -336,10 +339,6 @@ def run_proof(row, work, timeout=PROOF_TIMEOUT):
     if proof_file(row).suffix == ".eqy":
         return prove(row, work, timeout)
     return prove_miter(row, work, timeout)
-
-
-# Wall-clock limit of one proof in a mutant run; a proof that runs out of it is undecided, never a pass
-PROOF_TIMEOUT = 2400
 
 
 def prove_miter(row, work, timeout=PROOF_TIMEOUT):

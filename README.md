@@ -418,9 +418,10 @@ itself. `make regress` runs every CI suite on the simulator and is run before
 each release, outside CI. It has not been run on this release yet.
 
 `make mutants` runs each row's test on the simulator that the row's `simulator`
-column names (`event` or `verilator`), the faster of the two for that test in
-`python3 dv/scripts/mutants.py measure`, which a mutated copy pays with a
-Verilator model build of its own. A surviving mutant that has a proof in
+column names (`event` or `verilator`). `python3 dv/scripts/mutants.py measure
+--ids <id>,...` times a row's test on both in an unmutated copy, counting the
+Verilator model build that a mutated copy pays for, and `--write` puts the
+faster one in the column. A surviving mutant that has a proof in
 `dv/mutant_proofs` counts only by that proof. Beside each proof,
 `m<id>.record` holds the SHA-256 of every file that the proof reads (the RTL
 files it names, the mutated copy, the proof file, the stubs and, for the reset
