@@ -246,8 +246,11 @@ suite-top-%:
 MUTANT_UNITS = alloc,hz,qk,smx,app,bt,cmd,csr,fch,mrg,pv
 MUTANT_JOBS ?= 6
 
+# MUTANT_IDS adds rows by id, so MUTANT_UNITS= MUTANT_IDS=5,9 runs those two alone
+MUTANT_IDS ?=
+
 mutants:
-	$(PYTHON) dv/scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/scripts/mutants.py run --units=$(MUTANT_UNITS) --ids=$(MUTANT_IDS) --jobs $(MUTANT_JOBS)
 
 # Formal proofs at small sizes, each as <folder>/<sby file>:<task> under formal/
 FORMAL_PROOFS = alloc_hz/alloc_hz.sby:prove alloc_hz/alloc_hz.sby:cover wrr/wrr.sby:prove \
