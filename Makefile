@@ -14,8 +14,8 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 # CI runs them on Verilator, the longest first by their Verilator run times, so
 # that make -j starts them first. The longest test modules are split into parts
 # (see SPLITS below), so that no suite holds up the end of a run
-SUITES = top_random_505 top_random_909 top_random_808 top_local_1 top_local top_resize_pool_1 top_fork \
-  top_fp8 top_resize_1 top_resize top_resize_pool top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
+SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_1 top_local top_resize_pool_1 \
+  top_fork top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
   top_fp8_1 top_random_union unit_qk_smx unit_alloc_hz
@@ -152,7 +152,7 @@ EVENT_top_fork = test_s3_fork_and_close
 EVENT_top_gaps = test_gap_fork_bad_param
 EVENT_top_perf = test_kv_rate_short
 EVENT_top_resize = test_s4_commit_during_open
-EVENT_top_resize_pool = test_close_behind_shrink
+EVENT_top_resize_pool = test_r11_ack_every_change
 EVENT_top_errors = test_slide_entry_write_error
 EVENT_LISTS = $(patsubst EVENT_%,%,$(filter EVENT_top%,$(.VARIABLES)))
 SHORT_SUITES = $(addsuffix _short,$(EVENT_LISTS))
