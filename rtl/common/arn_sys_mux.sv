@@ -9,10 +9,12 @@ module arn_sys_mux #(
     parameter type axi_rsp_t = arn_pkg::sys_axi_rsp_t,
     parameter int unsigned RD_N = arn_pkg::SYS_RD_CLIENTS,
     parameter int unsigned WR_N = arn_pkg::SYS_WR_CLIENTS,
-    parameter logic [RD_N-1:0] RD_LOW_PRIO = '0
+    parameter logic [RD_N-1:0] RD_LOW_PRIO = '0,
+    parameter logic [RD_N-1:0] RD_HELD = '0
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
+    input  logic                rd_hold_i,
     input  rd_req_t [RD_N-1:0]  rd_req_i,
     output rd_rsp_t [RD_N-1:0]  rd_rsp_o,
     input  wr_req_t [WR_N-1:0]  wr_req_i,
@@ -28,6 +30,7 @@ module arn_sys_mux #(
   localparam int unsigned W_ORDER_DEPTH = 4;
 
   // Read address arbitration, low-priority clients only when no other asks
+  logic [RD_N-1:0] ar_ask;
   logic [RD_N-1:0] ar_req;
   logic [RD_N-1:0] ar_req_hi;
   logic [RD_N-1:0] ar_pick;
@@ -37,8 +40,11 @@ module arn_sys_mux #(
   sys_axi_ax_t ar_in;
 
   for (genvar i = 0; i < RD_N; i++) begin : g_ar_req
-    assign ar_req[i] = rd_req_i[i].ar_valid;
+    assign ar_ask[i] = rd_req_i[i].ar_valid;
   end
+
+  // Keep the held clients off the port while the hold is asserted
+  assign ar_req = ar_ask & ~(RD_HELD & {RD_N{rd_hold_i}});
   assign ar_req_hi = ar_req & ~RD_LOW_PRIO;
   assign ar_pick = (ar_req_hi != '0) ? ar_req_hi : ar_req;
 
@@ -189,6 +195,12 @@ module arn_sys_mux #(
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(axi_req_o.ar));
+  for (genvar i = 0; i < RD_N; i++) begin : g_held_check
+    if (RD_HELD[i]) begin : g_held
+      a_held_waits :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_i |-> !rd_rsp_o[i].ar_ready);
+    end
+  end
 `endif
 
 endmodule

@@ -299,12 +299,16 @@ module arn_top #(
   sys_wr_req_t [SYS_WR_CLIENTS-1:0] sys_wr_req;
   sys_wr_rsp_t [SYS_WR_CLIENTS-1:0] sys_wr_rsp;
 
-  // Query prefetch yields to app and bt
+  // Query prefetch yields to app and bt, and both wait for a job's table reads
+  logic table_hold;
+
   arn_sys_mux #(
-      .RD_LOW_PRIO(4'b1000)
+      .RD_LOW_PRIO(SYS_RD_CLIENTS'(1) << SYS_RD_QK),
+      .RD_HELD    ((SYS_RD_CLIENTS'(1) << SYS_RD_QK) | (SYS_RD_CLIENTS'(1) << SYS_RD_APP))
   ) u_sys_mux (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
+      .rd_hold_i(table_hold),
       .rd_req_i (sys_rd_req),
       .rd_rsp_o (sys_rd_rsp),
       .wr_req_i (sys_wr_req),
@@ -599,6 +603,7 @@ module arn_top #(
       .ref_valid_o      (ref_valid),
       .ref_ready_i      (ref_ready),
       .ref_o            (page_ref),
+      .table_hold_o     (table_hold),
       .sts_valid_o      (bt_sts_valid),
       .sts_ready_i      (bt_sts_ready),
       .sts_o            (bt_sts),

@@ -49,6 +49,8 @@ module arn_bt #(
     output logic                                       ref_valid_o,
     input  logic                                       ref_ready_i,
     output arn_pkg::page_ref_t                         ref_o,
+    // Holds the job's query and new K and V reads behind its table reads
+    output logic                                       table_hold_o,
     // Outcome of each job once its entry writes are answered
     output logic                                       sts_valid_o,
     input  logic                                       sts_ready_i,
@@ -66,6 +68,9 @@ module arn_bt #(
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned STEP_EVERY = 4;
   localparam int unsigned STEP_CNT_W = $clog2(STEP_EVERY + 1);
+  localparam int unsigned HOLD_LOOKUPS = 16;
+  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_LOOKUPS + 1);
+  localparam int unsigned HOLD_TAIL = 2;
 
   // Job as seen by the lookup and emission sides
   typedef struct packed {
@@ -437,6 +442,35 @@ module arn_bt #(
       req_pop = walk_start;
     end
   end
+
+  // Hold query and new K and V reads while a job's first lookups reach the cache
+  // Assert the hold only for a job that starts at once and for lookups that the cache
+  // takes, because a busy bt or a stalled cache must never hold the reads of earlier jobs.
+  logic [HOLD_CNT_W-1:0] hold_lookups_q;
+  logic [HOLD_TAIL-1:0] hold_tail_q;
+  logic hold_now;
+
+  assign hold_now = job_go || (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q) ||
+      ((issue_q == I_RUN) && !pass_q && acc_ready && !walk_busy &&
+       (32'(hold_lookups_q) < HOLD_LOOKUPS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_lookups_q <= '0;
+      hold_tail_q <= '0;
+    end else begin
+      hold_tail_q <= {hold_tail_q[HOLD_TAIL-2:0], hold_now};
+      if (job_go) begin
+        hold_lookups_q <= '0;
+      end else if (issue_acc_fire && (issue_q == I_RUN) && !pass_q &&
+                   (32'(hold_lookups_q) < HOLD_LOOKUPS)) begin
+        hold_lookups_q <= hold_lookups_q + HOLD_CNT_W'(1);
+      end
+    end
+  end
+
+  // Keep the hold until the last lookup's fill address is on the port
+  assign table_hold_o = hold_now || (hold_tail_q != '0);
 
   // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
   logic entry_err_q;
