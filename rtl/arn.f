@@ -23,6 +23,7 @@ units/arn_bt_local.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
 units/arn_bt_emit.sv
+units/arn_bt_issue.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv
 units/arn_alloc_move.sv

@@ -395,6 +395,29 @@ package arn_pkg;
     logic [LAYERS_MAX-1:0] layers;
   } bt_req_t;
 
+  // Block-table job as the lookup and emission sides see it
+  typedef struct packed {
+    logic [JOB_W-1:0]     slot;
+    logic [SEQ_W-1:0]     seq;
+    logic [LAYER_W-1:0]   layer;
+    logic [KVH_W-1:0]     kv_head;
+    logic [POS_W-1:0]     pos;
+    logic [LPAGE_W-1:0]   last;
+    logic                 append;
+    logic                 two_pass;
+    kv_fmt_e              fmt;
+    logic                 tail_valid;
+    logic [PAGE_ID_W-1:0] tail;
+    logic                 local_job;
+    logic                 sink;
+    logic [6:0]           sinks;
+    logic [15:0]          window;
+    logic                 cow;
+    logic                 spare_valid;
+    logic [PAGE_ID_W-1:0] spare;
+    logic [STATUS_W-1:0]  remap_status;
+  } bt_job_t;
+
   typedef struct packed {
     logic [RING_W-1:0] ring;
     logic [SEQ_W-1:0] seq;

@@ -66,50 +66,6 @@ module arn_bt #(
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned STEP_EVERY = 4;
-  localparam int unsigned STEP_CNT_W = $clog2(STEP_EVERY + 1);
-  localparam int unsigned HOLD_LOOKUPS = 16;
-  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_LOOKUPS + 1);
-  localparam int unsigned HOLD_TAIL = 2;
-
-  // Job as seen by the lookup and emission sides
-  typedef struct packed {
-    logic [JOB_W-1:0]     slot;
-    logic [SEQ_W-1:0]     seq;
-    logic [LAYER_W-1:0]   layer;
-    logic [KVH_W-1:0]     kv_head;
-    logic [POS_W-1:0]     pos;
-    logic [LPAGE_W-1:0]   last;
-    logic                 append;
-    logic                 two_pass;
-    kv_fmt_e              fmt;
-    logic                 tail_valid;
-    logic [PAGE_ID_W-1:0] tail;
-    logic                 local_job;
-    logic                 sink;
-    logic [6:0]           sinks;
-    logic [15:0]          window;
-    logic                 cow;
-    logic                 spare_valid;
-    logic [PAGE_ID_W-1:0] spare;
-    logic [STATUS_W-1:0]  remap_status;
-  } bt_job_t;
-
-  typedef enum logic [3:0] {
-    I_IDLE,
-    I_RUN,
-    I_WAIT_DEC,
-    I_WRITE,
-    I_ENTRY_WAIT,
-    I_CTRL_WAIT,
-    I_WALK,
-    I_LOCAL_START,
-    I_LOCAL_WAIT,
-    I_HEADER,
-    I_STEP_WAIT,
-    I_STEP,
-    I_STEP_RESUME
-  } issue_state_e;
 
   // Register the global settings, which change only while the engine is idle
   glb_cfg_t glb_q;
@@ -158,6 +114,10 @@ module arn_bt #(
   // Cache access ports of the two clients
   logic job_acc_valid;
   logic job_acc_write;
+  logic [SEQ_W-1:0] job_acc_seq;
+  logic [LAYER_W-1:0] job_acc_layer;
+  logic [KVH_W-1:0] job_acc_kv_head;
+  logic [ADDR_W-1:0] job_acc_table;
   logic [LPAGE_W-1:0] job_acc_lpage;
   bt_entry_t job_acc_data;
   logic [USER_W-1:0] job_acc_user;
@@ -206,35 +166,24 @@ module arn_bt #(
   logic walk_alloc_rsp_ready;
 
   // Lookup side
-  issue_state_e issue_q;
-  bt_job_t cur_q;
-  logic [ADDR_W-1:0] table_q;
-  logic [LPAGE_W-1:0] step_q;
-  logic pass_q;
-  logic flip_q;
   logic job_in_ready;
   logic job_valid;
   logic job_pop;
   bt_job_t job;
-  logic dec_valid_q;
-  logic dec_write_q;
   logic dec_post;
   logic dec_write;
+  bt_entry_t dec_entry;
+  logic dec_header;
   logic emit_idle;
-  logic issue_acc_fire;
-  logic pass_done;
   bt_job_t req_job;
+  logic [STATUS_W-1:0] remap_status;
+  logic flip_take;
+  logic ctrl_wait;
 
   // Ring remap steps
-  logic step_job_q;
-  logic checked_q;
-  logic [RING_LEN_W-1:0] checked_len_q;
-  logic [STATUS_W-1:0] checked_status_q;
-  logic [STEP_CNT_W-1:0] since_step_q;
+  logic step_job;
   logic [LAYERS_MAX-1:0] pending;
   logic sweep_want;
-  logic sweep_pick;
-  logic job_check;
   logic step_start;
   logic step_done;
   logic step_busy;
@@ -242,11 +191,7 @@ module arn_bt #(
   logic [STATUS_W-1:0] step_status;
   logic step_paused;
   logic step_owns;
-  logic yield_q;
-  logic parked_q;
-  logic [STEP_CNT_W-1:0] park_jobs_q;
-  logic park_ok;
-  logic park_take;
+  logic step_yield;
   logic job_go;
   logic step_acc_valid;
   logic step_acc_write;
@@ -292,7 +237,7 @@ module arn_bt #(
   assign req_job.window = req.job.snap.window;
   assign req_job.spare_valid = req.job.adm.spare_valid;
   assign req_job.spare = req.job.adm.spare;
-  assign req_job.remap_status = checked_q ? checked_status_q : ST_OK;
+  assign req_job.remap_status = remap_status;
 
   // A local token opens a page at a page start, and its first window token at S opens a ring page
   always_comb begin
@@ -310,357 +255,61 @@ module arn_bt #(
   // A token of a shared sequence that goes into a partly filled page may have to copy it first
   assign req_job.cow = req.job.shared && !req_job.append;
 
-  // Run a walker step when idle or after a few jobs
-  assign job_check = (req.op == BT_JOB) && req_local && pending[req.job.layer] && !checked_q;
-  assign sweep_pick = (issue_q == I_IDLE) && sweep_want && !checked_q &&
-      (!req_valid || (32'(since_step_q) >= STEP_EVERY));
-  assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want) && !job_valid &&
-      emit_idle && cache_idle && cache_wr_idle && !walk_busy;
-
-  // Let jobs of other tables pass a long step
-  logic same_table;
-
-  assign step_owns = step_busy && !step_paused;
-  assign same_table = (req.job.seq == step_acc_seq) && (req.job.layer == step_acc_layer) &&
-      (req.job.kv_head == step_acc_kv_head);
-  assign park_ok = req_valid && (req.op == BT_JOB) && !(req_local && pending[req.job.layer]) && !same_table;
-  assign park_take = park_ok && (32'(park_jobs_q) < STEP_EVERY);
-  assign job_go = (issue_q == I_IDLE) && req_valid && (req.op == BT_JOB) && job_in_ready &&
-      (parked_q ? park_take : (!sweep_pick && !job_check));
-
-  // Local entry sequence
-  logic local_start;
-  logic local_ready;
-  logic local_run;
-  logic local_new_page;
-  logic local_tail_sink;
-  logic [LPAGE_W-1:0] local_tail_entry;
-  logic [LPAGE_W-1:0] local_tail_lpage;
-  logic [RING_LEN_W-1:0] local_ring_len;
-  logic [RING_LEN_W-1:0] local_tail_slot;
-  logic local_acc_valid;
-  logic [LPAGE_W-1:0] local_acc_entry;
-  logic [LPAGE_W-1:0] local_acc_lpage;
-  logic local_acc_tail;
-  logic local_acc_last;
-  logic [ROW_W-1:0] local_acc_row_lo;
-  logic [ROW_W-1:0] local_acc_row_hi;
-  logic local_pass_done;
-  bt_entry_t dec_entry_q;
-  logic dec_header_q;
-  bt_entry_t dec_entry;
-  logic dec_header;
-
-  assign local_start = (issue_q == I_LOCAL_START);
-
-  // Take the ring length from the remap check or the window
-  logic cur_len_valid_q;
-  logic [RING_LEN_W-1:0] cur_len_q;
-  logic [RING_LEN_W-1:0] cur_ring_len;
-
-  assign cur_ring_len = cur_len_valid_q ? cur_len_q : ring_length(cur_q.window);
-  assign local_run = (issue_q == I_LOCAL_WAIT) && local_ready;
-
-  arn_bt_local u_local (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (local_start),
-      .pos_i       (cur_q.pos),
-      .sinks_i     (cur_q.sinks),
-      .window_i    (cur_q.window),
-      .ring_len_i  (cur_ring_len),
-      .ready_o     (local_ready),
-      .new_page_o  (local_new_page),
-      .tail_sink_o (local_tail_sink),
-      .tail_entry_o(local_tail_entry),
-      .tail_lpage_o(local_tail_lpage),
-      .ring_len_o  (local_ring_len),
-      .tail_slot_o (local_tail_slot),
-      .run_i       (local_run),
-      .tail_first_i(cur_q.append && !pass_q),
-      .acc_valid_o (local_acc_valid),
-      .acc_ready_i (acc_ready && !walk_busy && (issue_q == I_RUN)),
-      .acc_entry_o (local_acc_entry),
-      .acc_lpage_o (local_acc_lpage),
-      .acc_tail_o  (local_acc_tail),
-      .acc_last_o  (local_acc_last),
-      .acc_row_lo_o(local_acc_row_lo),
-      .acc_row_hi_o(local_acc_row_hi),
-      .pass_done_o (local_pass_done)
+  arn_bt_issue #(
+      .job_t (bt_job_t),
+      .USER_W(USER_W)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid),
+      .req_op_i       (req.op),
+      .req_job_i      (req_job),
+      .req_table_i    (req_table),
+      .req_pop_o      (req_pop),
+      .job_go_o       (job_go),
+      .flip_take_o    (flip_take),
+      .ctrl_wait_o    (ctrl_wait),
+      .remap_status_o (remap_status),
+      .job_in_ready_i (job_in_ready),
+      .job_valid_i    (job_valid),
+      .emit_idle_i    (emit_idle),
+      .dec_post_i     (dec_post),
+      .dec_write_i    (dec_write),
+      .dec_entry_i    (dec_entry),
+      .dec_header_i   (dec_header),
+      .acc_valid_o    (job_acc_valid),
+      .acc_ready_i    (acc_ready),
+      .acc_write_o    (job_acc_write),
+      .acc_seq_o      (job_acc_seq),
+      .acc_layer_o    (job_acc_layer),
+      .acc_kv_head_o  (job_acc_kv_head),
+      .acc_lpage_o    (job_acc_lpage),
+      .acc_table_o    (job_acc_table),
+      .acc_data_o     (job_acc_data),
+      .acc_user_o     (job_acc_user),
+      .cache_idle_i   (cache_idle),
+      .cache_wr_idle_i(cache_wr_idle),
+      .wr_done_i      (cache_wr_done),
+      .wr_done_err_i  (cache_wr_done_err),
+      .walk_start_o   (walk_start),
+      .walk_busy_i    (walk_busy),
+      .walk_done_i    (walk_done),
+      .pending_i      (pending),
+      .sweep_want_i   (sweep_want),
+      .step_start_o   (step_start),
+      .step_job_o     (step_job),
+      .step_owns_o    (step_owns),
+      .yield_o        (step_yield),
+      .step_busy_i    (step_busy),
+      .step_paused_i  (step_paused),
+      .step_done_i    (step_done),
+      .step_ring_len_i(step_ring_len),
+      .step_status_i  (step_status),
+      .step_seq_i     (step_acc_seq),
+      .step_layer_i   (step_acc_layer),
+      .step_kv_head_i (step_acc_kv_head),
+      .table_hold_o   (table_hold_o)
   );
-
-  assign issue_acc_fire = job_acc_valid && acc_ready && !walk_busy;
-  assign pass_done = cur_q.local_job ? local_pass_done : (step_q == cur_q.last);
-
-  // An appending job looks up its tail entry first, so a taken entry stops the job early
-  always_comb begin
-    job_acc_valid = 1'b0;
-    job_acc_write = 1'b0;
-    job_acc_lpage = step_q;
-    job_acc_data  = '0;
-    job_acc_user  = {pass_q, 12'b0, job_acc_lpage};
-    if ((issue_q == I_RUN) && cur_q.local_job) begin
-      job_acc_valid = local_acc_valid;
-      job_acc_lpage = local_acc_entry;
-      job_acc_user = {pass_q, local_acc_last, local_acc_tail, local_acc_row_lo, local_acc_row_hi,
-                      local_acc_lpage};
-    end else if (issue_q == I_RUN) begin
-      job_acc_valid = 1'b1;
-      if (cur_q.append && !pass_q) begin
-        job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
-      end
-      job_acc_user = {pass_q, 12'b0, job_acc_lpage};
-    end else if ((issue_q == I_WRITE) && (cur_q.local_job || cur_q.cow)) begin
-      job_acc_valid = 1'b1;
-      job_acc_write = 1'b1;
-      job_acc_lpage = cur_q.local_job ? local_tail_entry : cur_q.last;
-      job_acc_data  = dec_entry_q;
-    end else if (issue_q == I_WRITE) begin
-      job_acc_valid = 1'b1;
-      job_acc_write = 1'b1;
-      job_acc_lpage = cur_q.last;
-      job_acc_data.valid = 1'b1;
-      job_acc_data.lpage_lo = cur_q.last[13:0];
-      job_acc_data.page = cur_q.tail;
-    end else if (issue_q == I_HEADER) begin
-      // Keep the header's newest slot current
-      job_acc_valid = 1'b1;
-      job_acc_write = 1'b1;
-      job_acc_lpage = '0;
-      job_acc_data  = bt_entry_t'({1'b1, 4'b0, local_ring_len, 3'b0, cur_q.last[15:14],
-                                   local_tail_slot});
-    end
-  end
-
-  always_comb begin
-    req_pop = 1'b0;
-    walk_start = 1'b0;
-    if ((issue_q == I_IDLE) && req_valid && !sweep_pick) begin
-      req_pop = job_go || ((req.op == BT_FLIP) && !parked_q);
-    end else if (issue_q == I_CTRL_WAIT) begin
-      walk_start = !job_valid && emit_idle && cache_idle && cache_wr_idle && !walk_busy;
-      req_pop = walk_start;
-    end
-  end
-
-  // Hold query and new K and V reads while a job's first lookups reach the cache
-  // Assert the hold only for a job that starts at once and for lookups that the cache
-  // takes, because a busy bt or a stalled cache must never hold the reads of earlier jobs.
-  logic [HOLD_CNT_W-1:0] hold_lookups_q;
-  logic [HOLD_TAIL-1:0] hold_tail_q;
-  logic hold_now;
-
-  assign hold_now = job_go || (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q) ||
-      ((issue_q == I_RUN) && !pass_q && acc_ready && !walk_busy &&
-       (32'(hold_lookups_q) < HOLD_LOOKUPS));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_lookups_q <= '0;
-      hold_tail_q <= '0;
-    end else begin
-      hold_tail_q <= {hold_tail_q[HOLD_TAIL-2:0], hold_now};
-      if (job_go) begin
-        hold_lookups_q <= '0;
-      end else if (issue_acc_fire && (issue_q == I_RUN) && !pass_q &&
-                   (32'(hold_lookups_q) < HOLD_LOOKUPS)) begin
-        hold_lookups_q <= hold_lookups_q + HOLD_CNT_W'(1);
-      end
-    end
-  end
-
-  // Keep the hold until the last lookup's fill address is on the port
-  assign table_hold_o = hold_now || (hold_tail_q != '0);
-
-  // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
-  logic entry_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) entry_err_q <= 1'b0;
-    else if (cache_wr_done) entry_err_q <= cache_wr_done_err;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q <= I_IDLE;
-      cur_q   <= '0;
-      table_q <= '0;
-      step_q  <= '0;
-      pass_q  <= 1'b0;
-      flip_q  <= 1'b0;
-      step_job_q <= 1'b0;
-      checked_q <= 1'b0;
-      checked_len_q <= '0;
-      checked_status_q <= ST_OK;
-      cur_len_valid_q <= 1'b0;
-      cur_len_q <= '0;
-      since_step_q <= '0;
-      yield_q <= 1'b0;
-      parked_q <= 1'b0;
-      park_jobs_q <= '0;
-    end else begin
-      unique case (issue_q)
-        I_IDLE: begin
-          if (parked_q) begin
-            if (!park_take) issue_q <= I_STEP_RESUME;
-          end else if (sweep_pick) begin
-            step_job_q <= 1'b0;
-            issue_q <= I_STEP_WAIT;
-          end else if (req_valid) begin
-            if ((req.op == BT_JOB) && job_check) begin
-              // Check the table length on a pending layer
-              step_job_q <= 1'b1;
-              issue_q <= I_STEP_WAIT;
-            end else if (req.op == BT_JOB) begin
-              if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(job_go);
-            end else if (req.op == BT_FLIP) begin
-              flip_q <= !flip_q;
-            end else begin
-              issue_q <= I_CTRL_WAIT;
-            end
-          end
-
-          // Place the table and hand the job to the emission side
-          if (job_go) begin
-            cur_q <= req_job;
-            cur_len_valid_q <= checked_q;
-            cur_len_q <= checked_len_q;
-            checked_q <= 1'b0;
-            table_q <= req_table;
-            step_q <= '0;
-            pass_q <= 1'b0;
-            issue_q <= req_job.local_job ? I_LOCAL_START : I_RUN;
-            if (parked_q) park_jobs_q <= park_jobs_q + STEP_CNT_W'(1);
-          end
-        end
-
-        I_RUN: begin
-          if (issue_acc_fire) begin
-            step_q <= step_q + LPAGE_W'(1);
-            if (pass_done) begin
-              step_q <= '0;
-              if (!pass_q && (cur_q.append || cur_q.cow)) begin
-                issue_q <= I_WAIT_DEC;
-              end else if (!pass_q && cur_q.two_pass) begin
-                pass_q <= 1'b1;
-                if (cur_q.local_job) issue_q <= I_LOCAL_WAIT;
-              end else begin
-                issue_q <= I_IDLE;
-              end
-            end
-          end
-        end
-
-        // Write the new tail entry before any later lookup can see the table
-        I_WAIT_DEC: begin
-          if (dec_valid_q) begin
-            if (dec_write_q) begin
-              issue_q <= I_WRITE;
-            end else if (cur_q.two_pass) begin
-              pass_q  <= 1'b1;
-              issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
-            end else begin
-              issue_q <= I_IDLE;
-            end
-          end
-        end
-
-        I_WRITE, I_HEADER: begin
-          if (issue_acc_fire) begin
-            if ((issue_q == I_WRITE) && cur_q.local_job && dec_header_q) begin
-              issue_q <= I_ENTRY_WAIT;
-            end else if (cur_q.two_pass) begin
-              pass_q  <= 1'b1;
-              issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
-            end else begin
-              issue_q <= I_IDLE;
-            end
-          end
-        end
-
-        // Move NEWEST only once the new ring entry has been written
-        I_ENTRY_WAIT: begin
-          if (cache_idle && cache_wr_idle) begin
-            if (!entry_err_q) begin
-              issue_q <= I_HEADER;
-            end else if (cur_q.two_pass) begin
-              pass_q  <= 1'b1;
-              issue_q <= I_LOCAL_WAIT;
-            end else begin
-              issue_q <= I_IDLE;
-            end
-          end
-        end
-
-        // Work out the window, then run each pass over the local entries
-        I_LOCAL_START: issue_q <= I_LOCAL_WAIT;
-
-        I_LOCAL_WAIT: begin
-          if (local_ready) issue_q <= I_RUN;
-        end
-
-        I_CTRL_WAIT: begin
-          if (walk_start) issue_q <= I_WALK;
-        end
-
-        // Resume the step once the passing jobs drain
-        I_STEP_RESUME: begin
-          if (!job_valid && emit_idle && cache_idle && cache_wr_idle) begin
-            parked_q <= 1'b0;
-            yield_q <= 1'b0;
-            issue_q <= I_STEP;
-          end
-        end
-
-        // Start the step once earlier jobs drain
-        I_STEP_WAIT: begin
-          if (!step_job_q && !sweep_want) issue_q <= I_IDLE;
-          else if (step_start) issue_q <= I_STEP;
-        end
-
-        I_STEP: begin
-          if (!step_done && !yield_q && park_ok) yield_q <= 1'b1;
-          if (!step_done && yield_q && step_paused) begin
-            parked_q <= 1'b1;
-            park_jobs_q <= '0;
-            issue_q <= I_IDLE;
-          end
-          if (step_done) begin
-            yield_q <= 1'b0;
-            issue_q <= I_IDLE;
-            if (step_job_q) begin
-              checked_q <= 1'b1;
-              checked_len_q <= step_ring_len;
-              checked_status_q <= step_status;
-            end else begin
-              since_step_q <= '0;
-            end
-          end
-        end
-
-        default: begin
-          if (walk_done) issue_q <= I_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Append decision from the emission side
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
-      dec_write_q <= 1'b0;
-      dec_entry_q <= '0;
-      dec_header_q <= 1'b0;
-    end else if (dec_post) begin
-      dec_valid_q <= 1'b1;
-      dec_write_q <= dec_write;
-      dec_entry_q <= dec_entry;
-      dec_header_q <= dec_header;
-    end else if (issue_q == I_WAIT_DEC) begin
-      dec_valid_q <= 1'b0;
-    end
-  end
 
   arn_fifo #(
       .T    (bt_job_t),
@@ -778,17 +427,17 @@ module arn_bt #(
     end else begin
       acc_valid = job_acc_valid;
       acc_write = job_acc_write;
-      acc_layer = cur_q.layer;
-      acc_kv_head = cur_q.kv_head;
+      acc_layer = job_acc_layer;
+      acc_kv_head = job_acc_kv_head;
       acc_lpage = job_acc_lpage;
-      acc_table = table_q;
+      acc_table = job_acc_table;
       acc_data = job_acc_data;
       acc_user = job_acc_user;
       res_ready = emit_res_ready;
     end
   end
 
-  assign acc_seq = walk_busy ? walk_acc_seq : (step_owns ? step_acc_seq : cur_q.seq);
+  assign acc_seq = walk_busy ? walk_acc_seq : (step_owns ? step_acc_seq : job_acc_seq);
 
   arn_bt_cache #(
       .CFG         (CFG),
@@ -943,7 +592,7 @@ module arn_bt #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .glb_cfg_i       (glb_q),
-      .flip_i          (req_pop && (issue_q == I_IDLE) && (req.op == BT_FLIP)),
+      .flip_i          (flip_take),
       .flip_layers_i   (req.layers),
       .flip_parity_i   (req.job.epoch[0]),
       .epoch_busy_i    (epoch_busy_i),
@@ -952,7 +601,7 @@ module arn_bt #(
       .open_base_i     ((ctrl_op_q == BT_FORK) ? ctrl_base2_q : ctrl_base_q),
       .close_i         (seq_close),
       .close_seq_i     (walk_info.seq),
-      .lcfg_allow_i    (!walk_busy && (issue_q != I_CTRL_WAIT)),
+      .lcfg_allow_i    (!walk_busy && !ctrl_wait),
       .lcfg_req_valid_o(sweep_lcfg_req_valid),
       .lcfg_req_ready_i(lcfg_req_ready_i),
       .lcfg_req_layer_o(sweep_lcfg_req_layer),
@@ -962,8 +611,8 @@ module arn_bt #(
       .pending_o       (pending),
       .busy_o          (sweep_busy),
       .step_want_o     (sweep_want),
-      .step_take_i     (step_start && !step_job_q),
-      .step_done_i     (step_done && !step_job_q),
+      .step_take_i     (step_start && !step_job),
+      .step_done_i     (step_done && !step_job),
       .step_seq_o      (sweep_seq),
       .step_layer_o    (sweep_layer),
       .step_kv_head_o  (sweep_kv_head),
@@ -982,13 +631,13 @@ module arn_bt #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (step_start),
-      .seq_i            (step_job_q ? req.job.seq : sweep_seq),
-      .layer_i          (step_job_q ? req.job.layer : sweep_layer),
-      .kv_head_i        (step_job_q ? req.job.kv_head : sweep_kv_head),
-      .table_i          (step_job_q ? req_table : sweep_table),
-      .ring_len_i       (step_job_q ? req_ring_len : sweep_ring_len),
-      .grow_only_i      (step_job_q),
-      .anchor_valid_i   (step_job_q),
+      .seq_i            (step_job ? req.job.seq : sweep_seq),
+      .layer_i          (step_job ? req.job.layer : sweep_layer),
+      .kv_head_i        (step_job ? req.job.kv_head : sweep_kv_head),
+      .table_i          (step_job ? req_table : sweep_table),
+      .ring_len_i       (step_job ? req_ring_len : sweep_ring_len),
+      .grow_only_i      (step_job),
+      .anchor_valid_i   (step_job),
       .anchor_i         (LPAGE_W'(req.job.pos >> 5)),
       .seq_open_i       (seq_open),
       .seq_open_seq_i   ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
@@ -996,7 +645,7 @@ module arn_bt #(
       .done_o           (step_done),
       .ring_len_o       (step_ring_len),
       .status_o         (step_status),
-      .yield_i          (yield_q),
+      .yield_i          (step_yield),
       .paused_o         (step_paused),
       .acc_valid_o      (step_acc_valid),
       .acc_ready_i      (acc_ready),
@@ -1031,7 +680,7 @@ module arn_bt #(
       err_evt_valid_o <= 1'b0;
       err_evt_o <= '0;
     end else begin
-      err_evt_valid_o <= step_done && !step_job_q && (step_status != ST_OK);
+      err_evt_valid_o <= step_done && !step_job && (step_status != ST_OK);
       err_evt_o.bit_index <= 5'(ERR_BIT_REMAP);
       err_evt_o.code <= step_status;
       err_evt_o.ring <= '0;
@@ -1043,11 +692,8 @@ module arn_bt #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{flip_q, alloc_rsp_i, req.arg, req.base2, req.job, job.seq,
-                    job.layer, job.kv_head, job.pos[POS_W-1:ROW_W], job.sinks, job.window,
-                    cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, cur_q.spare_valid,
-                    cur_q.spare, cur_q.remap_status, local_new_page,
-                    local_tail_sink, local_tail_lpage};
+  assign unused = ^{alloc_rsp_i, req.arg, req.base2, req.job, job.seq, job.layer, job.kv_head,
+                    job.pos[POS_W-1:ROW_W], job.sinks, job.window};
 
 `ifndef SYNTHESIS
   a_req_hold :
@@ -1060,47 +706,15 @@ module arn_bt #(
       alloc_req_valid_o && !alloc_req_ready_i |=> alloc_req_valid_o && $stable(
       alloc_req_o
   ));
-  a_decision_awaited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_post |-> !dec_valid_q && (issue_q == I_WAIT_DEC));
   a_walk_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_busy |-> emit_idle && !job_valid);
-  a_ctrl_done_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_done_valid_o |-> issue_q == I_WALK);
-  a_local_new_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_RUN) && cur_q.local_job |-> local_new_page == cur_q.append);
-  a_local_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_RUN) && cur_q.local_job |-> (local_tail_sink == cur_q.sink) &&
-      (local_tail_lpage == cur_q.last));
-  a_entry_wait_local :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_ENTRY_WAIT) |-> cur_q.local_job && !cur_q.sink && !walk_busy && !step_owns);
-  a_one_entry_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_HEADER) |-> cur_q.local_job && !cur_q.sink);
   a_no_result_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_busy |-> !walk_acc_valid);
-  a_step_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_owns |-> !job_valid && !walk_busy && (issue_q == I_STEP));
-  a_no_command_under_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> !step_busy && !parked_q);
-  a_pass_other_table :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && parked_q |-> !same_table);
-  a_parked_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) parked_q |-> step_busy && step_paused);
-  a_step_after_jobs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_start |-> emit_idle && cache_wr_idle);
   a_step_owns_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !step_owns |-> !step_acc_valid);
   a_lcfg_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(walk_lcfg_req_valid && sweep_lcfg_req_valid));
-  a_checked_job_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      checked_q |-> (req_valid && (req.op == BT_JOB)) || (issue_q == I_STEP));
   a_markers_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) markers_q != 2'd3);
   a_remap_busy_pending :

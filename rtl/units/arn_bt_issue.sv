@@ -1,0 +1,542 @@
+// Lookup side of block-table work
+
+module arn_bt_issue #(
+    parameter type job_t = arn_pkg::bt_job_t,
+    parameter int unsigned USER_W = 29
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // Work at the head of the queue
+    input  logic                                          req_valid_i,
+    input  arn_pkg::bt_op_e                               req_op_i,
+    input  job_t                                          req_job_i,
+    input  logic                [    arn_pkg::ADDR_W-1:0] req_table_i,
+    output logic                                          req_pop_o,
+    output logic                                          job_go_o,
+    output logic                                          flip_take_o,
+    output logic                                          ctrl_wait_o,
+    output logic                [  arn_pkg::STATUS_W-1:0] remap_status_o,
+    // Emission side
+    input  logic                                          job_in_ready_i,
+    input  logic                                          job_valid_i,
+    input  logic                                          emit_idle_i,
+    input  logic                                          dec_post_i,
+    input  logic                                          dec_write_i,
+    input  arn_pkg::bt_entry_t                            dec_entry_i,
+    input  logic                                          dec_header_i,
+    // Translation cache
+    output logic                                          acc_valid_o,
+    input  logic                                          acc_ready_i,
+    output logic                                          acc_write_o,
+    output logic                [     arn_pkg::SEQ_W-1:0] acc_seq_o,
+    output logic                [   arn_pkg::LAYER_W-1:0] acc_layer_o,
+    output logic                [     arn_pkg::KVH_W-1:0] acc_kv_head_o,
+    output logic                [   arn_pkg::LPAGE_W-1:0] acc_lpage_o,
+    output logic                [    arn_pkg::ADDR_W-1:0] acc_table_o,
+    output arn_pkg::bt_entry_t                            acc_data_o,
+    output logic                [             USER_W-1:0] acc_user_o,
+    input  logic                                          cache_idle_i,
+    input  logic                                          cache_wr_idle_i,
+    input  logic                                          wr_done_i,
+    input  logic                                          wr_done_err_i,
+    // Walker
+    output logic                                          walk_start_o,
+    input  logic                                          walk_busy_i,
+    input  logic                                          walk_done_i,
+    // Table steps
+    input  logic                [arn_pkg::LAYERS_MAX-1:0] pending_i,
+    input  logic                                          sweep_want_i,
+    output logic                                          step_start_o,
+    output logic                                          step_job_o,
+    output logic                                          step_owns_o,
+    output logic                                          yield_o,
+    input  logic                                          step_busy_i,
+    input  logic                                          step_paused_i,
+    input  logic                                          step_done_i,
+    input  logic                [                   10:0] step_ring_len_i,
+    input  logic                [  arn_pkg::STATUS_W-1:0] step_status_i,
+    input  logic                [     arn_pkg::SEQ_W-1:0] step_seq_i,
+    input  logic                [   arn_pkg::LAYER_W-1:0] step_layer_i,
+    input  logic                [     arn_pkg::KVH_W-1:0] step_kv_head_i,
+    // Holds the job's query and new K and V reads behind its table reads
+    output logic                                          table_hold_o
+);
+
+  import arn_pkg::*;
+
+  localparam int unsigned RING_LEN_W = 11;
+  localparam int unsigned STEP_EVERY = 4;
+  localparam int unsigned STEP_CNT_W = $clog2(STEP_EVERY + 1);
+  localparam int unsigned HOLD_LOOKUPS = 16;
+  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_LOOKUPS + 1);
+  localparam int unsigned HOLD_TAIL = 2;
+
+  typedef enum logic [3:0] {
+    I_IDLE,
+    I_RUN,
+    I_WAIT_DEC,
+    I_WRITE,
+    I_ENTRY_WAIT,
+    I_CTRL_WAIT,
+    I_WALK,
+    I_LOCAL_START,
+    I_LOCAL_WAIT,
+    I_HEADER,
+    I_STEP_WAIT,
+    I_STEP,
+    I_STEP_RESUME
+  } issue_state_e;
+
+  // Current job
+  issue_state_e issue_q;
+  job_t cur_q;
+  logic [ADDR_W-1:0] table_q;
+  logic [LPAGE_W-1:0] step_q;
+  logic pass_q;
+  logic flip_q;
+  logic dec_valid_q;
+  logic dec_write_q;
+  logic issue_acc_fire;
+  logic pass_done;
+  logic req_pop;
+  logic walk_start;
+  logic job_acc_valid;
+  logic job_acc_write;
+  logic [LPAGE_W-1:0] job_acc_lpage;
+  bt_entry_t job_acc_data;
+  logic [USER_W-1:0] job_acc_user;
+
+  // Ring remap steps
+  logic step_job_q;
+  logic checked_q;
+  logic [RING_LEN_W-1:0] checked_len_q;
+  logic [STATUS_W-1:0] checked_status_q;
+  logic [STEP_CNT_W-1:0] since_step_q;
+  logic sweep_pick;
+  logic job_check;
+  logic step_start;
+  logic step_owns;
+  logic yield_q;
+  logic parked_q;
+  logic [STEP_CNT_W-1:0] park_jobs_q;
+  logic park_ok;
+  logic park_take;
+  logic job_go;
+
+  // Run a walker step when idle or after a few jobs
+  assign job_check = (req_op_i == BT_JOB) && req_job_i.local_job && pending_i[req_job_i.layer] &&
+      !checked_q;
+  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !checked_q &&
+      (!req_valid_i || (32'(since_step_q) >= STEP_EVERY));
+  assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want_i) && !job_valid_i &&
+      emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
+
+  // Let jobs of other tables pass a long step
+  logic same_table;
+
+  assign step_owns = step_busy_i && !step_paused_i;
+  assign same_table = (req_job_i.seq == step_seq_i) && (req_job_i.layer == step_layer_i) &&
+      (req_job_i.kv_head == step_kv_head_i);
+  assign park_ok = req_valid_i && (req_op_i == BT_JOB) &&
+      !(req_job_i.local_job && pending_i[req_job_i.layer]) && !same_table;
+  assign park_take = park_ok && (32'(park_jobs_q) < STEP_EVERY);
+  assign job_go = (issue_q == I_IDLE) && req_valid_i && (req_op_i == BT_JOB) && job_in_ready_i &&
+      (parked_q ? park_take : (!sweep_pick && !job_check));
+
+  // Local entry sequence
+  logic local_start;
+  logic local_ready;
+  logic local_run;
+  logic local_new_page;
+  logic local_tail_sink;
+  logic [LPAGE_W-1:0] local_tail_entry;
+  logic [LPAGE_W-1:0] local_tail_lpage;
+  logic [RING_LEN_W-1:0] local_ring_len;
+  logic [RING_LEN_W-1:0] local_tail_slot;
+  logic local_acc_valid;
+  logic [LPAGE_W-1:0] local_acc_entry;
+  logic [LPAGE_W-1:0] local_acc_lpage;
+  logic local_acc_tail;
+  logic local_acc_last;
+  logic [ROW_W-1:0] local_acc_row_lo;
+  logic [ROW_W-1:0] local_acc_row_hi;
+  logic local_pass_done;
+  bt_entry_t dec_entry_q;
+  logic dec_header_q;
+
+  assign local_start = (issue_q == I_LOCAL_START);
+
+  // Take the ring length from the remap check or the window
+  logic cur_len_valid_q;
+  logic [RING_LEN_W-1:0] cur_len_q;
+  logic [RING_LEN_W-1:0] cur_ring_len;
+
+  assign cur_ring_len = cur_len_valid_q ? cur_len_q : ring_length(cur_q.window);
+  assign local_run = (issue_q == I_LOCAL_WAIT) && local_ready;
+
+  arn_bt_local u_local (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (local_start),
+      .pos_i       (cur_q.pos),
+      .sinks_i     (cur_q.sinks),
+      .window_i    (cur_q.window),
+      .ring_len_i  (cur_ring_len),
+      .ready_o     (local_ready),
+      .new_page_o  (local_new_page),
+      .tail_sink_o (local_tail_sink),
+      .tail_entry_o(local_tail_entry),
+      .tail_lpage_o(local_tail_lpage),
+      .ring_len_o  (local_ring_len),
+      .tail_slot_o (local_tail_slot),
+      .run_i       (local_run),
+      .tail_first_i(cur_q.append && !pass_q),
+      .acc_valid_o (local_acc_valid),
+      .acc_ready_i (acc_ready_i && !walk_busy_i && (issue_q == I_RUN)),
+      .acc_entry_o (local_acc_entry),
+      .acc_lpage_o (local_acc_lpage),
+      .acc_tail_o  (local_acc_tail),
+      .acc_last_o  (local_acc_last),
+      .acc_row_lo_o(local_acc_row_lo),
+      .acc_row_hi_o(local_acc_row_hi),
+      .pass_done_o (local_pass_done)
+  );
+
+  assign issue_acc_fire = job_acc_valid && acc_ready_i && !walk_busy_i;
+  assign pass_done = cur_q.local_job ? local_pass_done : (step_q == cur_q.last);
+
+  // An appending job looks up its tail entry first, so a taken entry stops the job early
+  always_comb begin
+    job_acc_valid = 1'b0;
+    job_acc_write = 1'b0;
+    job_acc_lpage = step_q;
+    job_acc_data  = '0;
+    job_acc_user  = {pass_q, 12'b0, job_acc_lpage};
+    if ((issue_q == I_RUN) && cur_q.local_job) begin
+      job_acc_valid = local_acc_valid;
+      job_acc_lpage = local_acc_entry;
+      job_acc_user = {pass_q, local_acc_last, local_acc_tail, local_acc_row_lo, local_acc_row_hi,
+                      local_acc_lpage};
+    end else if (issue_q == I_RUN) begin
+      job_acc_valid = 1'b1;
+      if (cur_q.append && !pass_q) begin
+        job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
+      end
+      job_acc_user = {pass_q, 12'b0, job_acc_lpage};
+    end else if ((issue_q == I_WRITE) && (cur_q.local_job || cur_q.cow)) begin
+      job_acc_valid = 1'b1;
+      job_acc_write = 1'b1;
+      job_acc_lpage = cur_q.local_job ? local_tail_entry : cur_q.last;
+      job_acc_data  = dec_entry_q;
+    end else if (issue_q == I_WRITE) begin
+      job_acc_valid = 1'b1;
+      job_acc_write = 1'b1;
+      job_acc_lpage = cur_q.last;
+      job_acc_data.valid = 1'b1;
+      job_acc_data.lpage_lo = cur_q.last[13:0];
+      job_acc_data.page = cur_q.tail;
+    end else if (issue_q == I_HEADER) begin
+      // Keep the header's newest slot current
+      job_acc_valid = 1'b1;
+      job_acc_write = 1'b1;
+      job_acc_lpage = '0;
+      job_acc_data  = bt_entry_t'({1'b1, 4'b0, local_ring_len, 3'b0, cur_q.last[15:14],
+                                   local_tail_slot});
+    end
+  end
+
+  always_comb begin
+    req_pop = 1'b0;
+    walk_start = 1'b0;
+    if ((issue_q == I_IDLE) && req_valid_i && !sweep_pick) begin
+      req_pop = job_go || ((req_op_i == BT_FLIP) && !parked_q);
+    end else if (issue_q == I_CTRL_WAIT) begin
+      walk_start = !job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
+      req_pop = walk_start;
+    end
+  end
+
+  // Hold query and new K and V reads while a job's first lookups reach the cache
+  // Assert the hold only for a job that starts at once and for lookups that the cache
+  // takes, because a busy bt or a stalled cache must never hold the reads of earlier jobs.
+  logic [HOLD_CNT_W-1:0] hold_lookups_q;
+  logic [HOLD_TAIL-1:0] hold_tail_q;
+  logic hold_now;
+
+  assign hold_now = job_go ||
+      (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q) ||
+      ((issue_q == I_RUN) && !pass_q && acc_ready_i && !walk_busy_i &&
+       (32'(hold_lookups_q) < HOLD_LOOKUPS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_lookups_q <= '0;
+      hold_tail_q <= '0;
+    end else begin
+      hold_tail_q <= {hold_tail_q[HOLD_TAIL-2:0], hold_now};
+      if (job_go) begin
+        hold_lookups_q <= '0;
+      end else if (issue_acc_fire && (issue_q == I_RUN) && !pass_q &&
+                   (32'(hold_lookups_q) < HOLD_LOOKUPS)) begin
+        hold_lookups_q <= hold_lookups_q + HOLD_CNT_W'(1);
+      end
+    end
+  end
+
+  // Keep the hold until the last lookup's fill address is on the port
+  assign table_hold_o = hold_now || (hold_tail_q != '0);
+
+  // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
+  logic entry_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) entry_err_q <= 1'b0;
+    else if (wr_done_i) entry_err_q <= wr_done_err_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= I_IDLE;
+      cur_q   <= '0;
+      table_q <= '0;
+      step_q  <= '0;
+      pass_q  <= 1'b0;
+      flip_q  <= 1'b0;
+      step_job_q <= 1'b0;
+      checked_q <= 1'b0;
+      checked_len_q <= '0;
+      checked_status_q <= ST_OK;
+      cur_len_valid_q <= 1'b0;
+      cur_len_q <= '0;
+      since_step_q <= '0;
+      yield_q <= 1'b0;
+      parked_q <= 1'b0;
+      park_jobs_q <= '0;
+    end else begin
+      unique case (issue_q)
+        I_IDLE: begin
+          if (parked_q) begin
+            if (!park_take) issue_q <= I_STEP_RESUME;
+          end else if (sweep_pick) begin
+            step_job_q <= 1'b0;
+            issue_q <= I_STEP_WAIT;
+          end else if (req_valid_i) begin
+            if ((req_op_i == BT_JOB) && job_check) begin
+              // Check the table length on a pending layer
+              step_job_q <= 1'b1;
+              issue_q <= I_STEP_WAIT;
+            end else if (req_op_i == BT_JOB) begin
+              if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(job_go);
+            end else if (req_op_i == BT_FLIP) begin
+              flip_q <= !flip_q;
+            end else begin
+              issue_q <= I_CTRL_WAIT;
+            end
+          end
+
+          // Place the table and hand the job to the emission side
+          if (job_go) begin
+            cur_q <= req_job_i;
+            cur_len_valid_q <= checked_q;
+            cur_len_q <= checked_len_q;
+            checked_q <= 1'b0;
+            table_q <= req_table_i;
+            step_q <= '0;
+            pass_q <= 1'b0;
+            issue_q <= req_job_i.local_job ? I_LOCAL_START : I_RUN;
+            if (parked_q) park_jobs_q <= park_jobs_q + STEP_CNT_W'(1);
+          end
+        end
+
+        I_RUN: begin
+          if (issue_acc_fire) begin
+            step_q <= step_q + LPAGE_W'(1);
+            if (pass_done) begin
+              step_q <= '0;
+              if (!pass_q && (cur_q.append || cur_q.cow)) begin
+                issue_q <= I_WAIT_DEC;
+              end else if (!pass_q && cur_q.two_pass) begin
+                pass_q <= 1'b1;
+                if (cur_q.local_job) issue_q <= I_LOCAL_WAIT;
+              end else begin
+                issue_q <= I_IDLE;
+              end
+            end
+          end
+        end
+
+        // Write the new tail entry before any later lookup can see the table
+        I_WAIT_DEC: begin
+          if (dec_valid_q) begin
+            if (dec_write_q) begin
+              issue_q <= I_WRITE;
+            end else if (cur_q.two_pass) begin
+              pass_q  <= 1'b1;
+              issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
+            end else begin
+              issue_q <= I_IDLE;
+            end
+          end
+        end
+
+        I_WRITE, I_HEADER: begin
+          if (issue_acc_fire) begin
+            if ((issue_q == I_WRITE) && cur_q.local_job && dec_header_q) begin
+              issue_q <= I_ENTRY_WAIT;
+            end else if (cur_q.two_pass) begin
+              pass_q  <= 1'b1;
+              issue_q <= cur_q.local_job ? I_LOCAL_WAIT : I_RUN;
+            end else begin
+              issue_q <= I_IDLE;
+            end
+          end
+        end
+
+        // Move NEWEST only once the new ring entry has been written
+        I_ENTRY_WAIT: begin
+          if (cache_idle_i && cache_wr_idle_i) begin
+            if (!entry_err_q) begin
+              issue_q <= I_HEADER;
+            end else if (cur_q.two_pass) begin
+              pass_q  <= 1'b1;
+              issue_q <= I_LOCAL_WAIT;
+            end else begin
+              issue_q <= I_IDLE;
+            end
+          end
+        end
+
+        // Work out the window, then run each pass over the local entries
+        I_LOCAL_START: issue_q <= I_LOCAL_WAIT;
+
+        I_LOCAL_WAIT: begin
+          if (local_ready) issue_q <= I_RUN;
+        end
+
+        I_CTRL_WAIT: begin
+          if (walk_start) issue_q <= I_WALK;
+        end
+
+        // Resume the step once the passing jobs drain
+        I_STEP_RESUME: begin
+          if (!job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i) begin
+            parked_q <= 1'b0;
+            yield_q <= 1'b0;
+            issue_q <= I_STEP;
+          end
+        end
+
+        // Start the step once earlier jobs drain
+        I_STEP_WAIT: begin
+          if (!step_job_q && !sweep_want_i) issue_q <= I_IDLE;
+          else if (step_start) issue_q <= I_STEP;
+        end
+
+        I_STEP: begin
+          if (!step_done_i && !yield_q && park_ok) yield_q <= 1'b1;
+          if (!step_done_i && yield_q && step_paused_i) begin
+            parked_q <= 1'b1;
+            park_jobs_q <= '0;
+            issue_q <= I_IDLE;
+          end
+          if (step_done_i) begin
+            yield_q <= 1'b0;
+            issue_q <= I_IDLE;
+            if (step_job_q) begin
+              checked_q <= 1'b1;
+              checked_len_q <= step_ring_len_i;
+              checked_status_q <= step_status_i;
+            end else begin
+              since_step_q <= '0;
+            end
+          end
+        end
+
+        default: begin
+          if (walk_done_i) issue_q <= I_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Append decision from the emission side
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+      dec_write_q <= 1'b0;
+      dec_entry_q <= '0;
+      dec_header_q <= 1'b0;
+    end else if (dec_post_i) begin
+      dec_valid_q <= 1'b1;
+      dec_write_q <= dec_write_i;
+      dec_entry_q <= dec_entry_i;
+      dec_header_q <= dec_header_i;
+    end else if (issue_q == I_WAIT_DEC) begin
+      dec_valid_q <= 1'b0;
+    end
+  end
+
+  // Outputs
+  assign req_pop_o = req_pop;
+  assign job_go_o = job_go;
+  assign flip_take_o = req_pop && (issue_q == I_IDLE) && (req_op_i == BT_FLIP);
+  assign ctrl_wait_o = (issue_q == I_CTRL_WAIT);
+  assign remap_status_o = checked_q ? checked_status_q : ST_OK;
+  assign walk_start_o = walk_start;
+  assign step_start_o = step_start;
+  assign step_job_o = step_job_q;
+  assign step_owns_o = step_owns;
+  assign yield_o = yield_q;
+  assign acc_valid_o = job_acc_valid;
+  assign acc_write_o = job_acc_write;
+  assign acc_seq_o = cur_q.seq;
+  assign acc_layer_o = cur_q.layer;
+  assign acc_kv_head_o = cur_q.kv_head;
+  assign acc_lpage_o = job_acc_lpage;
+  assign acc_table_o = table_q;
+  assign acc_data_o = job_acc_data;
+  assign acc_user_o = job_acc_user;
+
+  // Unused fields
+  logic unused;
+  assign unused = ^{flip_q, cur_q.slot, cur_q.fmt, cur_q.tail_valid, cur_q.sink, cur_q.spare_valid,
+                    cur_q.spare, cur_q.remap_status, local_new_page, local_tail_sink,
+                    local_tail_lpage};
+
+`ifndef SYNTHESIS
+  a_decision_awaited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_post_i |-> !dec_valid_q && (issue_q == I_WAIT_DEC));
+  a_ctrl_done_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_i |-> issue_q == I_WALK);
+  a_local_new_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_RUN) && cur_q.local_job |-> local_new_page == cur_q.append);
+  a_local_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_RUN) && cur_q.local_job |-> (local_tail_sink == cur_q.sink) &&
+      (local_tail_lpage == cur_q.last));
+  a_entry_wait_local :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_ENTRY_WAIT) |-> cur_q.local_job && !cur_q.sink && !walk_busy_i && !step_owns);
+  a_one_entry_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_HEADER) |-> cur_q.local_job && !cur_q.sink);
+  a_step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_owns |-> !job_valid_i && !walk_busy_i && (issue_q == I_STEP));
+  a_no_command_under_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> !step_busy_i && !parked_q);
+  a_pass_other_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && parked_q |-> !same_table);
+  a_parked_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parked_q |-> step_busy_i && step_paused_i);
+  a_step_after_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_start |-> emit_idle_i && cache_wr_idle_i);
+  a_checked_job_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked_q |-> (req_valid_i && (req_op_i == BT_JOB)) || (issue_q == I_STEP));
+`endif
+
+endmodule
