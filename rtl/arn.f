@@ -22,6 +22,7 @@ units/arn_bt_sweep.sv
 units/arn_bt_local.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
+units/arn_bt_outcome.sv
 units/arn_bt_emit.sv
 units/arn_bt_issue.sv
 units/arn_bt.sv

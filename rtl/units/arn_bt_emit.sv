@@ -574,96 +574,40 @@ module arn_bt_emit #(
 
   // Job outcomes wait for the responses of their entry writes
   bt_sts_t sts_in;
-  logic sts_push;
-  logic [1:0] sts_writes;
-  logic sts_head_valid;
-  bt_sts_t sts_head;
-  logic [1:0] sts_head_writes;
-  logic sts_head_named;
-  logic [PAGE_ID_W-1:0] sts_head_page;
-  logic sts_head_displaced;
-  logic [PAGE_ID_W-1:0] sts_head_displaced_page;
-  logic wr_res_err;
-  logic wr_res_pop;
-  logic wr_res_in_ready;
-  logic [1:0] seen_q;
-  logic seen_err_q;
-  logic slide_freed_q;
 
-  assign sts_push = job_pop_o;
   assign sts_in.job = job_slot_i;
   assign sts_in.status = status_q;
   assign sts_in.pages_read = read_count_q;
   assign sts_in.pages_new = 16'(mapped_q);
   assign sts_in.pages_freed = 16'(released_q);
 
-  arn_fifo #(
-      .T    (logic [$bits(bt_sts_t)+2*PAGE_ID_W+3:0]),
-      .DEPTH(STS_DEPTH)
-  ) u_sts_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sts_push),
-      .in_ready_o (sts_in_ready),
-      .in_data_i  ({displaced_q, displaced_page_q, named_q, named_page_q, writes_q, sts_in}),
-      .out_valid_o(sts_head_valid),
-      .out_ready_i(sts_valid_o && sts_ready_i),
-      .out_data_o ({
-        sts_head_displaced, sts_head_displaced_page, sts_head_named, sts_head_page, sts_head_writes,
-        sts_head
-      }),
-      .count_o    ()
+  arn_bt_outcome #(
+      .sts_t       (bt_sts_t),
+      .STS_DEPTH   (STS_DEPTH),
+      .WR_RES_DEPTH(WR_RES_DEPTH)
+  ) u_outcome (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (job_pop_o),
+      .push_ready_o    (sts_in_ready),
+      .sts_i           (sts_in),
+      .writes_i        (writes_q),
+      .named_i         (named_q),
+      .named_page_i    (named_page_q),
+      .displaced_i     (displaced_q),
+      .displaced_page_i(displaced_page_q),
+      .wr_done_i       (wr_done_i),
+      .wr_done_err_i   (wr_done_err_i),
+      .wr_res_valid_o  (wr_res_valid),
+      .drop_need_i     (drop_need_q),
+      .drop_req_i      (drop_req_q),
+      .drop_set_o      (drop_set),
+      .drop_set_page_o (drop_set_page),
+      .sts_valid_o     (sts_valid_o),
+      .sts_ready_i     (sts_ready_i),
+      .sts_o           (sts_o)
   );
 
-  arn_fifo #(
-      .T    (logic),
-      .DEPTH(WR_RES_DEPTH)
-  ) u_wr_res_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_done_i),
-      .in_ready_o (wr_res_in_ready),
-      .in_data_i  (wr_done_err_i),
-      .out_valid_o(wr_res_valid),
-      .out_ready_i(wr_res_pop),
-      .out_data_o (wr_res_err),
-      .count_o    ()
-  );
-
-  assign sts_writes = sts_head_writes;
-  assign wr_res_pop = sts_head_valid && wr_res_valid && (seen_q != sts_writes) && !drop_need_q;
-
-  // The first write of a job is its new entry
-  assign drop_set = wr_res_pop && (seen_q == '0) && (wr_res_err ? sts_head_named : sts_head_displaced);
-  assign drop_set_page = wr_res_err ? sts_head_page : sts_head_displaced_page;
-  // Hold the outcome until its drop has gone to the allocator
-  assign sts_valid_o = sts_head_valid && (seen_q == sts_writes) && !drop_need_q && !drop_req_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_q <= '0;
-      seen_err_q <= 1'b0;
-      slide_freed_q <= 1'b0;
-    end else if (sts_valid_o && sts_ready_i) begin
-      seen_q <= '0;
-      seen_err_q <= 1'b0;
-      slide_freed_q <= 1'b0;
-    end else if (wr_res_pop) begin
-      seen_q <= seen_q + 2'd1;
-      // A ring entry that failed is followed by no header write
-      if ((seen_q == '0) && wr_res_err && (sts_writes == 2'd2)) seen_q <= 2'd2;
-      seen_err_q <= seen_err_q || wr_res_err;
-      if ((seen_q == '0) && !wr_res_err && sts_head_displaced) slide_freed_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    sts_o = sts_head;
-    sts_o.pages_freed = sts_head.pages_freed + 16'(slide_freed_q);
-    if ((sts_head.status == ST_OK) && seen_err_q) sts_o.status = ST_WRITE_ERR;
-  end
   assign res_ready_o = (emit_q == B_RES) && (!direct_page || (hz_reg_ready_i && ref_in_ready));
 
   // Keep the pass bit for the order check
@@ -697,13 +641,6 @@ module arn_bt_emit #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_start |-> !fsm_alloc_state);
   a_drop_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_set |-> !drop_need_q);
-  a_wr_res_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> wr_res_in_ready);
-  a_sts_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sts_valid_o && !sts_ready_i |=> sts_valid_o && $stable(
-      sts_o
-  ));
   // Remember a refused local allocation until it is granted
   logic new_rsp_fire;
   logic refused_q;
