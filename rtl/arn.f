@@ -17,6 +17,7 @@ units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
 units/arn_cmd.sv
 units/arn_bt_slot.sv
+units/arn_bt_remap_wr.sv
 units/arn_bt_remap.sv
 units/arn_bt_sweep.sv
 units/arn_bt_local.sv

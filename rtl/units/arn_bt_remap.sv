@@ -66,11 +66,9 @@ module arn_bt_remap #(
   // Keep three cache lines of reads in flight, so a long ring is read at the fill rate
   localparam int unsigned WINDOW = 48;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
-  localparam int unsigned DEC_W = 8;
   localparam int unsigned CHUNK = 32;
   localparam int unsigned CHUNK_W = $clog2(CHUNK + 1);
   localparam int unsigned WR_DEPTH = 32;
-  localparam int unsigned WR_CNT_W = $clog2(WR_DEPTH + 1);
 
   typedef enum logic [3:0] {
     M_IDLE,
@@ -85,20 +83,6 @@ module arn_bt_remap #(
     M_UNRES,
     M_FINISH
   } remap_state_e;
-
-  // What the response of an entry write decides
-  typedef enum logic [1:0] {
-    WR_NONE,
-    WR_RELEASE,
-    WR_HOLD,
-    WR_PLACE
-  } wr_kind_e;
-
-  typedef struct packed {
-    wr_kind_e kind;
-    logic [RING_LEN_W-1:0] distance;
-    logic [PAGE_ID_W-1:0] page;
-  } wr_info_t;
 
   remap_state_e state_q;
 
@@ -312,29 +296,17 @@ module arn_bt_remap #(
     endcase
   end
 
-  // Keep room for the release that each write's response may ask for
-  logic wr_in_ready;
-  logic wr_head_valid;
-  wr_info_t wr_in;
-  wr_info_t wr_head;
-  logic [WR_CNT_W-1:0] wr_count;
-  logic rel_push;
+  // Write bookkeeping
   logic rel_in_ready;
-  logic [PAGE_ID_W-1:0] rel_in;
   logic rel_valid;
-  logic rel_pop;
-  logic [PAGE_ID_W-1:0] rel_page;
-  logic [WR_CNT_W-1:0] rel_count;
-  logic fail_push;
   logic fail_valid;
   logic fail_pop;
   logic [RING_LEN_W-1:0] fail_dist;
-  logic fail_in_ready;
   logic room;
+  logic noted_idle;
+  logic answers_idle;
   logic undo_release;
   logic undo_kept;
-
-  assign room = (32'(wr_count) + 32'(rel_count) + 32'd2) <= WR_DEPTH;
 
   // Give back every held page but those whose clear failed, which are still in the table
   assign undo_kept = fail_valid && (fail_dist == w_dist_q);
@@ -411,104 +383,50 @@ module arn_bt_remap #(
   assign acc_table_o = table_q;
   assign acc_user_o = USER_W'(acc_lpage_o);
 
-  // Note each write as it goes, and settle it on its response
-  always_comb begin
-    wr_in.kind = WR_NONE;
-    wr_in.distance = w_dist_q;
-    wr_in.page = k_page;
-    if (state_q == M_TAKE) begin
-      if (k_keep) wr_in.kind = WR_HOLD;
-      else if (k_mapped) wr_in.kind = WR_RELEASE;
-    end else if ((state_q == M_PLACE) && w_moves) begin
-      wr_in.kind = WR_PLACE;
-    end
-  end
-
-  arn_fifo #(
-      .T    (wr_info_t),
-      .DEPTH(WR_DEPTH)
-  ) u_wr_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (acc_fire && acc_write_o),
-      .in_ready_o (wr_in_ready),
-      .in_data_i  (wr_in),
-      .out_valid_o(wr_head_valid),
-      .out_ready_i(wr_done_i),
-      .out_data_o (wr_head),
-      .count_o    (wr_count)
+  // Note each write as it goes, and release pages on the responses
+  arn_bt_remap_wr #(
+      .WR_DEPTH(WR_DEPTH)
+  ) u_wr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .note_i           (acc_fire && acc_write_o),
+      .take_i           (state_q == M_TAKE),
+      .place_i          (state_q == M_PLACE),
+      .keep_i           (k_keep),
+      .mapped_i         (k_mapped),
+      .moves_i          (w_moves),
+      .distance_i       (w_dist_q),
+      .page_i           (k_page),
+      .wr_done_i        (wr_done_i),
+      .wr_done_err_i    (wr_done_err_i),
+      .room_o           (room),
+      .noted_idle_o     (noted_idle),
+      .undo_i           (state_q == M_UNDO),
+      .undo_release_i   (undo_release),
+      .rel_in_ready_o   (rel_in_ready),
+      .fail_pop_i       (fail_pop),
+      .fail_valid_o     (fail_valid),
+      .fail_dist_o      (fail_dist),
+      .unres_i          ((state_q == M_UNRES) && !pause_q),
+      .unres_amount_i   (RES_W'(old_len_q - new_len_q)),
+      .rel_valid_o      (rel_valid),
+      .answers_idle_o   (answers_idle),
+      .alloc_req_valid_o(alloc_req_valid_o),
+      .alloc_req_ready_i(alloc_req_ready_i),
+      .alloc_req_o      (alloc_req_o),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i),
+      .alloc_rsp_ready_o(alloc_rsp_ready_o)
   );
 
-  // A cleared page that was not kept goes, and so does a placed page whose write failed
-  assign rel_push = (wr_done_i && (((wr_head.kind == WR_RELEASE) && !wr_done_err_i) ||
-                                   ((wr_head.kind == WR_PLACE) && wr_done_err_i))) ||
-      (undo_release && rel_in_ready);
-  assign rel_in = (state_q == M_UNDO) ? k_page : wr_head.page;
-
-  arn_fifo #(
-      .T    (logic [PAGE_ID_W-1:0]),
-      .DEPTH(WR_DEPTH)
-  ) u_rel_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rel_push),
-      .in_ready_o (rel_in_ready),
-      .in_data_i  (rel_in),
-      .out_valid_o(rel_valid),
-      .out_ready_i(rel_pop),
-      .out_data_o (rel_page),
-      .count_o    (rel_count)
-  );
-
-  // Kept pages whose clear failed, in distance order
-  assign fail_push = wr_done_i && wr_done_err_i && (wr_head.kind == WR_HOLD);
-
-  arn_fifo #(
-      .T    (logic [RING_LEN_W-1:0]),
-      .DEPTH(WR_DEPTH)
-  ) u_fail_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fail_push),
-      .in_ready_o (fail_in_ready),
-      .in_data_i  (wr_head.distance),
-      .out_valid_o(fail_valid),
-      .out_ready_i(fail_pop),
-      .out_data_o (fail_dist),
-      .count_o    ()
-  );
-
-  // Releases and the unreserve
-  logic [DEC_W-1:0] alloc_out_q;
   logic alloc_fire;
 
-  always_comb begin
-    alloc_req_o = '0;
-    alloc_req_o.pool = POOL_LOCAL;
-    alloc_req_valid_o = 1'b0;
-    if (rel_valid) begin
-      alloc_req_valid_o = (alloc_out_q != '1);
-      alloc_req_o.op = AL_DECREF;
-      alloc_req_o.page = rel_page;
-    end else if ((state_q == M_UNRES) && !pause_q) begin
-      alloc_req_valid_o = (alloc_out_q != '1);
-      alloc_req_o.op = AL_UNRESERVE;
-      alloc_req_o.amount = RES_W'(old_len_q - new_len_q);
-    end
-  end
-
   assign alloc_fire = alloc_req_valid_o && alloc_req_ready_i;
-  assign rel_pop = alloc_fire && rel_valid;
-  assign alloc_rsp_ready_o = (alloc_out_q != '0);
 
   logic writes_idle;
   logic quiet;
 
-  assign writes_idle = !w_valid_q && (wr_count == '0) && cache_wr_idle_i;
-  assign quiet = (out_q == '0) && !r1_valid_q && !rel_valid && (alloc_out_q == '0) && writes_idle &&
+  assign writes_idle = !w_valid_q && noted_idle && cache_wr_idle_i;
+  assign quiet = (out_q == '0) && !r1_valid_q && !rel_valid && answers_idle && writes_idle &&
       cache_idle_i;
 
   logic chunk_full;
@@ -580,11 +498,9 @@ module arn_bt_remap #(
       w_new_q <= '0;
       stop_q <= 1'b0;
       hdr_sent_q <= 1'b0;
-      alloc_out_q <= '0;
     end else begin
-      // Outstanding reads and allocator answers
+      // Outstanding reads
       out_q <= out_q + OUT_W'(scan_read && acc_fire) - OUT_W'((state_q == M_SCAN) && res_fire);
-      alloc_out_q <= alloc_out_q + DEC_W'(alloc_fire) - DEC_W'(alloc_rsp_valid_i && alloc_rsp_ready_o);
       if (slot_done) begin
         top_slot_ready_q <= 1'b1;
         top_slot_q <= slot_value;
@@ -755,8 +671,7 @@ module arn_bt_remap #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header[30:27], header[15:13],
-                    wr_in_ready, wr_head_valid, fail_in_ready};
+  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header[30:27], header[15:13]};
 
 `ifndef SYNTHESIS
   a_mark_one_writer :
@@ -806,20 +721,12 @@ module arn_bt_remap #(
       (state_q == M_UNRES) |-> !grow_only_q && (old_len_q > new_len_q) && (status_q == ST_OK));
   a_quiet_while_paused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && (alloc_out_q == '0));
+      paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && answers_idle);
   a_pause_only_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) paused_q |-> $past(yield_i));
   a_answers_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_rsp_valid_i && busy_o |-> alloc_out_q != '0);
-  a_write_noted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_fire && acc_write_o |-> wr_in_ready);
-  a_response_noted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> wr_head_valid);
-  a_release_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_push |-> rel_in_ready);
-  a_fail_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_push |-> fail_in_ready);
+      alloc_rsp_valid_i && busy_o |-> !answers_idle);
   a_undo_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == M_UNDO) |-> !wr_done_i);
   a_no_write_after_read_error :
