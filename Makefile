@@ -17,7 +17,7 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 SUITES = top_gaps_1 top_random_404 top_random_909 top_errors_1 top_errors_2 top_errors_3 top_errors top_fp8_1 \
   top_random_505 top_fp8_2 top_fp8 top_random_606 top_random_808 top_resize_1 top_resize top_local_1 top_local_2 top_local_3 top_local \
   top_1 top_2 top top_epochs_1 top_epochs top_resize_pool_1 top_resize_pool top_random_global top_random_union \
-  top_fork top_gaps top_rings top_perf unit_alloc_hz unit_qk_smx
+  top_fork top_accounting top_gaps top_rings top_perf unit_alloc_hz unit_qk_smx
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -74,6 +74,8 @@ sim-top_random: $(addprefix sim-,$(RANDOM_SUITES))
 $(eval $(call suite_like,top_epochs,top,test_epochs))
 
 $(eval $(call suite_like,top_fork,top,test_fork))
+
+$(eval $(call suite_like,top_accounting,top,test_accounting))
 
 $(eval $(call suite_like,top_gaps,top,test_gaps))
 

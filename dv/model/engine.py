@@ -249,6 +249,18 @@ class EngineModel:
         pool.stack.append(predicted)
         table.pages[lpage] = page
 
+    def entries_not_written(self, seq, key, lpages):
+        """Global entries whose write failed at OPEN: their pages lose the OPEN's reference.
+
+        The sequence stays open and faulted, and its CLOSE removes every page
+        that the table still maps, also those above the invalid entries.
+        """
+        sequence = self.sequences[seq]
+        table = sequence.tables[key]
+        for lpage in lpages:
+            self.global_pool.decref(table.pages.pop(lpage))
+        sequence.faulted = True
+
     def mapped_pages(self):
         pages = []
         for sequence in self.sequences.values():

@@ -105,6 +105,8 @@ class SharedMemory:
         self.pending_writes = {}
         self.record_writes = {}
         self.slow_ranges = []
+        # Byte spans that each write with an OKAY response changed, as (port, B cycle, [(address, length)])
+        self.landed = []
 
     # Host side
     def write(self, address, data):
@@ -168,6 +170,17 @@ class SharedMemory:
             for ar_cycle, read_port, read_low, read_high in self.ar_log
             if read_port == port and ar_cycle >= since and read_low < high and low < read_high
         ]
+
+    def bytes_written(self, low, high, since=0, port="sys"):
+        """Strobed bytes in [low, high) that writes with an OKAY response changed since a cycle."""
+        return sorted(
+            address + offset
+            for write_port, b_cycle, spans in self.landed
+            if write_port == port and b_cycle >= since
+            for address, length in spans
+            for offset in range(length)
+            if low <= address + offset < high
+        )
 
     def writable(self, port, low, high):
         return any(start <= low and high <= end for start, end in self.write_windows.get(port, []))
@@ -440,6 +453,7 @@ class TimedRamWrite(AxiRamWrite):
             if resp == AxiResp.OKAY:
                 for address, data in payload:
                     self.memory.data[address : address + len(data)] = data
+                self.memory.landed.append((self.port, cycle(), [(address, len(data)) for address, data in payload]))
             self.memory.pending_writes.pop((low, high), None)
             self.memory.writes.append((self.port, low, high, aw_cycle, last_cycle, cycle(), int(resp)))
             if high - low <= 64:

@@ -1,0 +1,356 @@
+"""Top-level tests of page accounting after failed table accesses and of a job's sys read order."""
+
+import struct
+
+import cocotb
+
+import host as host_module
+import local_host
+from host import finish
+from model import engine, local
+from model.engine import Expected
+from test_errors import GLOBAL_LAYER, local_layer, make_env, open_seq, post_predicted_job, run, start
+from test_local import EVICTING_SEQS
+from test_resize import post_window_commit, wait_remap, write_window
+from tb_env import cycle, evict_tables, job_entries
+
+ENTRY_BYTES = 4
+BEAT_BYTES = 16
+BLOCK_BYTES = 64
+SYS_LATENCY = 200
+ID_TABLE = 1
+ID_NEW_KV = 2
+ID_QUERY = 3
+
+
+def table_words(host, seq, key):
+    address = host.table_address(seq, *key)
+    raw = host.memory.read(address, 1 << host.bt_log2)
+    return list(struct.unpack(f"<{len(raw) // 4}I", raw))
+
+
+def valid(word):
+    return word >> 31 == 1
+
+
+async def collect_unchecked(host, ring, submissions):
+    await host.doorbell(ring)
+    await host.collect(ring, len(submissions), check=False)
+    for submission in submissions:
+        record = submission.record
+        host.log.info(
+            "tag %d %s: %s, pages new %d freed %d",
+            submission.tag, submission.job.get("kind"), engine.status_name(record.status), record.pages_new, record.pages_freed,
+        )
+
+
+def expect_record(submission, status, **counts):
+    record = submission.record
+    name = f"tag {submission.tag} ({submission.job.get('kind')} of seq {submission.job.get('seq')})"
+    assert record.status == status, f"{name}: {engine.status_name(record.status)}, expected {engine.status_name(status)}"
+    for field_name, want in counts.items():
+        seen = getattr(record, field_name)
+        assert seen == want, f"{name}: {field_name} {seen}, expected {want}"
+
+
+def post_faulted_open(host, seq, length, ring=0):
+    """Post an OPEN that a table write error will fault; its record is judged by the test from the table in memory."""
+    submission = host.post_open(seq, length, ring)
+    submission.job["kind"] = "faulted open"
+    host.model.sequences[seq].faulted = True
+    return submission
+
+
+# Walk of CLOSE and ABORT past an invalid entry
+
+
+@cocotb.test()
+async def test_close_abort_past_failed_entry(dut):
+    """CLOSE and ABORT release every page of a global table, also the pages above an entry whose write failed.
+
+    An OPEN of 640 tokens maps entries 0 to 19 of a global table, and the write
+    of entry 1 answers SLVERR. The OPEN completes with ST_WRITE_ERR, entry 1
+    stays 0, its page returns to the pool, and the entries above it map their
+    pages. CLOSE (sequence 20) and ABORT (sequence 21) must then remove every
+    valid entry, clear the table and leave the pools full.
+    """
+    env = make_env(dut, 401)
+
+    async def body():
+        host = await start(env, 401, [GLOBAL_LAYER], global_size=64, local_size=128, rings=(0,))
+        length = 640
+        entries = length // engine.TOKENS_PER_PAGE
+        for seq, closer in ((20, "close"), (21, "abort")):
+            address = host.table_address(seq, 0, 0) + ENTRY_BYTES
+            host.memory.write_errors.append((address, address + ENTRY_BYTES))
+            opening = post_faulted_open(host, seq, length)
+            await collect_unchecked(host, 0, [opening])
+            host.memory.write_errors.clear()
+
+            # Learn which entries the failed write left invalid
+            words = table_words(host, seq, (0, 0))[:entries]
+            invalid = [index for index, word in enumerate(words) if not valid(word)]
+            mapped = entries - len(invalid)
+            env.log.info("seq %d: OPEN left entries %s invalid and %d entries mapped", seq, invalid, mapped)
+            assert 1 in invalid, f"seq {seq}: entry 1 reads 0x{words[1]:08x} although its write failed"
+            above = [index for index in range(min(invalid) + 1, entries) if index not in invalid]
+            assert above, f"seq {seq}: no valid entry above the failed one, so the case is not reached (invalid {invalid})"
+            expect_record(opening, engine.ST_WRITE_ERR, pages_new=mapped)
+            host.model.entries_not_written(seq, (0, 0), invalid)
+            for lpage in range(entries):
+                if lpage not in invalid:
+                    host.bind_entry(seq, (0, 0), lpage)
+            await host.check_pools(f"after the faulted OPEN of seq {seq}")
+
+            # The walk must go past the invalid entries to the pages above them
+            closing = host.post_close(seq) if closer == "close" else local_host.post_abort(host, seq)
+            assert closing.expected.pages_freed == mapped
+            await run(host, 0, [closing])
+            await host.check_pools(f"after the {closer.upper()} of seq {seq}")
+        await finish(env, host)
+        await host.expect_reg(host_module.REG_POOL_GLOBAL_FREE, host.global_size, "global free count with no sequence open")
+
+    await env.run(body(), 200_000, "test_close_abort_past_failed_entry")
+
+
+# CLOSE of a ring whose header write failed, after a shrink
+
+
+@cocotb.test()
+async def test_close_ring_after_header_write_error(dut):
+    """CLOSE releases the ring pages of a table with an invalid header up to the largest ring length it has had.
+
+    S = 4 and W = 128 (R = 5). An OPEN of 170 tokens maps the sink page and
+    ring pages 1 to 5 into entries 1 and 3 to 7, and the write of the header
+    answers SLVERR, so the header stays invalid and the entries above it keep
+    their pages. A window shrink to W = 32 (R = 2) follows. The CLOSE must
+    remove every valid entry that the table holds then, entries 5 to 7
+    included, and the pools and the committed count must be back to empty.
+    """
+    env = make_env(dut, 402)
+    layers = [local_layer(4, 128)]
+
+    async def body():
+        host = await start(env, 402, layers, global_size=64, local_size=128, rings=(0,))
+        seq, key, length = 30, (0, 0), 170
+        header = host.table_address(seq, *key)
+        host.memory.write_errors.append((header, header + ENTRY_BYTES))
+        opening = post_faulted_open(host, seq, length)
+        await collect_unchecked(host, 0, [opening])
+        host.memory.write_errors.clear()
+
+        # Take the pages of the entries that the failed write left invalid out of the model
+        table = host.model.sequences[seq].tables[key]
+        ring_len = table.ring_len
+        words = table_words(host, seq, key)
+        assert not valid(words[local.HEADER_ENTRY]), f"header 0x{words[0]:08x} valid although its write failed"
+        named = [(("sink", index), table.sinks, index, local.SINK_ENTRY + index) for index in list(table.sinks)]
+        named += [(lpage, table.pages, lpage, local.ring_entry(lpage, ring_len)) for lpage in list(table.pages)]
+        mapped = 0
+        for name, store, index, entry in named:
+            if valid(words[entry]):
+                local_host.claim(host, (seq, key, name), store, index, words[entry] & local_host.PAGE_MASK)
+                mapped += 1
+            else:
+                local.release(host.model, store.pop(index))
+        high = [entry for entry in range(local.RING_ENTRY + 2, local.RING_ENTRY + ring_len) if valid(words[entry])]
+        env.log.info("OPEN with a failed header write: %d entries mapped, ring entries %s above entry 2 + R_new", mapped, high)
+        assert high, "no ring entry above entry 4 is valid, so the case is not reached"
+        expect_record(opening, engine.ST_WRITE_ERR, pages_new=mapped)
+        await host.check_pools("after the OPEN with a failed header write")
+
+        # Shrink the window to R = 2. The model leaves the table whose header is invalid alone
+        await write_window(host, 0, local_layer(4, 32))
+        sequence = host.model.sequences[seq]
+        sequence.open = False
+        try:
+            commit = post_window_commit(host)
+        finally:
+            sequence.open = True
+        await run(host, 0, [commit])
+        await wait_remap(host)
+
+        # Whatever the walker did, CLOSE must remove every valid entry that the table holds now
+        words = table_words(host, seq, key)
+        holding = [entry for entry in range(1, len(words)) if valid(words[entry])]
+        still = {word & local_host.PAGE_MASK for word in (words[entry] for entry in holding)}
+        for name, store, index, _ in named:
+            if index in store and store[index] not in still:
+                local.release(host.model, store.pop(index))
+        env.log.info("after the shrink the table holds valid entries %s", holding)
+        closing = host.post_close(seq)
+        closing.expected.pages_freed = len(holding)
+        await run(host, 0, [closing])
+        assert not any(table_words(host, seq, key)), "the table is not cleared by CLOSE"
+        await finish(env, host)
+        await host.expect_reg(host_module.REG_POOL_LOCAL_FREE, host.local_size, "local free count with no sequence open")
+        await host.expect_reg(host_module.REG_POOL_LOCAL_COMMITTED, 0, "committed count with no sequence open")
+
+    await env.run(body(), 300_000, "test_close_ring_after_header_write_error")
+
+
+# Read errors on beats that a command does not need
+
+
+@cocotb.test()
+async def test_fill_error_outside_entries(dut):
+    """An OPEN and a FORK complete with ST_OK when a read of a table beat that holds none of their entries fails.
+
+    The last 16 B beat of the first 64 B block of a table (entries 12 to 15)
+    answers SLVERR. An OPEN of 32 tokens maps entry 0 only, and a FORK of that
+    sequence copies entry 0 only, so neither needs the beat. Both must complete
+    with ST_OK, map or add exactly their pages, and write no byte of the beat
+    that could not be read.
+    """
+    env = make_env(dut, 403)
+
+    async def body():
+        host = await start(env, 403, [GLOBAL_LAYER], global_size=64, local_size=128, rings=(0,))
+        parent, child = 40, 41
+        spans = []
+        for seq in (parent, child):
+            low = host.table_address(seq, 0, 0) + BLOCK_BYTES - BEAT_BYTES
+            spans.append((low, low + BEAT_BYTES))
+
+        # OPEN: the failed beat holds none of entry 0
+        host.memory.read_errors.append(spans[0])
+        since = cycle()
+        opening = host.post_open(parent, 32)
+        await run(host, 0, [opening])
+        assert opening.record.pages_new == 1
+        written = host.memory.bytes_written(*spans[0], since)
+        assert not written, f"the OPEN wrote {len(written)} bytes of the beat it could not read"
+
+        # FORK: the parent's and the child's beat fail, and the FORK copies entry 0 only
+        host.memory.read_errors.append(spans[1])
+        since = cycle()
+        forking = host.post_fork(parent, child)
+        await run(host, 0, [forking])
+        for low, high in spans:
+            written = host.memory.bytes_written(low, high, since)
+            assert not written, f"the FORK wrote {len(written)} bytes of the beat at 0x{low:x} that it could not read"
+        host.memory.read_errors.clear()
+
+        # Both sequences run and close
+        jobs = [host.post_job(seq, 32, heads=2) for seq in (parent, child)]
+        await run(host, 0, jobs)
+        await run(host, 0, [host.post_close(seq) for seq in (parent, child)])
+        await finish(env, host)
+
+    await env.run(body(), 100_000, "test_fill_error_outside_entries")
+
+
+# Lookups queued on a line whose write fails
+
+
+@cocotb.test()
+async def test_lookup_after_failed_write(dut):
+    """The second of two back-to-back jobs of one table is answered from memory after the first job's entry write fails.
+
+    The job at t = 32 maps page 1 into entry 1, and that write answers SLVERR,
+    so the page goes back to the pool and entry 1 stays 0. The job at t = 33,
+    rung with it, needs entry 1. It must be answered from the entry as memory
+    holds it, which gives ST_BT_INVALID, or complete with ST_WRITE_ERR, and it
+    must write no output. A job answered with the lost page would read and
+    append into a page that the pool holds. CLOSE then removes entry 0 alone.
+    """
+    env = make_env(dut, 404, sys=((20, 60), (100, 100)))
+
+    async def body():
+        host = await start(env, 404, [GLOBAL_LAYER], global_size=64, local_size=128, rings=(0,))
+        seq = 50
+        await open_seq(host, seq, 32)
+        entry = host.table_address(seq, 0, 0) + ENTRY_BYTES
+        host.memory.write_errors.append((entry, entry + ENTRY_BYTES))
+        first = host.post_job(seq, 32, heads=2)
+        host.expect_failure(first, engine.ST_WRITE_ERR)
+        dropped = host.model.sequences[seq].tables[(0, 0)].pages.pop(1)
+        host.model.global_pool.decref(dropped)
+        second = post_predicted_job(
+            host, lambda: Expected(engine.ST_BT_INVALID, engine.OP_JOB, seq=seq, arg=33, epoch=host.model.epoch), seq, 33, heads=2,
+        )
+        await collect_unchecked(host, 0, [first, second])
+        host.memory.write_errors.clear()
+        expect_record(first, engine.ST_WRITE_ERR, pages_new=1, pages_freed=0)
+        status = second.record.status
+        assert status in (engine.ST_BT_INVALID, engine.ST_WRITE_ERR), (
+            f"the job at t = 33 completed with {engine.status_name(status)}, expected ST_BT_INVALID (entry 1 read again "
+            "from memory) or ST_WRITE_ERR, because its entry's write failed"
+        )
+        if status == engine.ST_BT_INVALID:
+            expect_record(second, engine.ST_BT_INVALID, pages_new=0, pages_freed=0)
+        out = second.job["out"]
+        assert host.memory.read(out, second.job["out_bytes"]) == bytes([host_module.OUTPUT_FILL]) * second.job["out_bytes"], (
+            "the job at t = 33 wrote its output"
+        )
+        words = table_words(host, seq, (0, 0))
+        assert not words[1], f"entry 1 reads 0x{words[1]:08x} after its write failed"
+        await host.check_pools("after the failed entry write")
+
+        closing = host.post_close(seq)
+        assert closing.expected.pages_freed == 1
+        await run(host, 0, [closing])
+        await finish(env, host)
+
+    await env.run(body(), 100_000, "test_lookup_after_failed_write")
+
+
+# Order of a cold job's reads on m_axi_sys
+
+
+@cocotb.test()
+async def test_cold_table_reads_lead(dut):
+    """A cold local BF16 job issues its block-table reads, header and entry lines together, ahead of its query and new K and V reads.
+
+    The case of the cold latency target: S = 4, W = 128, t = 160, 8 heads and
+    200-cycle memory, with the job's lines pushed out of the translation cache
+    by 32 other sequences. Every block-table read of the job on m_axi_sys must
+    be issued before its first query read and its first new K or V read, and
+    within one read latency of its first block-table read.
+    """
+    env = make_env(dut, 405, sys=((SYS_LATENCY, SYS_LATENCY), (SYS_LATENCY, SYS_LATENCY)), kv=((200, 200), (200, 200)))
+
+    async def body():
+        host = await start(env, 405, [local_layer(4, 128)], global_size=64, local_size=256, rings=(0,))
+        await open_seq(host, 70, 160)
+        await evict_tables(host, list(EVICTING_SEQS), 31)
+        submission = host.post_job(70, 160, heads=8)
+        latency = await host.timed_doorbell(submission)
+        job = submission.job
+        table_low = host.table_address(70, 0, 0)
+        table_high = table_low + (1 << host.bt_log2)
+        reads = {ID_TABLE: [], ID_QUERY: [], ID_NEW_KV: []}
+        for (ar_cycle, port, low, high), ident in zip(host.memory.ar_log, host.memory.ar_ids):
+            if port != "sys" or not submission.doorbell_cycle <= ar_cycle <= submission.record_cycle:
+                continue
+            if ident == ID_TABLE and low < table_high and table_low < high:
+                reads[ID_TABLE].append((ar_cycle, low - table_low, high - low))
+            elif ident == ID_QUERY and low < job["q_address"] + 8 * 256 and job["q_address"] < high:
+                reads[ID_QUERY].append((ar_cycle, low, high - low))
+            elif ident == ID_NEW_KV:
+                reads[ID_NEW_KV].append((ar_cycle, low, high - low))
+        entries = job_entries(host, 70, 0, 0, 160)
+        env.log.info(
+            "cold job: doorbell to record %d cycles; table reads (cycle, offset, bytes) %s; first query read %s; "
+            "new K and V reads %s; entries translated %d",
+            latency["record"], reads[ID_TABLE], reads[ID_QUERY][:1], reads[ID_NEW_KV], len(entries),
+        )
+        assert reads[ID_TABLE], "the cold job read no block-table line"
+        assert reads[ID_QUERY] and reads[ID_NEW_KV], "the job's query or new K and V reads were not seen"
+        last_table = max(read[0] for read in reads[ID_TABLE])
+        first_table = min(read[0] for read in reads[ID_TABLE])
+        first_query = min(read[0] for read in reads[ID_QUERY])
+        first_new = min(read[0] for read in reads[ID_NEW_KV])
+        assert last_table < first_query, (
+            f"a block-table read at cycle {last_table} follows the first query read at cycle {first_query}"
+        )
+        assert last_table < first_new, (
+            f"a block-table read at cycle {last_table} follows the first new K or V read at cycle {first_new}"
+        )
+        assert last_table - first_table < SYS_LATENCY, (
+            f"the block-table reads span cycles {first_table} to {last_table}, so one waited for another's data"
+        )
+        await run(host, 0, [host.post_close(70)])
+        await finish(env, host)
+
+    await env.run(body(), 200_000, "test_cold_table_reads_lead")
