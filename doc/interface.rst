@@ -252,7 +252,10 @@ transfer to complete.
      - Full strobes, bursts of at most 64 beats
 
 Beats on ``m_axi_sys`` are 16 B (``AxSIZE`` 4). Query reads have the lowest
-priority among the reads.
+priority among the reads. A job issues the block-table reads that it needs
+ahead of its query reads and its new K and V reads. The header line and the
+entry lines of a local table are issued together, and none waits for the data
+of another.
 
 .. list-table:: Use of ``m_axi_kv0`` and ``m_axi_kv1``
    :header-rows: 1
@@ -1251,6 +1254,9 @@ global pages the OPEN maps (every global-table page and every sink page) and its
 stay on the free list and in ``POOL_GLOBAL_FREE``, but no admission and no
 POOL_RESIZE can take them. A global table too small for ``n`` is found before that
 check, so such an OPEN completes with ``ST_BAD_PARAM`` and changes nothing.
+An OPEN that is refused a page after it has mapped others gives back every
+page that it mapped, past entries whose write failed too, clears their
+entries and completes with ``ST_RETRY``.
 ``pages_new`` is the
 number of pages mapped. The first job of the
 sequence is then at ``t`` = ``n``.
@@ -1273,8 +1279,13 @@ For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
 where ``R`` is the current one.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
-entries 0 to 2 + max(``RING_LEN``, ``R``), where ``RING_LEN`` counts only when the
-header is valid. It reads a global table up to its first invalid entry. A read
+entries 0 to 2 + the largest ring length that the table has had since its
+sequence was opened. That is the largest of the ``R`` it was laid out with at
+OPEN or FORK and every ``R`` of its layer since, and it covers ``RING_LEN`` also
+when the header is invalid. CLOSE reads every entry of a global table. An
+invalid entry does not end the walk of either kind of table, so CLOSE removes
+the reference of every page that the table maps, whatever entries below it are
+invalid. A read
 error on an entry does not stop the walk. The entry that could not be read is left
 as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
 walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
@@ -1320,8 +1331,7 @@ references and FORK can always add one. A read error on an entry of the parent
 does not stop the copy of the other tables. In a local table the entry that could
 not be read is left 0 in the child. In a global table it ends the copy of that
 table, so the entry and every entry after it stay 0 in the child and gain no
-reference, and the child's CLOSE, which stops at the first invalid entry, meets
-every reference the FORK added. FORK then completes with ``ST_READ_ERR``, which
+reference, and the child's CLOSE meets every reference the FORK added. FORK then completes with ``ST_READ_ERR``, which
 leaves the child open and faulted. ``pages_new`` of the FORK record is the number
 of references added.
 
@@ -1343,7 +1353,10 @@ The sharer that removes the last other reference appends in place, so a page is
 copied at most once per extra sharer. Which sharer copies is decided by the order
 in which their jobs reach the block-table stage.
 
-The copy runs beside the job and does not hold up the block-table stage. The old
+The copy runs beside the job and does not hold up the block-table stage. It
+issues every read of its source within one read latency of its first, with K
+and V rows in separate buffers, and spreads them over both KV ports as page
+reads are. The old
 page is registered as a page with reads in flight before its reference is
 removed, and stays out of its pool until the copy's last read has landed. The
 new page is mapped and handed to the read side at once, and from then on reads
@@ -1827,13 +1840,18 @@ of these events.
 
 A control command that meets a read or write error completes with that status. The
 engine can read the 64 B block that holds an entry before it writes the entry, so
-an OPEN or FORK can also meet a read error on a table of its new sequence. An OPEN
+an OPEN or FORK can also meet a read error on a table of its new sequence. A
+command or job reports only the errors of the accesses that it needs. A failed
+read of a beat that holds none of the entries it reads or writes does not change
+its status, and the engine never writes back bytes of a block that were not read
+successfully. An OPEN
 or FORK that fails this way leaves its new sequence open and faulted, so you must
 close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches
-them, because it reads entries 0 to 2 + ``R`` of a table whose header is invalid.
+them, because it reads a table whose header is invalid up to the largest ring
+length that the table has had.
 Every global page that admission held for an OPEN and that its walk did not map is
 returned to the global pool when the OPEN completes, whatever its status, so
 ``POOL_GLOBAL_FREE`` after the record counts every page that no table references.
@@ -1841,7 +1859,9 @@ The same holds for the pages a FORK holds.
 
 A block-table write that fails leaves the entry in memory unknown to the engine,
 so the engine never answers a later read of that entry from a copy it kept. It
-reads the entry from memory again. A CLOSE or ABORT that fails this way still closes the sequence, and
+reads the entry from memory again. This holds too for the lookups that were
+already waiting on the line when the write failed. Each is answered from the
+line as read again from memory, or its job completes with ``ST_WRITE_ERR``. A CLOSE or ABORT that fails this way still closes the sequence, and
 pages that it could not release stay allocated until the next ``POOL_INIT``.
 
 A descriptor whose read failed is not counted in ``SQ_HEAD``. A record whose write
