@@ -1945,6 +1945,15 @@ the README with the make target that produced them.
        against the same jobs before the COMMIT
 
 
+A copy-on-write adds to the doorbell-to-record time of its job. At 200-cycle
+read and write latency, a BF16 job of 8 heads at ``t`` = 62 takes 1,302 cycles
+without a FORK and 2,076 cycles when it copies the 30 live rows of each half of
+its shared page, on the release whose copy issues the V reads only after the K
+writes (``test_copy_reads_in_one_latency``, ``make sim-top_fork``). The time
+after the copy reads are issued within one read latency is to be measured by
+the same test.
+
+
 Protocol models
 ===============
 

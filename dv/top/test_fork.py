@@ -895,3 +895,66 @@ async def test_s3_fork_and_close(dut):
         await finish(env, host, rings=(0, 1))
 
     await env.run(body(), 300_000, "test_s3_fork_and_close")
+
+
+@cocotb.test()
+async def test_copy_reads_in_one_latency(dut):
+    """A BF16 copy issues every copy read within one read latency of its first, on both KV ports.
+
+    Memory answers every read and write after 200 cycles. Sequence 1 of 62
+    tokens runs its job at t = 62 (8 heads) without a FORK, and sequence 2
+    of 62 tokens, forked to 3, runs the same job, which copies rows 0 to 29
+    of both halves of page 1. The test logs both times from the doorbell to
+    the record. It fails unless every read of the copy source is issued within
+    200 cycles of the copy's first read and the copy reads use both ports.
+    """
+    latency = 200
+    env = make_env(dut, 68, sys=((latency, latency), (latency, latency)), kv=((latency, latency), (latency, latency)))
+
+    async def body():
+        await env.reset()
+        host = new_host(env, 68)
+        await host.configure([GLOBAL_LAYER])
+        for seq in (1, 2):
+            await open_global(host, seq, 62)
+        await fork(host, 2, 3)
+
+        # The same job without and with the copy
+        plain = post_shared_job(host, 1, 62, heads=8)
+        assert "copy_source" not in plain.job
+        plain_time = await host.timed_doorbell(plain)
+        copying = post_shared_job(host, 2, 62, heads=8)
+        assert "copy_source" in copying.job, "model: the job of the forked sequence does not copy"
+        copy_time = await host.timed_doorbell(copying)
+        check_copy(host, copying)
+
+        # Copy reads are the reads of the source page while the job runs
+        source = copying.job["copy_source"]
+        low = host.page_address(source)
+        reads = [
+            (ar_cycle, port, read_low - low, read_high - read_low)
+            for ar_cycle, port, read_low, read_high in host.memory.ar_log
+            if port.startswith("kv") and low <= read_low < low + host.page_bytes
+            and copying.doorbell_cycle <= ar_cycle <= copying.record_cycle
+        ]
+        env.log.info(
+            "doorbell to record: %d cycles without the FORK, %d cycles with the copy (+%d); copy reads (cycle, port, "
+            "offset, bytes) %s",
+            plain_time["record"], copy_time["record"], copy_time["record"] - plain_time["record"], reads,
+        )
+        assert reads, "no read of the copy source was seen"
+        first = min(read[0] for read in reads)
+        late = [read for read in reads if read[0] - first >= latency]
+        assert not late, (
+            f"{len(late)} of {len(reads)} copy reads issued {latency} cycles or more after the first at cycle {first}: {late[:4]}"
+        )
+        ports = {read[1] for read in reads}
+        assert ports == {"kv0", "kv1"}, f"copy reads on {sorted(ports)} only"
+
+        for seq in (1, 2, 3):
+            host.post_close(seq)
+        await host.doorbell()
+        await host.collect(0, 3)
+        await finish(env, host)
+
+    await env.run(body(), 100_000, "test_copy_reads_in_one_latency")
