@@ -83,7 +83,7 @@ module arn_bt #(
     else live_q <= 1'b1;
   end
 
-  // Work queue; a request that finds it empty is taken at once
+  // Work queue, which passes a request straight through when it is empty
   logic req_in_ready;
   logic req_q_valid;
   bt_req_t req_q_out;

@@ -152,7 +152,7 @@ module arn_bt_emit #(
   assign res_ok = !res_err_i && res_entry_i.valid && (res_entry_i.lpage_lo == res_lpage[13:0]);
   assign res_status = res_err_i ? ST_READ_ERR : ST_BT_INVALID;
 
-  // A window or sink page that the table does not map is left out; only the tail must be there
+  // Leave out a window or sink page that the table does not map, as only the tail must exist
   assign res_skip = job_local_i && !res_err_i && !res_ok;
 
   always_comb begin
@@ -292,7 +292,7 @@ module arn_bt_emit #(
           if (hz_fire) emit_q <= after_q;
         end
 
-        // End of the first pass: settle the append
+        // Settle the append at the end of the first pass
         B_FIN: begin
           if (job_local_i && job_append_i) begin
             if (status_q != ST_OK) emit_q <= B_POST;

@@ -252,7 +252,7 @@ module arn_bt_remap #(
       .rdata_o(keep_rdata)
   );
 
-  // Walk the stored entries: take pages out, give them back, or place them
+  // Walk the stored entries to take pages out, give them back or place them
   logic walk_phase;
   logic [RING_LEN_W:0] it_q;
   logic [RING_LEN_W:0] it_end;
