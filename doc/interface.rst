@@ -1945,6 +1945,21 @@ the README with the make target that produced them.
        against the same jobs before the COMMIT
 
 
+A cold job's latency is set by a chain of round trips, each of which needs the
+data of the one before. In the cold local BF16 case of the latency target, the
+descriptor read takes about 215 cycles from the doorbell to the job's dispatch.
+The job's block-table read, one 64 B line that holds the header and the entries,
+is issued about 14 cycles after dispatch, ahead of the job's query and new K and
+V reads, and its data returns about 205 cycles later. The page list then starts
+the KV reads, whose first data arrives one read latency (200 cycles) later, and
+the six pages carry about 66 KB, which take about 520 cycles at 128 B per cycle.
+Behind the last page come the compute tail, the 128 output beats and the
+200-cycle B response of the output, which the record waits for. The round trips
+and transfers alone add up to about 1,480 cycles, so the cold BF16 case misses
+the 1,500-cycle target (``test_local_latency_cold``, ``make sim-top_local``). A
+warm job has no table round trip, and an FP8 job reads half the page bytes, so
+both meet the target.
+
 A copy-on-write adds to the doorbell-to-record time of its job. At 200-cycle
 read and write latency, a BF16 job of 8 heads at ``t`` = 62 takes 1,302 cycles
 without a FORK and 2,076 cycles when it copies the 30 live rows of each half of
