@@ -15,7 +15,7 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 # that make -j starts them first. The longest test modules are split into parts
 # (see SPLITS below), so that no suite holds up the end of a run
 SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_1 top_local top_resize_pool_1 \
-  top_fork top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
+  top_fork top_accounting top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
   top_fp8_1 top_random_union unit_qk_smx unit_alloc_hz
@@ -77,6 +77,7 @@ $(eval $(call suite_like,top_epochs,top,test_epochs))
 $(eval $(call suite_like,top_fork,top,test_fork))
 
 $(eval $(call suite_like,top_cow,top,test_cow_timing))
+$(eval $(call suite_like,top_accounting,top,test_accounting))
 
 $(eval $(call suite_like,top_gaps,top,test_gaps))
 
@@ -152,6 +153,7 @@ EVENT_top_random = test_random_full_seed_404
 EVENT_top_epochs = test_commit_ack_idle
 EVENT_top_fork = test_s3_fork_and_close
 EVENT_top_cow = test_cow_timing_fp8
+EVENT_top_accounting = test_cold_table_reads_lead
 EVENT_top_gaps = test_gap_fork_bad_param
 EVENT_top_perf = test_kv_rate_short
 EVENT_top_resize = test_s4_commit_during_open

@@ -20,12 +20,15 @@ units/arn_cmd_park.sv
 units/arn_cmd_ctl.sv
 units/arn_cmd.sv
 units/arn_bt_slot.sv
+units/arn_bt_remap_wr.sv
 units/arn_bt_remap.sv
 units/arn_bt_sweep.sv
 units/arn_bt_local.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
+units/arn_bt_outcome.sv
 units/arn_bt_emit.sv
+units/arn_bt_issue.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv
 units/arn_alloc_move.sv
