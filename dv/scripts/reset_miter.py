@@ -8,6 +8,8 @@ The proof file dv/mutant_proofs/m<ID>.miter holds one setting a line:
   engine dprove          the unbounded proof to run, one of these three
   engine pdr
   engine induction K    (K is the depth of the k-induction)
+  unit MODULE           the unit to compare, when the mutated line sits in one of
+                        its submodules (the unit's copy takes the mutated one)
   cut MODULE ...        modules whose instances are removed from the unit
   differ REGISTER ...   registers of the unit that the induction lets differ
   invariant EXPRESSION  a relation over gold_NAME and gate_NAME that the
@@ -18,9 +20,12 @@ Every source of rtl/arn.f is read, with black boxes for the RAM macros, so a
 unit finds its submodules wherever they are.
 
 The unit of the mutant's row in dv/mutants.tsv and its mutated copy are read
-side by side. Every instance of a cut module is removed and its pins become
-ports of the unit, so both copies see the same values from it while the values
-each copy sends to it are compared. A wrapper holds the shared reset low in the
+side by side. When the row's line sits in a submodule, the setting unit names
+the unit around it, and that unit is compared with a copy of itself whose
+instance of the submodule is the mutated copy. Every instance of a cut module,
+in the unit or in its submodules, is removed and its pins become ports of the
+unit, so both copies see the same values from it while the values each copy
+sends to it are compared. A wrapper holds the shared reset low in the
 first cycle. Every register without a reset value starts from a free value that
 is the same in both copies (the same power-on state), matched by its name, and
 a register with no match starts free in each copy. Undefined constants become
@@ -78,7 +83,7 @@ def read_proof(mutant):
     path = PROOFS / f"m{mutant}.miter"
     if not path.exists():
         raise SystemExit(f"reset_miter: no proof file m{mutant}.miter")
-    settings = {"engine": [], "cut": [], "differ": [], "invariant": []}
+    settings = {"engine": [], "unit": [], "cut": [], "differ": [], "invariant": []}
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         words = line.split("#")[0].split()
         if not words:
@@ -100,7 +105,10 @@ def read_proof(mutant):
         raise SystemExit(f"reset_miter: m{mutant}.miter gives {engine[0]} settings of the induction")
     else:
         depth = 0
-    return engine[0], depth, settings["cut"], settings["differ"], settings["invariant"]
+    if len(settings["unit"]) > 1:
+        raise SystemExit(f"reset_miter: m{mutant}.miter names more than one unit")
+    unit = settings["unit"][0] if settings["unit"] else None
+    return engine[0], depth, unit, settings["cut"], settings["differ"], settings["invariant"]
 
 
 def mutate(row, work):
@@ -119,6 +127,21 @@ def mutate(row, work):
     gate = work / f"{top}_mutant.sv"
     gate.write_text(text)
     return top, source, gate
+
+
+def enclose(unit, sub, work):
+    """Copy the unit with its instance of the mutated submodule renamed to the mutated copy."""
+    matches = list(RTL.rglob(f"{unit}.sv"))
+    if not matches:
+        raise SystemExit(f"reset_miter: no source for {unit}")
+    text = matches[0].read_text()
+    text, renamed = re.subn(rf"^module\s+{unit}\b", f"module {unit}_mutant", text, count=1, flags=re.M)
+    text, placed = re.subn(rf"^(\s*){sub}\b(?=\s*[#\w])", rf"\g<1>{sub}_mutant", text, flags=re.M)
+    if not renamed or not placed:
+        raise SystemExit(f"reset_miter: {unit} has no instance of {sub}")
+    gate = work / f"{unit}_mutant.sv"
+    gate.write_text(text)
+    return matches[0], gate
 
 
 def stub(module, work):
@@ -170,6 +193,8 @@ def wrapper(ports, unit_ports, gold, gate, registers=(), differ=(), invariants=(
     lines.append(f"  assign differ = (started && (\n      {outputs})) ||\n      {cut_pins};")
     lines.append("  always @* assert (!differ);")
     for invariant in invariants:
+        # A register of a submodule keeps its instance path in its name, which needs escaping
+        invariant = re.sub(r"\b(?:gold|gate)_\w+(?:\.\w+)+", lambda m: escape(m.group(0)), invariant)
         lines.append(f"  always @* if (started) assert ({invariant});")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
@@ -315,16 +340,21 @@ def main():
         print(__doc__)
         return 2
     mutant, work = sys.argv[1], Path(sys.argv[2]).resolve()
-    engine, depth, cuts, differ, invariants = read_proof(mutant)
+    engine, depth, unit, cuts, differ, invariants = read_proof(mutant)
     work.mkdir(parents=True, exist_ok=True)
     row = read_row(mutant)
     print(f"reset_miter: mutant {mutant} of {row['file']}: '{row['old']}' -> '{row['new']}'", flush=True)
     top, gold, gate = mutate(row, work)
+    gates = [gate]
+    if unit:
+        gold, unit_gate = enclose(unit, top, work)
+        gates.append(unit_gate)
+        top = unit
     boxes = [stub(module, work) for module in cuts]
     cut_files = {f"{module}.sv" for module in cuts}
     design = [RTL / name for name in (RTL / "arn.f").read_text().split()
               if Path(name).name not in cut_files and RTL / name != gold]
-    files = [*design, PROOFS / "macro_stubs.sv", *boxes, gold, gate]
+    files = [*design, PROOFS / "macro_stubs.sv", *boxes, gold, *gates]
 
     # Read both copies, list the unit's own ports, then turn each cut instance into ports
     evert = " ".join(f"t:{module}" for module in cuts)
