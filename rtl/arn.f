@@ -27,6 +27,7 @@ units/arn_bt.sv
 units/arn_alloc_stack.sv
 units/arn_alloc_move.sv
 units/arn_alloc_pool.sv
+units/arn_alloc_count.sv
 units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app_recip.sv

@@ -15,9 +15,9 @@ cover: depth 17
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -I . --top arn_alloc_hz_fv arn_pkg.sv arn_fifo.sv arn_skid.sv arn_rr_arb.sv arn_ram_sp.sv arn_alloc_stack.sv arn_alloc_move.sv arn_alloc_pool.sv arn_alloc.sv arn_hz.sv arn_alloc_hz_fv.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D FV_COVER -I . --top arn_alloc_hz_fv arn_pkg.sv arn_fifo.sv arn_skid.sv arn_rr_arb.sv arn_ram_sp.sv arn_alloc_stack.sv arn_alloc_move.sv arn_alloc_pool.sv arn_alloc.sv arn_hz.sv arn_alloc_hz_fv.sv
-reserve: read_slang -D SYNTHESIS -D FORMAL -D FV_RESERVE -I . --top arn_alloc_hz_fv arn_pkg.sv arn_fifo.sv arn_skid.sv arn_rr_arb.sv arn_ram_sp.sv arn_alloc_stack.sv arn_alloc_move.sv arn_alloc_pool.sv arn_alloc.sv arn_hz.sv arn_alloc_hz_fv.sv
+prove: read_slang -D SYNTHESIS -D FORMAL -I . --top arn_alloc_hz_fv arn_pkg.sv arn_fifo.sv arn_skid.sv arn_rr_arb.sv arn_ram_sp.sv arn_alloc_stack.sv arn_alloc_move.sv arn_alloc_pool.sv arn_alloc_count.sv arn_alloc.sv arn_hz.sv arn_alloc_hz_fv.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D FV_COVER -I . --top arn_alloc_hz_fv arn_pkg.sv arn_fifo.sv arn_skid.sv arn_rr_arb.sv arn_ram_sp.sv arn_alloc_stack.sv arn_alloc_move.sv arn_alloc_pool.sv arn_alloc_count.sv arn_alloc.sv arn_hz.sv arn_alloc_hz_fv.sv
+reserve: read_slang -D SYNTHESIS -D FORMAL -D FV_RESERVE -I . --top arn_alloc_hz_fv arn_pkg.sv arn_fifo.sv arn_skid.sv arn_rr_arb.sv arn_ram_sp.sv arn_alloc_stack.sv arn_alloc_move.sv arn_alloc_pool.sv arn_alloc_count.sv arn_alloc.sv arn_hz.sv arn_alloc_hz_fv.sv
 prep -top arn_alloc_hz_fv
 memory_map
 
@@ -30,6 +30,7 @@ memory_map
 ../../rtl/units/arn_alloc_stack.sv
 ../../rtl/units/arn_alloc_move.sv
 ../../rtl/units/arn_alloc_pool.sv
+../../rtl/units/arn_alloc_count.sv
 ../../rtl/units/arn_alloc.sv
 ../../rtl/units/arn_hz.sv
 arn_alloc_hz_fv.sv

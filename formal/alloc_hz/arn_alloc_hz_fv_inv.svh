@@ -74,9 +74,9 @@
   logic [COUNT_WORDS-1:0][4*LANE_W-1:0] count_word;
 
   for (genvar w = 0; w < COUNT_WORDS; w++) begin : g_count_word
-    assign count_mem[w] = u_alloc.u_count_ram.g_flops.mem_q[w];
-    assign count_word[w] = (u_alloc.wb_valid_q && 32'(u_alloc.wb_word_q) == w) ?
-        u_alloc.wb_data_q : count_mem[w];
+    assign count_mem[w] = u_alloc.u_count.u_count_ram.g_flops.mem_q[w];
+    assign count_word[w] = (u_alloc.u_count.wb_valid_q && 32'(u_alloc.u_count.wb_word_q) == w) ?
+        u_alloc.u_count.wb_data_q : count_mem[w];
   end
 
   // Gather the count operations in the request stages
@@ -162,7 +162,7 @@
       assert (refs_q == '0 && pending_q == '0 && busy_q == '0);
       assert (u_hz.valid_q == '0);
       assert (u_alloc.u_free_fifo.count_q == '0 && u_hz.u_out_fifo.count_q == '0);
-      assert (!u_alloc.wb_valid_q);
+      assert (!u_alloc.u_count.wb_valid_q);
       for (int unsigned s = 0; s < 2; s++) begin
         if (inited_q) assert (32'(u_alloc.u_pool.free_q[s]) == 32'(size[s]));
         if (stack_busy[s] || !inited_q) begin
@@ -269,14 +269,14 @@
     if (rst_ni && u_alloc.s2_count_q) begin
       assert (32'(u_alloc.s2_word_q) == 32'(u_alloc.s2_page_q >> 2));
       if (u_alloc.s2_from_wb_q) begin
-        assert (u_alloc.wb_valid_q && u_alloc.wb_word_q == u_alloc.s2_word_q);
+        assert (u_alloc.u_count.wb_valid_q && u_alloc.u_count.wb_word_q == u_alloc.s2_word_q);
       end else begin
-        assert (!(u_alloc.wb_valid_q && u_alloc.wb_word_q == u_alloc.s2_word_q));
-        assert (u_alloc.cnt_rdata == count_mem[u_alloc.s2_word_q]);
+        assert (!(u_alloc.u_count.wb_valid_q && u_alloc.u_count.wb_word_q == u_alloc.s2_word_q));
+        assert (u_alloc.u_count.cnt_rdata == count_mem[u_alloc.s2_word_q]);
       end
     end
-    if (rst_ni && u_alloc.wb_valid_q && !u_alloc.wb_dirty_q) begin
-      assert (u_alloc.wb_data_q == count_mem[u_alloc.wb_word_q]);
+    if (rst_ni && u_alloc.u_count.wb_valid_q && !u_alloc.u_count.wb_dirty_q) begin
+      assert (u_alloc.u_count.wb_data_q == count_mem[u_alloc.u_count.wb_word_q]);
     end
   end
 

@@ -36,8 +36,6 @@ module arn_alloc #(
   localparam int unsigned POOL = CFG.POOL_PAGES;
   localparam int unsigned TOTAL_W = $clog2(POOL + 1);
   localparam int unsigned SPACE_W = TOTAL_W + 1;
-  localparam int unsigned COUNT_W = 8;
-  localparam int unsigned LANE_W = COUNT_W + 1;
   localparam int unsigned LANES = 4;
   localparam int unsigned COUNT_WORDS = 2 * POOL / LANES;
   localparam int unsigned COUNT_AW = $clog2(COUNT_WORDS);
@@ -50,12 +48,10 @@ module arn_alloc #(
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned ENTRY_W = PAGE_ID_W + 1;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   typedef logic [PAGE_ID_W-1:0] id_t;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [COUNT_AW-1:0] word_t;
-  typedef logic [LANES*LANE_W-1:0] count_word_t;
 
   // Leave reset before any ready rises
   logic alive_q;
@@ -219,7 +215,8 @@ module arn_alloc #(
       .grant_idx_o(grant_idx)
   );
 
-  // Decode the chosen request; until the first initialization every request is refused
+  // Decode the chosen request
+  // Every request is refused until the first initialization
   alloc_req_t sel;
   logic is_alloc;
   logic is_count_op;
@@ -440,157 +437,48 @@ module arn_alloc #(
     end
   end
 
-  // Hold back the newest count word. The single-port RAM takes both the read and the write of
-  // every update, so updates to different words go at one per two cycles, while consecutive
-  // updates to one word are served from this register at one per cycle.
-  logic wb_valid_q;
-  logic wb_dirty_q;
-  word_t wb_word_q;
-  count_word_t wb_data_q;
-  logic next_wb_valid;
-  word_t next_wb_word;
-
-  assign next_wb_valid = s2_count_q || wb_valid_q;
-  assign next_wb_word = s2_count_q ? s2_word_q : wb_word_q;
-  assign hit = next_wb_valid && (next_wb_word == sel_word);
-  assign fix_hit = next_wb_valid && (next_wb_word == fix_word);
-
-  // A different word entering the holding register forces the old one out first
-  assign flush_forced = s2_count_q && wb_valid_q && wb_dirty_q && (wb_word_q != s2_word_q);
-
-  // Drive the count RAM port
-  logic cnt_en;
-  logic cnt_we;
-  word_t cnt_addr;
-  count_word_t cnt_wdata;
-  count_word_t cnt_rdata;
-  count_word_t clear_data;
-  logic count_read;
-  logic idle_flush;
-
-  assign count_read = (s1_fire && count_go && !hit) || (fix_go && !fix_hit);
-  assign idle_flush = !clear_busy_q && !flush_forced && !count_read && wb_valid_q && wb_dirty_q;
-
-  // Clear every count and mark each page with the pool that initialization gives it
-  always_comb begin
-    clear_data = '0;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      clear_data[l*LANE_W+COUNT_W] = ({clear_word_q, 2'(l)} >= (CLEAR_W + 2)'(init_global_q));
-    end
-  end
-
-  always_comb begin
-    cnt_en = 1'b0;
-    cnt_we = 1'b0;
-    cnt_addr = fix_pending ? fix_word : sel_word;
-    cnt_wdata = wb_data_q;
-    if (clear_busy_q) begin
-      cnt_en = 1'b1;
-      cnt_we = 1'b1;
-      cnt_addr = word_t'(clear_word_q);
-      cnt_wdata = clear_data;
-    end else if (flush_forced || idle_flush) begin
-      cnt_en   = 1'b1;
-      cnt_we   = 1'b1;
-      cnt_addr = wb_word_q;
-    end else if (count_read) begin
-      cnt_en = 1'b1;
-    end
-  end
-
-  arn_ram_sp #(
-      .WORDS(COUNT_WORDS),
-      .WIDTH(LANES * LANE_W)
-  ) u_count_ram (
-      .clk_i  (clk_i),
-      .en_i   (cnt_en),
-      .we_i   (cnt_we),
-      .addr_i (cnt_addr),
-      .wdata_i(cnt_wdata),
-      .rdata_o(cnt_rdata)
-  );
-
-  // Update the count of the page in the response stage
-  count_word_t old_word;
-  count_word_t new_word;
-  logic [COUNT_W-1:0] old_count;
-  logic [COUNT_W-1:0] new_count;
-  logic old_pool;
-  logic new_pool;
-  logic [1:0] lane;
+  // Keep the reference counts
   logic count_ok;
   logic released;
   logic freed;
+  logic old_pool;
   alloc_rsp_t s2_rsp;
 
-  assign lane = s2_page_q[1:0];
-  assign old_word = s2_from_wb_q ? wb_data_q : cnt_rdata;
-  assign old_count = old_word[lane*LANE_W+:COUNT_W];
-  assign old_pool = old_word[lane*LANE_W+COUNT_W];
-
-  always_comb begin
-    new_count = old_count;
-    new_pool = old_pool;
-    count_ok = 1'b1;
-    released = 1'b0;
-    freed = 1'b0;
-    if (s2_fix_q) begin
-      new_pool = s2_fix_pool_q;
-    end else begin
-      unique case (s2_op_q)
-        AL_DECREF: begin
-          if (old_count == '0) begin
-            freed = 1'b1;
-            released = 1'b1;
-          end else begin
-            new_count = old_count - 1'b1;
-          end
-        end
-        AL_RELEASE_SHARED: begin
-          if (old_count != '0) begin
-            new_count = old_count - 1'b1;
-            released  = 1'b1;
-          end
-        end
-        // Refuse an increment at the limit and keep the count
-        AL_INCREF: begin
-          if (old_count == COUNT_MAX) count_ok = 1'b0;
-          else new_count = old_count + 1'b1;
-        end
-        default: count_ok = 1'b0;
-      endcase
-    end
-    new_word = old_word;
-    new_word[lane*LANE_W+:LANE_W] = {new_pool, new_count};
-  end
+  arn_alloc_count #(
+      .CFG(CFG)
+  ) u_count (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_start_i  (init_start),
+      .clear_busy_i  (clear_busy_q),
+      .clear_word_i  (clear_word_q),
+      .init_global_i (init_global_q),
+      .sel_word_i    (sel_word),
+      .fix_word_i    (fix_word),
+      .fix_pending_i (fix_pending),
+      .client_read_i (s1_fire && count_go),
+      .fix_go_i      (fix_go),
+      .hit_o         (hit),
+      .fix_hit_o     (fix_hit),
+      .flush_forced_o(flush_forced),
+      .s2_count_i    (s2_count_q),
+      .s2_fix_i      (s2_fix_q),
+      .s2_fix_pool_i (s2_fix_pool_q),
+      .s2_from_wb_i  (s2_from_wb_q),
+      .s2_op_i       (s2_op_q),
+      .s2_lane_i     (s2_page_q[1:0]),
+      .s2_word_i     (s2_word_q),
+      .count_ok_o    (count_ok),
+      .released_o    (released),
+      .freed_o       (freed),
+      .old_pool_o    (old_pool)
+  );
 
   always_comb begin
     s2_rsp = s2_rsp_q;
     if (s2_count_q) begin
       s2_rsp.ok = count_ok;
       s2_rsp.released = released;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= 1'b0;
-      wb_dirty_q <= 1'b0;
-    end else if (init_start) begin
-      wb_valid_q <= 1'b0;
-      wb_dirty_q <= 1'b0;
-    end else if (s2_count_q) begin
-      wb_valid_q <= 1'b1;
-      wb_dirty_q <= 1'b1;
-    end else if (flush_forced || idle_flush) begin
-      wb_dirty_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_count_q) begin
-      wb_word_q <= s2_word_q;
-      wb_data_q <= new_word;
     end
   end
 
@@ -674,7 +562,7 @@ module arn_alloc #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pool_sts_q <= '0;
+      pool_sts_q  <= '0;
       move_done_q <= 1'b0;
     end else begin
       move_done_q <= move_fire;
@@ -714,15 +602,11 @@ module arn_alloc #(
   a_push_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_push_valid_i && free_push_ready_o |-> 32'(free_push_i.page) < 32'(space_q));
-  a_flush_no_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_forced && count_read));
   a_no_fire_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_active |-> !s1_fire);
   a_sizes_fill_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_q |-> 32'(local_size) + 32'(global_size) == 32'(space_q));
-  a_fix_free_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fix_q |-> old_count == '0);
   a_fix_before_clients :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fix_pending |-> !s1_fire);
   a_move_no_pop_clash :
@@ -780,8 +664,7 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_accept |-> !page_free_q[free_push_i.page]);
   a_freed_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_push_in |-> !page_free_q[s2_page_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_push_in |-> !page_free_q[s2_page_q]);
 `endif
 
 endmodule

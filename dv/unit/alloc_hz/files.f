@@ -10,6 +10,7 @@
 ../../../rtl/units/arn_alloc_stack.sv
 ../../../rtl/units/arn_alloc_move.sv
 ../../../rtl/units/arn_alloc_pool.sv
+../../../rtl/units/arn_alloc_count.sv
 ../../../rtl/units/arn_alloc.sv
 ../../../rtl/units/arn_hz.sv
 arn_alloc_hz_tb.sv
