@@ -7,6 +7,7 @@ common/arn_ram_sp.sv
 common/arn_ram_1r1w.sv
 common/arn_sys_mux.sv
 units/arn_csr_grow.sv
+units/arn_csr_need.sv
 units/arn_csr_epoch.sv
 units/arn_csr.sv
 units/arn_cmd_wrr.sv

@@ -157,8 +157,9 @@ module arn_csr_epoch (
   assign num_layers_shadow_o = num_layers_q[shadow];
   assign num_layers_active_o = num_layers_q[active_q];
 
-  // Scale RAM ports, one role each: the active bank serves snapshots and the copy
-  // source, the shadow bank serves the host and the copy destination
+  // Give each scale RAM one role by bank
+  // The active bank serves snapshots and the copy source, and the shadow bank serves the host
+  // and the copy destination.
   logic act_re;
   logic [SCALE_W-1:0] act_raddr;
   logic act_sel_q;
@@ -553,129 +554,17 @@ module arn_csr_epoch (
   assign lcfg_rsp_o = lcfg_rsp_q;
 
   // Sum what a sequence needs over the active layers
-  // The active bank changes only at a flip, so one layer a cycle is summed after each flip and
-  // after reset, and the result is marked valid once every layer is in.
-  localparam int unsigned NEED_ACC_W = RES_W + 1;
-  localparam int unsigned RING_LEN_W = 11;
-  localparam int unsigned RING_PAGES_W = RING_LEN_W + 5;
+  logic [LAYER_W-1:0] need_layer;
 
-  logic need_bank_q;
-  logic need_run_q;
-  logic need_sel_q;
-  logic need_sel_last_q;
-  logic need_use_q;
-  logic need_local_q;
-  logic [4:0] need_heads_q;
-  logic [6:0] need_sinks_q;
-  logic [15:0] need_window_q;
-  logic need_part_q;
-  logic need_last_q;
-  logic need_valid_q;
-  logic [LAYER_W-1:0] need_layer_q;
-  logic [RING_PAGES_W-1:0] part_ring_q;
-  logic [4:0] part_global_q;
-  logic [4:0] part_sink_q;
-  logic [4:0] part_sink2_q;
-  logic [NEED_ACC_W-1:0] acc_ring_q;
-  logic [NEED_ACC_W-1:0] acc_global_q;
-  logic [NEED_ACC_W-1:0] acc_sink_q;
-  logic [NEED_ACC_W-1:0] acc_sink2_q;
-  layer_cfg_t need_cfg;
-  logic need_in_use;
-  logic need_restart;
-  logic [RING_LEN_W-1:0] ring_len;
-
-  assign need_cfg = active_cfg[need_layer_q];
-
-  // Format and softmax scale do not change what a sequence needs
-  logic unused_need_fields;
-  assign unused_need_fields = ^{need_cfg.fmt, need_cfg.sm_scale};
-  assign need_in_use = (LAYER_CNT_W'(need_layer_q) < num_layers_q[active_q]);
-  assign need_restart = (need_bank_q != active_q);
-  assign ring_len = ring_length(need_window_q);
-
-  // Pick one layer, then form its share
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      need_bank_q <= 1'b0;
-      need_run_q <= 1'b1;
-      need_layer_q <= '0;
-      need_sel_q <= 1'b0;
-      need_sel_last_q <= 1'b0;
-      need_use_q <= 1'b0;
-      need_local_q <= 1'b0;
-      need_heads_q <= '0;
-      need_sinks_q <= '0;
-      need_window_q <= '0;
-      need_part_q <= 1'b0;
-      need_last_q <= 1'b0;
-      part_ring_q <= '0;
-      part_global_q <= '0;
-      part_sink_q <= '0;
-      part_sink2_q <= '0;
-    end else begin
-      need_sel_q <= need_run_q && !need_restart;
-      need_sel_last_q <= need_run_q && !need_restart && (need_layer_q == LAYER_W'(LAYERS - 1));
-      need_use_q <= need_in_use;
-      need_local_q <= (need_cfg.kind == KIND_LOCAL);
-      need_heads_q <= need_cfg.kv_heads;
-      need_sinks_q <= need_cfg.sinks;
-      need_window_q <= need_cfg.window;
-      need_part_q <= need_sel_q && !need_restart;
-      need_last_q <= need_sel_last_q && !need_restart;
-      part_ring_q <= '0;
-      part_global_q <= '0;
-      part_sink_q <= '0;
-      part_sink2_q <= '0;
-      if (need_use_q && need_local_q) begin
-        part_ring_q <= RING_PAGES_W'(ring_len) * RING_PAGES_W'(need_heads_q);
-        if (need_sinks_q != '0) part_sink_q <= need_heads_q;
-        if (need_sinks_q > 7'd32) part_sink2_q <= need_heads_q;
-      end else if (need_use_q) begin
-        part_global_q <= need_heads_q;
-      end
-      if (need_restart) begin
-        need_bank_q <= active_q;
-        need_run_q <= 1'b1;
-        need_layer_q <= '0;
-      end else if (need_run_q) begin
-        need_layer_q <= need_layer_q + 1'b1;
-        if (need_layer_q == LAYER_W'(LAYERS - 1)) need_run_q <= 1'b0;
-      end
-    end
-  end
-
-  // Accumulate the shares
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      need_valid_q <= 1'b0;
-      acc_ring_q <= '0;
-      acc_global_q <= '0;
-      acc_sink_q <= '0;
-      acc_sink2_q <= '0;
-    end else if (need_restart) begin
-      need_valid_q <= 1'b0;
-      acc_ring_q <= '0;
-      acc_global_q <= '0;
-      acc_sink_q <= '0;
-      acc_sink2_q <= '0;
-    end else if (need_part_q) begin
-      acc_ring_q <= acc_ring_q + NEED_ACC_W'(part_ring_q);
-      acc_global_q <= acc_global_q + NEED_ACC_W'(part_global_q);
-      acc_sink_q <= acc_sink_q + NEED_ACC_W'(part_sink_q);
-      acc_sink2_q <= acc_sink2_q + NEED_ACC_W'(part_sink2_q);
-      if (need_last_q) need_valid_q <= 1'b1;
-    end
-  end
-
-  // Saturate the ring sum, which can pass the field only when no pool could serve it
-  always_comb begin
-    seq_need_o.valid = need_valid_q && !need_restart;
-    seq_need_o.ring_pages = acc_ring_q[RES_W] ? '1 : acc_ring_q[RES_W-1:0];
-    seq_need_o.global_heads = acc_global_q[RES_W-1:0];
-    seq_need_o.sink_heads = acc_sink_q[RES_W-1:0];
-    seq_need_o.sink2_heads = acc_sink2_q[RES_W-1:0];
-  end
+  arn_csr_need u_need (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .active_i    (active_q),
+      .layer_o     (need_layer),
+      .cfg_i       (active_cfg[need_layer]),
+      .num_layers_i(num_layers_q[active_q]),
+      .seq_need_o  (seq_need_o)
+  );
 
   // Assertions
 
@@ -717,8 +606,6 @@ module arn_csr_epoch (
   a_rmw_not_with_snapshot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       scale_rmw_i |-> !snap_take && !copy_issue);
-  a_need_valid_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_need_o.valid |-> !need_run_q);
   a_copy_done_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(copy_busy_q) |-> !scale_dirty_any);
 `endif
