@@ -9,6 +9,7 @@ common/arn_sys_mux.sv
 units/arn_csr_grow.sv
 units/arn_csr_need.sv
 units/arn_csr_epoch.sv
+units/arn_csr_bus.sv
 units/arn_csr.sv
 units/arn_cmd_wrr.sv
 units/arn_cmd_heads.sv

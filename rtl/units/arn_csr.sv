@@ -56,16 +56,6 @@ module arn_csr #(
   localparam int unsigned POOL_W = PAGE_ID_W;
   localparam int unsigned ERR_W = ERR_BIT_REMAP + 1;
 
-  typedef enum logic [0:0] {
-    WR_IDLE,
-    WR_MERGE
-  } wr_state_e;
-
-  typedef enum logic [0:0] {
-    RD_IDLE,
-    RD_WAIT
-  } rd_state_e;
-
   typedef enum logic [2:0] {
     AREA_GLOBAL,
     AREA_RING,
@@ -105,7 +95,96 @@ module arn_csr #(
     else alive_q <= 1'b1;
   end
 
-  // Shadow bank access and commit state
+  // Register bus
+  logic [AXIL_ADDR_W-1:0] wr_addr;
+  logic [31:0] wr_data;
+  logic [3:0] wr_strb;
+  logic wr_now;
+  logic wr_drop;
+  logic wr_idle;
+  logic [AXIL_ADDR_W-1:0] rd_addr;
+  logic [31:0] rd_value;
+  logic scale_rmw;
+  logic shd_re;
+  logic [SCALE_W-1:0] shd_raddr;
+  logic [63:0] shd_rdata;
+  logic merge_write;
+  logic [SCALE_W-1:0] shd_waddr;
+  logic [63:0] shd_wdata;
+  logic commit_hold;
+  logic commit_take;
+  logic shadow_lock;
+  logic act_free;
+  area_e wr_area;
+  area_e rd_area;
+  logic wr_shadow_target;
+
+  arn_csr_bus #(
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_bus (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alive_i      (alive_q),
+      .axil_req_i   (axil_req_i),
+      .axil_rsp_o   (axil_rsp_o),
+      .wr_addr_o    (wr_addr),
+      .wr_data_o    (wr_data),
+      .wr_strb_o    (wr_strb),
+      .wr_scale_i   (wr_area == AREA_SCALE),
+      .wr_shadow_i  (wr_shadow_target),
+      .commit_hold_i(commit_hold),
+      .commit_take_i(commit_take),
+      .shadow_lock_i(shadow_lock),
+      .act_free_i   (act_free),
+      .wr_now_o     (wr_now),
+      .wr_drop_o    (wr_drop),
+      .wr_idle_o    (wr_idle),
+      .rd_addr_o    (rd_addr),
+      .rd_scale_i   (rd_area == AREA_SCALE),
+      .rd_value_i   (rd_value),
+      .scale_rmw_o  (scale_rmw),
+      .scale_re_o   (shd_re),
+      .scale_raddr_o(shd_raddr),
+      .scale_rdata_i(shd_rdata),
+      .scale_we_o   (merge_write),
+      .scale_waddr_o(shd_waddr),
+      .scale_wdata_o(shd_wdata)
+  );
+
+  // Decode the write address
+  logic [LAYER_W-1:0] wr_layer;
+  logic [1:0] wr_field;
+  logic [1:0] wr_ring;
+  logic [5:0] wr_ring_reg;
+  logic [7:0] wr_global_reg;
+
+  assign wr_area = decode_area(wr_addr[15:8]);
+  assign wr_layer = wr_addr[LAYER_W+3:4];
+  assign wr_field = wr_addr[3:2];
+  assign wr_ring = wr_addr[7:6];
+  assign wr_ring_reg = {wr_addr[5:2], 2'b00};
+  assign wr_global_reg = {wr_addr[7:2], 2'b00};
+  assign wr_shadow_target = (wr_area == AREA_LAYER) || (wr_area == AREA_SCALE) ||
+      ((wr_area == AREA_GLOBAL) && (wr_global_reg == REG_NUM_LAYERS[7:0]));
+
+  // Decode the read address
+  logic [1:0] rd_ring;
+  logic [5:0] rd_ring_reg;
+  logic [7:0] rd_global_reg;
+  logic [LAYER_W-1:0] rd_layer;
+
+  assign rd_area = decode_area(rd_addr[15:8]);
+  assign rd_ring = rd_addr[7:6];
+  assign rd_ring_reg = {rd_addr[5:2], 2'b00};
+  assign rd_global_reg = {rd_addr[7:2], 2'b00};
+  assign rd_layer = rd_addr[LAYER_W+3:4];
+
+  // Registers are word aligned
+  logic unused_byte_offset;
+  assign unused_byte_offset = ^{rd_addr[1:0], wr_addr[1:0]};
+
+  // Shadow bank state
   logic layer_write;
   logic num_layers_write;
   logic [31:0] layer_wold;
@@ -113,213 +192,8 @@ module arn_csr #(
   logic [6:0] num_layers_shadow;
   logic [6:0] num_layers_active;
   logic commit_busy;
-  logic merge_write;
-  logic scale_rmw;
-  logic act_free;
-
-  // Register bus, write side
-  logic aw_full_q;
-  logic [AXIL_ADDR_W-1:0] aw_addr_q;
-  logic w_full_q;
-  logic [31:0] w_data_q;
-  logic [3:0] w_strb_q;
-  logic b_valid_q;
-  wr_state_e wr_state_q;
-  logic wr_start;
-  logic wr_now;
-  logic wr_drop;
-  logic wr_shadow_target;
-  area_e wr_area;
-  logic [SCALE_W-1:0] wr_scale_idx;
-  logic [LAYER_W-1:0] wr_layer;
-  logic [1:0] wr_field;
-  logic [1:0] wr_ring;
-  logic [5:0] wr_ring_reg;
-  logic [7:0] wr_global_reg;
   logic copy_busy;
-  logic shadow_lock;
   logic resize_flip;
-  logic commit_hold;
-  logic commit_take;
-
-  assign wr_area = decode_area(aw_addr_q[15:8]);
-  assign wr_scale_idx = aw_addr_q[SCALE_W+2:3];
-  assign wr_layer = aw_addr_q[LAYER_W+3:4];
-  assign wr_field = aw_addr_q[3:2];
-  assign wr_ring = aw_addr_q[7:6];
-  assign wr_ring_reg = {aw_addr_q[5:2], 2'b00};
-  assign wr_global_reg = {aw_addr_q[7:2], 2'b00};
-  assign wr_shadow_target = (wr_area == AREA_LAYER) || (wr_area == AREA_SCALE) ||
-      ((wr_area == AREA_GLOBAL) && (wr_global_reg == REG_NUM_LAYERS[7:0]));
-
-  // Commit takes precedence over a write that would start in the same cycle, and a
-  // snapshot over the active-bank read of a scale write
-  assign wr_start = aw_full_q && w_full_q && !b_valid_q && (wr_state_q == WR_IDLE) &&
-      !commit_hold && !commit_take && !((wr_area == AREA_SCALE) && !shadow_lock && !act_free);
-  assign wr_drop = wr_start && wr_shadow_target && shadow_lock;
-  assign wr_now = wr_start && !wr_drop && (wr_area != AREA_SCALE);
-
-  // Accept address and data
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_full_q <= 1'b0;
-      w_full_q  <= 1'b0;
-      aw_addr_q <= '0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-    end else begin
-      if (axil_req_i.aw_valid && axil_rsp_o.aw_ready) begin
-        aw_full_q <= 1'b1;
-        aw_addr_q <= axil_req_i.aw_addr;
-      end else if (wr_start) begin
-        aw_full_q <= 1'b0;
-      end
-      if (axil_req_i.w_valid && axil_rsp_o.w_ready) begin
-        w_full_q <= 1'b1;
-        w_data_q <= axil_req_i.w_data;
-        w_strb_q <= axil_req_i.w_strb;
-      end else if (wr_start) begin
-        w_full_q <= 1'b0;
-      end
-    end
-  end
-
-  // Scale writes read the old pair first because the RAM has no byte mask
-  logic [SCALE_W-1:0] merge_idx_q;
-  logic merge_half_q;
-  logic [31:0] merge_data_q;
-  logic [3:0] merge_strb_q;
-  logic [31:0] merge_old;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_state_q <= WR_IDLE;
-      b_valid_q <= 1'b0;
-      merge_idx_q <= '0;
-      merge_half_q <= 1'b0;
-      merge_data_q <= '0;
-      merge_strb_q <= '0;
-    end else begin
-      if (b_valid_q && axil_req_i.b_ready) b_valid_q <= 1'b0;
-      unique case (wr_state_q)
-        WR_IDLE: begin
-          if (wr_start && !wr_drop && (wr_area == AREA_SCALE)) begin
-            wr_state_q   <= WR_MERGE;
-            merge_idx_q  <= wr_scale_idx;
-            merge_half_q <= aw_addr_q[2];
-            merge_data_q <= w_data_q;
-            merge_strb_q <= w_strb_q;
-          end else if (wr_start) begin
-            b_valid_q <= 1'b1;
-          end
-        end
-        WR_MERGE: begin
-          wr_state_q <= WR_IDLE;
-          b_valid_q  <= 1'b1;
-        end
-        default: wr_state_q <= WR_IDLE;
-      endcase
-    end
-  end
-
-  logic shd_re;
-  logic [SCALE_W-1:0] shd_raddr;
-  logic [63:0] shd_rdata;
-  logic [63:0] shd_wdata;
-
-  assign merge_old = merge_half_q ? shd_rdata[63:32] : shd_rdata[31:0];
-
-  always_comb begin
-    shd_wdata = shd_rdata;
-    if (merge_half_q) shd_wdata[63:32] = merge_bytes(merge_old, merge_data_q, merge_strb_q);
-    else shd_wdata[31:0] = merge_bytes(merge_old, merge_data_q, merge_strb_q);
-  end
-
-  // Register bus, read side
-  logic ar_full_q;
-  logic [AXIL_ADDR_W-1:0] ar_addr_q;
-  logic r_valid_q;
-  logic [31:0] r_data_q;
-  rd_state_e rd_state_q;
-  area_e rd_area;
-  logic rd_go;
-  logic rd_scale_go;
-  logic [31:0] rd_value;
-  logic rd_half_q;
-  logic [1:0] rd_ring;
-  logic [5:0] rd_ring_reg;
-  logic [7:0] rd_global_reg;
-  logic [LAYER_W-1:0] rd_layer;
-
-  assign rd_area = decode_area(ar_addr_q[15:8]);
-  assign rd_ring = ar_addr_q[7:6];
-  assign rd_ring_reg = {ar_addr_q[5:2], 2'b00};
-  assign rd_global_reg = {ar_addr_q[7:2], 2'b00};
-  assign rd_layer = ar_addr_q[LAYER_W+3:4];
-
-  // Registers are word aligned
-  logic unused_byte_offset;
-  assign unused_byte_offset = ^{ar_addr_q[1:0], aw_addr_q[1:0]};
-
-  assign rd_go = ar_full_q && !r_valid_q && (rd_state_q == RD_IDLE);
-
-  // The write merge owns the shadow read port when both ask
-  assign rd_scale_go = rd_go && (rd_area == AREA_SCALE) &&
-      !(wr_start && !wr_drop && (wr_area == AREA_SCALE));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_full_q  <= 1'b0;
-      ar_addr_q  <= '0;
-      r_valid_q  <= 1'b0;
-      r_data_q   <= '0;
-      rd_state_q <= RD_IDLE;
-      rd_half_q  <= 1'b0;
-    end else begin
-      if (axil_req_i.ar_valid && axil_rsp_o.ar_ready) begin
-        ar_full_q <= 1'b1;
-        ar_addr_q <= axil_req_i.ar_addr;
-      end
-      if (r_valid_q && axil_req_i.r_ready) r_valid_q <= 1'b0;
-      unique case (rd_state_q)
-        RD_IDLE: begin
-          if (rd_scale_go) begin
-            rd_state_q <= RD_WAIT;
-            rd_half_q  <= ar_addr_q[2];
-          end else if (rd_go && (rd_area != AREA_SCALE)) begin
-            ar_full_q <= 1'b0;
-            r_valid_q <= 1'b1;
-            r_data_q  <= rd_value;
-          end
-        end
-        RD_WAIT: begin
-          rd_state_q <= RD_IDLE;
-          ar_full_q  <= 1'b0;
-          r_valid_q  <= 1'b1;
-          r_data_q   <= rd_half_q ? shd_rdata[63:32] : shd_rdata[31:0];
-        end
-        default: rd_state_q <= RD_IDLE;
-      endcase
-    end
-  end
-
-  // Shadow read port
-  assign scale_rmw = wr_start && !wr_drop && (wr_area == AREA_SCALE);
-  assign shd_re = scale_rmw || rd_scale_go;
-  assign shd_raddr = (wr_start && !wr_drop && (wr_area == AREA_SCALE)) ?
-      wr_scale_idx : ar_addr_q[SCALE_W+2:3];
-
-  always_comb begin
-    axil_rsp_o = '0;
-    axil_rsp_o.aw_ready = alive_q && !aw_full_q;
-    axil_rsp_o.w_ready = alive_q && !w_full_q;
-    axil_rsp_o.b_valid = b_valid_q;
-    axil_rsp_o.b_resp = RESP_OKAY;
-    axil_rsp_o.ar_ready = alive_q && !ar_full_q;
-    axil_rsp_o.r_valid = r_valid_q;
-    axil_rsp_o.r_data = r_data_q;
-    axil_rsp_o.r_resp = RESP_OKAY;
-  end
 
   // Global and ring registers
   logic ctrl_enable_q;
@@ -378,8 +252,8 @@ module arn_csr #(
     endcase
   end
 
-  assign wr_value = merge_bytes(wr_old, w_data_q, w_strb_q);
-  assign wr_clear_bits = ERR_W'(merge_bytes(32'b0, w_data_q, w_strb_q));
+  assign wr_value = merge_bytes(wr_old, wr_data, wr_strb);
+  assign wr_clear_bits = ERR_W'(merge_bytes(32'b0, wr_data, wr_strb));
   assign err_log_clear = wr_now && (wr_area == AREA_GLOBAL) && (wr_global_reg == REG_ERR_LOG0[7:0]);
   assign err_clear = (wr_now && (wr_area == AREA_GLOBAL) &&
                       (wr_global_reg == REG_ERR_STATUS[7:0])) ? wr_clear_bits : '0;
@@ -409,9 +283,9 @@ module arn_csr #(
       if (wr_now && (wr_area == AREA_GLOBAL)) begin
         unique case (wr_global_reg)
           REG_CTRL[7:0]: begin
-            if (w_strb_q[0]) begin
-              ctrl_enable_q <= w_data_q[0];
-              pool_init_q   <= w_data_q[1] && !pool_sts_i.init_busy;
+            if (wr_strb[0]) begin
+              ctrl_enable_q <= wr_data[0];
+              pool_init_q   <= wr_data[1] && !pool_sts_i.init_busy;
             end
           end
           REG_KV_BASE_LO[7:0]: kv_base_q[31:0] <= wr_value;
@@ -444,7 +318,7 @@ module arn_csr #(
           RING_CTRL[5:0]: begin
             ring_enable_q[wr_ring] <= wr_value[0];
             weight_q[wr_ring] <= wr_value[11:8];
-            if (w_strb_q[0] && w_data_q[1]) begin
+            if (wr_strb[0] && wr_data[1]) begin
               ring_reset_q[wr_ring] <= 1'b1;
               sq_tail_q[wr_ring] <= '0;
               cq_head_q[wr_ring] <= '0;
@@ -457,12 +331,9 @@ module arn_csr #(
   end
 
   // Epoch banks
-
-
   assign layer_write = wr_now && (wr_area == AREA_LAYER);
   assign num_layers_write = wr_now && (wr_area == AREA_GLOBAL) &&
       (wr_global_reg == REG_NUM_LAYERS[7:0]);
-  assign merge_write = (wr_state_q == WR_MERGE);
 
   arn_csr_epoch u_epoch (
       .clk_i              (clk_i),
@@ -474,7 +345,7 @@ module arn_csr #(
       .layer_wdata_i      (wr_value),
       .layer_wold_o       (layer_wold),
       .layer_ridx_i       (rd_layer),
-      .layer_rfield_i     (ar_addr_q[3:2]),
+      .layer_rfield_i     (rd_addr[3:2]),
       .layer_rword_o      (layer_rword),
       .num_layers_we_i    (num_layers_write),
       .num_layers_wdata_i (wr_value[6:0]),
@@ -488,9 +359,9 @@ module arn_csr #(
       .scale_raddr_i      (shd_raddr),
       .scale_rdata_o      (shd_rdata),
       .scale_we_i         (merge_write),
-      .scale_waddr_i      (merge_idx_q),
+      .scale_waddr_i      (shd_waddr),
       .scale_wdata_i      (shd_wdata),
-      .host_idle_i        (wr_state_q == WR_IDLE),
+      .host_idle_i        (wr_idle),
       .commit_take_o      (commit_take),
       .copy_busy_o        (copy_busy),
       .commit_busy_o      (commit_busy),
@@ -564,7 +435,7 @@ module arn_csr #(
       log1_next = err_evt_i[2].info;
     end else if (shadow_drop_evt) begin
       log0_next = {1'b1, 23'b0, 8'(ERR_BIT_SHADOW_DROP)};
-      log1_next = 32'({aw_addr_q[AXIL_ADDR_W-1:2], 2'b00});
+      log1_next = 32'({wr_addr[AXIL_ADDR_W-1:2], 2'b00});
     end else begin
       log_take = 1'b0;
     end
@@ -626,9 +497,6 @@ module arn_csr #(
   end
 
   // Read decode
-
-
-
   always_comb begin
     rd_value = '0;
     unique case (rd_area)
@@ -714,17 +582,6 @@ module arn_csr #(
   // Assertions
 
 `ifndef SYNTHESIS
-  a_b_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axil_rsp_o.b_valid && !axil_req_i.b_ready |=> axil_rsp_o.b_valid);
-  a_r_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axil_rsp_o.r_valid && !axil_req_i.r_ready |=> axil_rsp_o.r_valid);
-  a_r_data_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axil_rsp_o.r_valid && !axil_req_i.r_ready |=> $stable(
-      axil_rsp_o.r_data
-  ));
   a_no_shadow_write_while_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_busy |-> !(layer_write || num_layers_write || merge_write));
@@ -740,8 +597,6 @@ module arn_csr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_cycles_q < 6'd32);
   a_resize_not_with_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resize_flip |-> !wr_now);
-  a_commit_beats_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_take |-> !wr_start);
   a_ring_reset_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_reset_q != '0 |=> ring_reset_q == '0 || $changed(
