@@ -7,7 +7,9 @@ common/arn_ram_sp.sv
 common/arn_ram_1r1w.sv
 common/arn_sys_mux.sv
 units/arn_csr_grow.sv
+units/arn_csr_need.sv
 units/arn_csr_epoch.sv
+units/arn_csr_bus.sv
 units/arn_csr.sv
 units/arn_cmd_wrr.sv
 units/arn_cmd_heads.sv
@@ -33,6 +35,7 @@ units/arn_bt.sv
 units/arn_alloc_stack.sv
 units/arn_alloc_move.sv
 units/arn_alloc_pool.sv
+units/arn_alloc_count.sv
 units/arn_alloc.sv
 units/arn_hz.sv
 units/arn_app_recip.sv
