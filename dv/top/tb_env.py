@@ -193,7 +193,8 @@ class TimedRamRead(AxiRamRead):
     """AXI4 read subordinate with per-burst latency and out-of-order return across IDs.
 
     Data is taken when the AR is accepted, so a read issued ahead of a write's
-    response sees the old contents.
+    response sees the old contents. RRESP is set per beat, so only the beats
+    whose bytes meet an error range fail.
     """
 
     def __init__(self, port, bus, clock, reset, memory, settings, scoreboard, lanes):
@@ -254,14 +255,26 @@ class TimedRamRead(AxiRamRead):
                         f"{self.port} AR 0x{low:x}-0x{high:x} issued before the B of the "
                         f"{port} write at 0x{write_low:x}"
                     )
-            resp = AxiResp.OKAY
-            if high > MEM_BYTES or self.memory.hits(self.memory.read_errors, low, high):
-                resp = AxiResp.SLVERR
-                data = bytes(high - low)
-                if high <= MEM_BYTES:
-                    self.memory.sample_error(self.port, "read", arid, low, high)
-            else:
-                data = bytes(self.memory.data[low:high])
+            # Answer each beat on its own, SLVERR with zero data where its bytes meet an error range
+            data = bytearray()
+            resp = []
+            failed = []
+            for beat in range(beats):
+                beat_low = low + beat * self.lanes
+                beat_high = beat_low + self.lanes
+                if beat_high > MEM_BYTES or self.memory.hits(self.memory.read_errors, beat_low, beat_high):
+                    resp.append(AxiResp.SLVERR)
+                    data += bytes(self.lanes)
+                    if beat_high <= MEM_BYTES:
+                        failed.append((beat_low, beat_high))
+                else:
+                    resp.append(AxiResp.OKAY)
+                    data += self.memory.data[beat_low:beat_high]
+            data = bytes(data)
+
+            # Sample one error per burst, over the span of its failed beats
+            if failed:
+                self.memory.sample_error(self.port, "read", arid, failed[0][0], failed[-1][1])
             latency = self.settings.burst_read_latency(self.port, low, high) + self.memory.extra_latency(low, high)
             due = max(ar.cycle + latency, self.last_due.get(arid, 0))
             self.last_due[arid] = due
@@ -318,7 +331,7 @@ class TimedRamRead(AxiRamRead):
             r = self.r_channel._transaction_obj()
             r.rid = burst["arid"]
             r.rdata = int.from_bytes(burst["data"][beat * self.lanes : (beat + 1) * self.lanes], "little")
-            r.rresp = burst["resp"]
+            r.rresp = burst["resp"][beat]
             r.rlast = int(beat == burst["beats"] - 1)
             await self.r_channel.send(r)
             burst["beat"] += 1
@@ -348,7 +361,7 @@ class TimedRamRead(AxiRamRead):
                 r = self.r_channel._transaction_obj()
                 r.rid = arid
                 r.rdata = int.from_bytes(data[beat * self.lanes : (beat + 1) * self.lanes], "little")
-                r.rresp = resp
+                r.rresp = resp[beat]
                 r.rlast = int(beat == beats - 1)
                 await self.r_channel.send(r)
 
