@@ -1209,13 +1209,12 @@ async def test_pool_resize_register_view(dut):
 async def test_abort_statuses(dut):
     """ABORT of a sequence that is not open, and ABORT whose walk cannot read a global table.
 
-    Seq 91 maps pages 0 to 16, and the first 16 B of its table answer SLVERR
-    while its ABORT walks it. An entry counts as unreadable when every read
-    of it in the walk overlapped that range, since the memory answers a whole
-    burst with SLVERR. Every entry up to the first invalid one must be read,
-    the unreadable ones keep their pages and stay as they were, the others
-    are cleared, and the record carries ST_READ_ERR with pages_freed equal to
-    the readable entries.
+    Seq 91 maps pages 0 to 16, and the first 16 B beat of its table, which
+    holds entries 0 to 3, answers SLVERR while its ABORT walks it. The other
+    beats of the same bursts read cleanly. Every entry up to the first invalid
+    one must be read, entries 0 to 3 keep their pages and stay as they were,
+    the others are cleared, and the record carries ST_READ_ERR with
+    pages_freed equal to the readable entries.
     """
     env = make_env(dut, 351)
 
@@ -1250,7 +1249,7 @@ async def test_abort_statuses(dut):
             address = table + ENTRY_BYTES * lpage
             reads = host.memory.reads_of(address, address + ENTRY_BYTES, since)
             assert reads, f"the ABORT walk never read entry {lpage}, so it stopped before the first invalid entry"
-            good = any(high <= table or table + 16 <= low for _, low, high in reads)
+            good = not table <= address < table + 16
             if lpage < 17:
                 (readable if good else unreadable).append(lpage)
         after = table_words(host, 91, 0, 0)

@@ -316,7 +316,7 @@ async def test_gap_fork_table_read_error(dut):
         await host.collect(0, 1, check=False)
         host.memory.read_errors.clear()
 
-        # Every entry that a failed burst covered could not be read
+        # Every entry of the failing 16 B beat could not be read
         parent = (host.bt_base(30), host.bt_base(30) + host_module.BT_SEQ_STRIDE)
         reads = [(ar, low, high) for ar, port, low, high in host.memory.ar_log[since:]
                  if port == "sys" and low < parent[1] and parent[0] < high and ar <= fork.record_cycle]
@@ -325,10 +325,8 @@ async def test_gap_fork_table_read_error(dut):
         failed = [(low, high) for _, low, high in reads if low < entry + 4 and entry < high]
         assert failed, "the FORK did not read the failing entry from memory, so the test missed its case"
         table = host.table_address(30, 0, 0)
-        unreadable = set()
-        for low, high in failed:
-            for index in range(max(0, (low - table) // 4), (high - table + 3) // 4):
-                unreadable.add(((0, 0), index))
+        beat = entry - entry % 16
+        unreadable = {((0, 0), index) for index in range((beat - table) // 4, (beat + 16 - table) // 4)}
         host.predict_fork(fork, 30, 31, unreadable)
         assert fork.expected.status == engine.ST_READ_ERR
         await host.check(fork)
