@@ -1209,12 +1209,11 @@ async def test_pool_resize_register_view(dut):
 async def test_abort_statuses(dut):
     """ABORT of a sequence that is not open, and ABORT whose walk cannot read a global table.
 
-    Seq 91 maps pages 0 to 16, and the first 16 B beat of its table, which
-    holds entries 0 to 3, answers SLVERR while its ABORT walks it. The other
-    beats of the same bursts read cleanly. Every entry up to the first invalid
-    one must be read, entries 0 to 3 keep their pages and stay as they were,
-    the others are cleared, and the record carries ST_READ_ERR with
-    pages_freed equal to the readable entries.
+    Seq 91 maps pages 0 to 16, and the first 64 B block of its table, which
+    holds entries 0 to 15, answers SLVERR on every beat while its ABORT walks
+    it. Every entry up to the first invalid one must be read, entries 0 to 15
+    keep their pages and stay as they were, entry 16 is cleared, and the
+    record carries ST_READ_ERR with pages_freed 1.
     """
     env = make_env(dut, 351)
 
@@ -1226,14 +1225,14 @@ async def test_abort_statuses(dut):
         assert closed.expected.status == engine.ST_SEQ_STATE
         await run(host, 0, [closed])
 
-        # ABORT under traffic with the first beat of the table unreadable
+        # ABORT under traffic with the first block of the table unreadable
         await open_seq(host, 91, 540)
         await run(host, 0, [host.post_job(91, 540, heads=2)])
         mapped = dict(host.model.sequences[91].tables[(0, 0)].pages)
         assert sorted(mapped) == list(range(17))
         table = host.table_address(91, 0, 0)
         before = table_words(host, 91, 0, 0)
-        host.memory.read_errors.append((table, table + 16))
+        host.memory.read_errors.append((table, table + 64))
         posted = traffic.post(3)
         await traffic.ring(posted)
         aborting = local_host.post_abort(host, 91)
@@ -1249,7 +1248,7 @@ async def test_abort_statuses(dut):
             address = table + ENTRY_BYTES * lpage
             reads = host.memory.reads_of(address, address + ENTRY_BYTES, since)
             assert reads, f"the ABORT walk never read entry {lpage}, so it stopped before the first invalid entry"
-            good = not table <= address < table + 16
+            good = not table <= address < table + 64
             if lpage < 17:
                 (readable if good else unreadable).append(lpage)
         after = table_words(host, 91, 0, 0)
