@@ -240,6 +240,60 @@ async def test_fill_error_outside_entries(dut):
     await env.run(body(), 100_000, "test_fill_error_outside_entries")
 
 
+@cocotb.test()
+async def test_walk_error_beat(dut):
+    """CLOSE and ABORT clear every entry outside a table beat whose read fails, and keep the entries inside it.
+
+    A sequence maps pages 0 to 16 of a global table, and the first 16 B beat of
+    the table (entries 0 to 3) answers SLVERR while the walk reads it. The
+    other beats of the same bursts read cleanly. Entries 0 to 3 must keep
+    their pages and stay as they were, entries 4 to 16 must be cleared, and the
+    record carries ST_READ_ERR with pages_freed 13. CLOSE walks sequence 60 and
+    ABORT sequence 61.
+    """
+    env = make_env(dut, 406)
+
+    async def body():
+        host = await start(env, 406, [GLOBAL_LAYER], global_size=64, local_size=128, rings=(0,))
+        length = 540
+        entries = length // engine.TOKENS_PER_PAGE + 1
+        for seq, closer in ((60, "close"), (61, "abort")):
+            await open_seq(host, seq, length)
+            mapped = dict(host.model.sequences[seq].tables[(0, 0)].pages)
+            assert sorted(mapped) == list(range(entries))
+            table = host.table_address(seq, 0, 0)
+            before = table_words(host, seq, (0, 0))
+            host.memory.read_errors.append((table, table + BEAT_BYTES))
+            closing = host.post_close(seq) if closer == "close" else local_host.post_abort(host, seq)
+            opcode = engine.OP_CLOSE if closer == "close" else engine.OP_ABORT
+            closing.expected = Expected(engine.ST_READ_ERR, opcode, seq=seq, epoch=host.model.epoch, tag=closing.tag)
+            since = cycle()
+            await collect_unchecked(host, 0, [closing])
+            host.memory.read_errors.clear()
+
+            # Every entry must have been read, and only the failed beat's entries stay
+            unreadable = list(range(BEAT_BYTES // ENTRY_BYTES))
+            for lpage in range(entries + 1):
+                address = table + ENTRY_BYTES * lpage
+                assert host.memory.reads_of(address, address + ENTRY_BYTES, since), f"{closer} never read entry {lpage}"
+            after = table_words(host, seq, (0, 0))
+            kept = [lpage for lpage in range(entries) if after[lpage]]
+            env.log.info("%s of seq %d: entries %s left valid, pages_freed %d", closer.upper(), seq, kept, closing.record.pages_freed)
+            for lpage in range(entries):
+                want = before[lpage] if lpage in unreadable else 0
+                assert after[lpage] == want, f"{closer}: entry {lpage} reads 0x{after[lpage]:08x}, expected 0x{want:08x}"
+            expect_record(closing, engine.ST_READ_ERR, pages_freed=entries - len(unreadable))
+
+            # The unreadable entries keep their pages until POOL_INIT
+            for lpage in unreadable:
+                host.model.global_pool.take(mapped[lpage])
+            await host.check_pools(f"after the {closer.upper()} with a failed beat")
+        await host.check_idle(rings=(0,))
+        env.scoreboard.check()
+
+    await env.run(body(), 100_000, "test_walk_error_beat")
+
+
 # Lookups queued on a line whose write fails
 
 
