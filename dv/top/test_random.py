@@ -69,7 +69,7 @@ HALT_KINDS = ["descriptor_read", "record_write"]
 GOALS = {
     "window_retry": "window_resize", "shrink_release": "window_resize", "busy_fork": "fork", "busy_close": None,
     "append_write": None, "entry_write": None, "descriptor_read": "ring_halt", "record_write": "ring_halt",
-    "abort_faulted": "abort", "abort_turned_away": "abort",
+    "abort_faulted": "abort", "abort_turned_away": "abort", "fork_faulted": "fork", "abort_not_open": "abort",
 }
 FULL_SEEDS = [404, 505, 606, 808, 909]
 # What each seed posted and reached, by mix, for the check over every seed
@@ -287,6 +287,7 @@ class RandomRun:
         self.outcomes = {op: {} for op in QUIET_CHECKS}
         self.reached = {goal: 0 for goal in GOALS}
         self.error_cells = set()
+        self.ring_posted = set()
         self.error_offset = 0
         self.halting = None
         self.monitor = None
@@ -316,6 +317,7 @@ class RandomRun:
         self.controls += int(control)
         self.outstanding[ring] += 1
         self.posted[op] += 1
+        self.ring_posted.add((op, ring))
         sample_command(op, ring, job.get("kind"))
         if op not in JOB_COMMANDS:
             sample_control(op, ring, "every kind and format" if self.full else "global BF16 only")
@@ -508,10 +510,13 @@ class RandomRun:
         """The layer kind whose error jobs this seed steers to a ring; the seeds' offsets together cover every pair."""
         return LAYER_CLASSES[(ring - self.error_offset) % len(LAYER_CLASSES)]
 
-    async def post_error_job(self, want=None, ring=None):
+    async def post_error_job(self, want=None, ring=None, layer=None):
         if self.error_pending or self.commit_blocks or self.jobs_blocked or self.error_forks:
             return False
         kinds = FULL_ERROR_KINDS if self.full else ERROR_KINDS
+        if layer is not None:
+            # Only a global table at a page start writes a new entry, so a chosen layer kind takes the other kinds
+            kinds = [kind for kind in kinds if kind != "entry_write"]
         unreached = [kind for kind in kinds if kind in self.reached and not self.reached[kind]]
         kind = want or self.rng.choice(unreached if unreached and self.rng.random() < 0.5 else kinds)
         where = lambda seq: seq.number not in self.host.shared and not self.family_busy(seq) and ring in (None, seq.ring)
@@ -520,6 +525,9 @@ class RandomRun:
             where = lambda seq: (
                 seq.number not in self.host.shared and not self.family_busy(seq) and self.page_starts(seq) and ring in (None, seq.ring)
             )
+        if layer is not None:
+            anywhere = where
+            where = lambda seq: anywhere(seq) and bool(self.runnable_keys(seq, layer))
         if self.full:
             seq = self.idle_sequence("error", ("open",), where)
         else:
@@ -527,6 +535,10 @@ class RandomRun:
         if seq is None or not self.ring_room(seq.ring):
             return False
         keys = self.page_starts(seq) if kind == "entry_write" else self.tables()
+        if layer is not None:
+            keys = [key for key in keys if key in self.runnable_keys(seq, layer)]
+            if not keys:
+                return False
         # Prefer the seed's layer kind for this ring, then one that has had no error job on it
         fresh = [key for key in keys if (layer_class(self.host.model.layers[key[0]]), seq.ring) not in self.error_cells]
         target = [key for key in fresh if layer_class(self.host.model.layers[key[0]]) == self.error_target(seq.ring)]
@@ -594,7 +606,24 @@ class RandomRun:
         await self.host.doorbell(seq.ring)
         return True
 
-    async def post_open(self, history):
+    def runnable_keys(self, seq, layer):
+        """Tables of one layer kind whose next job the model lets run.
+
+        A local table opened with a history maps only its sinks, so its next
+        job fails with ST_BT_INVALID until it reaches a new ring page.
+        """
+        model = self.host.model
+        sequence = model.sequences[seq.number]
+        keys = []
+        for key in self.tables():
+            if layer_class(model.layers[key[0]]) != layer:
+                continue
+            if hasattr(sequence.tables[key], "sinks") and local.job_status(model, sequence, *key, seq.next_pos[key])[0] != engine.ST_OK:
+                continue
+            keys.append(key)
+        return keys
+
+    async def post_open(self, history, job_ring=None):
         seq = self.choose(("closed",), idle=True)
         ring = self.rng.randrange(4)
         op = "open_history" if history else "open_empty"
@@ -621,7 +650,7 @@ class RandomRun:
             seq.held = True
         if status == engine.ST_OK:
             seq.state = "opening"
-            seq.ring = self.rng.randrange(4)
+            seq.ring = self.rng.randrange(4) if job_ring is None else job_ring
             seq.family = seq.number
             seq.next_pos = {key: length for key in self.tables()}
         self.env.log.info(
@@ -667,10 +696,13 @@ class RandomRun:
             and not seq.saved_for and not seq.held
         )
 
-    async def make_busy(self, states):
+    async def make_busy(self, states, ring=None):
         """Post a job that takes no page for a sequence that could be closed or forked busy, if none is busy."""
         def candidate(seq):
-            return seq.number not in self.host.shared and not self.family_busy(seq) and not seq.saved_for and seq.allocating == 0
+            return (
+                seq.number not in self.host.shared and not self.family_busy(seq) and not seq.saved_for and seq.allocating == 0
+                and ring in (None, seq.ring)
+            )
 
         seq = self.choose(states, where=candidate)
         if seq is None or self.jobs_blocked:
@@ -679,14 +711,15 @@ class RandomRun:
         if keys:
             await self.post_job(seq, self.rng.choice(keys))
 
-    async def post_close_busy(self):
+    async def post_close_busy(self, ring=None):
         """CLOSE on the sequence's own ring behind its jobs, which were admitted before the closing flag and run."""
         if self.commit_blocks or self.controls_paused("close_busy"):
             return False
-        seq = self.choose(("open", "faulted"), where=self.busy)
+        where = lambda seq: self.busy(seq) and ring in (None, seq.ring)
+        seq = self.choose(("open", "faulted"), where=where)
         if seq is None:
-            await self.make_busy(("open", "faulted"))
-            seq = self.choose(("open", "faulted"), where=self.busy)
+            await self.make_busy(("open", "faulted"), ring)
+            seq = self.choose(("open", "faulted"), where=where)
         if seq is None or not self.ring_room(seq.ring):
             return False
         # Their pages may serve another sequence by the time their records are checked
@@ -753,12 +786,12 @@ class RandomRun:
         await self.host.doorbell(ring)
         return True
 
-    async def post_fork(self):
+    async def post_fork(self, faulted=False):
         if self.commit_blocks or self.controls_paused("fork"):
             return False
         choice = self.rng.random()
         where = lambda seq: not self.family_busy(seq)
-        if choice < 0.05:
+        if choice < 0.05 or faulted:
             parent = self.choose(("faulted",), idle=True, where=where)
             child = self.choose(("closed",), idle=True)
             status = engine.ST_SEQ_FAULTED
@@ -805,6 +838,8 @@ class RandomRun:
             parent.held = child.held = True
             self.error_forks += int(status == engine.ST_SEQ_STATE)
             submission.job["error_fork"] = status == engine.ST_SEQ_STATE
+        if status == engine.ST_SEQ_FAULTED:
+            self.reached["fork_faulted"] += 1
         self.env.log.info(
             "FORK tag %d: seq %d into seq %d on ring %d, expect %s",
             submission.tag, parent.number, child.number, ring, engine.status_name(status),
@@ -1298,6 +1333,9 @@ class RandomRun:
         allowed = {expected.status, engine.ST_ABORTED}
         if closer.ring != submission.ring:
             allowed.add(engine.ST_SEQ_NOT_OPEN)
+        if job.get("rung_after_abort"):
+            # Its doorbell followed the ABORT record, so admission finds the sequence closed
+            allowed = {engine.ST_SEQ_NOT_OPEN}
         assert record.status in allowed, (
             f"{name}: {engine.status_name(record.status)} with an ABORT in flight, expected one of "
             f"{sorted(engine.status_name(status) for status in allowed)}"
@@ -1335,7 +1373,7 @@ class RandomRun:
         job["ambiguous"] = record.status == engine.ST_ABORTED and predicted == (0, 0)
         if outcome is not None:
             sample_abort_outcome(outcome)
-        if outcome in ("faulted", "turned away"):
+        if outcome in ("faulted", "turned away", "not open"):
             self.reached["abort_" + outcome.replace(" ", "_")] += 1
         if outcome in ("ran", "cancelled"):
             cover.sample_abort_in_flight(record.status)
@@ -1477,6 +1515,12 @@ class RandomRun:
             if self.paused_tries > PAUSE_TRIES:
                 self.paused_op = None
 
+    def end_pause(self):
+        """Drop a wait for quiet, because the commands at the end of the mix are posted one at a time."""
+        if self.paused_op is not None:
+            self.env.log.info("%s no longer waits for quiet", self.paused_op)
+            self.paused_op = None
+
     def check_stall(self):
         if self.stall:
             raise AssertionError(self.stall)
@@ -1562,6 +1606,8 @@ class RandomRun:
             "record_write": self.post_ring_halt,
             "abort_faulted": self.post_abort_faulted,
             "abort_turned_away": self.post_abort_turned_away,
+            "fork_faulted": lambda: self.post_fork(faulted=True),
+            "abort_not_open": self.post_abort_not_open,
         }
         for goal, feature in GOALS.items():
             if feature is not None and not self.features.get(feature):
@@ -1570,6 +1616,7 @@ class RandomRun:
             while not self.reached[goal] and tries < 400:
                 tries += 1
                 self.check_stall()
+                self.end_pause()
                 if goal in ("window_retry", "shrink_release") and self.commit_ring is not None:
                     await ClockCycles(self.env.dut.clk_i, 50)
                     continue
@@ -1583,6 +1630,18 @@ class RandomRun:
                         await self.post_job(*self.fullest_ring())
                     elif goal == "abort_faulted" and not any(seq.state == "faulted" for seq in self.sequences.values()):
                         await self.post_error_job()
+                    elif goal == "fork_faulted":
+                        # A faulted parent must be idle, so no other job goes to it meanwhile
+                        if not any(seq.state in ("faulted", "faulting") for seq in self.sequences.values()):
+                            await self.post_error_job()
+                        await ClockCycles(self.env.dut.clk_i, 50)
+                    elif goal == "abort_not_open":
+                        # The job that meets the closed sequence sets an error bit, so an earlier error record must lead the log
+                        if not self.host.errors_seen:
+                            await self.post_error_job()
+                        elif tries % 4 == 0:
+                            await self.post_open(False)
+                        await ClockCycles(self.env.dut.clk_i, 100)
                     elif goal == "abort_turned_away":
                         # A sequence opened empty is at a page start in every global table
                         if tries % 4 == 0:
@@ -1597,20 +1656,71 @@ class RandomRun:
                         await self.post_open(True)
                     await ClockCycles(self.env.dut.clk_i, 20)
             self.env.log.info("case %s: %d after %d tries at the end", goal, self.reached[goal], tries)
+        await self.reach_busy_closes()
         await self.reach_error_cells()
+
+    def ring_sequence(self, ring, purpose="", where=None):
+        """An open sequence of one owner whose jobs go to ring, or one being opened there."""
+        def there(seq):
+            return (
+                seq.ring == ring and seq.number not in self.host.shared and seq.saved_for in ("", purpose)
+                and (where is None or where(seq))
+            )
+        return self.choose(("open", "opening"), where=there)
+
+    async def open_on_ring(self, ring, history=True, purpose="", where=None):
+        """Open a sequence whose jobs go to ring, first closing an idle one elsewhere if the reservation is short."""
+        if self.ring_sequence(ring, purpose, where) is not None or self.commit_blocks:
+            return False
+        if not self.reservation_fits(local.reservation(self.host.model)):
+            seq = self.choose(("open", "faulted"), idle=True, where=lambda seq: seq.ring != ring and self.closable(seq) and not seq.saved_for)
+            if seq is None or not self.ring_room(seq.ring) or self.controls_paused("close"):
+                return False
+            self.env.log.info("closing seq %d to make room for a sequence on ring %d", seq.number, ring)
+            await self.close(seq, seq.ring)
+            return False
+        return await self.post_open(history, job_ring=ring)
+
+    async def reach_busy_closes(self):
+        """Post a CLOSE of a busy sequence on every ring that has had none."""
+        for ring in range(4):
+            tries = 0
+            while ("close_busy", ring) not in self.ring_posted and tries < 200:
+                tries += 1
+                self.check_stall()
+                self.end_pause()
+                if await self.post_close_busy(ring):
+                    continue
+
+                # Open a sequence on the ring, or run a job that maps its page so that the next one maps none
+                seq = self.ring_sequence(ring)
+                if seq is None:
+                    await self.open_on_ring(ring)
+                elif seq.state == "open" and seq.in_flight == 0 and not self.family_busy(seq):
+                    await self.post_job(seq)
+                await ClockCycles(self.env.dut.clk_i, 50)
+            self.env.log.info("CLOSE of a busy sequence on ring %d: %s after %d tries at the end", ring, ("close_busy", ring) in self.ring_posted, tries)
 
     async def reach_error_cells(self):
         """Post an error job of the seed's layer kind on every ring that has had none."""
+        model = self.host.model
         for ring in range(4):
             cell = (self.error_target(ring), ring)
+            if not any(layer_class(model.layers[layer]) == cell[0] for layer, _ in self.tables()):
+                self.env.log.info("no layer of %s in this seed, so ring %d has no error job of it", cell[0], ring)
+                continue
             tries = 0
             while cell not in self.error_cells and tries < 200:
-                tries += 1
                 self.check_stall()
-                if not await self.post_error_job(ring=ring):
-                    # A sequence opened empty may take the ring
-                    if tries % 4 == 0:
-                        await self.post_open(False)
+                # One error job at a time, so wait for the check of the one before
+                if self.error_pending or self.error_forks or self.commit_blocks or self.jobs_blocked:
+                    await ClockCycles(self.env.dut.clk_i, 50)
+                    continue
+                tries += 1
+                self.end_pause()
+                if not await self.post_error_job(ring=ring, layer=cell[0]):
+                    # A sequence opened empty can run a job in every table
+                    await self.open_on_ring(ring, False, "error", lambda seq: bool(self.runnable_keys(seq, cell[0])))
                     await ClockCycles(self.env.dut.clk_i, 50)
             self.env.log.info("error job of %s on ring %d: %s after %d tries at the end", cell[0], ring, cell in self.error_cells, tries)
 
@@ -1624,6 +1734,38 @@ class RandomRun:
             return False
         self.env.log.info("ABORT of faulted seq %d behind its %d jobs", seq.number, seq.in_flight)
         return await self.post_abort(seq, seq.ring)
+
+    async def post_abort_not_open(self):
+        """A job whose doorbell waits for the record of an ABORT of its sequence on another ring, so it meets the sequence closed."""
+        def fits(seq):
+            return self.abortable(seq) and not seq.saved_for and seq.number not in self.host.shared
+
+        seq = self.choose(("open",), idle=True, where=fits)
+        if seq is None or self.commit_blocks or self.jobs_blocked or self.controls_paused("abort") or not self.host.errors_seen:
+            return False
+        rings = [ring for ring in range(4) if ring != seq.ring and self.ring_room(ring)]
+        if not rings or not self.ring_room(seq.ring):
+            return False
+
+        # Prefer a job that maps no page, so that the model's pages and the engine's differ in nothing but the ABORT
+        keys = [key for key in self.tables() if not self.takes_page(seq, key, seq.next_pos[key])] or self.tables()
+        key = self.rng.choice(keys)
+        if not await self.post_job(seq, key, ring_bell=False):
+            return False
+        job = list(self.host.outstanding.values())[-1]
+        assert job.job.get("random_seq") == seq.number and not job.doorbell_cycle, f"the held job of seq {seq.number} is not the last one posted"
+        ring = self.rng.choice(rings)
+        if not await self.post_abort(seq, ring):
+            await self.host.doorbell(seq.ring)
+            return False
+        closer = self.aborts[-1]["closer"]
+        while closer.record is None:
+            self.check_stall()
+            await ClockCycles(self.env.dut.clk_i, 16)
+        job.job["rung_after_abort"] = True
+        self.env.log.info("job tag %d of seq %d rung after the ABORT record on ring %d", job.tag, seq.number, ring)
+        await self.host.doorbell(seq.ring)
+        return True
 
     async def post_abort_turned_away(self):
         """A job that takes a new page, its doorbell held until an ABORT on another ring has been fetched."""
