@@ -1609,6 +1609,11 @@ class RandomRun:
             "fork_faulted": lambda: self.post_fork(faulted=True),
             "abort_not_open": self.post_abort_not_open,
         }
+
+        # Hand back the sequences kept apart by the draw, because the goals are posted one at a time
+        for seq in self.saving.values():
+            seq.saved_for = ""
+        self.saving.clear()
         for goal, feature in GOALS.items():
             if feature is not None and not self.features.get(feature):
                 continue
@@ -1654,6 +1659,9 @@ class RandomRun:
                         await self.post_job()
                     if self.rng.random() < 0.1 and not any(seq.state == "open" for seq in self.sequences.values()):
                         await self.post_open(True)
+                    # Most goals need a sequence of one owner, which cannot open while shared ones fill the reservation
+                    if tries % 8 == 0:
+                        await self.make_room()
                     await ClockCycles(self.env.dut.clk_i, 20)
             self.env.log.info("case %s: %d after %d tries at the end", goal, self.reached[goal], tries)
         await self.reach_busy_closes()
@@ -1672,14 +1680,26 @@ class RandomRun:
         """Open a sequence whose jobs go to ring, first closing an idle one elsewhere if the reservation is short."""
         if self.ring_sequence(ring, purpose, where) is not None or self.commit_blocks:
             return False
-        if not self.reservation_fits(local.reservation(self.host.model)):
-            seq = self.choose(("open", "faulted"), idle=True, where=lambda seq: seq.ring != ring and self.closable(seq) and not seq.saved_for)
-            if seq is None or not self.ring_room(seq.ring) or self.controls_paused("close"):
-                return False
-            self.env.log.info("closing seq %d to make room for a sequence on ring %d", seq.number, ring)
-            await self.close(seq, seq.ring)
+        if await self.make_room():
             return False
         return await self.post_open(history, job_ring=ring)
+
+    async def make_room(self):
+        """Close an idle sequence, shared ones first, when the reservation leaves no room for another OPEN."""
+        if self.commit_blocks or self.controls_paused("close") or self.reservation_fits(local.reservation(self.host.model)):
+            return False
+        idle = [
+            seq for seq in self.sequences.values()
+            if seq.state in ("open", "faulted") and seq.in_flight == 0 and not seq.held and not seq.saved_for
+            and self.closable(seq) and self.ring_room(seq.ring)
+        ]
+        if not idle:
+            return False
+        shared = [seq for seq in idle if seq.number in self.host.shared]
+        seq = self.rng.choice(shared or idle)
+        self.env.log.info("closing seq %d to make room for a sequence of one owner", seq.number)
+        await self.close(seq, seq.ring)
+        return True
 
     async def reach_busy_closes(self):
         """Post a CLOSE of a busy sequence on every ring that has had none."""
