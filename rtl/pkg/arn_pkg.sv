@@ -140,12 +140,12 @@ package arn_pkg;
 
   typedef enum logic [0:0] {
     KIND_GLOBAL = 1'b0,
-    KIND_LOCAL = 1'b1
+    KIND_LOCAL  = 1'b1
   } layer_kind_e;
 
   typedef enum logic [0:0] {
     FMT_BF16 = 1'b0,
-    FMT_FP8 = 1'b1
+    FMT_FP8  = 1'b1
   } kv_fmt_e;
 
   // Register map
@@ -199,18 +199,18 @@ package arn_pkg;
   // Descriptor, 64 B little endian, so the last field is byte 0
   typedef struct packed {
     logic [127:0] reserved;
-    logic [63:0] addr3;
-    logic [63:0] addr2;
-    logic [63:0] addr1;
-    logic [63:0] addr0;
-    logic [31:0] arg;
-    logic [15:0] seq2;
-    logic [15:0] seq;
-    logic [31:0] tag;
-    logic [7:0] kv_head;
-    logic [7:0] layer;
-    logic [7:0] num_heads;
-    logic [7:0] opcode;
+    logic [63:0]  addr3;
+    logic [63:0]  addr2;
+    logic [63:0]  addr1;
+    logic [63:0]  addr0;
+    logic [31:0]  arg;
+    logic [15:0]  seq2;
+    logic [15:0]  seq;
+    logic [31:0]  tag;
+    logic [7:0]   kv_head;
+    logic [7:0]   layer;
+    logic [7:0]   num_heads;
+    logic [7:0]   opcode;
   } desc_t;
 
   // Completion record, 32 B little endian
@@ -223,10 +223,10 @@ package arn_pkg;
     logic [15:0] epoch;
     logic [15:0] seq;
     logic [31:0] tag;
-    logic [7:0] ring;
-    logic [7:0] flags;
-    logic [7:0] opcode;
-    logic [7:0] status;
+    logic [7:0]  ring;
+    logic [7:0]  flags;
+    logic [7:0]  opcode;
+    logic [7:0]  status;
   } cpl_rec_t;
 
   localparam int unsigned CPL_FLAG_PHASE = 0;
@@ -306,12 +306,12 @@ package arn_pkg;
   // Snapshot look-up
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
-    logic [KVH_W-1:0] kv_head;
+    logic [KVH_W-1:0]   kv_head;
   } snap_req_t;
 
   typedef struct packed {
-    logic layer_ok;
-    logic head_ok;
+    logic  layer_ok;
+    logic  head_ok;
     snap_t snap;
   } snap_rsp_t;
 
@@ -341,9 +341,7 @@ package arn_pkg;
     logic [LAYERS_MAX-1:0] layers;
   } commit_rsp_t;
 
-  typedef struct packed {
-    logic flip;
-  } commit_go_t;
+  typedef struct packed {logic flip;} commit_go_t;
 
   // Admission pages
   typedef struct packed {
@@ -379,11 +377,11 @@ package arn_pkg;
 
   // Work for bt in dispatch order
   typedef enum logic [2:0] {
-    BT_JOB = 3'd0,
-    BT_OPEN = 3'd1,
+    BT_JOB   = 3'd0,
+    BT_OPEN  = 3'd1,
     BT_CLOSE = 3'd2,
-    BT_FORK = 3'd3,
-    BT_FLIP = 3'd4
+    BT_FORK  = 3'd3,
+    BT_FLIP  = 3'd4
   } bt_op_e;
 
   typedef struct packed {
@@ -418,7 +416,7 @@ package arn_pkg;
 
   typedef enum logic [0:0] {
     POOL_GLOBAL = 1'b0,
-    POOL_LOCAL = 1'b1
+    POOL_LOCAL  = 1'b1
   } pool_e;
 
   typedef struct packed {
@@ -438,9 +436,7 @@ package arn_pkg;
   } alloc_rsp_t;
 
   // In-flight tracker
-  typedef struct packed {
-    logic [PAGE_ID_W-1:0] page;
-  } hz_page_t;
+  typedef struct packed {logic [PAGE_ID_W-1:0] page;} hz_page_t;
 
   // A freed page and the pool it was allocated from
   typedef struct packed {
@@ -671,8 +667,8 @@ package arn_pkg;
   } sys_rd_req_t;
 
   typedef struct packed {
-    logic ar_ready;
-    logic r_valid;
+    logic   ar_ready;
+    logic   r_valid;
     sys_r_t r;
   } sys_rd_rsp_t;
 
@@ -761,29 +757,29 @@ package arn_pkg;
   } kv_b_t;
 
   typedef struct packed {
-    logic ar_valid;
+    logic   ar_valid;
     kv_ax_t ar;
-    logic r_ready;
+    logic   r_ready;
   } kv_rd_req_t;
 
   typedef struct packed {
-    logic ar_ready;
-    logic r_valid;
+    logic  ar_ready;
+    logic  r_valid;
     kv_r_t r;
   } kv_rd_rsp_t;
 
   typedef struct packed {
-    logic aw_valid;
+    logic   aw_valid;
     kv_ax_t aw;
-    logic w_valid;
-    kv_w_t w;
-    logic b_ready;
+    logic   w_valid;
+    kv_w_t  w;
+    logic   b_ready;
   } kv_wr_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
-    logic b_valid;
+    logic  aw_ready;
+    logic  w_ready;
+    logic  b_valid;
     kv_b_t b;
   } kv_wr_rsp_t;
 
@@ -810,5 +806,45 @@ package arn_pkg;
     logic [AXIL_DATA_W-1:0] r_data;
     logic [1:0] r_resp;
   } axil_rsp_t;
+
+  // Number formats and stream fields of the compute and merge units
+  localparam int unsigned FP32_BITS = 32;
+  localparam int unsigned FP32_EXP_W = 8;
+  localparam int unsigned FP32_MAN_W = 23;
+  localparam int unsigned FP32_SIG_W = FP32_MAN_W + 1;
+  localparam int FP32_BIAS = 127;
+  localparam logic [FP32_BITS-1:0] FP32_QNAN = 32'h7FC0_0000;
+  // Signed exponent of an FP32 result before packing, with room for overflow and underflow
+  localparam int unsigned FP32_WIDE_EXP_W = 12;
+
+  localparam int unsigned BF16_BITS = 16;
+  localparam int unsigned BF16_EXP_W = 8;
+  localparam int unsigned BF16_MAN_W = 7;
+  localparam int unsigned BF16_SIG_W = BF16_MAN_W + 1;
+  localparam int BF16_BIAS = 127;
+
+  // FP8 values are E4M3
+  localparam int unsigned FP8_BITS = 8;
+  localparam int unsigned E4M3_EXP_W = 4;
+  localparam int unsigned E4M3_MAN_W = 3;
+  localparam int E4M3_BIAS = 7;
+
+  typedef struct packed {
+    logic sign;
+    logic [FP32_EXP_W-1:0] exp;
+    logic [FP32_MAN_W-1:0] man;
+  } fp32_t;
+
+  typedef struct packed {
+    logic sign;
+    logic [BF16_EXP_W-1:0] exp;
+    logic [BF16_MAN_W-1:0] man;
+  } bf16_t;
+
+  typedef struct packed {
+    logic sign;
+    logic [E4M3_EXP_W-1:0] exp;
+    logic [E4M3_MAN_W-1:0] man;
+  } fp8_t;
 
 endpackage

@@ -1,19 +1,25 @@
 // FP32 multiplier, six stages
 
 module arn_fp_mul (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        in_valid_i,
-    input  logic [31:0] a_i,
-    input  logic [31:0] b_i,
-    output logic        out_valid_o,
-    output logic [31:0] prod_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          in_valid_i,
+    input  logic [arn_pkg::FP32_BITS-1:0] a_i,
+    input  logic [arn_pkg::FP32_BITS-1:0] b_i,
+    output logic                          out_valid_o,
+    output logic [arn_pkg::FP32_BITS-1:0] prod_o
 );
 
-  localparam int unsigned SIG_W = 24;
+  import arn_pkg::*;
+
+  localparam int unsigned SIG_W = FP32_SIG_W;
   localparam int unsigned PROD_W = 2 * SIG_W;
   localparam int unsigned LEAD_W = $clog2(PROD_W);
-  localparam logic [31:0] QNAN = 32'h7FC0_0000;
+  localparam int unsigned EXP_W = FP32_WIDE_EXP_W;
+  // The leading one of a normal product sits at bit 46 or 47, so the biased
+  // exponent of the leading bit is lead + exp_a + exp_b - 173. A subnormal
+  // result is shifted by exp_a + exp_b - 127.
+  localparam int LEAD_BIAS = FP32_BIAS + 2 * FP32_MAN_W;
 
   // Reduce the partial products to two carry-save rows in the first stage
   // and add them over the next two, so that no carry chain meets the operand
@@ -23,13 +29,15 @@ module arn_fp_mul (
 
   logic p1_valid_q;
   logic [CSA_ROWS-1:0][PROD_W-1:0] p1_rows_q;
-  logic signed [11:0] p1_exp_q;
+  logic signed [EXP_W-1:0] p1_exp_q;
   logic p1_sign_q;
   logic p1_nan_q;
   logic p1_inf_q;
 
-  logic [7:0] a_exp;
-  logic [7:0] b_exp;
+  fp32_t a;
+  fp32_t b;
+  logic [FP32_EXP_W-1:0] a_exp_eff;
+  logic [FP32_EXP_W-1:0] b_exp_eff;
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -41,16 +49,19 @@ module arn_fp_mul (
   logic [SIG_W-1:0][PROD_W-1:0] pp_rows;
 
   always_comb begin
-    a_exp  = a_i[30:23];
-    b_exp  = b_i[30:23];
-    a_nan  = (a_exp == 8'hFF) && (a_i[22:0] != '0);
-    b_nan  = (b_exp == 8'hFF) && (b_i[22:0] != '0);
-    a_inf  = (a_exp == 8'hFF) && (a_i[22:0] == '0);
-    b_inf  = (b_exp == 8'hFF) && (b_i[22:0] == '0);
-    a_zero = (a_i[30:0] == '0);
-    b_zero = (b_i[30:0] == '0);
-    a_sig  = {a_exp != 8'h00, a_i[22:0]};
-    b_sig  = {b_exp != 8'h00, b_i[22:0]};
+    a         = a_i;
+    b         = b_i;
+    a_nan     = (a.exp == '1) && (a.man != '0);
+    b_nan     = (b.exp == '1) && (b.man != '0);
+    a_inf     = (a.exp == '1) && (a.man == '0);
+    b_inf     = (b.exp == '1) && (b.man == '0);
+    a_zero    = (a.exp == '0) && (a.man == '0);
+    b_zero    = (b.exp == '0) && (b.man == '0);
+    a_sig     = {a.exp != '0, a.man};
+    b_sig     = {b.exp != '0, b.man};
+    // Count a zero exponent field as 1
+    a_exp_eff = (a.exp == '0) ? FP32_EXP_W'(1) : a.exp;
+    b_exp_eff = (b.exp == '0) ? FP32_EXP_W'(1) : b.exp;
     for (int j = 0; j < SIG_W; j++) begin
       pp_rows[j] = b_sig[j] ? (PROD_W'(a_sig) << j) : '0;
     end
@@ -80,8 +91,8 @@ module arn_fp_mul (
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       p1_rows_q <= csa_rows;
-      p1_exp_q  <= 12'(a_exp == 8'h00 ? 8'd1 : a_exp) + 12'(b_exp == 8'h00 ? 8'd1 : b_exp);
-      p1_sign_q <= a_i[31] ^ b_i[31];
+      p1_exp_q  <= EXP_W'(a_exp_eff) + EXP_W'(b_exp_eff);
+      p1_sign_q <= a.sign ^ b.sign;
       p1_nan_q  <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
       p1_inf_q  <= a_inf || b_inf;
     end
@@ -92,7 +103,7 @@ module arn_fp_mul (
   logic a1_valid_q;
   logic [HALF_W:0] a1_low_q;
   logic [CSA_ROWS-1:0][HALF_W-1:0] a1_high_q;
-  logic signed [11:0] a1_exp_q;
+  logic signed [EXP_W-1:0] a1_exp_q;
   logic a1_sign_q;
   logic a1_nan_q;
   logic a1_inf_q;
@@ -121,7 +132,7 @@ module arn_fp_mul (
   // Add the high halves with that carry
   logic s1_valid_q;
   logic [PROD_W-1:0] s1_prod_q;
-  logic signed [11:0] s1_exp_q;
+  logic signed [EXP_W-1:0] s1_exp_q;
   logic s1_sign_q;
   logic s1_nan_q;
   logic s1_inf_q;
@@ -146,12 +157,10 @@ module arn_fp_mul (
   end
 
   // Find the leading one, and shift for a subnormal result, which does not
-  // wait for it. The leading one of a normal product sits at bit 46 or 47, so
-  // the biased exponent of the leading bit is lead + exp_a + exp_b - 173. A
-  // subnormal result is shifted by exp_a + exp_b - 127.
+  // wait for it
   logic [LEAD_W-1:0] lead;
   logic lead_found;
-  logic signed [11:0] sub_shift;
+  logic signed [EXP_W-1:0] sub_shift;
   logic [PROD_W-1:0] sub_field;
   logic sub_sticky;
 
@@ -167,11 +176,11 @@ module arn_fp_mul (
   end
 
   always_comb begin
-    sub_shift  = s1_exp_q - 12'sd127;
+    sub_shift  = s1_exp_q - EXP_W'(FP32_BIAS);
     sub_sticky = 1'b0;
-    if (sub_shift >= 12'sd0) begin
+    if (sub_shift >= EXP_W'(0)) begin
       sub_field = s1_prod_q << sub_shift;
-    end else if (sub_shift <= -12'(PROD_W)) begin
+    end else if (sub_shift <= -EXP_W'(PROD_W)) begin
       sub_field  = '0;
       sub_sticky = (s1_prod_q != '0);
     end else begin
@@ -183,7 +192,7 @@ module arn_fp_mul (
   logic l1_valid_q;
   logic [PROD_W-1:0] l1_prod_q;
   logic [LEAD_W-1:0] l1_lead_q;
-  logic signed [11:0] l1_exp_q;
+  logic signed [EXP_W-1:0] l1_exp_q;
   logic [PROD_W-1:0] l1_sub_field_q;
   logic l1_sub_sticky_q;
   logic l1_sign_q;
@@ -203,7 +212,7 @@ module arn_fp_mul (
     if (s1_valid_q) begin
       l1_prod_q       <= s1_prod_q;
       l1_lead_q       <= lead;
-      l1_exp_q        <= s1_exp_q + 12'(lead) - 12'sd173;
+      l1_exp_q        <= s1_exp_q + EXP_W'(lead) - EXP_W'(LEAD_BIAS);
       l1_sub_field_q  <= sub_field;
       l1_sub_sticky_q <= sub_sticky;
       l1_sign_q       <= s1_sign_q;
@@ -216,7 +225,7 @@ module arn_fp_mul (
   // Place the significand field on top
   logic s2_valid_q;
   logic [PROD_W-1:0] s2_norm_q;
-  logic signed [11:0] s2_exp_q;
+  logic signed [EXP_W-1:0] s2_exp_q;
   logic s2_sign_q;
   logic s2_nan_q;
   logic s2_inf_q;
@@ -233,7 +242,7 @@ module arn_fp_mul (
 
   always_ff @(posedge clk_i) begin
     if (l1_valid_q) begin
-      if (l1_exp_q >= 12'sd1) begin
+      if (l1_exp_q >= EXP_W'(1)) begin
         s2_norm_q   <= l1_prod_q << (LEAD_W'(PROD_W - 1) - l1_lead_q);
         s2_exp_q    <= l1_exp_q;
         s2_sticky_q <= 1'b0;
@@ -250,7 +259,8 @@ module arn_fp_mul (
   end
 
   // Round and pack
-  logic [31:0] rounded;
+  logic [FP32_BITS-1:0] rounded;
+  fp32_t infinity;
 
   arn_fp_round #(
       .W(PROD_W)
@@ -271,12 +281,18 @@ module arn_fp_mul (
     end
   end
 
+  always_comb begin
+    infinity.sign = s2_sign_q;
+    infinity.exp  = '1;
+    infinity.man  = '0;
+  end
+
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       if (s2_nan_q) begin
-        prod_o <= QNAN;
+        prod_o <= FP32_QNAN;
       end else if (s2_inf_q) begin
-        prod_o <= {s2_sign_q, 8'hFF, 23'b0};
+        prod_o <= infinity;
       end else begin
         prod_o <= rounded;
       end
@@ -286,10 +302,10 @@ module arn_fp_mul (
 `ifndef SYNTHESIS
   a_field_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && !s2_zero_q && s2_exp_q >= 12'sd1 |-> s2_norm_q[PROD_W-1]);
+      s2_valid_q && !s2_zero_q && s2_exp_q >= EXP_W'(1) |-> s2_norm_q[PROD_W-1]);
   a_field_subnormal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && !s2_zero_q && s2_exp_q == 12'sd0 |-> !s2_norm_q[PROD_W-1]);
+      s2_valid_q && !s2_zero_q && s2_exp_q == EXP_W'(0) |-> !s2_norm_q[PROD_W-1]);
 `endif
 
 endmodule

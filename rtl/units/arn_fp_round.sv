@@ -3,27 +3,33 @@
 module arn_fp_round #(
     parameter int unsigned W = 48
 ) (
-    input  logic                sign_i,
-    input  logic                zero_i,
+    input  logic                                       sign_i,
+    input  logic                                       zero_i,
     // Significand field on top, already shifted for a subnormal result
-    input  logic        [W-1:0] field_i,
+    input  logic        [                       W-1:0] field_i,
     // Biased exponent, 0 for a subnormal result
-    input  logic signed [ 11:0] exp_i,
-    input  logic                sticky_i,
-    output logic        [ 31:0] fp_o
+    input  logic signed [arn_pkg::FP32_WIDE_EXP_W-1:0] exp_i,
+    input  logic                                       sticky_i,
+    output logic        [      arn_pkg::FP32_BITS-1:0] fp_o
 );
 
-  localparam int unsigned SIG_W = 24;
+  import arn_pkg::*;
+
+  localparam int unsigned EXP_W = FP32_WIDE_EXP_W;
+  localparam int unsigned SIG_W = FP32_SIG_W;
   localparam int unsigned REST_W = W - SIG_W;
-  localparam int unsigned EXP_MAX = 255;
+  localparam int unsigned EXP_MAX = (1 << FP32_EXP_W) - 1;
 
   logic [SIG_W-1:0] sig;
   logic guard;
   logic sticky;
   logic round_up;
   logic [SIG_W:0] sig_rounded;
-  logic signed [11:0] exp_out;
-  logic [22:0] mant_out;
+  logic signed [EXP_W-1:0] exp_out;
+  logic [FP32_MAN_W-1:0] mant_out;
+  fp32_t result;
+
+  assign fp_o = result;
 
   // Round to nearest even
   always_comb begin
@@ -37,21 +43,25 @@ module arn_fp_round #(
   // Pack with overflow to infinity
   always_comb begin
     if (sig_rounded[SIG_W]) begin
-      exp_out  = exp_i + 12'sd1;
+      exp_out  = exp_i + EXP_W'(1);
       mant_out = sig_rounded[SIG_W-1:1];
-    end else if (exp_i == 12'sd0 && sig_rounded[SIG_W-1]) begin
-      exp_out  = 12'sd1;
+    end else if (exp_i == EXP_W'(0) && sig_rounded[SIG_W-1]) begin
+      exp_out  = EXP_W'(1);
       mant_out = sig_rounded[SIG_W-2:0];
     end else begin
       exp_out  = exp_i;
       mant_out = sig_rounded[SIG_W-2:0];
     end
+    result.sign = sign_i;
     if (zero_i) begin
-      fp_o = {sign_i, 31'b0};
-    end else if (exp_out >= 12'(EXP_MAX)) begin
-      fp_o = {sign_i, 8'hFF, 23'b0};
+      result.exp = '0;
+      result.man = '0;
+    end else if (exp_out >= EXP_W'(EXP_MAX)) begin
+      result.exp = '1;
+      result.man = '0;
     end else begin
-      fp_o = {sign_i, exp_out[7:0], mant_out};
+      result.exp = exp_out[FP32_EXP_W-1:0];
+      result.man = mant_out;
     end
   end
 

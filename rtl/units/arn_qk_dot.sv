@@ -3,27 +3,29 @@
 module arn_qk_dot #(
     parameter int unsigned DIM = arn_pkg::DIM
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 in_valid_i,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  in_valid_i,
     // Operands carry a zero exponent field as 1 and their hidden bits apart.
     // Skip marks an operand that is zero, infinite or NaN.
-    input  logic [DIM-1:0][15:0] q_i,
-    input  logic [DIM-1:0]       q_hidden_i,
-    input  logic [DIM-1:0]       q_skip_i,
+    input  logic [               DIM-1:0][arn_pkg::BF16_BITS-1:0] q_i,
+    input  logic [               DIM-1:0]                         q_hidden_i,
+    input  logic [               DIM-1:0]                         q_skip_i,
     // Key at the exponent stage, and the same key two cycles later
-    input  logic [DIM-1:0][15:0] k_i,
-    input  logic [DIM-1:0]       k_skip_i,
-    input  logic [DIM-1:0][15:0] k_late_i,
-    input  logic [DIM-1:0]       k_late_hidden_i,
-    input  logic [DIM-1:0]       k_late_skip_i,
-    output logic                 out_valid_o,
-    output logic [   31:0]       score_o
+    input  logic [               DIM-1:0][arn_pkg::BF16_BITS-1:0] k_i,
+    input  logic [               DIM-1:0]                         k_skip_i,
+    input  logic [               DIM-1:0][arn_pkg::BF16_BITS-1:0] k_late_i,
+    input  logic [               DIM-1:0]                         k_late_hidden_i,
+    input  logic [               DIM-1:0]                         k_late_skip_i,
+    output logic                                                  out_valid_o,
+    output logic [arn_pkg::FP32_BITS-1:0]                         score_o
 );
 
-  localparam int unsigned SIG_W = 8;
+  import arn_pkg::*;
+
+  localparam int unsigned SIG_W = BF16_SIG_W;
   localparam int unsigned PROD_W = 2 * SIG_W;
-  localparam int unsigned EXP_W = 9;
+  localparam int unsigned EXP_W = BF16_EXP_W + 1;
   // Aligned products keep 16 bits below the product, so at least 30 bits
   // lie below the leading bit of the largest normal product.
   localparam int unsigned FRAC_W = 16;
@@ -35,7 +37,8 @@ module arn_qk_dot #(
   localparam int unsigned NEG_W = $clog2(DIM + 1);
   // A sum S at the largest product exponent E is worth S * 2^(E - 284)
   localparam int signed EXP_BIAS = 157;
-  localparam logic [31:0] QNAN = 32'h7FC0_0000;
+  localparam int signed SUB_BIAS = EXP_BIAS + 2;
+  localparam int unsigned WIDE_EXP_W = FP32_WIDE_EXP_W;
 
   // Track valid beats
   localparam int unsigned STAGES = 9;
@@ -53,12 +56,22 @@ module arn_qk_dot #(
 
   // Exponent sum of one product. Zero products take exponent 0 so that they
   // never set the alignment.
-  function automatic logic [EXP_W-1:0] exp_sum(logic [7:0] q_exp, logic [7:0] k_exp, logic skip);
+  function automatic logic [EXP_W-1:0] exp_sum(logic [BF16_EXP_W-1:0] q_exp,
+                                               logic [BF16_EXP_W-1:0] k_exp, logic skip);
     if (skip) begin
       return '0;
     end
     return EXP_W'(q_exp) + EXP_W'(k_exp);
   endfunction
+
+  // View the operands by field
+  bf16_t [DIM-1:0] q;
+  bf16_t [DIM-1:0] k;
+  bf16_t [DIM-1:0] k_late;
+
+  assign q = q_i;
+  assign k = k_i;
+  assign k_late = k_late_i;
 
   // Add exponents and find the largest
   logic [DIM-1:0][EXP_W-1:0] m_exp_d;
@@ -68,10 +81,10 @@ module arn_qk_dot #(
   always_comb begin
     m_nan_d = 1'b0;
     for (int i = 0; i < DIM; i++) begin
-      if (q_i[i][14:7] == 8'hFF || k_i[i][14:7] == 8'hFF) begin
+      if (q[i].exp == '1 || k[i].exp == '1) begin
         m_nan_d = 1'b1;
       end
-      m_exp_d[i] = exp_sum(q_i[i][14:7], k_i[i][14:7], q_skip_i[i] || k_skip_i[i]);
+      m_exp_d[i] = exp_sum(q[i].exp, k[i].exp, q_skip_i[i] || k_skip_i[i]);
     end
   end
 
@@ -154,11 +167,11 @@ module arn_qk_dot #(
       logic [EXP_W-1:0] distance;
       logic [ALIGN_W-1:0] mag;
       logic sign;
-      q_sig = {q_hidden_i[i], q_i[i][6:0]};
-      k_sig = {k_late_hidden_i[i], k_late_i[i][6:0]};
+      q_sig = {q_hidden_i[i], q[i].man};
+      k_sig = {k_late_hidden_i[i], k_late[i].man};
       prod = q_sig * k_sig;
-      sign = q_i[i][15] ^ k_late_i[i][15];
-      exponent = exp_sum(q_i[i][14:7], k_late_i[i][14:7], q_skip_i[i] || k_late_skip_i[i]);
+      sign = q[i].sign ^ k_late[i].sign;
+      exponent = exp_sum(q[i].exp, k_late[i].exp, q_skip_i[i] || k_late_skip_i[i]);
       distance = x_max_q - exponent;
       if (exponent == '0 || distance >= EXP_W'(ALIGN_W)) begin
         mag = '0;
@@ -204,6 +217,7 @@ module arn_qk_dot #(
   localparam int unsigned T1_ROWS = 4;
   localparam int unsigned T1_LEVELS = 9;
   localparam int unsigned CSA_ROWS = 2;
+  localparam int unsigned LAST_LEVELS = 2;
   logic [DIM:0][SUM_W-1:0] t1_in;
   logic [T1_ROWS-1:0][SUM_W-1:0] t1_rows;
 
@@ -248,7 +262,7 @@ module arn_qk_dot #(
   arn_fp_csa #(
       .N     (T1_ROWS),
       .W     (SUM_W),
-      .LEVELS(2),
+      .LEVELS(LAST_LEVELS),
       .OUT   (CSA_ROWS)
   ) u_csa_last (
       .rows_i(t1_q),
@@ -316,18 +330,18 @@ module arn_qk_dot #(
 
   // Place the significand field on top. A subnormal result is shifted by
   // max + W - 159 instead, which does not wait for the leading one.
-  logic signed [11:0] norm_exp;
-  logic signed [11:0] sub_shift;
+  logic signed [WIDE_EXP_W-1:0] norm_exp;
+  logic signed [WIDE_EXP_W-1:0] sub_shift;
   logic [MAG_W-1:0] sub_field;
   logic sub_sticky;
 
   always_comb begin
-    norm_exp   = 12'(n1_lead_q) + 12'(n1_max_q) - 12'(EXP_BIAS);
-    sub_shift  = 12'(n1_max_q) + 12'(MAG_W) - 12'sd159;
+    norm_exp   = WIDE_EXP_W'(n1_lead_q) + WIDE_EXP_W'(n1_max_q) - WIDE_EXP_W'(EXP_BIAS);
+    sub_shift  = WIDE_EXP_W'(n1_max_q) + WIDE_EXP_W'(MAG_W) - WIDE_EXP_W'(SUB_BIAS);
     sub_sticky = 1'b0;
-    if (sub_shift >= 12'sd0) begin
+    if (sub_shift >= WIDE_EXP_W'(0)) begin
       sub_field = n1_mag_q << sub_shift;
-    end else if (sub_shift <= -12'(MAG_W)) begin
+    end else if (sub_shift <= -WIDE_EXP_W'(MAG_W)) begin
       sub_field  = '0;
       sub_sticky = (n1_mag_q != '0);
     end else begin
@@ -337,7 +351,7 @@ module arn_qk_dot #(
   end
 
   logic [MAG_W-1:0] n2_norm_q;
-  logic signed [11:0] n2_exp_q;
+  logic signed [WIDE_EXP_W-1:0] n2_exp_q;
   logic n2_sticky_q;
   logic n2_zero_q;
   logic n2_sign_q;
@@ -345,7 +359,7 @@ module arn_qk_dot #(
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      if (norm_exp >= 12'sd1) begin
+      if (norm_exp >= WIDE_EXP_W'(1)) begin
         n2_norm_q   <= n1_mag_q << (LEAD_W'(MAG_W - 1) - n1_lead_q);
         n2_exp_q    <= norm_exp;
         n2_sticky_q <= 1'b0;
@@ -361,7 +375,7 @@ module arn_qk_dot #(
   end
 
   // Round to FP32
-  logic [31:0] rounded;
+  logic [FP32_BITS-1:0] rounded;
 
   arn_fp_round #(
       .W(MAG_W)
@@ -376,7 +390,7 @@ module arn_qk_dot #(
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      score_o <= n2_nan_q ? QNAN : rounded;
+      score_o <= n2_nan_q ? FP32_QNAN : rounded;
     end
   end
 
@@ -387,10 +401,10 @@ module arn_qk_dot #(
       valid_q[5] |-> sum_q[SUM_W-1] == sum_q[SUM_W-2]);
   a_field_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[7] && !n2_zero_q && n2_exp_q >= 12'sd1 |-> n2_norm_q[MAG_W-1]);
+      valid_q[7] && !n2_zero_q && n2_exp_q >= WIDE_EXP_W'(1) |-> n2_norm_q[MAG_W-1]);
   a_field_subnormal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[7] && !n2_zero_q && n2_exp_q == 12'sd0 |-> !n2_norm_q[MAG_W-1]);
+      valid_q[7] && !n2_zero_q && n2_exp_q == WIDE_EXP_W'(0) |-> !n2_norm_q[MAG_W-1]);
 `endif
 
 endmodule
