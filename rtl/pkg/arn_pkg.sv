@@ -847,4 +847,9 @@ package arn_pkg;
     logic [E4M3_MAN_W-1:0] man;
   } fp8_t;
 
+  // Field widths of the score, probability, partial and accumulator streams
+  localparam int unsigned TOK_HEADS_W = 4;
+  localparam int unsigned PROB_RESCALE_W = 8;
+  localparam int unsigned PART_MAX_W = 16;
+
 endpackage

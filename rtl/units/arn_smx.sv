@@ -22,20 +22,25 @@ module arn_smx #(
   import arn_pkg::*;
 
   localparam int unsigned HEADS = CFG.HEADS_PER_PASS;
-  localparam logic [31:0] LOG2E = 32'h3FB8_AA3B;
+  localparam logic [FP32_BITS-1:0] LOG2E = 32'h3FB8_AA3B;
   // Stages after the input pop: multiply, then the per-head pipeline
   localparam int unsigned MUL_STAGES = 6;
-  localparam int unsigned PROB_STAGE = MUL_STAGES + 10;
-  localparam int unsigned PART_STAGE = MUL_STAGES + 14;
+  localparam int unsigned HEAD_PROB_STAGES = 10;
+  localparam int unsigned HEAD_PART_STAGES = 14;
+  localparam int unsigned PROB_STAGE = MUL_STAGES + HEAD_PROB_STAGES;
+  localparam int unsigned PART_STAGE = MUL_STAGES + HEAD_PART_STAGES;
   localparam int unsigned CHAIN = PART_STAGE;
   // The probability queue covers its credit loop, so a beat can enter every
   // cycle. Partials are rarer and use a shallower queue.
   localparam int unsigned PROB_DEPTH = 24;
   localparam int unsigned PART_DEPTH = 16;
-  localparam int unsigned HALF_HEADS = HEADS / 2;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_HEADS = HEADS / HALVES;
   localparam int unsigned CREDIT_W = $clog2(PROB_DEPTH + 1);
   localparam int unsigned PART_CNT_W = $clog2(PART_DEPTH + 1);
-  localparam int unsigned PROB_SEL_COPIES = 3;
+  localparam int unsigned PROB_SEL_COPIES = 1 + HALVES;
+  localparam int unsigned PART_SEL_COPIES = 2;
+  localparam int unsigned CSTATE_W = 2;
 
   typedef struct packed {
     tok_kind_e kind;
@@ -47,10 +52,10 @@ module arn_smx #(
     logic [ROW_W-1:0] row;
     logic live;
     logic slot_last;
-    logic [3:0] heads;
+    logic [TOK_HEADS_W-1:0] heads;
   } meta_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [CSTATE_W-1:0] {
     C_IDLE,
     C_SCALE,
     C_KEY,
@@ -96,12 +101,12 @@ module arn_smx #(
   cstate_e cstate_q;
   // Keep one copy of c for each head, so that no register drives all eight
   // multipliers
-  (* keep *) logic [HEADS-1:0][31:0] c_q;
+  (* keep *) logic [HEADS-1:0][FP32_BITS-1:0] c_q;
   logic cmul_valid_q;
-  logic [31:0] cmul_a_q;
-  logic [31:0] cmul_b_q;
+  logic [FP32_BITS-1:0] cmul_a_q;
+  logic [FP32_BITS-1:0] cmul_b_q;
   logic cmul_out_valid;
-  logic [31:0] cmul_out;
+  logic [FP32_BITS-1:0] cmul_out;
   logic start_wait;
 
   assign start_wait = head_valid && head.kind == TK_JOB_START && cstate_q != C_DONE;
@@ -208,11 +213,11 @@ module arn_smx #(
 
   // Scale and normalize each head
   logic [HEADS-1:0] x_valid;
-  logic [HEADS-1:0][31:0] x;
-  logic [HEADS-1:0][31:0] prob;
-  logic [HEADS-1:0][7:0] rescale;
-  logic [HEADS-1:0][15:0] part_max;
-  logic [HEADS-1:0][31:0] part_sum;
+  logic [HEADS-1:0][FP32_BITS-1:0] x;
+  logic [HEADS-1:0][FP32_BITS-1:0] prob;
+  logic [HEADS-1:0][PROB_RESCALE_W-1:0] rescale;
+  logic [HEADS-1:0][PART_MAX_W-1:0] part_max;
+  logic [HEADS-1:0][FP32_BITS-1:0] part_sum;
 
   for (genvar h = 0; h < HEADS; h++) begin : g_head
     arn_fp_mul u_xmul (
@@ -253,8 +258,8 @@ module arn_smx #(
     logic [ROW_W-1:0] row;
     logic skip;
     logic slot_last;
-    logic [3:0] heads;
-    logic [HEADS-1:0][7:0] rescale;
+    logic [TOK_HEADS_W-1:0] heads;
+    logic [HEADS-1:0][PROB_RESCALE_W-1:0] rescale;
   } prob_side_t;
 
   typedef struct packed {
@@ -262,16 +267,16 @@ module arn_smx #(
     logic [JOB_W-1:0] job;
     logic pass;
     logic [STATUS_W-1:0] status;
-    logic [HEADS-1:0][15:0] max;
+    logic [HEADS-1:0][PART_MAX_W-1:0] max;
   } part_side_t;
 
   meta_t prob_meta;
   prob_side_t prob_side_in;
   prob_side_t prob_side_out;
   prob_side_t prob_side_sel;
-  logic [HEADS-1:0][31:0] prob_in;
-  logic [HEADS-1:0][31:0] prob_out;
-  logic [HEADS-1:0][31:0] prob_sel;
+  logic [HEADS-1:0][FP32_BITS-1:0] prob_in;
+  logic [HEADS-1:0][FP32_BITS-1:0] prob_out;
+  logic [HEADS-1:0][FP32_BITS-1:0] prob_sel;
   logic prob_push;
   logic prob_queue_push;
   logic prob_queue_valid;
@@ -335,12 +340,12 @@ module arn_smx #(
       .count_o    (prob_count)
   );
 
-  logic [1:0] prob_half_ready;
-  logic [1:0] prob_half_valid;
+  logic [HALVES-1:0] prob_half_ready;
+  logic [HALVES-1:0] prob_half_valid;
 
-  for (genvar half = 0; half < 2; half++) begin : g_prob_half
+  for (genvar half = 0; half < HALVES; half++) begin : g_prob_half
     arn_fifo #(
-        .T    (logic [HALF_HEADS-1:0][31:0]),
+        .T    (logic [HALF_HEADS-1:0][FP32_BITS-1:0]),
         .DEPTH(PROB_DEPTH)
     ) u_prob_data_fifo (
         .clk_i      (clk_i),
@@ -362,7 +367,7 @@ module arn_smx #(
   assign prob_valid_o = prob_held_q || prob_push;
   assign prob_side_sel = prob_sel_q[0] ? prob_side_out : prob_side_in;
 
-  for (genvar half = 0; half < 2; half++) begin : g_prob_sel
+  for (genvar half = 0; half < HALVES; half++) begin : g_prob_sel
     assign prob_sel[half*HALF_HEADS+:HALF_HEADS] = prob_sel_q[half+1]
         ? prob_out[half*HALF_HEADS+:HALF_HEADS] : prob_in[half*HALF_HEADS+:HALF_HEADS];
   end
@@ -389,14 +394,14 @@ module arn_smx #(
   part_side_t part_side_in;
   part_side_t part_side_out;
   part_side_t part_side_sel;
-  logic [HEADS-1:0][31:0] part_sum_in;
-  logic [HEADS-1:0][31:0] part_sum_out;
-  logic [HEADS-1:0][31:0] part_sum_sel;
+  logic [HEADS-1:0][FP32_BITS-1:0] part_sum_in;
+  logic [HEADS-1:0][FP32_BITS-1:0] part_sum_out;
+  logic [HEADS-1:0][FP32_BITS-1:0] part_sum_sel;
   logic part_push;
   logic part_queue_push;
   logic part_queue_valid;
   logic part_held_q;
-  (* keep *) logic [1:0] part_sel_q;
+  (* keep *) logic [PART_SEL_COPIES-1:0] part_sel_q;
   logic part_held_d;
   logic [PART_CNT_W-1:0] part_count;
   logic part_side_ready;
@@ -418,7 +423,7 @@ module arn_smx #(
       part_sel_q  <= '0;
     end else begin
       part_held_q <= part_held_d;
-      part_sel_q  <= {2{part_held_d}};
+      part_sel_q  <= {PART_SEL_COPIES{part_held_d}};
     end
   end
 
@@ -448,7 +453,7 @@ module arn_smx #(
   );
 
   arn_fifo #(
-      .T    (logic [HEADS-1:0][31:0]),
+      .T    (logic [HEADS-1:0][FP32_BITS-1:0]),
       .DEPTH(PART_DEPTH)
   ) u_part_data_fifo (
       .clk_i      (clk_i),
@@ -507,7 +512,7 @@ module arn_smx #(
       pop && head.kind == TK_JOB_START |-> cstate_q == C_DONE);
   a_heads_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop && head.kind != TK_END |-> head.heads != '0 && 32'(head.heads) <= HEADS);
+      pop && head.kind != TK_END |-> head.heads != '0 && int'(head.heads) <= HEADS);
 `endif
 
 endmodule

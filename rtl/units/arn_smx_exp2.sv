@@ -1,34 +1,43 @@
 // exp2 by table and polynomial
 
 module arn_smx_exp2 #(
-    parameter int unsigned SCALED_W = 34
+    parameter int unsigned SCALED_W = 34,
+    parameter int unsigned INDEX_W  = 8,
+    parameter int unsigned SHIFT_W  = 8,
+    parameter int unsigned FRAC_W   = 30,
+    parameter int unsigned ROWS     = 2
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      in_valid_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        in_valid_i,
     // 2^(frac - shift), frac with 30 fraction bits. The bits below the top
     // eight come scaled by ln 2, in two halves of the constant, each as two
     // carry-save rows. The shift and the flags come a cycle after the
     // fraction.
-    input  logic [ 7:0]               index_i,
-    input  logic [ 1:0][SCALED_W-1:0] low_rows_i,
-    input  logic [ 1:0][SCALED_W-1:0] high_rows_i,
-    input  logic [ 7:0]               shift_i,
-    input  logic                      zero_i,
-    input  logic                      nan_i,
+    input  logic [           INDEX_W-1:0]               index_i,
+    input  logic [              ROWS-1:0][SCALED_W-1:0] low_rows_i,
+    input  logic [              ROWS-1:0][SCALED_W-1:0] high_rows_i,
+    input  logic [           SHIFT_W-1:0]               shift_i,
+    input  logic                                        zero_i,
+    input  logic                                        nan_i,
     // The probability seven cycles after the fraction, and the same value
     // with 30 fraction bits
-    output logic                      out_valid_o,
-    output logic [31:0]               prob_o,
-    output logic [30:0]               prob_fix_o
+    output logic                                        out_valid_o,
+    output logic [arn_pkg::FP32_BITS-1:0]               prob_o,
+    output logic [              FRAC_W:0]               prob_fix_o
 );
 
+  import arn_pkg::*;
+
   localparam int unsigned STAGES = 7;
-  localparam logic [31:0] QNAN = 32'h7FC0_0000;
-  localparam logic [7:0] SHIFT_MAX = 8'd126;
+  localparam logic [FP32_BITS-1:0] ONE = 32'h3F80_0000;
+  // Below 2^-126 the result is flushed to zero
+  localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(FP32_BIAS - 1);
   // The table value has 27 fraction bits
-  localparam int unsigned OP_W = 28;
+  localparam int unsigned TABLE_FRAC_W = 27;
+  localparam int unsigned OP_W = TABLE_FRAC_W + 1;
   localparam int unsigned PROD_W = 2 * OP_W;
+  localparam int unsigned SIG_W = FP32_SIG_W;
 
   logic [STAGES-1:0] valid_q;
 
@@ -44,7 +53,7 @@ module arn_smx_exp2 #(
 
   // Carry the shift and flags beside the data
   localparam int unsigned SIDE_STAGES = 4;
-  logic [SIDE_STAGES-1:0][7:0] shift_q;
+  logic [SIDE_STAGES-1:0][SHIFT_W-1:0] shift_q;
   logic [SIDE_STAGES-1:0] zero_q;
   logic [SIDE_STAGES-1:0] nan_q;
 
@@ -74,33 +83,47 @@ module arn_smx_exp2 #(
     end
   end
 
-  // Form u with 40 fraction bits, and square its top bits from the high half
-  logic [31:0] u_full;
-  logic [13:0] u_top;
+  // Form u with 40 fraction bits, and square its top bits from the high half.
+  // The high rows weigh 2^12 times the low rows, and their sum has 54
+  // fraction bits.
+  localparam int unsigned FACTOR_W = 12;
+  localparam int unsigned FULL_W = SCALED_W + FACTOR_W;
+  localparam int unsigned U_W = 32;
+  localparam int unsigned U_FRAC_W = 40;
+  localparam int unsigned U_SHIFT = FRAC_W + 2 * FACTOR_W - U_FRAC_W;
+  localparam int unsigned U_TOP_W = 14;
+  localparam int unsigned SQUARE_W = 2 * U_TOP_W;
+  logic [U_W-1:0] u_full;
+  logic [U_TOP_W-1:0] u_top;
 
   always_comb begin
-    u_full = 32'(((46'(e1_high_q) << 12) + 46'(e1_low_q)) >> 14);
-    u_top  = 14'(e1_high_q >> 20);
+    u_full = U_W'(((FULL_W'(e1_high_q) << FACTOR_W) + FULL_W'(e1_low_q)) >> U_SHIFT);
+    u_top  = U_TOP_W'(e1_high_q >> (SCALED_W - U_TOP_W));
   end
 
   logic [OP_W-1:0] e2_table_q;
-  logic [31:0] e2_u_q;
-  logic [27:0] e2_square_q;
+  logic [U_W-1:0] e2_u_q;
+  logic [SQUARE_W-1:0] e2_square_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       e2_table_q  <= e1_table_q;
       e2_u_q      <= u_full;
-      e2_square_q <= 28'(u_top) * 28'(u_top);
+      e2_square_q <= SQUARE_W'(u_top) * SQUARE_W'(u_top);
     end
   end
 
-  // Evaluate d = u + u^2/2 with 27 fraction bits, so that 2^r = 1 + d
+  // Evaluate d = u + u^2/2 with 27 fraction bits, so that 2^r = 1 + d. The
+  // square has 44 fraction bits, so halving it and aligning it to u takes a
+  // shift of five.
   localparam int unsigned D_W = 19;
   localparam int unsigned T_TOP_W = 20;
+  localparam int unsigned D_SUM_W = 41;
+  localparam int unsigned SQUARE_SHIFT = 5;
+  localparam int unsigned D_SHIFT = U_FRAC_W - TABLE_FRAC_W;
   logic [D_W-1:0] delta;
 
-  assign delta = D_W'((41'(e2_u_q) + 41'(e2_square_q >> 5)) >> 13);
+  assign delta = D_W'((D_SUM_W'(e2_u_q) + D_SUM_W'(e2_square_q >> SQUARE_SHIFT)) >> D_SHIFT);
 
   logic [OP_W-1:0] e3_table_q;
   logic [ D_W-1:0] e3_delta_q;
@@ -154,7 +177,7 @@ module arn_smx_exp2 #(
   // only the product rows add, so their low parts are added first and the
   // rest is reduced to two rows beside them.
   localparam int unsigned TOP_SHIFT = OP_W - T_TOP_W;
-  localparam int unsigned TABLE_SHIFT = 27;
+  localparam int unsigned TABLE_SHIFT = TABLE_FRAC_W;
   localparam int unsigned LOW_W = TABLE_SHIFT - TOP_SHIFT;
   localparam int unsigned HIGH_W = PROD_W - TABLE_SHIFT;
   logic [HIGH_W-1:0] high_a;
@@ -181,36 +204,36 @@ module arn_smx_exp2 #(
   // Add the high parts, normalize and gather the rounding bits. The result
   // is always normal here.
   logic [PROD_W-1:0] prod;
-  logic [23:0] sig;
+  logic [SIG_W-1:0] sig;
   logic guard;
   logic sticky;
-  logic [7:0] exponent;
-  logic [7:0] e5_shift;
+  logic [FP32_EXP_W-1:0] exponent;
+  logic [SHIFT_W-1:0] e5_shift;
 
   assign e5_shift = shift_q[SIDE_STAGES-1];
 
   always_comb begin
     prod = {e5_sum_q + e5_carry_q + HIGH_W'(e5_low_q[LOW_W]), e5_low_q[LOW_W-1:0], TOP_SHIFT'(0)};
     if (prod[PROD_W-1]) begin
-      sig = prod[PROD_W-1-:24];
-      guard = prod[PROD_W-25];
-      sticky = |prod[PROD_W-26:0];
-      exponent = 8'd128 - e5_shift;
+      sig = prod[PROD_W-1-:SIG_W];
+      guard = prod[PROD_W-1-SIG_W];
+      sticky = |prod[PROD_W-2-SIG_W:0];
+      exponent = FP32_EXP_W'(FP32_BIAS + 1) - e5_shift;
     end else begin
-      sig = prod[PROD_W-2-:24];
-      guard = prod[PROD_W-26];
-      sticky = |prod[PROD_W-27:0];
-      exponent = 8'd127 - e5_shift;
+      sig = prod[PROD_W-2-:SIG_W];
+      guard = prod[PROD_W-2-SIG_W];
+      sticky = |prod[PROD_W-3-SIG_W:0];
+      exponent = FP32_EXP_W'(FP32_BIAS) - e5_shift;
     end
   end
 
   // The shift to fixed point is taken here for both exponents that rounding
   // can give
-  localparam int unsigned FIX_MAX = 30;
-  logic [23:0] e6_sig_q;
+  localparam int unsigned FIX_MAX = FRAC_W;
+  logic [SIG_W-1:0] e6_sig_q;
   logic e6_up_q;
-  logic [7:0] e6_exp_q;
-  logic [7:0] e6_fix_shift_q;
+  logic [FP32_EXP_W-1:0] e6_exp_q;
+  logic [FP32_EXP_W-1:0] e6_fix_shift_q;
   logic e6_zero_q;
   logic e6_nan_q;
 
@@ -219,38 +242,43 @@ module arn_smx_exp2 #(
       e6_sig_q       <= sig;
       e6_up_q        <= guard && (sticky || sig[0]);
       e6_exp_q       <= exponent;
-      e6_fix_shift_q <= 8'd127 - exponent;
+      e6_fix_shift_q <= FP32_EXP_W'(FP32_BIAS) - exponent;
       e6_zero_q      <= zero_q[SIDE_STAGES-1];
       e6_nan_q       <= nan_q[SIDE_STAGES-1];
     end
   end
 
   // Round to FP32 and convert to fixed point for the slot sums
-  logic [24:0] sig_rounded;
-  logic [31:0] rounded;
-  logic [ 7:0] fix_shift;
-  logic [30:0] fix;
+  localparam int unsigned FIX_PAD_W = FRAC_W - FP32_MAN_W;
+  logic [SIG_W:0] sig_rounded;
+  fp32_t rounded;
+  logic [FP32_EXP_W-1:0] fix_shift;
+  logic [FRAC_W:0] fix;
 
   always_comb begin
-    sig_rounded = {1'b0, e6_sig_q} + 25'(e6_up_q);
-    fix_shift   = sig_rounded[24] ? e6_fix_shift_q - 8'd1 : e6_fix_shift_q;
+    sig_rounded = {1'b0, e6_sig_q} + (SIG_W + 1)'(e6_up_q);
+    fix_shift = sig_rounded[SIG_W] ? e6_fix_shift_q - FP32_EXP_W'(1) : e6_fix_shift_q;
+    rounded.sign = 1'b0;
     if (e6_zero_q) begin
-      rounded = '0;
-    end else if (sig_rounded[24]) begin
-      rounded = {1'b0, e6_exp_q + 8'd1, 23'b0};
+      rounded.exp = '0;
+      rounded.man = '0;
+    end else if (sig_rounded[SIG_W]) begin
+      rounded.exp = e6_exp_q + FP32_EXP_W'(1);
+      rounded.man = '0;
     end else begin
-      rounded = {1'b0, e6_exp_q, sig_rounded[22:0]};
+      rounded.exp = e6_exp_q;
+      rounded.man = sig_rounded[FP32_MAN_W-1:0];
     end
-    if (e6_zero_q || e6_nan_q || fix_shift > 8'(FIX_MAX)) begin
+    if (e6_zero_q || e6_nan_q || fix_shift > FP32_EXP_W'(FIX_MAX)) begin
       fix = '0;
     end else begin
-      fix = {1'b1, rounded[22:0], 7'b0} >> fix_shift;
+      fix = {1'b1, rounded.man, FIX_PAD_W'(0)} >> fix_shift;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      prob_o     <= e6_nan_q ? QNAN : rounded;
+      prob_o     <= e6_nan_q ? FP32_QNAN : rounded;
       prob_fix_o <= fix;
     end
   end
@@ -258,13 +286,14 @@ module arn_smx_exp2 #(
 `ifndef SYNTHESIS
   a_normalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[5] && !e6_zero_q |-> sig_rounded[24] || sig_rounded[23]);
+      valid_q[5] && !e6_zero_q |-> sig_rounded[SIG_W] || sig_rounded[SIG_W-1]);
   a_prob_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[6] && prob_o != QNAN |-> prob_o <= 32'h3F80_0000);
+      valid_q[6] && prob_o != FP32_QNAN |-> prob_o <= ONE);
   a_fix_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[6] && prob_fix_o != '0 |-> prob_fix_o == ({1'b1, prob_o[22:0], 7'b0} >> (8'd127 - prob_o[30:23])));
+      valid_q[6] && prob_fix_o != '0 |-> prob_fix_o == ({1'b1, prob_o[FP32_MAN_W-1:0], FIX_PAD_W'(0)}
+      >> (FP32_EXP_W'(FP32_BIAS) - prob_o[FP32_BITS-2-:FP32_EXP_W])));
 `endif
 
 endmodule

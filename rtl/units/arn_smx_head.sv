@@ -1,19 +1,19 @@
 // Running max, probability and slot sum of one head
 
 module arn_smx_head (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      in_valid_i,
-    input  arn_pkg::tok_kind_e        in_kind_i,
-    input  logic                      in_live_i,
-    input  logic                      in_last_i,
-    input  logic               [31:0] x_i,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             in_valid_i,
+    input  arn_pkg::tok_kind_e                               in_kind_i,
+    input  logic                                             in_live_i,
+    input  logic                                             in_last_i,
+    input  logic               [     arn_pkg::FP32_BITS-1:0] x_i,
     // Probability, ten cycles after the input
-    output logic               [31:0] prob_o,
-    output logic               [ 7:0] rescale_o,
+    output logic               [     arn_pkg::FP32_BITS-1:0] prob_o,
+    output logic               [arn_pkg::PROB_RESCALE_W-1:0] rescale_o,
     // Slot partial, fourteen cycles after the input
-    output logic               [15:0] part_max_o,
-    output logic               [31:0] part_sum_o
+    output logic               [    arn_pkg::PART_MAX_W-1:0] part_max_o,
+    output logic               [     arn_pkg::FP32_BITS-1:0] part_sum_o
 );
 
   import arn_pkg::*;
@@ -26,17 +26,33 @@ module arn_smx_head (
   localparam int unsigned LEAD_W = $clog2(SUM_W);
   localparam int unsigned STAGES = 13;
   localparam int unsigned FLAG_STAGES = 10;
-  localparam logic signed [15:0] MAX_NONE = 16'sh8000;
-  localparam logic [31:0] QNAN = 32'h7FC0_0000;
-  localparam logic [23:0] LN2 = 24'hB1_7218;
+  localparam int unsigned LIVE_STAGES = 2;
+  localparam int unsigned SIG_W = FP32_SIG_W;
+  localparam int unsigned MAX_W = PART_MAX_W;
+  localparam logic signed [MAX_W-1:0] MAX_NONE = {1'b1, (MAX_W - 1)'(0)};
+  localparam logic signed [MAX_W-1:0] MAX_TOP = {1'b0, {(MAX_W - 1) {1'b1}}};
+  localparam int unsigned FACTOR_W = 12;
+  localparam int unsigned LN2_W = 2 * FACTOR_W;
+  localparam logic [LN2_W-1:0] LN2 = LN2_W'('hB1_7218);
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned REST_W = FRAC_W - INDEX_W;
   localparam int unsigned SCALED_W = 34;
+  localparam int unsigned CSA_ROWS = 2;
+  localparam int unsigned SHIFT_W = 8;
+  localparam int SHIFT_MAX = (1 << SHIFT_W) - 1;
+  localparam int RISE_MAX = (1 << PROB_RESCALE_W) - 1;
+  // The exponent field of x that puts its LSB on the grid, and the one from
+  // which x saturates at 2^17
+  localparam logic [FP32_EXP_W-1:0] GRID_EXP = FP32_EXP_W'(FP32_BIAS + FP32_MAN_W - FRAC_W);
+  localparam logic [FP32_EXP_W-1:0] SAT_EXP = FP32_EXP_W'(FP32_BIAS + INT_W - 1);
+  // The sum has 30 fraction bits
+  localparam int SUM_BIAS = FP32_BIAS - FRAC_W;
+  localparam int unsigned WIDE_EXP_W = FP32_WIDE_EXP_W;
 
   // Carry beat flags
   logic [STAGES-1:0] valid_q;
   tok_kind_e [FLAG_STAGES-1:0] kind_q;
-  logic [1:0] live_q;
+  logic [LIVE_STAGES-1:0] live_q;
   logic [FLAG_STAGES-1:0] last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -54,23 +70,23 @@ module arn_smx_head (
   end
 
   // Shift x onto a grid of 30 fraction bits
-  logic [7:0] x_exp;
-  logic [23:0] x_sig;
-  logic [7:0] x_exp_eff;
+  fp32_t x;
+  logic [SIG_W-1:0] x_sig;
+  logic [FP32_EXP_W-1:0] x_exp_eff;
   logic [MAG_W-1:0] f1_mag_d;
   logic f1_sticky_d;
 
   always_comb begin
-    x_exp = x_i[30:23];
-    x_sig = {x_exp != 8'h00, x_i[22:0]};
-    x_exp_eff = (x_exp == 8'h00) ? 8'd1 : x_exp;
+    x = x_i;
+    x_sig = {x.exp != '0, x.man};
+    x_exp_eff = (x.exp == '0) ? FP32_EXP_W'(1) : x.exp;
     f1_sticky_d = 1'b0;
-    if (x_exp_eff >= 8'd120) begin
-      f1_mag_d = MAG_W'(x_sig) << (x_exp_eff - 8'd120);
+    if (x_exp_eff >= GRID_EXP) begin
+      f1_mag_d = MAG_W'(x_sig) << (x_exp_eff - GRID_EXP);
     end else begin
-      f1_mag_d = MAG_W'(x_sig >> (8'd120 - x_exp_eff));
-      f1_sticky_d = |(x_sig & ((24'd1 << (8'd120 - x_exp_eff)) - 24'd1));
-      if (8'd120 - x_exp_eff >= 8'd24) begin
+      f1_mag_d = MAG_W'(x_sig >> (GRID_EXP - x_exp_eff));
+      f1_sticky_d = |(x_sig & ((SIG_W'(1) << (GRID_EXP - x_exp_eff)) - SIG_W'(1)));
+      if (GRID_EXP - x_exp_eff >= FP32_EXP_W'(SIG_W)) begin
         f1_mag_d = '0;
         f1_sticky_d = (x_sig != '0);
       end
@@ -87,18 +103,17 @@ module arn_smx_head (
     if (in_valid_i) begin
       f1_mag_q    <= f1_mag_d;
       f1_sticky_q <= f1_sticky_d;
-      f1_sign_q   <= x_i[31];
-      // Beyond 2^17 the value saturates
-      f1_sat_q    <= (x_exp >= 8'd144) && !(x_exp == 8'hFF && x_i[22:0] != '0);
-      f1_nan_q    <= (x_exp == 8'hFF) && (x_i[22:0] != '0);
+      f1_sign_q   <= x.sign;
+      f1_sat_q    <= (x.exp >= SAT_EXP) && !(x.exp == '1 && x.man != '0);
+      f1_nan_q    <= (x.exp == '1) && (x.man != '0);
     end
   end
 
-  // Floor, fraction and clamped ceiling
+  // Take the floor, fraction and clamped ceiling
   logic signed [FIX_W-1:0] fix;
   logic signed [INT_W-1:0] floor_d;
   logic signed [INT_W:0] ceil_full;
-  logic signed [15:0] ceil_d;
+  logic signed [MAX_W-1:0] ceil_d;
   logic round_up;
 
   always_comb begin
@@ -109,16 +124,16 @@ module arn_smx_head (
     if (f1_sat_q) begin
       floor_d = f1_sign_q ? {1'b1, (INT_W - 1)'(0)} : {1'b0, {(INT_W - 1) {1'b1}}};
     end
-    if (f1_sat_q || ceil_full > 19'sd32767 || ceil_full < -19'sd32768) begin
-      ceil_d = f1_sign_q ? 16'sh8000 : 16'sh7FFF;
+    if (f1_sat_q || ceil_full > (INT_W + 1)'(MAX_TOP) || ceil_full < (INT_W + 1)'(MAX_NONE)) begin
+      ceil_d = f1_sign_q ? MAX_NONE : MAX_TOP;
     end else begin
-      ceil_d = 16'(ceil_full);
+      ceil_d = MAX_W'(ceil_full);
     end
   end
 
   logic signed [INT_W-1:0] f2_floor_q;
   logic [FRAC_W-1:0] f2_frac_q;
-  logic signed [15:0] f2_ceil_q;
+  logic signed [MAX_W-1:0] f2_ceil_q;
   logic f2_nan_q;
 
   always_ff @(posedge clk_i) begin
@@ -132,8 +147,8 @@ module arn_smx_head (
 
   // Scale the fraction below the table index by one half of ln 2, reduced
   // to two carry-save rows that exp2 adds
-  function automatic logic [1:0][SCALED_W-1:0] scale_rows(logic [REST_W-1:0] rest,
-                                                          logic [11:0] factor);
+  function automatic logic [CSA_ROWS-1:0][SCALED_W-1:0] scale_rows(logic [REST_W-1:0] rest,
+                                                                   logic [FACTOR_W-1:0] factor);
     logic [SCALED_W-1:0] sum;
     logic [SCALED_W-1:0] carry;
     logic [SCALED_W-1:0] row;
@@ -152,9 +167,9 @@ module arn_smx_head (
   endfunction
 
   // Track the running maximum of the pass
-  logic signed [15:0] max_q;
+  logic signed [MAX_W-1:0] max_q;
   logic has_max_q;
-  logic signed [15:0] max_new;
+  logic signed [MAX_W-1:0] max_new;
   logic has_new;
   logic update;
   logic rises;
@@ -187,21 +202,21 @@ module arn_smx_head (
   // the loop that updates the maximum
   logic signed [INT_W-1:0] mx_floor_q;
   logic [INDEX_W-1:0] mx_index_q;
-  logic [1:0][SCALED_W-1:0] mx_low_rows_q;
-  logic [1:0][SCALED_W-1:0] mx_high_rows_q;
+  logic [CSA_ROWS-1:0][SCALED_W-1:0] mx_low_rows_q;
+  logic [CSA_ROWS-1:0][SCALED_W-1:0] mx_high_rows_q;
   logic mx_zero_q;
   logic mx_nan_q;
-  logic signed [15:0] mx_prev_q;
+  logic signed [MAX_W-1:0] mx_prev_q;
   logic mx_prev_has_q;
-  logic signed [15:0] mx_max_q;
+  logic signed [MAX_W-1:0] mx_max_q;
   logic mx_has_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       mx_floor_q     <= f2_floor_q;
       mx_index_q     <= at_max ? '0 : f2_frac_q[FRAC_W-1-:INDEX_W];
-      mx_low_rows_q  <= at_max ? '0 : scale_rows(f2_frac_q[REST_W-1:0], LN2[11:0]);
-      mx_high_rows_q <= at_max ? '0 : scale_rows(f2_frac_q[REST_W-1:0], LN2[23:12]);
+      mx_low_rows_q  <= at_max ? '0 : scale_rows(f2_frac_q[REST_W-1:0], LN2[FACTOR_W-1:0]);
+      mx_high_rows_q <= at_max ? '0 : scale_rows(f2_frac_q[REST_W-1:0], LN2[LN2_W-1:FACTOR_W]);
       mx_zero_q      <= !(kind_q[1] == TK_TOKEN && live_q[1]);
       mx_nan_q       <= f2_nan_q && kind_q[1] == TK_TOKEN && live_q[1];
       mx_prev_q      <= max_q;
@@ -211,36 +226,36 @@ module arn_smx_head (
     end
   end
 
-  logic signed [16:0] rise_full;
-  logic [7:0] rise;
+  logic signed [MAX_W:0] rise_full;
+  logic [PROB_RESCALE_W-1:0] rise;
   logic signed [INT_W:0] y_int;
-  logic [7:0] shift;
+  logic [SHIFT_W-1:0] shift;
 
   always_comb begin
-    rise_full = 17'(mx_max_q) - 17'(mx_prev_q);
+    rise_full = (MAX_W + 1)'(mx_max_q) - (MAX_W + 1)'(mx_prev_q);
     if (!mx_prev_has_q) begin
       rise = '0;
-    end else if (rise_full > 17'sd255) begin
-      rise = 8'd255;
+    end else if (rise_full > (MAX_W + 1)'(RISE_MAX)) begin
+      rise = PROB_RESCALE_W'(RISE_MAX);
     end else begin
-      rise = 8'(rise_full);
+      rise = PROB_RESCALE_W'(rise_full);
     end
     y_int = (INT_W + 1)'(mx_floor_q) - (INT_W + 1)'(mx_max_q);
     if (y_int >= 0) begin
       shift = '0;
-    end else if (y_int < -19'sd255) begin
-      shift = 8'd255;
+    end else if (y_int < -(INT_W + 1)'(SHIFT_MAX)) begin
+      shift = SHIFT_W'(SHIFT_MAX);
     end else begin
-      shift = 8'(-y_int);
+      shift = SHIFT_W'(-y_int);
     end
   end
 
   // These reach exp2 a cycle after the fraction
-  logic [7:0] sh_shift_q;
+  logic [SHIFT_W-1:0] sh_shift_q;
   logic sh_zero_q;
   logic sh_nan_q;
-  logic [7:0] sh_rise_q;
-  logic signed [15:0] sh_max_q;
+  logic [PROB_RESCALE_W-1:0] sh_rise_q;
+  logic signed [MAX_W-1:0] sh_max_q;
   logic sh_has_q;
 
   always_ff @(posedge clk_i) begin
@@ -256,11 +271,15 @@ module arn_smx_head (
 
   // Take exp2 of x - M
   logic exp_valid;
-  logic [31:0] prob;
-  logic [30:0] prob_fix;
+  logic [FP32_BITS-1:0] prob;
+  logic [FRAC_W:0] prob_fix;
 
   arn_smx_exp2 #(
-      .SCALED_W(SCALED_W)
+      .SCALED_W(SCALED_W),
+      .INDEX_W (INDEX_W),
+      .SHIFT_W (SHIFT_W),
+      .FRAC_W  (FRAC_W),
+      .ROWS    (CSA_ROWS)
   ) u_exp2 (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -278,8 +297,8 @@ module arn_smx_head (
 
   // Carry rescale, maximum and NaN beside the exp2 stages
   localparam int unsigned EXP_STAGES = 6;
-  logic [EXP_STAGES-1:0][7:0] rise_d_q;
-  logic [EXP_STAGES-1:0][15:0] max_d_q;
+  logic [EXP_STAGES-1:0][PROB_RESCALE_W-1:0] rise_d_q;
+  logic [EXP_STAGES-1:0][MAX_W-1:0] max_d_q;
   logic [EXP_STAGES-1:0] has_d_q;
   logic [EXP_STAGES-1:0] nan_d_q;
 
@@ -293,8 +312,8 @@ module arn_smx_head (
   assign prob_o = prob;
   assign rescale_o = rise_d_q[EXP_STAGES-1];
 
-  // Slot sum in carry-save form, so the rescale shift and the add fit one
-  // cycle. Shifting both halves separately drops at most one unit of 2^-30.
+  // Keep the slot sum in carry-save form, so the rescale shift and the add fit
+  // one cycle. Shifting both halves separately drops at most one unit of 2^-30.
   logic [SUM_W-1:0] acc_sum_q;
   logic [SUM_W-1:0] acc_carry_q;
   logic acc_nan_q;
@@ -303,7 +322,7 @@ module arn_smx_head (
   logic [SUM_W-1:0] addend;
   logic [SUM_W-1:0] csa_sum;
   logic [SUM_W-1:0] csa_carry;
-  logic [7:0] acc_shift;
+  logic [PROB_RESCALE_W-1:0] acc_shift;
   logic acc_token;
   logic acc_last;
 
@@ -312,7 +331,7 @@ module arn_smx_head (
   assign acc_shift = rise_d_q[EXP_STAGES-1];
 
   always_comb begin
-    if (acc_shift >= 8'(SUM_W)) begin
+    if (acc_shift >= PROB_RESCALE_W'(SUM_W)) begin
       shifted_sum   = '0;
       shifted_carry = '0;
     end else begin
@@ -344,7 +363,7 @@ module arn_smx_head (
   logic [SUM_W-1:0] s1_sum_q;
   logic [SUM_W-1:0] s1_carry_q;
   logic s1_nan_q;
-  logic [15:0] s1_max_q;
+  logic [MAX_W-1:0] s1_max_q;
 
   always_ff @(posedge clk_i) begin
     if (acc_last) begin
@@ -370,7 +389,7 @@ module arn_smx_head (
 
   logic [SUM_W-1:0] s2_total_q;
   logic s2_nan_q;
-  logic [15:0] s2_max_q;
+  logic [MAX_W-1:0] s2_max_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[10]) begin
@@ -396,22 +415,22 @@ module arn_smx_head (
   end
 
   logic [SUM_W-1:0] s3_norm_q;
-  logic signed [11:0] s3_exp_q;
+  logic signed [WIDE_EXP_W-1:0] s3_exp_q;
   logic s3_zero_q;
   logic s3_nan_q;
-  logic [15:0] s3_max_q;
+  logic [MAX_W-1:0] s3_max_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[11]) begin
       s3_norm_q <= s2_total_q << (LEAD_W'(SUM_W - 1) - lead);
-      s3_exp_q  <= 12'(lead) + 12'sd97;
+      s3_exp_q  <= WIDE_EXP_W'(lead) + WIDE_EXP_W'(SUM_BIAS);
       s3_zero_q <= !lead_found;
       s3_nan_q  <= s2_nan_q;
       s3_max_q  <= s2_max_q;
     end
   end
 
-  logic [31:0] sum_rounded;
+  logic [FP32_BITS-1:0] sum_rounded;
 
   arn_fp_round #(
       .W(SUM_W)
@@ -426,7 +445,7 @@ module arn_smx_head (
 
   always_ff @(posedge clk_i) begin
     if (valid_q[12]) begin
-      part_sum_o <= s3_nan_q ? QNAN : sum_rounded;
+      part_sum_o <= s3_nan_q ? FP32_QNAN : sum_rounded;
       part_max_o <= s3_max_q;
     end
   end
