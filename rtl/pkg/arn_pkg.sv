@@ -822,6 +822,7 @@ package arn_pkg;
   localparam int unsigned BF16_MAN_W = 7;
   localparam int unsigned BF16_SIG_W = BF16_MAN_W + 1;
   localparam int BF16_BIAS = 127;
+  localparam logic [BF16_BITS-1:0] BF16_QNAN = 16'h7FC0;
 
   // FP8 values are E4M3
   localparam int unsigned FP8_BITS = 8;
@@ -851,5 +852,11 @@ package arn_pkg;
   localparam int unsigned TOK_HEADS_W = 4;
   localparam int unsigned PROB_RESCALE_W = 8;
   localparam int unsigned PART_MAX_W = 16;
+  localparam int unsigned ACC_EXP_W = 16;
+  localparam int unsigned V_SPECIAL_W = $bits(V_SPECIAL_NONE);
+
+  // Record, error event and burst fields built by the merge unit
+  localparam int unsigned ERR_INDEX_W = 5;
+  localparam int unsigned SYS_LEN_W = 8;
 
 endpackage

@@ -5,16 +5,16 @@ module arn_mrg_cvt #(
     parameter int unsigned MANT_W = 25,
     parameter int unsigned FEXP_W = 12
 ) (
-    input  logic                     clk_i,
-    input  logic        [ ACC_W-1:0] acc_i,
-    input  logic signed [      15:0] exp_i,
-    input  logic        [MANT_W-1:0] f_mant_i,
-    input  logic signed [FEXP_W-1:0] f_exp_i,
-    input  logic                     f_sign_i,
-    input  logic                     f_zero_i,
-    input  logic                     f_nan_i,
-    input  logic        [       1:0] special_i,
-    output logic        [      15:0] bf16_o
+    input  logic                                   clk_i,
+    input  logic        [               ACC_W-1:0] acc_i,
+    input  logic signed [  arn_pkg::ACC_EXP_W-1:0] exp_i,
+    input  logic        [              MANT_W-1:0] f_mant_i,
+    input  logic signed [              FEXP_W-1:0] f_exp_i,
+    input  logic                                   f_sign_i,
+    input  logic                                   f_zero_i,
+    input  logic                                   f_nan_i,
+    input  logic        [arn_pkg::V_SPECIAL_W-1:0] special_i,
+    output logic        [  arn_pkg::BF16_BITS-1:0] bf16_o
 );
 
   import arn_pkg::*;
@@ -27,10 +27,12 @@ module arn_mrg_cvt #(
   localparam int unsigned HI_W = MANT_W - LO_W - MID_W;
   localparam int unsigned PROD_W = NORM_W + MANT_W;
   localparam int unsigned SH_W = 5;
-  localparam logic signed [15:0] EXP_NAN = 16'sh7FFF;
-  localparam logic [15:0] BF16_QNAN = 16'h7FC0;
-  localparam logic [14:0] BF16_INF = 15'h7F80;
+  localparam int DENORM_MAX = (1 << SH_W) - 1;
+  localparam int EXP_MAX = (1 << BF16_EXP_W) - 1;
+  localparam logic signed [ACC_EXP_W-1:0] EXP_NAN = {1'b0, {(ACC_EXP_W - 1) {1'b1}}};
   localparam int unsigned INF_STAGES = 5;
+  // Guard bit below the kept BF16 significand
+  localparam int unsigned GUARD_BIT = NORM_W - 2 - BF16_MAN_W;
 
   // An infinite V element decides its dimension alone, unless the scale is zero
   logic special_inf;
@@ -138,18 +140,20 @@ module arn_mrg_cvt #(
   always_ff @(posedge clk_i) begin
     if (prod4_q[PROD_W-1]) begin
       m5_q <= prod4_q[PROD_W-1-:NORM_W];
-      biased5_q <= exp4_q + E_W'(128);
+      biased5_q <= exp4_q + E_W'(BF16_BIAS + 1);
     end else begin
       m5_q <= prod4_q[PROD_W-2-:NORM_W];
-      biased5_q <= exp4_q + E_W'(127);
+      biased5_q <= exp4_q + E_W'(BF16_BIAS);
     end
     sign5_q <= sign4_q;
     nan5_q  <= nan4_q;
     zero5_q <= zero4_q;
   end
 
-  // Round to nearest even, subnormals and overflow included
-  logic [15:0] bf16_q;
+  // Round to nearest even, subnormals and overflow included. The exponent
+  // and significand round as one field, so a carry moves into the exponent.
+  localparam int unsigned MAG_W = BF16_EXP_W + BF16_MAN_W;
+  bf16_t bf16_q;
 
   always_ff @(posedge clk_i) begin
     logic [SH_W-1:0] denorm;
@@ -157,22 +161,34 @@ module arn_mrg_cvt #(
     logic lost;
     logic guard;
     logic sticky;
-    logic [14:0] body;
-    logic [14:0] rounded;
+    logic [BF16_EXP_W-1:0] body_exp;
+    logic [MAG_W-1:0] rounded;
+    bf16_t result;
     if (biased5_q >= E_W'(1)) denorm = '0;
-    else if (biased5_q <= -E_W'(30)) denorm = SH_W'(31);
+    else if (biased5_q <= -E_W'(DENORM_MAX - 1)) denorm = SH_W'(DENORM_MAX);
     else denorm = SH_W'(E_W'(1) - biased5_q);
     m = m5_q >> denorm;
     lost = |(m5_q & ~(NORM_W'('1) << denorm));
-    guard = m[NORM_W-9];
-    sticky = lost || (|m[NORM_W-10:0]);
-    body = {(biased5_q >= E_W'(1)) ? biased5_q[7:0] : 8'd0, m[NORM_W-2-:7]};
-    rounded = body + 15'(guard && (sticky || m[NORM_W-8]));
-    if (nan5_q) bf16_q <= BF16_QNAN;
-    else if (inf_q[INF_STAGES-1]) bf16_q <= {inf_sign_q[INF_STAGES-1], BF16_INF};
-    else if (zero5_q) bf16_q <= {sign5_q, 15'd0};
-    else if (biased5_q >= E_W'(255)) bf16_q <= {sign5_q, BF16_INF};
-    else bf16_q <= {sign5_q, rounded};
+    guard = m[GUARD_BIT];
+    sticky = lost || (|m[GUARD_BIT-1:0]);
+    body_exp = (biased5_q >= E_W'(1)) ? biased5_q[BF16_EXP_W-1:0] : '0;
+    rounded = {body_exp, m[NORM_W-2-:BF16_MAN_W]} + MAG_W'(guard && (sticky || m[GUARD_BIT+1]));
+    result.sign = sign5_q;
+    {result.exp, result.man} = rounded;
+    if (nan5_q) begin
+      result = BF16_QNAN;
+    end else if (inf_q[INF_STAGES-1]) begin
+      result.sign = inf_sign_q[INF_STAGES-1];
+      result.exp  = '1;
+      result.man  = '0;
+    end else if (zero5_q) begin
+      result.exp = '0;
+      result.man = '0;
+    end else if (biased5_q >= E_W'(EXP_MAX)) begin
+      result.exp = '1;
+      result.man = '0;
+    end
+    bf16_q <= result;
   end
 
   assign bf16_o = bf16_q;

@@ -7,7 +7,7 @@ module arn_mrg_fac #(
     parameter int unsigned MANT_W = 25,
     parameter int unsigned FEXP_W = 12,
     parameter int unsigned SETS = 2,
-    parameter int unsigned SCALE_W = 32,
+    parameter int unsigned SCALE_W = arn_pkg::FP32_BITS,
     parameter type factor_t = logic
 ) (
     input  logic                                                         clk_i,
@@ -33,6 +33,12 @@ module arn_mrg_fac #(
   import arn_pkg::*;
 
   localparam int unsigned HEAD_W = $clog2(HEADS);
+
+  // Factor set and head of a scale in flight
+  typedef struct packed {
+    logic set;
+    logic [HEAD_W-1:0] head;
+  } tag_t;
 
   // Merge denominators
   logic fin_valid;
@@ -94,7 +100,8 @@ module arn_mrg_fac #(
   logic stream_last;
 
   logic recip_valid;
-  logic [HEAD_W:0] recip_tag;
+  tag_t recip_tag;
+  tag_t stream_tag;
   logic [MANT_W-1:0] recip_mant;
   logic signed [FEXP_W-1:0] recip_exp;
   logic recip_sign;
@@ -128,8 +135,8 @@ module arn_mrg_fac #(
       end else if (stream_q) begin
         stream_head_q <= stream_head_q + 1'b1;
       end
-      if (recip_valid && (recip_tag[HEAD_W-1:0] == HEAD_W'(HEADS - 1))) begin
-        set_ready_q[recip_tag[HEAD_W]] <= 1'b1;
+      if (recip_valid && (recip_tag.head == HEAD_W'(HEADS - 1))) begin
+        set_ready_q[recip_tag.set] <= 1'b1;
       end
       if (set_free_i) begin
         set_busy_q[set_rd_i]  <= 1'b0;
@@ -142,17 +149,22 @@ module arn_mrg_fac #(
   assign set_status_o = set_status_q;
 
   // Compute the output scale of each head
+  always_comb begin
+    stream_tag.set  = set_wr_q;
+    stream_tag.head = stream_head_q;
+  end
+
   arn_mrg_recip #(
       .SUM_W (SUM_W),
       .FRAC_W(FRAC_W),
-      .TAG_W (HEAD_W + 1),
+      .TAG_W ($bits(tag_t)),
       .MANT_W(MANT_W),
       .EXP_W (FEXP_W)
   ) u_recip (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (stream_q),
-      .in_tag_i   ({set_wr_q, stream_head_q}),
+      .in_tag_i   (stream_tag),
       .in_sum_i   (fin_sum[stream_head_q]),
       .in_nan_i   (fin_nan[stream_head_q]),
       .in_scale_i (job_scale_i),
@@ -167,11 +179,11 @@ module arn_mrg_fac #(
 
   always_ff @(posedge clk_i) begin
     if (recip_valid) begin
-      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]].mant <= recip_mant;
-      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]].exp  <= recip_exp;
-      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]].sign <= recip_sign;
-      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]].zero <= recip_zero;
-      factors_q[recip_tag[HEAD_W]][recip_tag[HEAD_W-1:0]].nan  <= recip_nan;
+      factors_q[recip_tag.set][recip_tag.head].mant <= recip_mant;
+      factors_q[recip_tag.set][recip_tag.head].exp  <= recip_exp;
+      factors_q[recip_tag.set][recip_tag.head].sign <= recip_sign;
+      factors_q[recip_tag.set][recip_tag.head].zero <= recip_zero;
+      factors_q[recip_tag.set][recip_tag.head].nan  <= recip_nan;
     end
   end
 

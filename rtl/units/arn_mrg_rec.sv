@@ -3,11 +3,12 @@
 module arn_mrg_rec #(
     parameter type cpl_entry_t = logic,
     parameter type rec_info_t = logic,
-    parameter int unsigned CPL_DEPTH = 8
+    parameter int unsigned CPL_DEPTH = 8,
+    parameter int unsigned RINGS = 1 << arn_pkg::RING_W
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input arn_pkg::ring_cfg_t [3:0] ring_cfg_i,
+    input arn_pkg::ring_cfg_t [RINGS-1:0] ring_cfg_i,
     // Jobs whose output is queued
     input logic cpl_valid_i,
     output logic cpl_ready_o,
@@ -40,8 +41,7 @@ module arn_mrg_rec #(
 
   import arn_pkg::*;
 
-  localparam int unsigned RINGS = 4;
-  localparam int unsigned REC_SHIFT = 5;
+  localparam int unsigned REC_SHIFT = $clog2($bits(cpl_rec_t) / 8);
 
   logic run_q;
   cpl_entry_t cpl_head;
@@ -131,11 +131,11 @@ module arn_mrg_rec #(
     if (pick_job) begin
       pick_data.status = job_rec_status;
       pick_data.opcode = OP_JOB;
-      pick_data.ring = 8'(cpl_head.ring);
+      pick_data.ring[RING_W-1:0] = cpl_head.ring;
       pick_data.tag = cpl_head.tag;
-      pick_data.seq = 16'(cpl_head.seq);
+      pick_data.seq[SEQ_W-1:0] = cpl_head.seq;
       pick_data.epoch = cpl_head.epoch;
-      pick_data.arg = 32'(cpl_head.pos);
+      pick_data.arg[POS_W-1:0] = cpl_head.pos;
       pick_data.pages_read = cpl_head.pages_read;
       pick_data.pages_new = cpl_head.pages_new;
       pick_data.pages_freed = cpl_head.pages_freed;
@@ -222,7 +222,7 @@ module arn_mrg_rec #(
         done_q.opcode <= rec_done_info_i.opcode;
         done_q.status <= final_status;
         done_q.rec_err <= rec_err_i;
-        err_q.bit_index <= 5'(final_status);
+        err_q.bit_index <= ERR_INDEX_W'(final_status);
         err_q.code <= final_status;
         err_q.ring <= rec_done_info_i.ring;
         err_q.seq <= rec_done_info_i.seq;

@@ -7,21 +7,23 @@ module arn_mrg_recip #(
     parameter int unsigned MANT_W = 25,
     parameter int unsigned EXP_W  = 12
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     in_valid_i,
-    input  logic        [ TAG_W-1:0] in_tag_i,
-    input  logic        [ SUM_W-1:0] in_sum_i,
-    input  logic                     in_nan_i,
-    input  logic        [      31:0] in_scale_i,
-    output logic                     out_valid_o,
-    output logic        [ TAG_W-1:0] out_tag_o,
-    output logic        [MANT_W-1:0] out_mant_o,
-    output logic signed [ EXP_W-1:0] out_exp_o,
-    output logic                     out_sign_o,
-    output logic                     out_zero_o,
-    output logic                     out_nan_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 in_valid_i,
+    input  logic        [             TAG_W-1:0] in_tag_i,
+    input  logic        [             SUM_W-1:0] in_sum_i,
+    input  logic                                 in_nan_i,
+    input  logic        [arn_pkg::FP32_BITS-1:0] in_scale_i,
+    output logic                                 out_valid_o,
+    output logic        [             TAG_W-1:0] out_tag_o,
+    output logic        [            MANT_W-1:0] out_mant_o,
+    output logic signed [             EXP_W-1:0] out_exp_o,
+    output logic                                 out_sign_o,
+    output logic                                 out_zero_o,
+    output logic                                 out_nan_o
 );
+
+  import arn_pkg::*;
 
   localparam int unsigned STAGES = 10;
   localparam int unsigned M_W = 28;
@@ -33,7 +35,10 @@ module arn_mrg_recip #(
   localparam int unsigned R1_W = 26;
   localparam int unsigned A2_W = 32;
   localparam int unsigned R2_W = 30;
-  localparam int unsigned VSIG_W = 24;
+  localparam int unsigned VSIG_W = FP32_SIG_W;
+  localparam int unsigned SCALE_SHIFT_W = $clog2(VSIG_W);
+  // Seeds are taken at the midpoints of buckets 2^-8 wide
+  localparam int unsigned MID_SCALE = 1 << (SEED_IDX_W + 1);
   localparam int unsigned SPLIT = 13;
   localparam int unsigned T_SPLIT = 16;
   localparam int unsigned V_SPLIT = 8;
@@ -44,7 +49,7 @@ module arn_mrg_recip #(
   // Seed table: 2^19 / (257 + 2i) is 2^11 over the midpoint of bucket i
   logic [SEEDS-1:0][SEED_W-1:0] seed_table;
   for (genvar i = 0; i < SEEDS; i++) begin : g_seed
-    assign seed_table[i] = SEED_W'((1 << 19) / (257 + 2 * i));
+    assign seed_table[i] = SEED_W'((MID_SCALE << SEED_W) / (MID_SCALE + 1 + 2 * i));
   end
 
   // Side data travels with every stage
@@ -81,28 +86,28 @@ module arn_mrg_recip #(
   assign sum_norm = in_sum_i << lzc;
 
   // Normalize a subnormal scale, whose leading one moves up to the hidden bit
-  logic [4:0] scale_shift;
+  fp32_t scale;
+  logic [SCALE_SHIFT_W-1:0] scale_shift;
+
+  assign scale = in_scale_i;
 
   always_comb begin
     scale_shift = '0;
     for (int i = 0; i < VSIG_W - 1; i++) begin
-      if (in_scale_i[i]) scale_shift = 5'(VSIG_W - 1 - i);
+      if (in_scale_i[i]) scale_shift = SCALE_SHIFT_W'(VSIG_W - 1 - i);
     end
   end
 
   always_comb begin
-    logic [7:0] field;
     int field_eff;
-    field = in_scale_i[30:23];
-    field_eff = (field == 8'd0) ? 1 - int'(scale_shift) : int'(field);
+    field_eff = (scale.exp == '0) ? 1 - int'(scale_shift) : int'(scale.exp);
     side_in.tag = in_tag_i;
-    side_in.nan = in_nan_i || (field == 8'hFF);
-    side_in.zero = (in_sum_i == '0) || (in_scale_i[30:0] == '0);
-    side_in.sign = in_scale_i[31];
+    side_in.nan = in_nan_i || (scale.exp == '1);
+    side_in.zero = (in_sum_i == '0) || (scale.exp == '0 && scale.man == '0);
+    side_in.sign = scale.sign;
     // Scale exponent less the sum exponent, which is SUM_W-1-FRAC_W-lzc
-    side_in.exp = EXP_W'(field_eff - 127 - (int'(SUM_W) - 1 - int'(FRAC_W)) + int'(lzc));
-    side_in.vsig = (field == 8'd0) ? ({1'b0, in_scale_i[22:0]} << scale_shift) :
-        {1'b1, in_scale_i[22:0]};
+    side_in.exp = EXP_W'(field_eff - FP32_BIAS - (int'(SUM_W) - 1 - int'(FRAC_W)) + int'(lzc));
+    side_in.vsig = (scale.exp == '0) ? ({1'b0, scale.man} << scale_shift) : {1'b1, scale.man};
   end
 
   always_ff @(posedge clk_i) begin

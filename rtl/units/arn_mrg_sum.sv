@@ -23,13 +23,12 @@ module arn_mrg_sum #(
 
   import arn_pkg::*;
 
-  localparam int unsigned MAX_W = 16;
-  localparam int unsigned FIELD_W = 8;
-  localparam int unsigned SIG_W = 24;
+  localparam int unsigned MAX_W = PART_MAX_W;
+  localparam int unsigned SIG_W = FP32_SIG_W;
   localparam int unsigned SH_W = 7;
 
   // FP32 LSB weight is 2^(field - 150), so a field of ALIGN lands on the fixed-point LSB
-  localparam int ALIGN = 150 - FRAC_W;
+  localparam int ALIGN = FP32_BIAS + FP32_MAN_W - FRAC_W;
   localparam int LEFT_MAX = SUM_W - SIG_W;
 
   // Same layout as part_t, with field names the formatter can parse
@@ -39,7 +38,7 @@ module arn_mrg_sum #(
     logic pass;
     logic [STATUS_W-1:0] status;
     logic [PASS_HEADS-1:0][MAX_W-1:0] peak;
-    logic [PASS_HEADS-1:0][31:0] total;
+    fp32_t [PASS_HEADS-1:0] total;
   } part_view_t;
 
   part_view_t view;
@@ -86,17 +85,17 @@ module arn_mrg_sum #(
       status_q <= view.status;
       max_q    <= view.peak[HEADS-1:0];
       for (int h = 0; h < HEADS; h++) begin
-        logic [FIELD_W-1:0] field;
+        logic [FP32_EXP_W-1:0] field;
         logic [SIG_W-1:0] sig;
         int shift;
-        field = view.total[h][30:23];
-        sig   = {field != '0, view.total[h][22:0]};
+        field = view.total[h].exp;
+        sig   = {field != '0, view.total[h].man};
         shift = ((field == '0) ? 1 : int'(field)) - ALIGN;
         if (shift > LEFT_MAX) addend_q[h] <= '1;
         else if (shift >= 0) addend_q[h] <= SUM_W'(sig) << shift;
         else if (shift > -int'(SIG_W)) addend_q[h] <= SUM_W'(sig >> (-shift));
         else addend_q[h] <= '0;
-        part_nan_q[h] <= (field == 8'hFF);
+        part_nan_q[h] <= (field == '1);
       end
     end
   end
@@ -108,7 +107,7 @@ module arn_mrg_sum #(
       diff = $signed({max_q[h][MAX_W-1], max_q[h]}) -
           $signed({run_max_q[h][MAX_W-1], run_max_q[h]});
       need_shift[h] = seen_q[h] && (diff > 0);
-      shift_by[h] = (diff > $signed(17'(SUM_W - 1))) ? SH_W'(SUM_W - 1) : SH_W'(diff);
+      shift_by[h] = (diff > $signed((MAX_W + 1)'(SUM_W - 1))) ? SH_W'(SUM_W - 1) : SH_W'(diff);
     end
   end
 

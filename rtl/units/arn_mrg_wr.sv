@@ -15,7 +15,7 @@ module arn_mrg_wr #(
     output logic                                         burst_ready_o,
     input  logic                                         burst_fence_i,
     input  logic              [     arn_pkg::ADDR_W-1:0] burst_addr_i,
-    input  logic              [                     7:0] burst_len_i,
+    input  logic              [  arn_pkg::SYS_LEN_W-1:0] burst_len_i,
     // Output beats
     input  logic                                         beat_valid_i,
     output logic                                         beat_ready_o,
@@ -41,8 +41,13 @@ module arn_mrg_wr #(
   import arn_pkg::*;
 
   localparam int unsigned REC_BEATS = 2;
+  localparam int unsigned TAG_KIND_W = 2;
+  localparam int unsigned STATE_W = 2;
+  localparam int unsigned BEAT_BYTE_W = 4;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned PAGE_BEATS = 1 << (PAGE_OFFSET_W - BEAT_BYTE_W);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [TAG_KIND_W-1:0] {
     TAG_BURST,
     TAG_FENCE,
     TAG_REC
@@ -56,16 +61,17 @@ module arn_mrg_wr #(
   typedef struct packed {
     logic fence;
     logic [ADDR_W-1:0] addr;
-    logic [7:0] len;
+    logic [SYS_LEN_W-1:0] len;
   } burst_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [STATE_W-1:0] {
     WR_IDLE,
     WR_OUT,
     WR_REC
   } wr_state_e;
 
-  // Queues
+  // Queue bursts, beats and response tags
+  burst_t burst_in;
   logic bq_valid;
   logic bq_pop;
   burst_t bq_head;
@@ -79,6 +85,12 @@ module arn_mrg_wr #(
   logic tag_pop;
   tag_t tag_head;
 
+  always_comb begin
+    burst_in.fence = burst_fence_i;
+    burst_in.addr  = burst_addr_i;
+    burst_in.len   = burst_len_i;
+  end
+
   arn_fifo #(
       .T    (burst_t),
       .DEPTH(BURST_DEPTH)
@@ -88,7 +100,7 @@ module arn_mrg_wr #(
       .flush_i    (1'b0),
       .in_valid_i (burst_valid_i),
       .in_ready_o (burst_ready_o),
-      .in_data_i  ({burst_fence_i, burst_addr_i, burst_len_i}),
+      .in_data_i  (burst_in),
       .out_valid_o(bq_valid),
       .out_ready_i(bq_pop),
       .out_data_o (bq_head),
@@ -127,13 +139,13 @@ module arn_mrg_wr #(
       .count_o    ()
   );
 
-  // Burst engine
+  // Issue bursts and records
   wr_state_e state_q;
   logic aw_pending_q;
-  logic [7:0] beats_left_q;
+  logic [SYS_LEN_W-1:0] beats_left_q;
   logic rec_beat_q;
   logic [ADDR_W-1:0] aw_addr_q;
-  logic [7:0] aw_len_q;
+  logic [SYS_LEN_W-1:0] aw_len_q;
   cpl_rec_t rec_q;
   logic start_rec;
   logic start_out;
@@ -159,7 +171,7 @@ module arn_mrg_wr #(
 
   assign aw_fire  = sys_wr_req_o.aw_valid && sys_wr_rsp_i.aw_ready;
   assign w_fire   = sys_wr_req_o.w_valid && sys_wr_rsp_i.w_ready;
-  assign w_last   = (state_q == WR_REC) ? rec_beat_q : (beats_left_q == 8'd1);
+  assign w_last   = (state_q == WR_REC) ? rec_beat_q : (beats_left_q == SYS_LEN_W'(1));
   assign beat_pop = (state_q == WR_OUT) && w_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,13 +190,13 @@ module arn_mrg_wr #(
           end else if (start_out) begin
             state_q <= WR_OUT;
             aw_pending_q <= 1'b1;
-            beats_left_q <= bq_head.len + 8'd1;
+            beats_left_q <= bq_head.len + SYS_LEN_W'(1);
           end
         end
         default: begin
           if (aw_fire) aw_pending_q <= 1'b0;
           if (w_fire) begin
-            beats_left_q <= beats_left_q - 8'd1;
+            beats_left_q <= beats_left_q - SYS_LEN_W'(1);
             rec_beat_q   <= 1'b1;
           end
           if (w_fire && w_last && (!aw_pending_q || aw_fire)) state_q <= WR_IDLE;
@@ -193,11 +205,11 @@ module arn_mrg_wr #(
     end
   end
 
-  // Channel payload
+  // Capture the channel payload
   always_ff @(posedge clk_i) begin
     if (start_rec) begin
       aw_addr_q <= rec_addr_i;
-      aw_len_q <= 8'(REC_BEATS - 1);
+      aw_len_q <= SYS_LEN_W'(REC_BEATS - 1);
       rec_q <= rec_data_i;
     end else if (start_out) begin
       aw_addr_q <= bq_head.addr;
@@ -216,7 +228,7 @@ module arn_mrg_wr #(
       sys_wr_req_o.w.data  = rec_beat_q ? rec_q[2*SYS_DATA_W-1:SYS_DATA_W] : rec_q[SYS_DATA_W-1:0];
     end else begin
       sys_wr_req_o.w_valid = (state_q == WR_OUT) && beat_out_valid &&
-          !((beats_left_q == 8'd1) && aw_pending_q);
+          !((beats_left_q == SYS_LEN_W'(1)) && aw_pending_q);
       sys_wr_req_o.w.data = beat_head;
     end
     sys_wr_req_o.w.strb  = '1;
@@ -290,7 +302,8 @@ module arn_mrg_wr #(
   a_no_4k_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sys_wr_req_o.aw_valid |->
-      ({1'b0, sys_wr_req_o.aw.addr[11:4]} + {1'b0, sys_wr_req_o.aw.len}) < 9'd256);
+      ({1'b0, sys_wr_req_o.aw.addr[PAGE_OFFSET_W-1:BEAT_BYTE_W]} + {1'b0, sys_wr_req_o.aw.len})
+      < (SYS_LEN_W + 1)'(PAGE_BEATS));
   a_beat_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> beat_ready_o);
 `endif
