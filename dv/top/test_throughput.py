@@ -151,7 +151,7 @@ def port_figures(landing, start, end):
     return figures
 
 
-async def run_load(dut, seed, global_lengths, local_lengths, limit):
+async def run_load(dut, seed, global_lengths, local_lengths, limit, judge_rate=True):
     env = make_env(dut, seed)
     result = {}
 
@@ -214,13 +214,27 @@ async def run_load(dut, seed, global_lengths, local_lengths, limit):
     for port, (bursts, size, outstanding) in result["ports"].items():
         env.log.info("RATE %s in the window: %d bursts, %.0f bytes each, %.1f reads outstanding on average",
                      port, bursts, size / max(bursts, 1), outstanding)
-    assert share >= TARGET_SHARE, (
-        f"steady-state KV read rate {result['rate']:.1f} B per cycle is {100.0 * share:.1f}% of {PEAK_BYTES}, "
-        f"target {100.0 * TARGET_SHARE:.0f}%"
-    )
+    for port, (bursts, _, _) in result["ports"].items():
+        assert bursts > 0, f"no page read burst on {port} in the steady window"
+    if judge_rate:
+        assert share >= TARGET_SHARE, (
+            f"steady-state KV read rate {result['rate']:.1f} B per cycle is {100.0 * share:.1f}% of {PEAK_BYTES}, "
+            f"target {100.0 * TARGET_SHARE:.0f}%"
+        )
 
 
 @cocotb.test()
 async def test_kv_rate_short(dut):
     """Six sequences, three local and three global, two FP8 decode steps each."""
     await run_load(dut, 61, SHORT_GLOBAL_LENGTHS, SHORT_LOCAL_LENGTHS, 200_000)
+
+
+@cocotb.test()
+async def test_kv_read_paths(dut):
+    """One local and one global sequence, two FP8 decode steps each, with their records and outputs checked.
+
+    The load is too small for the steady-state rate to stand for the target,
+    so the rate is logged and only the use of both KV ports is required. The
+    target is judged by test_kv_rate_short and test_kv_rate_full.
+    """
+    await run_load(dut, 62, SHORT_GLOBAL_LENGTHS[2:], SHORT_LOCAL_LENGTHS[:1], 100_000, judge_rate=False)
