@@ -1273,8 +1273,16 @@ For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
 where ``R`` is the current one.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
-entries 0 to 2 + max(``RING_LEN``, ``R``), where ``RING_LEN`` counts only when the
-header is valid. It reads a global table up to its first invalid entry. A read
+entries 0 to 2 + max(``RING_LEN``, ``R_MAX``). ``RING_LEN`` counts only when the
+header is valid, and ``R_MAX`` is the largest ``R`` that any table of the layer has
+been laid out with since reset, by an OPEN, a FORK or a remap. A ring whose header
+write failed is therefore reached after the window shrinks.
+
+CLOSE reads entries 0 to ``E`` - 1 of a global table and clears every valid one,
+whatever entries before it are invalid. ``E`` is the largest page count that any
+global table of the sequence has had: ceil(``n``/32) of its OPEN, the ``E`` of the
+parent at the FORK that opened it, and ``p`` + 1 for every page ``p`` that a job of
+the sequence wrote into a global table, capped at the table size. A read
 error on an entry does not stop the walk. The entry that could not be read is left
 as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
 walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
@@ -1320,8 +1328,7 @@ references and FORK can always add one. A read error on an entry of the parent
 does not stop the copy of the other tables. In a local table the entry that could
 not be read is left 0 in the child. In a global table it ends the copy of that
 table, so the entry and every entry after it stay 0 in the child and gain no
-reference, and the child's CLOSE, which stops at the first invalid entry, meets
-every reference the FORK added. FORK then completes with ``ST_READ_ERR``, which
+reference. FORK then completes with ``ST_READ_ERR``, which
 leaves the child open and faulted. ``pages_new`` of the FORK record is the number
 of references added.
 
@@ -1833,7 +1840,8 @@ close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches
-them, because it reads entries 0 to 2 + ``R`` of a table whose header is invalid.
+them, because it reads entries 0 to 2 + ``R_MAX`` of a table whose header is
+invalid.
 Every global page that admission held for an OPEN and that its walk did not map is
 returned to the global pool when the OPEN completes, whatever its status, so
 ``POOL_GLOBAL_FREE`` after the record counts every page that no table references.

@@ -20,6 +20,7 @@ units/arn_bt_slot.sv
 units/arn_bt_remap.sv
 units/arn_bt_sweep.sv
 units/arn_bt_local.sv
+units/arn_bt_reach.sv
 units/arn_bt_cache.sv
 units/arn_bt_walk.sv
 units/arn_bt_emit.sv

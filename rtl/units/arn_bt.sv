@@ -199,6 +199,8 @@ module arn_bt #(
   logic walk_alloc_req_valid;
   alloc_req_t walk_alloc_req;
   logic walk_alloc_rsp_ready;
+  logic [LAYER_W-1:0] step_layer;
+  logic [RING_LEN_W-1:0] step_len;
 
   // Lookup side
   issue_state_e issue_q;
@@ -841,7 +843,13 @@ module arn_bt #(
       .alloc_req_o         (walk_alloc_req),
       .alloc_rsp_valid_i   (alloc_rsp_valid_i),
       .alloc_rsp_ready_o   (walk_alloc_rsp_ready),
-      .alloc_rsp_i         (alloc_rsp_i)
+      .alloc_rsp_i         (alloc_rsp_i),
+      .note_valid_i        (issue_acc_fire && (issue_q == I_WRITE) && !cur_q.local_job),
+      .note_seq_i          (cur_q.seq),
+      .note_pages_i        ((LPAGE_W + 1)'(cur_q.last) + (LPAGE_W + 1)'(1)),
+      .layout_valid_i      (step_start),
+      .layout_layer_i      (step_layer),
+      .layout_len_i        (step_len)
   );
 
   assign ctrl_done_valid_o = walk_done;
@@ -941,6 +949,8 @@ module arn_bt #(
   logic [RING_LEN_W-1:0] req_ring_len;
 
   assign req_ring_len = ring_length(req.job.snap.window);
+  assign step_layer = step_job_q ? req.job.layer : sweep_layer;
+  assign step_len = step_job_q ? req_ring_len : sweep_ring_len;
 
   arn_bt_remap #(
       .USER_W(USER_W)
@@ -949,10 +959,10 @@ module arn_bt #(
       .rst_ni           (rst_ni),
       .start_i          (step_start),
       .seq_i            (step_job_q ? req.job.seq : sweep_seq),
-      .layer_i          (step_job_q ? req.job.layer : sweep_layer),
+      .layer_i          (step_layer),
       .kv_head_i        (step_job_q ? req.job.kv_head : sweep_kv_head),
       .table_i          (step_job_q ? req_table : sweep_table),
-      .ring_len_i       (step_job_q ? req_ring_len : sweep_ring_len),
+      .ring_len_i       (step_len),
       .grow_only_i      (step_job_q),
       .anchor_valid_i   (step_job_q),
       .anchor_i         (LPAGE_W'(req.job.pos >> 5)),

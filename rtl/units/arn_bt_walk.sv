@@ -49,7 +49,15 @@ module arn_bt_walk #(
     output arn_pkg::alloc_req_t                        alloc_req_o,
     input  logic                                       alloc_rsp_valid_i,
     output logic                                       alloc_rsp_ready_o,
-    input  arn_pkg::alloc_rsp_t                        alloc_rsp_i
+    input  arn_pkg::alloc_rsp_t                        alloc_rsp_i,
+    // Global entries that jobs write
+    input  logic                                       note_valid_i,
+    input  logic                [  arn_pkg::SEQ_W-1:0] note_seq_i,
+    input  logic                [  arn_pkg::LPAGE_W:0] note_pages_i,
+    // Ring lengths that remaps lay out
+    input  logic                                       layout_valid_i,
+    input  logic                [arn_pkg::LAYER_W-1:0] layout_layer_i,
+    input  logic                [                10:0] layout_len_i
 );
 
   import arn_pkg::*;
@@ -125,6 +133,9 @@ module arn_bt_walk #(
   logic [LAYER_CNT_W-1:0] fail_layer_q;
   logic [HEAD_CNT_W-1:0] fail_head_q;
   logic [CNT_W-1:0] fail_page_q;
+
+  // Reach of a closing table
+  logic [RING_LEN_W-1:0] ring_reach_q;
 
   // Chunk of pages from the allocator
   logic [2:0][PAGE_ID_W-1:0] chunk_q;
@@ -219,13 +230,52 @@ module arn_bt_walk #(
   assign remaining = map_pages_q - issue_q;
   assign chunk_len = (remaining >= CNT_W'(3)) ? 2'd3 : 2'(remaining);
 
+  // Reach of the tables a CLOSE walks
+  logic [CNT_W-1:0] reach_pages;
+  logic [RING_LEN_W-1:0] reach_ring;
+  logic [1:0] layout_valid;
+
+  assign layout_valid = {layout_valid_i, (state_q == W_TABLE) && local_q && !release_q};
+
+  arn_bt_reach #(
+      .CFG(CFG)
+  ) u_reach (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .note_valid_i  (note_valid_i),
+      .note_seq_i    (note_seq_i),
+      .note_pages_i  (note_pages_i),
+      .set_valid_i   (start_i && (state_q == W_IDLE) && (start_req_i.op == BT_OPEN)),
+      .set_seq_i     (start_req_i.job.seq),
+      .set_pages_i   (arg_pages),
+      .copy_valid_i  (start_i && (state_q == W_IDLE) && (start_req_i.op == BT_FORK)),
+      .copy_from_i   (start_req_i.job.seq),
+      .copy_to_i     (start_req_i.seq2),
+      .query_seq_i   (req_q.job.seq),
+      .pages_o       (reach_pages),
+      .layout_valid_i(layout_valid),
+      .layout_layer_i({layout_layer_i, LAYER_W'(layer_q)}),
+      .layout_len_i  ({layout_len_i, ring_len_q}),
+      .ring_layer_i  (LAYER_W'(layer_q)),
+      .ring_len_o    (reach_ring)
+  );
+
   // Table bound for the current table
   logic last_table;
+  logic [CNT_W-1:0] global_reach;
   logic [CNT_W-1:0] table_limit;
+  logic [RING_LEN_W-1:0] ring_limit;
+  logic [CNT_W-1:0] local_limit;
 
   assign last_table = undo_q && (layer_q == fail_layer_q) && (head_q == fail_head_q);
+  assign global_reach = (reach_pages > table_entries_q) ? table_entries_q : reach_pages;
   assign table_limit = fork_q ? table_entries_q : !release_q ? map_pages_q :
-      (last_table ? fail_page_q : (undo_q ? map_pages_q : table_entries_q));
+      (last_table ? fail_page_q : (undo_q ? map_pages_q : global_reach));
+  // Release a ring up to the longest ring the layer has had, which a failed header write can hide
+  assign ring_limit = (release_q && !undo_q && (ring_reach_q > ring_len_q)) ? ring_reach_q :
+      ring_len_q;
+  assign local_limit = (CNT_W'(RING_ENTRY) + CNT_W'(ring_limit) > table_entries_q) ?
+      table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(ring_limit);
 
   // Handshakes
   logic lcfg_fire;
@@ -457,6 +507,7 @@ module arn_bt_walk #(
       fail_layer_q <= '0;
       fail_head_q <= '0;
       fail_page_q <= '0;
+      ring_reach_q <= '0;
       chunk_q <= '0;
       chunk_len_q <= '0;
       count_q <= '0;
@@ -532,6 +583,7 @@ module arn_bt_walk #(
             sinks_q <= lcfg_rsp_i.sinks;
             window_q <= lcfg_rsp_i.window;
             ring_len_q <= ring_length(lcfg_rsp_i.window);
+            ring_reach_q <= reach_ring;
             if (lcfg_rsp_i.kv_heads != '0) begin
               state_q <= W_TABLE;
             end else begin
@@ -553,8 +605,7 @@ module arn_bt_walk #(
           stop_q <= 1'b0;
           scan_q <= P_RES;
           if (local_q) begin
-            limit_q <= (CNT_W'(RING_ENTRY) + CNT_W'(ring_len_q) > table_entries_q) ? table_entries_q :
-                CNT_W'(RING_ENTRY) + CNT_W'(ring_len_q);
+            limit_q <= local_limit;
             state_q <= (release_q || fork_q) ? W_SCAN : W_LOCAL;
           end else if (release_q || fork_q) begin
             state_q <= W_SCAN;
@@ -673,7 +724,8 @@ module arn_bt_walk #(
           end
         end
 
-        // Release every valid entry; a global table ends at its first invalid entry
+        // Release every valid entry up to the table's reach, and copy a global table up to its
+        // first invalid entry
         W_SCAN: begin
           if (scan_issue && acc_fire) issue_q <= issue_q + CNT_W'(1);
           unique case (scan_q)
@@ -700,7 +752,7 @@ module arn_bt_walk #(
                   chunk_q[0] <= res_entry_i.page;
                   copy_q <= res_entry_i;
                   scan_q <= P_DECREF;
-                end else if (!local_q) begin
+                end else if (!local_q && fork_q) begin
                   stop_q <= 1'b1;
                 end
               end
