@@ -1832,11 +1832,14 @@ of these events.
        sequence, ``RING`` 0. ``ERR_LOG1`` = the table index, 16 × ``layer`` +
        ``kv_head``
 
-A control command that meets a read or write error completes with that status. The
-engine can read the 64 B block that holds an entry before it writes the entry, so
-an OPEN or FORK can also meet a read error on a table of its new sequence. An OPEN
-or FORK that fails this way leaves its new sequence open and faulted, so you must
-close it. When the write of an entry that maps a page fails, the engine removes
+A control command that meets a read or write error completes with that status.
+The status counts only the accesses that the command needs. The engine can read
+the 64 B block that holds an entry before it writes the entry, but the write
+carries the entry's 4 bytes alone and never writes back bytes that were read. An
+OPEN or FORK therefore meets a read error on a table of its new sequence only when
+the 16 B beat that holds one of the entries it writes fails to read, and a failed
+beat that holds none of them leaves its status as it is. An OPEN or FORK that fails
+this way leaves its new sequence open and faulted, so you must close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches

@@ -803,7 +803,7 @@ module arn_bt_walk #(
     done_info_o.seq = req_q.job.seq;
     done_info_o.opcode = (req_q.op == BT_OPEN) ? OP_OPEN : ((req_q.op == BT_CLOSE) ? OP_CLOSE : OP_FORK);
     done_info_o.status = status_q;
-    // Report a failed fill under the entry writes of an OPEN or FORK, whose own reads report theirs
+    // Report a failed beat under an entry that an OPEN or FORK wrote, whose own reads report theirs
     if ((status_q == ST_OK) && cache_fill_err_i && (req_q.op != BT_CLOSE)) begin
       done_info_o.status = ST_READ_ERR;
     end else if ((status_q == ST_OK) && cache_wr_err_i) begin
