@@ -846,7 +846,9 @@ its output, has already mapped and released its pages, so its ``pages_new`` and 
 for ``ST_OK``. Its sequence is faulted, and the CLOSE or ABORT of the sequence
 removes the new page with the others. A block-table entry whose write failed is
 the exception: the engine removes the reference of the page it named when the
-write fails, so the CLOSE does not count it. The ``pages_read`` of a job that
+write fails, so the CLOSE does not count it. A lookup of any entry of the same 64 B
+block that is waiting when such a write fails is answered from memory, after the
+engine has read the block again. The ``pages_read`` of a job that
 completes with an error is any value from 0 to the full count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
 added, and CLOSE and ABORT report in ``pages_freed`` the references they removed.
 Every other record carries 0 in the three counts.

@@ -55,6 +55,7 @@ module arn_bt_cache #(
   localparam int unsigned WORDS = LINES * BEATS;
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned LNUM_W = LPAGE_W - 4;
+  localparam int unsigned LADDR_W = ADDR_W - 6;
   localparam int unsigned PIN_W = 7;
   localparam int unsigned WAIT_DEPTH = 64;
   localparam int unsigned FILL_DEPTH = 8;
@@ -211,10 +212,19 @@ module arn_bt_cache #(
   assign ar_fire = ar_valid_q && sys_rd_rsp_i.ar_ready;
   assign ar_free = !ar_valid_q || sys_rd_rsp_i.ar_ready;
 
+  logic [LADDR_W-1:0] s1_laddr;
+  logic [LADDR_W-1:0] head_laddr;
+  logic refill_go;
+  logic fill_go;
+  logic [IDX_W-1:0] fill_in_idx;
+
+  assign s1_laddr = LADDR_W'((s1.table_addr + ADDR_W'({s1_lnum, 6'b0})) >> 6);
+  assign fill_go = s1_alloc || refill_go;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (s1_alloc) begin
+    end else if (fill_go) begin
       ar_valid_q <= 1'b1;
     end else if (ar_fire) begin
       ar_valid_q <= 1'b0;
@@ -222,7 +232,8 @@ module arn_bt_cache #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_alloc) ar_addr_q <= s1.table_addr + ADDR_W'({s1_lnum, 6'b0});
+    if (s1_alloc) ar_addr_q <= {s1_laddr, 6'b0};
+    else if (refill_go) ar_addr_q <= {head_laddr, 6'b0};
   end
 
   arn_fifo #(
@@ -232,9 +243,9 @@ module arn_bt_cache #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (s1_alloc),
+      .in_valid_i (fill_go),
       .in_ready_o (fill_in_ready),
-      .in_data_i  (s1_idx),
+      .in_data_i  (fill_in_idx),
       .out_valid_o(fill_valid),
       .out_ready_i(fill_last),
       .out_data_o (fill_idx),
@@ -335,6 +346,29 @@ module arn_bt_cache #(
       .count_o    (wait_count)
   );
 
+  // Block address of each line, for a line read again under its waiting reads
+  logic [IDX_W-1:0] head_laddr_idx_q;
+
+  arn_ram_1r1w #(
+      .WORDS(LINES),
+      .WIDTH(LADDR_W)
+  ) u_line_addr (
+      .clk_i  (clk_i),
+      .we_i   (s1_alloc),
+      .waddr_i(s1_idx),
+      .wdata_i(s1_laddr),
+      .re_i   (1'b1),
+      .raddr_i(wait_head.idx),
+      .rdata_o(head_laddr)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_laddr_idx_q <= '0;
+    else head_laddr_idx_q <= wait_head.idx;
+  end
+
+  assign fill_in_idx = s1_alloc ? s1_idx : wait_head.idx;
+
   // Read the head entry once its line has landed
   line_state_e head_state;
   logic [RES_CNT_W-1:0] res_count;
@@ -352,9 +386,16 @@ module arn_bt_cache #(
   assign head_state = state_q[wait_head.idx];
   assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q) &&
       !beat_err_q;
-  assign wait_pop = wait_valid &&
+  assign wait_pop = wait_valid && !stale_q[wait_head.idx] &&
       ((head_state == LN_VAL) || (head_state == LN_ERR) || head_landed) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
+
+  // A read that waits on a line whose entry write failed is answered from memory's content. Read
+  // the line again under its tag once its other writes are answered, so no write lands after the
+  // read. Its pins keep the line from being evicted meanwhile.
+  assign refill_go = wait_valid && stale_q[wait_head.idx] && (head_laddr_idx_q == wait_head.idx) &&
+      (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
+      fill_in_ready;
   // A hit on a landed line with nothing waiting is read at once
   assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
@@ -595,6 +636,13 @@ module arn_bt_cache #(
         // Clear the mark when the line is filled again
         if (s1_alloc && (s1_idx == IDX_W'(i))) stale_q[i] <= 1'b0;
 
+        // Read the line again under the reads that wait on it
+        if (refill_go && (wait_head.idx == IDX_W'(i))) begin
+          stale_q[i] <= 1'b0;
+          state_q[i] <= LN_PEND;
+          mask_q[i]  <= '0;
+        end
+
         // Mark entries written while their line fills, so the older fill data never lands on them
         if (s1_alloc && (s1_idx == IDX_W'(i))) begin
           state_q[i] <= LN_PEND;
@@ -647,6 +695,13 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_wr_rsp_i.b_valid |-> wline_valid);
   a_stale_not_direct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !stale_q[s1_idx]);
+  a_stale_head_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_pop |-> !stale_q[wait_head.idx]);
+  a_refill_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refill_go |-> (wr_pend_q[wait_head.idx] == '0) && !(b_fire && (wline_idx == wait_head.idx)));
+  a_refill_one_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(refill_go && s1_alloc));
   a_stale_refill_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_alloc |-> !(b_fire && (wline_idx == s1_idx)));
