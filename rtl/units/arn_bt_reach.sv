@@ -3,30 +3,30 @@
 module arn_bt_reach #(
     parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // Global entry written by a job
-    input  logic                                       note_valid_i,
-    input  logic                [  arn_pkg::SEQ_W-1:0] note_seq_i,
-    input  logic                [  arn_pkg::LPAGE_W:0] note_pages_i,
+    input  logic                                              note_valid_i,
+    input  logic [  arn_pkg::SEQ_W-1:0]                       note_seq_i,
+    input  logic [  arn_pkg::LPAGE_W:0]                       note_pages_i,
     // OPEN sets the reach of its sequence
-    input  logic                                       set_valid_i,
-    input  logic                [  arn_pkg::SEQ_W-1:0] set_seq_i,
-    input  logic                [  arn_pkg::LPAGE_W:0] set_pages_i,
+    input  logic                                              set_valid_i,
+    input  logic [  arn_pkg::SEQ_W-1:0]                       set_seq_i,
+    input  logic [  arn_pkg::LPAGE_W:0]                       set_pages_i,
     // FORK gives the child the reach of its parent
-    input  logic                                       copy_valid_i,
-    input  logic                [  arn_pkg::SEQ_W-1:0] copy_from_i,
-    input  logic                [  arn_pkg::SEQ_W-1:0] copy_to_i,
+    input  logic                                              copy_valid_i,
+    input  logic [  arn_pkg::SEQ_W-1:0]                       copy_from_i,
+    input  logic [  arn_pkg::SEQ_W-1:0]                       copy_to_i,
     // Global reach of a sequence, a cycle after the query
-    input  logic                [  arn_pkg::SEQ_W-1:0] query_seq_i,
-    output logic                [  arn_pkg::LPAGE_W:0] pages_o,
+    input  logic [  arn_pkg::SEQ_W-1:0]                       query_seq_i,
+    output logic [  arn_pkg::LPAGE_W:0]                       pages_o,
     // Ring lengths that tables are laid out with
-    input  logic                [                 1:0] layout_valid_i,
-    input  logic                [1:0][arn_pkg::LAYER_W-1:0] layout_layer_i,
-    input  logic                [1:0][            10:0] layout_len_i,
+    input  logic [                 1:0]                       layout_valid_i,
+    input  logic [                 1:0][arn_pkg::LAYER_W-1:0] layout_layer_i,
+    input  logic [                 1:0][                10:0] layout_len_i,
     // Largest ring length of a layer
-    input  logic                [arn_pkg::LAYER_W-1:0] ring_layer_i,
-    output logic                [                10:0] ring_len_o
+    input  logic [arn_pkg::LAYER_W-1:0]                       ring_layer_i,
+    output logic [                10:0]                       ring_len_o
 );
 
   import arn_pkg::*;
@@ -151,8 +151,9 @@ module arn_bt_reach #(
       op_valid_q && !op_copy_q |-> wr_pages >= op_pages_q);
   for (genvar l = 0; l < CFG.MAX_LAYERS; l++) begin : g_ring_grows
     a_ring_grows :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        1'b1 |=> ring_max_q[l] >= $past(ring_max_q[l]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ring_max_q[l] >= $past(
+        ring_max_q[l]
+    ));
   end
 `endif
 
