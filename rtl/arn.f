@@ -22,6 +22,9 @@ units/arn_bt_sweep.sv
 units/arn_bt_local.sv
 units/arn_bt_reach.sv
 units/arn_bt_cache.sv
+units/arn_bt_walk_layout.sv
+units/arn_bt_walk_track.sv
+units/arn_bt_walk_tally.sv
 units/arn_bt_walk.sv
 units/arn_bt_emit.sv
 units/arn_bt.sv

@@ -72,7 +72,6 @@ module arn_bt_walk #(
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned RING_ENTRY = 3;
   localparam int unsigned TRACK_DEPTH = 16;
-  localparam int unsigned TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
 
   typedef enum logic [3:0] {
     W_IDLE,
@@ -110,11 +109,6 @@ module arn_bt_walk #(
   logic [STATUS_W-1:0] status_q;
   logic [CNT_W-1:0] map_pages_q;
   logic [CNT_W-1:0] table_entries_q;
-  logic [15:0] mapped_q;
-  logic [15:0] freed_q;
-  logic [RES_W-1:0] ring_pages_q;
-  logic [RES_W-1:0] hold_drawn_q;
-  logic [15:0] lost_q;
 
   // Position
   logic [LAYER_CNT_W-1:0] layer_q;
@@ -149,65 +143,12 @@ module arn_bt_walk #(
   logic [6:0] sinks_q;
   logic [15:0] window_q;
   logic [RING_LEN_W-1:0] ring_len_q;
-  logic ring_segment_q;
-  logic ring_done_q;
-  logic sink_done_q;
-  logic [LPAGE_W-1:0] map_entry_q;
-  logic [LPAGE_W-1:0] map_lpage_q;
-  logic [CNT_W-1:0] map_left_q;
-  logic [RING_LEN_W-1:0] slot_lo_q;
-  logic [RING_LEN_W-1:0] newest_q;
-  logic [1:0] newest_hi_q;
   logic clear_header_q;
 
-  // Pages that OPEN maps in a local table
-  logic [31:0] open_len;
-  logic [6:0] sink_end;
-  logic [CNT_W-1:0] sink_pages;
-  logic [31:0] ring_lo;
-  logic ring_any;
-  logic [LPAGE_W-1:0] ring_first;
-  logic [CNT_W-1:0] ring_pages;
-  logic [1:0] local_chunk;
-
-  assign open_len = req_q.arg;
-  assign sink_end = (open_len < 32'(sinks_q)) ? 7'(open_len) : sinks_q;
-  assign sink_pages = CNT_W'(7'(sink_end + 7'd31) >> 5);
-  assign ring_lo = (open_len + 32'd1 > 32'(window_q) + 32'(sinks_q)) ?
-      open_len + 32'd1 - 32'(window_q) : 32'(sinks_q);
-  assign ring_any = (ring_lo < open_len);
-  assign ring_first = LPAGE_W'(ring_lo >> 5);
-  assign ring_pages = CNT_W'(((open_len - 32'd1) >> 5) - (ring_lo >> 5)) + CNT_W'(1);
-  assign local_chunk = (map_left_q >= CNT_W'(3)) ? 2'd3 : 2'(map_left_q);
-
-  // Slot of the first ring page
-  logic slot_start;
-  logic slot_busy;
-  logic slot_done;
-  logic [RING_LEN_W-1:0] slot_value;
-
-  assign slot_start = (state_q == W_LOCAL) && ring_any;
-
-  arn_bt_slot #(
-      .VALUE_W(LPAGE_W),
-      .RING_W (RING_LEN_W)
-  ) u_slot (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (slot_start),
-      .value_i   (ring_first),
-      .ring_len_i(ring_len_q),
-      .busy_o    (slot_busy),
-      .done_o    (slot_done),
-      .slot_o    (slot_value)
-  );
-
-  // Header of a local table
-  logic [31:0] header_word;
+  // Header of a local table as read
   logic [RING_LEN_W-1:0] header_len;
   logic [CNT_W-1:0] header_limit;
 
-  assign header_word = {1'b1, 4'b0, ring_len_q, 3'b0, newest_hi_q, newest_q};
   assign header_len = RING_LEN_W'(32'(res_entry_i) >> 16);
   assign header_limit = (CNT_W'(RING_ENTRY) + CNT_W'(header_len) > table_entries_q) ?
       table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
@@ -293,6 +234,39 @@ module arn_bt_walk #(
   assign alloc_req_fire = alloc_req_valid_o && alloc_req_ready_i;
   assign alloc_rsp_fire = alloc_rsp_valid_i && alloc_rsp_ready_o;
 
+  // Layout of a local table
+  logic ring_segment;
+  logic ring_any;
+  logic slot_done;
+  logic segment_more;
+  logic [LPAGE_W-1:0] map_entry;
+  logic [13:0] map_lpage_lo;
+  logic map_last;
+  logic [1:0] local_chunk;
+  logic [31:0] header_word;
+
+  arn_bt_walk_layout u_layout (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .length_i   (req_q.arg),
+      .sinks_i    (sinks_q),
+      .window_i   (window_q),
+      .ring_len_i (ring_len_q),
+      .start_i    (state_q == W_LOCAL),
+      .ring_any_o (ring_any),
+      .slot_done_o(slot_done),
+      .segment_i  (state_q == W_SEGMENT),
+      .more_o     (segment_more),
+      .map_i      ((state_q == W_MAP) && local_q),
+      .map_fire_i ((state_q == W_MAP) && local_q && acc_fire),
+      .ring_o     (ring_segment),
+      .entry_o    (map_entry),
+      .lpage_lo_o (map_lpage_lo),
+      .last_o     (map_last),
+      .chunk_o    (local_chunk),
+      .header_o   (header_word)
+  );
+
   // A read once offered stays offered until taken, and the entry write waits for it
   logic read_held_q;
   logic want_write;
@@ -325,32 +299,14 @@ module arn_bt_walk #(
   assign lcfg_req_valid_o = (state_q == W_LAYER) && !lcfg_sent_q && layer_left;
   assign lcfg_req_layer_o = LAYER_W'(layer_q);
 
-  // Entry writes awaiting their response, each with the page it names
-  typedef struct packed {
-    logic named;
-    logic [PAGE_ID_W-1:0] page;
-  } track_t;
-
-  track_t track_in;
-  track_t track_head;
-  logic track_push;
-  logic track_pop;
-  logic track_valid;
-  logic track_in_ready;
-  logic [TRACK_CNT_W-1:0] track_count;
-  logic answer_valid;
-  logic answer_err;
-  logic answer_in_ready;
-  logic [TRACK_CNT_W-1:0] answer_count;
+  // Entry writes awaiting their response
   logic write_room;
-  logic give_back;
   logic give_q;
   logic give_fire;
+  logic [PAGE_ID_W-1:0] give_page;
   logic walk_alloc_valid;
   logic walk_req_fire;
   logic track_idle;
-
-  assign write_room = (track_count < TRACK_CNT_W'(TRACK_DEPTH));
 
   // Cache accesses
   always_comb begin
@@ -362,10 +318,10 @@ module arn_bt_walk #(
       acc_valid_o = 1'b1;
       acc_write_o = 1'b1;
       acc_data_o.valid = 1'b1;
-      acc_data_o.lpage_lo = local_q ? map_lpage_q[13:0] : 14'(issue_q);
+      acc_data_o.lpage_lo = local_q ? map_lpage_lo : 14'(issue_q);
       acc_data_o.page = (chunk_pos_q == 2'd2) ? chunk_q[2] :
           ((chunk_pos_q == 2'd1) ? chunk_q[1] : chunk_q[0]);
-      if (local_q) acc_lpage_o = map_entry_q;
+      if (local_q) acc_lpage_o = map_entry;
     end else if (state_q == W_HEADER) begin
       acc_valid_o = 1'b1;
       acc_write_o = 1'b1;
@@ -391,59 +347,28 @@ module arn_bt_walk #(
   assign acc_user_o = USER_W'(acc_lpage_o);
   assign res_ready_o = (state_q == W_SCAN) && (scan_q == P_RES);
 
-  // Track every entry write of the walk to its response, which the cache returns in issue order
-  assign track_push = acc_fire && acc_write_o;
-  assign track_in.named = (state_q == W_MAP) || (fork_q && scan_write && !clear_header_q);
-  assign track_in.page = acc_data_o.page;
-
-  arn_fifo #(
-      .T    (track_t),
+  // Track every entry write of the walk to its response
+  arn_bt_walk_track #(
       .DEPTH(TRACK_DEPTH)
-  ) u_track_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (track_push),
-      .in_ready_o (track_in_ready),
-      .in_data_i  (track_in),
-      .out_valid_o(track_valid),
-      .out_ready_i(track_pop),
-      .out_data_o (track_head),
-      .count_o    (track_count)
+  ) u_track (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .busy_i       (busy_o),
+      .push_i       (acc_fire && acc_write_o),
+      .push_named_i ((state_q == W_MAP) || (fork_q && scan_write && !clear_header_q)),
+      .push_page_i  (acc_data_o.page),
+      .room_o       (write_room),
+      .wr_done_i    (wr_done_i),
+      .wr_done_err_i(wr_done_err_i),
+      .hold_i       (walk_alloc_valid || (state_q == W_ALLOC_RSP)),
+      .give_o       (give_q),
+      .give_ready_i (alloc_req_ready_i),
+      .give_page_o  (give_page),
+      .idle_o       (track_idle)
   );
 
-  arn_fifo #(
-      .T    (logic),
-      .DEPTH(TRACK_DEPTH)
-  ) u_answer_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_done_i),
-      .in_ready_o (answer_in_ready),
-      .in_data_i  (wr_done_err_i),
-      .out_valid_o(answer_valid),
-      .out_ready_i(track_pop),
-      .out_data_o (answer_err),
-      .count_o    (answer_count)
-  );
-
-  // Remove the reference of a page whose entry write failed, because no table names it
-  assign give_back = track_valid && answer_valid && answer_err && track_head.named;
   assign give_fire = give_q && alloc_req_ready_i;
-  assign track_pop = track_valid && answer_valid && (!give_back || give_fire);
-  assign track_idle = !track_valid && !give_q;
   assign walk_req_fire = alloc_req_fire && !give_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      give_q <= 1'b0;
-    end else if (give_fire) begin
-      give_q <= 1'b0;
-    end else if (give_back && !walk_alloc_valid && (state_q != W_ALLOC_RSP)) begin
-      give_q <= 1'b1;
-    end
-  end
 
   // Take an allocation only with no release in flight, so its response is the next one
   assign walk_alloc_valid = ((state_q == W_ALLOC) && count_ready_q && (dec_out_q == '0)) ||
@@ -457,14 +382,14 @@ module arn_bt_walk #(
     if (give_q) begin
       alloc_req_valid_o = 1'b1;
       alloc_req_o.op = AL_DECREF;
-      alloc_req_o.page = track_head.page;
+      alloc_req_o.page = give_page;
     end else if (state_q == W_ALLOC) begin
       alloc_req_valid_o = walk_alloc_valid;
       alloc_req_o.op = AL_ALLOC;
       alloc_req_o.count = count_q;
-      alloc_req_o.pool = (local_q && ring_segment_q) ? POOL_LOCAL : POOL_GLOBAL;
+      alloc_req_o.pool = (local_q && ring_segment) ? POOL_LOCAL : POOL_GLOBAL;
       // Global pages of an OPEN come out of the pages that admission held for it
-      alloc_req_o.from_hold = !(local_q && ring_segment_q);
+      alloc_req_o.from_hold = !(local_q && ring_segment);
     end else if ((state_q == W_SCAN) && (scan_q == P_DECREF)) begin
       alloc_req_valid_o = walk_alloc_valid;
       alloc_req_o.op = fork_q ? AL_INCREF : AL_DECREF;
@@ -488,11 +413,6 @@ module arn_bt_walk #(
       status_q <= ST_OK;
       map_pages_q <= '0;
       table_entries_q <= '0;
-      mapped_q <= '0;
-      freed_q <= '0;
-      ring_pages_q <= '0;
-      hold_drawn_q <= '0;
-      lost_q <= '0;
       layer_q <= '0;
       head_q <= '0;
       kv_heads_q <= '0;
@@ -517,19 +437,9 @@ module arn_bt_walk #(
       sinks_q <= '0;
       window_q <= '0;
       ring_len_q <= '0;
-      ring_segment_q <= 1'b0;
-      ring_done_q <= 1'b0;
-      sink_done_q <= 1'b0;
-      map_entry_q <= '0;
-      map_lpage_q <= '0;
-      map_left_q <= '0;
-      slot_lo_q <= '0;
-      newest_q <= '0;
-      newest_hi_q <= '0;
       clear_header_q <= 1'b0;
     end else begin
       // Outstanding reads and releases
-      if (give_fire) lost_q <= lost_q + 16'd1;
       out_q <= out_q + OUT_W'(scan_issue && acc_fire) - OUT_W'(res_fire);
       dec_out_q <= dec_out_q + DEC_W'(alloc_req_fire && (alloc_req_o.op != AL_ALLOC)) -
           DEC_W'(alloc_rsp_fire && (state_q != W_ALLOC_RSP));
@@ -539,11 +449,6 @@ module arn_bt_walk #(
           if (start_i) begin
             req_q <= start_req_i;
             status_q <= ST_OK;
-            mapped_q <= '0;
-            freed_q <= '0;
-            ring_pages_q <= '0;
-            hold_drawn_q <= '0;
-            lost_q <= '0;
             layer_q <= '0;
             head_q <= '0;
             undo_q <= 1'b0;
@@ -619,39 +524,15 @@ module arn_bt_walk #(
 
         // Lay out a local table: sink pages, ring pages, then the header
         W_LOCAL: begin
-          sink_done_q <= (sink_pages == '0);
-          ring_done_q <= !ring_any;
-          ring_segment_q <= 1'b0;
-          newest_q <= '0;
-          newest_hi_q <= '0;
           state_q <= ring_any ? W_SLOT : W_SEGMENT;
         end
 
         W_SLOT: begin
-          if (slot_done) begin
-            slot_lo_q <= slot_value;
-            state_q   <= W_SEGMENT;
-          end
+          if (slot_done) state_q <= W_SEGMENT;
         end
 
         W_SEGMENT: begin
-          if (!sink_done_q) begin
-            sink_done_q <= 1'b1;
-            ring_segment_q <= 1'b0;
-            map_left_q <= sink_pages;
-            map_entry_q <= LPAGE_W'(1);
-            map_lpage_q <= '0;
-            state_q <= W_ALLOC;
-          end else if (!ring_done_q) begin
-            ring_done_q <= 1'b1;
-            ring_segment_q <= 1'b1;
-            map_left_q <= ring_pages;
-            map_entry_q <= LPAGE_W'(RING_ENTRY) + LPAGE_W'(slot_lo_q);
-            map_lpage_q <= ring_first;
-            state_q <= W_ALLOC;
-          end else begin
-            state_q <= W_HEADER;
-          end
+          state_q <= segment_more ? W_ALLOC : W_HEADER;
         end
 
         W_HEADER: begin
@@ -677,7 +558,6 @@ module arn_bt_walk #(
             chunk_q <= alloc_rsp_i.pages;
             chunk_pos_q <= '0;
             if (alloc_rsp_i.ok) begin
-              if (!(local_q && ring_segment_q)) hold_drawn_q <= hold_drawn_q + RES_W'(chunk_len_q);
               state_q <= W_MAP;
             end else begin
               // Give back what this walk took, then report a retry
@@ -695,25 +575,13 @@ module arn_bt_walk #(
 
         W_MAP: begin
           if (acc_fire && local_q) begin
-            mapped_q <= mapped_q + 16'd1;
             chunk_pos_q <= chunk_pos_q + 2'd1;
-            map_left_q <= map_left_q - CNT_W'(1);
-            map_lpage_q <= map_lpage_q + LPAGE_W'(1);
-            map_entry_q <= map_entry_q + LPAGE_W'(1);
-            if (ring_segment_q) begin
-              newest_q <= RING_LEN_W'(map_entry_q - LPAGE_W'(RING_ENTRY));
-              newest_hi_q <= map_lpage_q[15:14];
-              if (map_entry_q + LPAGE_W'(1) == LPAGE_W'(RING_ENTRY) + LPAGE_W'(ring_len_q)) begin
-                map_entry_q <= LPAGE_W'(RING_ENTRY);
-              end
-            end
-            if (map_left_q == CNT_W'(1)) begin
+            if (map_last) begin
               state_q <= W_SEGMENT;
             end else if (chunk_pos_q + 2'd1 == chunk_len_q) begin
               state_q <= W_ALLOC;
             end
           end else if (acc_fire) begin
-            mapped_q <= mapped_q + 16'd1;
             issue_q <= issue_q + CNT_W'(1);
             chunk_pos_q <= chunk_pos_q + 2'd1;
             if (issue_q + CNT_W'(1) == limit_q) begin
@@ -735,7 +603,6 @@ module arn_bt_walk #(
               end else if (res_fire && !stop_q) begin
                 proc_q <= proc_q + CNT_W'(1);
                 clear_header_q <= 1'b0;
-                if (local_q && (proc_q == '0)) ring_pages_q <= ring_pages_q + RES_W'(ring_share);
                 if (res_err_i) begin
                   // Skip an entry that cannot be read and go on, so every readable page is released.
                   // A copy of a global table ends there, because the child's CLOSE stops at the hole.
@@ -762,7 +629,6 @@ module arn_bt_walk #(
             end
             default: begin
               if (scan_write && acc_fire) begin
-                if (!clear_header_q) freed_q <= freed_q + 16'd1;
                 scan_q <= P_RES;
               end
             end
@@ -797,29 +663,28 @@ module arn_bt_walk #(
   assign finish = (state_q == W_FINISH) && cache_idle_i && cache_wr_idle_i && (dec_out_q == '0) &&
       (out_q == '0) && track_idle;
 
-  always_comb begin
-    done_info_o = '0;
-    done_info_o.ring = req_q.job.ring;
-    done_info_o.seq = req_q.job.seq;
-    done_info_o.opcode = (req_q.op == BT_OPEN) ? OP_OPEN : ((req_q.op == BT_CLOSE) ? OP_CLOSE : OP_FORK);
-    done_info_o.status = status_q;
-    // Report a failed beat under an entry that an OPEN or FORK wrote, whose own reads report theirs
-    if ((status_q == ST_OK) && cache_fill_err_i && (req_q.op != BT_CLOSE)) begin
-      done_info_o.status = ST_READ_ERR;
-    end else if ((status_q == ST_OK) && cache_wr_err_i) begin
-      done_info_o.status = ST_WRITE_ERR;
-    end
-    if (req_q.op == BT_CLOSE) done_info_o.ring_pages = ring_pages_q;
-    // A page released after its entry write failed stays counted as drawn. Its DECREF has already
-    // put it back in the free pool, so cmd must not return it to the pool a second time.
-    if (req_q.op == BT_OPEN) done_info_o.hold_drawn = hold_drawn_q;
-    // Leave out the pages whose entry writes failed
-    if ((req_q.op == BT_CLOSE) || (req_q.op == BT_FORK)) begin
-      done_info_o.pages = freed_q - lost_q;
-    end else if (status_q == ST_OK) begin
-      done_info_o.pages = mapped_q - lost_q;
-    end
-  end
+  arn_bt_walk_tally u_tally (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(start_i && (state_q == W_IDLE)),
+      .op_i(req_q.op),
+      .ring_i(req_q.job.ring),
+      .seq_i(req_q.job.seq),
+      .status_i(status_q),
+      .fill_err_i(cache_fill_err_i),
+      .wr_err_i(cache_wr_err_i),
+      .map_i((state_q == W_MAP) && acc_fire),
+      .free_i(scan_write && acc_fire && !clear_header_q),
+      .lost_i(give_fire),
+      .drawn_i         ((state_q == W_ALLOC_RSP) && alloc_rsp_fire && alloc_rsp_i.ok &&
+                        !(local_q && ring_segment)),
+      .drawn_count_i(chunk_len_q),
+      .ring_add_i      ((state_q == W_SCAN) && (scan_q == P_RES) && !table_done && res_fire &&
+                        !stop_q && local_q && (proc_q == '0)),
+      .ring_add_count_i(ring_share),
+      .done_i(done_o),
+      .info_o(done_info_o)
+  );
 
   assign done_o = finish;
   assign busy_o = (state_q != W_IDLE);
@@ -831,9 +696,9 @@ module arn_bt_walk #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sm_scale, slot_busy,
+  assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sm_scale,
                     res_user_i, alloc_rsp_i.released, start_req_i, glb_cfg_i, res_entry_i.lpage_lo,
-                    req_q, track_in_ready, answer_in_ready};
+                    req_q};
 
 `ifndef SYNTHESIS
   a_lcfg_hold :
@@ -865,17 +730,6 @@ module arn_bt_walk #(
       (scan_q == P_CLEAR));
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == W_IDLE);
-  a_ring_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == W_MAP) && local_q && ring_segment_q |->
-      32'(map_entry_q) >= RING_ENTRY && 32'(map_entry_q) < RING_ENTRY + 32'(ring_len_q));
-  a_sink_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == W_MAP) && local_q && !ring_segment_q |-> (map_entry_q == LPAGE_W'(1)) ||
-      (map_entry_q == LPAGE_W'(2)));
-  a_ring_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == W_SEGMENT) && !ring_done_q && !sink_done_q |-> 32'(ring_pages) <= 32'(ring_len_q));
   a_global_table_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == W_ALLOC) && !local_q |-> map_pages_q <= table_entries_q);
@@ -887,18 +741,8 @@ module arn_bt_walk #(
       fork_q |-> !release_q && (state_q != W_ALLOC) && (state_q != W_MAP) && (state_q != W_HEADER));
   a_fork_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fork_q |-> out_q <= OUT_W'(FORK_WINDOW));
-  a_track_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) track_push |-> track_in_ready);
-  a_answer_tracked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_done_i |-> busy_o && (answer_count < track_count));
-  a_give_failed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) give_q |-> give_back);
   a_give_no_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) give_q |-> state_q != W_ALLOC_RSP);
-  a_lost_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_o |-> lost_q <= ((req_q.op == BT_OPEN) ? mapped_q : freed_q));
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
