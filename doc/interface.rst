@@ -252,7 +252,10 @@ transfer to complete.
      - Full strobes, bursts of at most 64 beats
 
 Beats on ``m_axi_sys`` are 16 B (``AxSIZE`` 4). Query reads have the lowest
-priority among the reads.
+priority among the reads. A job issues the block-table reads that it needs
+ahead of its query reads and its new K and V reads. The header line and the
+entry lines of a local table are issued together, and none waits for the data
+of another.
 
 .. list-table:: Use of ``m_axi_kv0`` and ``m_axi_kv1``
    :header-rows: 1
@@ -846,9 +849,7 @@ its output, has already mapped and released its pages, so its ``pages_new`` and 
 for ``ST_OK``. Its sequence is faulted, and the CLOSE or ABORT of the sequence
 removes the new page with the others. A block-table entry whose write failed is
 the exception: the engine removes the reference of the page it named when the
-write fails, so the CLOSE does not count it. A lookup of any entry of the same 64 B
-block that is waiting when such a write fails is answered from memory, after the
-engine has read the block again. The ``pages_read`` of a job that
+write fails, so the CLOSE does not count it. The ``pages_read`` of a job that
 completes with an error is any value from 0 to the full count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
 added, and CLOSE and ABORT report in ``pages_freed`` the references they removed.
 Every other record carries 0 in the three counts.
@@ -1253,6 +1254,9 @@ global pages the OPEN maps (every global-table page and every sink page) and its
 stay on the free list and in ``POOL_GLOBAL_FREE``, but no admission and no
 POOL_RESIZE can take them. A global table too small for ``n`` is found before that
 check, so such an OPEN completes with ``ST_BAD_PARAM`` and changes nothing.
+An OPEN that is refused a page after it has mapped others gives back every
+page that it mapped, past entries whose write failed too, clears their
+entries and completes with ``ST_RETRY``.
 ``pages_new`` is the
 number of pages mapped. The first job of the
 sequence is then at ``t`` = ``n``.
@@ -1275,16 +1279,17 @@ For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
 where ``R`` is the current one.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
-entries 0 to 2 + max(``RING_LEN``, ``R_MAX``). ``RING_LEN`` counts only when the
-header is valid, and ``R_MAX`` is the largest ``R`` that any table of the layer has
-been laid out with since reset, by an OPEN, a FORK or a remap. A ring whose header
-write failed is therefore reached after the window shrinks.
-
-CLOSE reads entries 0 to ``E`` - 1 of a global table and clears every valid one,
-whatever entries before it are invalid. ``E`` is the largest page count that any
-global table of the sequence has had: ceil(``n``/32) of its OPEN, the ``E`` of the
-parent at the FORK that opened it, and ``p`` + 1 for every page ``p`` that a job of
-the sequence wrote into a global table, capped at the table size. A read
+entries 0 to 2 + the largest ring length that the table can have had. That is the largest ``R``
+that any table of its layer has been laid out with since reset, by an OPEN, a FORK
+or a remap, or ``RING_LEN`` when a valid header holds more. It covers every ``R``
+that the table was laid out with since its sequence was opened, also when the
+header is invalid. CLOSE reads a global table up to entry ``E`` - 1, where ``E``
+is the largest page count that any global table of the sequence has had:
+ceil(``n``/32) of its OPEN, the ``E`` of the parent at the FORK that opened it, and
+``p`` + 1 for every page ``p`` that a job of the sequence wrote into a global
+table, capped at the table size. An invalid entry does not end the walk of either
+kind of table, so CLOSE removes the reference of every page that the table maps,
+whatever entries below it are invalid. A read
 error on an entry does not stop the walk. The entry that could not be read is left
 as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
 walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
@@ -1330,7 +1335,7 @@ references and FORK can always add one. A read error on an entry of the parent
 does not stop the copy of the other tables. In a local table the entry that could
 not be read is left 0 in the child. In a global table it ends the copy of that
 table, so the entry and every entry after it stay 0 in the child and gain no
-reference. FORK then completes with ``ST_READ_ERR``, which
+reference, and the child's CLOSE meets every reference the FORK added. FORK then completes with ``ST_READ_ERR``, which
 leaves the child open and faulted. ``pages_new`` of the FORK record is the number
 of references added.
 
@@ -1352,7 +1357,10 @@ The sharer that removes the last other reference appends in place, so a page is
 copied at most once per extra sharer. Which sharer copies is decided by the order
 in which their jobs reach the block-table stage.
 
-The copy runs beside the job and does not hold up the block-table stage. The old
+The copy runs beside the job and does not hold up the block-table stage. It
+issues every read of its source within one read latency of its first, with K
+and V rows in separate buffers, and spreads them over both KV ports as page
+reads are. The old
 page is registered as a page with reads in flight before its reference is
 removed, and stays out of its pool until the copy's last read has landed. The
 new page is mapped and handed to the read side at once, and from then on reads
@@ -1834,19 +1842,20 @@ of these events.
        sequence, ``RING`` 0. ``ERR_LOG1`` = the table index, 16 × ``layer`` +
        ``kv_head``
 
-A control command that meets a read or write error completes with that status.
-The status counts only the accesses that the command needs. The engine can read
-the 64 B block that holds an entry before it writes the entry, but the write
-carries the entry's 4 bytes alone and never writes back bytes that were read. An
-OPEN or FORK therefore meets a read error on a table of its new sequence only when
-the 16 B beat that holds one of the entries it writes fails to read, and a failed
-beat that holds none of them leaves its status as it is. An OPEN or FORK that fails
-this way leaves its new sequence open and faulted, so you must close it. When the write of an entry that maps a page fails, the engine removes
+A control command that meets a read or write error completes with that status. The
+engine can read the 64 B block that holds an entry before it writes the entry, so
+an OPEN or FORK can also meet a read error on a table of its new sequence. A
+command or job reports only the errors of the accesses that it needs. A failed
+read of a beat that holds none of the entries it reads or writes does not change
+its status, and the engine never writes back bytes of a block that were not read
+successfully. An OPEN
+or FORK that fails this way leaves its new sequence open and faulted, so you must
+close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches
-them, because it reads entries 0 to 2 + ``R_MAX`` of a table whose header is
-invalid.
+them, because it reads a table whose header is invalid up to the largest ring
+length that the table has had.
 Every global page that admission held for an OPEN and that its walk did not map is
 returned to the global pool when the OPEN completes, whatever its status, so
 ``POOL_GLOBAL_FREE`` after the record counts every page that no table references.
@@ -1854,7 +1863,9 @@ The same holds for the pages a FORK holds.
 
 A block-table write that fails leaves the entry in memory unknown to the engine,
 so the engine never answers a later read of that entry from a copy it kept. It
-reads the entry from memory again. A CLOSE or ABORT that fails this way still closes the sequence, and
+reads the entry from memory again. This holds too for the lookups that were
+already waiting on the line when the write failed. Each is answered from the
+line as read again from memory, or its job completes with ``ST_WRITE_ERR``. A CLOSE or ABORT that fails this way still closes the sequence, and
 pages that it could not release stay allocated until the next ``POOL_INIT``.
 
 A descriptor whose read failed is not counted in ``SQ_HEAD``. A record whose write
@@ -1936,6 +1947,15 @@ the README with the make target that produced them.
        arbitration turn. The same bound holds while ``REMAP_BUSY`` is set after
        a window change, for jobs of the layers that the change leaves alone,
        against the same jobs before the COMMIT
+
+
+A copy-on-write adds to the doorbell-to-record time of its job. At 200-cycle
+read and write latency, a BF16 job of 8 heads at ``t`` = 62 takes 1,302 cycles
+without a FORK and 2,076 cycles when it copies the 30 live rows of each half of
+its shared page, on the release whose copy issues the V reads only after the K
+writes (``test_copy_reads_in_one_latency``, ``make sim-top_fork``). The time
+after the copy reads are issued within one read latency is to be measured by
+the same test.
 
 
 Protocol models
