@@ -1842,15 +1842,15 @@ of these events.
        sequence, ``RING`` 0. ``ERR_LOG1`` = the table index, 16 × ``layer`` +
        ``kv_head``
 
-A control command that meets a read or write error completes with that status. The
-engine can read the 64 B block that holds an entry before it writes the entry, so
-an OPEN or FORK can also meet a read error on a table of its new sequence. A
+A control command that meets a read or write error completes with that status. A
 command or job reports only the errors of the accesses that it needs. A failed
 read of a beat that holds none of the entries it reads or writes does not change
 its status, and the engine never writes back bytes of a block that were not read
-successfully. An OPEN
-or FORK that fails this way leaves its new sequence open and faulted, so you must
-close it. When the write of an entry that maps a page fails, the engine removes
+successfully. The engine can read the 64 B block that holds an entry before it
+writes the entry, but the write carries the entry's own 4 bytes alone and needs no
+read, so a failed read of a block that an OPEN or FORK only writes leaves its
+status as it is. An OPEN or FORK that meets an error on the tables of its new
+sequence leaves that sequence open and faulted, so you must close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches

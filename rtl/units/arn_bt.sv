@@ -185,7 +185,6 @@ module arn_bt #(
   logic cache_idle;
   logic cache_wr_idle;
   logic cache_wr_err;
-  logic cache_fill_err;
   logic cache_wr_err_clear;
   logic cache_wr_done;
   logic cache_wr_done_err;
@@ -788,7 +787,6 @@ module arn_bt #(
       .idle_o        (cache_idle),
       .wr_idle_o     (cache_wr_idle),
       .wr_err_o      (cache_wr_err),
-      .fill_err_o    (cache_fill_err),
       .wr_err_clear_i(cache_wr_err_clear),
       .wr_done_o     (cache_wr_done),
       .wr_done_err_o (cache_wr_done_err),
@@ -834,7 +832,6 @@ module arn_bt #(
       .cache_idle_i        (cache_idle),
       .cache_wr_idle_i     (cache_wr_idle),
       .cache_wr_err_i      (cache_wr_err),
-      .cache_fill_err_i    (cache_fill_err),
       .cache_wr_err_clear_o(cache_wr_err_clear),
       .wr_done_i           (cache_wr_done && walk_busy),
       .wr_done_err_i       (cache_wr_done_err),

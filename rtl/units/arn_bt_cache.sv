@@ -34,7 +34,6 @@ module arn_bt_cache #(
     output logic                                      idle_o,
     output logic                                      wr_idle_o,
     output logic                                      wr_err_o,
-    output logic                                      fill_err_o,
     input  logic                                      wr_err_clear_i,
     output logic                                      wr_done_o,
     output logic                                      wr_done_err_o,
@@ -552,39 +551,6 @@ module arn_bt_cache #(
 
   assign wr_err_o = wr_err_q;
 
-  // Note each failed beat of the fill in flight
-  logic [BEATS-1:0] beat_errs_q;
-  logic [BEATS-1:0] beat_errs;
-  logic [BEATS-1:0] beat_written;
-
-  assign beat_errs = beat_errs_q |
-      (BEATS'(r_fire && (sys_rd_rsp_i.r.resp != RESP_OKAY)) << beat_q);
-
-  for (genvar b = 0; b < BEATS; b++) begin : g_beat_written
-    assign beat_written[b] = (mask_q[fill_idx][b*4+:4] != '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) beat_errs_q <= '0;
-    else if (fill_last) beat_errs_q <= '0;
-    else beat_errs_q <= beat_errs;
-  end
-
-  // Note a failed beat that holds an entry written during its fill, since the last clear. A beat
-  // that holds none is not reported, because an entry write carries only its own 4 bytes.
-  logic fill_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_err_q <= 1'b0;
-    end else if (fill_last && ((beat_errs & beat_written) != '0)) begin
-      fill_err_q <= 1'b1;
-    end else if (wr_err_clear_i) begin
-      fill_err_q <= 1'b0;
-    end
-  end
-
-  assign fill_err_o = fill_err_q;
 
   // Count pins and writes per line
   logic [LINES-1:0] pin_up;
@@ -679,10 +645,6 @@ module arn_bt_cache #(
   ));
   a_res_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_push |-> res_in_ready);
-  a_written_beat_err :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_last && ((beat_errs & beat_written) != '0) |-> beat_err_q ||
-      (sys_rd_rsp_i.r.resp != RESP_OKAY));
   a_bank_port_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_fire && s1_wr_go));
   a_beat_has_fill :

@@ -9,7 +9,6 @@ module arn_bt_walk_tally (
     input  logic                [  arn_pkg::RING_W-1:0] ring_i,
     input  logic                [   arn_pkg::SEQ_W-1:0] seq_i,
     input  logic                [arn_pkg::STATUS_W-1:0] status_i,
-    input  logic                                        fill_err_i,
     input  logic                                        wr_err_i,
     // Counted events
     input  logic                                        map_i,
@@ -62,12 +61,9 @@ module arn_bt_walk_tally (
     info_o.seq = seq_i;
     info_o.opcode = (op_i == BT_OPEN) ? OP_OPEN : ((op_i == BT_CLOSE) ? OP_CLOSE : OP_FORK);
     info_o.status = status_i;
-    // Report a failed beat under an entry that an OPEN or FORK wrote, whose own reads report theirs
-    if ((status_i == ST_OK) && fill_err_i && (op_i != BT_CLOSE)) begin
-      info_o.status = ST_READ_ERR;
-    end else if ((status_i == ST_OK) && wr_err_i) begin
-      info_o.status = ST_WRITE_ERR;
-    end
+    // A failed fill of a line that the walk only writes is not reported, because an entry write
+    // carries its own 4 bytes alone and needs no read
+    if ((status_i == ST_OK) && wr_err_i) info_o.status = ST_WRITE_ERR;
     if (op_i == BT_CLOSE) info_o.ring_pages = ring_pages_q;
     // A page released after its entry write failed stays counted as drawn. Its DECREF has already
     // put it back in the free pool, so cmd must not return it to the pool a second time.
