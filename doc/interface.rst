@@ -1279,13 +1279,17 @@ For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
 where ``R`` is the current one.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
-entries 0 to 2 + the largest ring length that the table has had since its
-sequence was opened. That is the largest of the ``R`` it was laid out with at
-OPEN or FORK and every ``R`` of its layer since, and it covers ``RING_LEN`` also
-when the header is invalid. CLOSE reads every entry of a global table. An
-invalid entry does not end the walk of either kind of table, so CLOSE removes
-the reference of every page that the table maps, whatever entries below it are
-invalid. A read
+entries 0 to 2 + the largest ring length that the table can have had. That is the largest ``R``
+that any table of its layer has been laid out with since reset, by an OPEN, a FORK
+or a remap, or ``RING_LEN`` when a valid header holds more. It covers every ``R``
+that the table was laid out with since its sequence was opened, also when the
+header is invalid. CLOSE reads a global table up to entry ``E`` - 1, where ``E``
+is the largest page count that any global table of the sequence has had:
+ceil(``n``/32) of its OPEN, the ``E`` of the parent at the FORK that opened it, and
+``p`` + 1 for every page ``p`` that a job of the sequence wrote into a global
+table, capped at the table size. An invalid entry does not end the walk of either
+kind of table, so CLOSE removes the reference of every page that the table maps,
+whatever entries below it are invalid. A read
 error on an entry does not stop the walk. The entry that could not be read is left
 as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
 walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
@@ -1838,15 +1842,15 @@ of these events.
        sequence, ``RING`` 0. ``ERR_LOG1`` = the table index, 16 × ``layer`` +
        ``kv_head``
 
-A control command that meets a read or write error completes with that status. The
-engine can read the 64 B block that holds an entry before it writes the entry, so
-an OPEN or FORK can also meet a read error on a table of its new sequence. A
+A control command that meets a read or write error completes with that status. A
 command or job reports only the errors of the accesses that it needs. A failed
 read of a beat that holds none of the entries it reads or writes does not change
 its status, and the engine never writes back bytes of a block that were not read
-successfully. An OPEN
-or FORK that fails this way leaves its new sequence open and faulted, so you must
-close it. When the write of an entry that maps a page fails, the engine removes
+successfully. The engine can read the 64 B block that holds an entry before it
+writes the entry, but the write carries the entry's own 4 bytes alone and needs no
+read, so a failed read of a block that an OPEN or FORK only writes leaves its
+status as it is. An OPEN or FORK that meets an error on the tables of its new
+sequence leaves that sequence open and faulted, so you must close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches

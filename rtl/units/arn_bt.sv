@@ -150,7 +150,6 @@ module arn_bt #(
   logic cache_idle;
   logic cache_wr_idle;
   logic cache_wr_err;
-  logic cache_fill_err;
   logic cache_wr_err_clear;
   logic cache_wr_done;
   logic cache_wr_done_err;
@@ -164,6 +163,11 @@ module arn_bt #(
   logic walk_alloc_req_valid;
   alloc_req_t walk_alloc_req;
   logic walk_alloc_rsp_ready;
+  logic [LAYER_W-1:0] step_layer;
+  logic [RING_LEN_W-1:0] step_len;
+  logic note_valid;
+  logic [SEQ_W-1:0] note_seq;
+  logic [LPAGE_W:0] note_pages;
 
   // Lookup side
   logic job_in_ready;
@@ -291,6 +295,9 @@ module arn_bt #(
       .cache_wr_idle_i(cache_wr_idle),
       .wr_done_i      (cache_wr_done),
       .wr_done_err_i  (cache_wr_done_err),
+      .note_valid_o   (note_valid),
+      .note_seq_o     (note_seq),
+      .note_pages_o   (note_pages),
       .walk_start_o   (walk_start),
       .walk_busy_i    (walk_busy),
       .walk_done_i    (walk_done),
@@ -469,7 +476,6 @@ module arn_bt #(
       .idle_o        (cache_idle),
       .wr_idle_o     (cache_wr_idle),
       .wr_err_o      (cache_wr_err),
-      .fill_err_o    (cache_fill_err),
       .wr_err_clear_i(cache_wr_err_clear),
       .wr_done_o     (cache_wr_done),
       .wr_done_err_o (cache_wr_done_err),
@@ -515,7 +521,6 @@ module arn_bt #(
       .cache_idle_i        (cache_idle),
       .cache_wr_idle_i     (cache_wr_idle),
       .cache_wr_err_i      (cache_wr_err),
-      .cache_fill_err_i    (cache_fill_err),
       .cache_wr_err_clear_o(cache_wr_err_clear),
       .wr_done_i           (cache_wr_done && walk_busy),
       .wr_done_err_i       (cache_wr_done_err),
@@ -524,7 +529,13 @@ module arn_bt #(
       .alloc_req_o         (walk_alloc_req),
       .alloc_rsp_valid_i   (alloc_rsp_valid_i),
       .alloc_rsp_ready_o   (walk_alloc_rsp_ready),
-      .alloc_rsp_i         (alloc_rsp_i)
+      .alloc_rsp_i         (alloc_rsp_i),
+      .note_valid_i        (note_valid),
+      .note_seq_i          (note_seq),
+      .note_pages_i        (note_pages),
+      .layout_valid_i      (step_start),
+      .layout_layer_i      (step_layer),
+      .layout_len_i        (step_len)
   );
 
   assign ctrl_done_valid_o = walk_done;
@@ -624,6 +635,8 @@ module arn_bt #(
   logic [RING_LEN_W-1:0] req_ring_len;
 
   assign req_ring_len = ring_length(req.job.snap.window);
+  assign step_layer = step_job ? req.job.layer : sweep_layer;
+  assign step_len = step_job ? req_ring_len : sweep_ring_len;
 
   arn_bt_remap #(
       .USER_W(USER_W)
@@ -632,10 +645,10 @@ module arn_bt #(
       .rst_ni           (rst_ni),
       .start_i          (step_start),
       .seq_i            (step_job ? req.job.seq : sweep_seq),
-      .layer_i          (step_job ? req.job.layer : sweep_layer),
+      .layer_i          (step_layer),
       .kv_head_i        (step_job ? req.job.kv_head : sweep_kv_head),
       .table_i          (step_job ? req_table : sweep_table),
-      .ring_len_i       (step_job ? req_ring_len : sweep_ring_len),
+      .ring_len_i       (step_len),
       .grow_only_i      (step_job),
       .anchor_valid_i   (step_job),
       .anchor_i         (LPAGE_W'(req.job.pos >> 5)),

@@ -39,6 +39,10 @@ module arn_bt_issue #(
     input  logic                                          cache_wr_idle_i,
     input  logic                                          wr_done_i,
     input  logic                                          wr_done_err_i,
+    // Page written into a global table
+    output logic                                          note_valid_o,
+    output logic                [     arn_pkg::SEQ_W-1:0] note_seq_o,
+    output logic                [     arn_pkg::LPAGE_W:0] note_pages_o,
     // Walker
     output logic                                          walk_start_o,
     input  logic                                          walk_busy_i,
@@ -496,6 +500,9 @@ module arn_bt_issue #(
   assign acc_table_o = table_q;
   assign acc_data_o = job_acc_data;
   assign acc_user_o = job_acc_user;
+  assign note_valid_o = issue_acc_fire && (issue_q == I_WRITE) && !cur_q.local_job;
+  assign note_seq_o = cur_q.seq;
+  assign note_pages_o = (LPAGE_W + 1)'(cur_q.last) + (LPAGE_W + 1)'(1);
 
   // Unused fields
   logic unused;
