@@ -1275,8 +1275,16 @@ references removed. The header of a local table maps no page, so it is cleared b
 not counted. The sequence is closed when the record is written, and its
 faulted and shared flags are cleared.
 
-For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
-where ``R`` is the current one.
+For a local table, CLOSE releases as many pages of reservation as the largest of
+the following:
+
+* the current ``R`` of the layer,
+* the header's ``RING_LEN``, when the header is valid and can be read,
+* the ``R`` of the layer before a window change whose remap has not reached the
+  table yet, when the sequence was open at the flip of that change.
+
+This is the reservation that the table holds, so a table gives its reservation
+back once, also when its header is invalid.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
 entries 0 to 2 + the largest ring length that the table can have had. That is the largest ``R``
@@ -1526,7 +1534,10 @@ are not touched.
   layers that are being remapped and control commands wait for the whole step.
   The walker starts on a layer only after every
   job of the old epoch has completed. The committed count of a ring drops by
-  ``R_old`` - ``R_new`` when the ring is remapped.
+  ``R_old`` - ``R_new`` when the ring is remapped. The walker does not lay out a
+  table whose header is invalid, but when it reaches such a table of a sequence
+  that was open at the flip, it still lowers the committed count by ``R_old`` -
+  ``R_new``, so the reservation of that table follows the ``R`` of its layer.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
   smaller length remaps it before it builds its page list, and the walker remaps
   the rings that no job visits. No page is released by a grow. The window covers
@@ -1553,9 +1564,9 @@ The following rules keep the committed count exact across a change.
   COMMIT again.
 * A FORK waits until ``REMAP_BUSY`` is clear before it reserves for the child, so
   that it copies tables laid out with the current length.
-* A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the sum, over the local
-  tables of the sequence, of the larger of the header's ``RING_LEN`` and the
-  current ``R`` of the layer (the current ``R`` where the header cannot be read).
+* A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the reservation of every
+  local table of the sequence as given in `CLOSE`_, also when it runs before the
+  walker has remapped the table.
 
 A released page is returned to its pool only after every read of it in flight has
 landed, so a shrink while reads of the reclaimed pages are in flight is safe. A
@@ -1577,8 +1588,8 @@ remap that meets an error stops, and its sequence becomes faulted:
   for it exactly once.
 
 In both cases no page is released twice or lost, ``POOL_LOCAL_COMMITTED`` keeps
-the reservation of the table until its sequence is closed (CLOSE releases the
-larger of the header's ``RING_LEN`` and the current ``R``, as always), and
+the reservation of the table until its sequence is closed (CLOSE releases it as
+`CLOSE`_ gives it), and
 ``REMAP_BUSY`` clears when every other table has been remapped. A remap by the
 walker reports its error by setting ``ERR_STATUS`` bit 18 (see `Errors`_). A job that
 remaps its own table reports the error in its record, with ``ST_READ_ERR`` or

@@ -123,15 +123,45 @@ async def test_close_ring_after_header_write_error(dut):
     S = 4 and W = 128 (R = 5). An OPEN of 170 tokens maps the sink page and
     ring pages 1 to 5 into entries 1 and 3 to 7, and the write of the header
     answers SLVERR, so the header stays invalid and the entries above it keep
-    their pages. A window shrink to W = 32 (R = 2) follows. The CLOSE must
-    remove every valid entry that the table holds then, entries 5 to 7
-    included, and the pools and the committed count must be back to empty.
+    their pages. A window shrink to W = 32 (R = 2) follows, and the walker
+    must lower the committed count to 2 although it leaves the table as it is.
+    The CLOSE must remove every valid entry that the table holds then, entries
+    5 to 7 included, and the pools and the committed count must be back to empty.
     """
-    env = make_env(dut, 402)
+    await close_ring_after_header_write_error(dut, 402, grow=False)
+
+
+@cocotb.test()
+async def test_close_ring_after_header_write_error_and_grow(dut):
+    """A grow after the shrink of a table with an invalid header counts the table once at the new R.
+
+    The stimulus of test_close_ring_after_header_write_error, then a grow back
+    to W = 128 (R = 5) before the CLOSE. The committed count must read 2 after
+    the shrink, 5 after the grow and 0 after the CLOSE.
+    """
+    await close_ring_after_header_write_error(dut, 404, grow=True)
+
+
+async def commit_hidden(host, seq, config):
+    """Commit a window change with the sequence hidden from the model, which leaves its tables alone."""
+    await write_window(host, 0, config)
+    sequence = host.model.sequences[seq]
+    sequence.open = False
+    try:
+        commit = post_window_commit(host)
+    finally:
+        sequence.open = True
+    await run(host, 0, [commit])
+    await wait_remap(host)
+
+
+async def close_ring_after_header_write_error(dut, seed, grow):
+    env = make_env(dut, seed)
     layers = [local_layer(4, 128)]
+    name = "test_close_ring_after_header_write_error" + ("_and_grow" if grow else "")
 
     async def body():
-        host = await start(env, 402, layers, global_size=64, local_size=128, rings=(0,))
+        host = await start(env, seed, layers, global_size=64, local_size=128, rings=(0,))
         seq, key, length = 30, (0, 0), 170
         header = host.table_address(seq, *key)
         host.memory.write_errors.append((header, header + ENTRY_BYTES))
@@ -147,9 +177,9 @@ async def test_close_ring_after_header_write_error(dut):
         named = [(("sink", index), table.sinks, index, local.SINK_ENTRY + index) for index in list(table.sinks)]
         named += [(lpage, table.pages, lpage, local.ring_entry(lpage, ring_len)) for lpage in list(table.pages)]
         mapped = 0
-        for name, store, index, entry in named:
+        for label, store, index, entry in named:
             if valid(words[entry]):
-                local_host.claim(host, (seq, key, name), store, index, words[entry] & local_host.PAGE_MASK)
+                local_host.claim(host, (seq, key, label), store, index, words[entry] & local_host.PAGE_MASK)
                 mapped += 1
             else:
                 local.release(host.model, store.pop(index))
@@ -159,25 +189,21 @@ async def test_close_ring_after_header_write_error(dut):
         expect_record(opening, engine.ST_WRITE_ERR, pages_new=mapped)
         await host.check_pools("after the OPEN with a failed header write")
 
-        # Shrink the window to R = 2. The model leaves the table whose header is invalid alone
-        await write_window(host, 0, local_layer(4, 32))
-        sequence = host.model.sequences[seq]
-        sequence.open = False
-        try:
-            commit = post_window_commit(host)
-        finally:
-            sequence.open = True
-        await run(host, 0, [commit])
-        await wait_remap(host)
+        # Shrink the window to R = 2, and grow it back to R = 5 if asked
+        await commit_hidden(host, seq, local_layer(4, 32))
+        await host.expect_reg(host_module.REG_POOL_LOCAL_COMMITTED, 2, "committed count after the shrink to R = 2")
+        if grow:
+            await commit_hidden(host, seq, local_layer(4, 128))
+            await host.expect_reg(host_module.REG_POOL_LOCAL_COMMITTED, 5, "committed count after the grow to R = 5")
 
         # Whatever the walker did, CLOSE must remove every valid entry that the table holds now
         words = table_words(host, seq, key)
         holding = [entry for entry in range(1, len(words)) if valid(words[entry])]
         still = {word & local_host.PAGE_MASK for word in (words[entry] for entry in holding)}
-        for name, store, index, _ in named:
+        for _, store, index, _ in named:
             if index in store and store[index] not in still:
                 local.release(host.model, store.pop(index))
-        env.log.info("after the shrink the table holds valid entries %s", holding)
+        env.log.info("after the window changes the table holds valid entries %s", holding)
         closing = host.post_close(seq)
         closing.expected.pages_freed = len(holding)
         await run(host, 0, [closing])
@@ -186,7 +212,7 @@ async def test_close_ring_after_header_write_error(dut):
         await host.expect_reg(host_module.REG_POOL_LOCAL_FREE, host.local_size, "local free count with no sequence open")
         await host.expect_reg(host_module.REG_POOL_LOCAL_COMMITTED, 0, "committed count with no sequence open")
 
-    await env.run(body(), 300_000, "test_close_ring_after_header_write_error")
+    await env.run(body(), 400_000, name)
 
 
 # Read errors on beats that a command does not need

@@ -165,6 +165,10 @@ module arn_bt #(
   logic walk_alloc_rsp_ready;
   logic [LAYER_W-1:0] step_layer;
   logic [RING_LEN_W-1:0] step_len;
+  logic walk_laid_valid;
+  logic [LAYER_W-1:0] walk_laid_layer;
+  logic [RING_LEN_W-1:0] walk_laid_len;
+  logic [RING_LEN_W-1:0] walk_counted_len;
   logic note_valid;
   logic [SEQ_W-1:0] note_seq;
   logic [LPAGE_W:0] note_pages;
@@ -535,7 +539,11 @@ module arn_bt #(
       .note_pages_i        (note_pages),
       .layout_valid_i      (step_start),
       .layout_layer_i      (step_layer),
-      .layout_len_i        (step_len)
+      .layout_len_i        (step_len),
+      .laid_valid_o        (walk_laid_valid),
+      .laid_layer_o        (walk_laid_layer),
+      .laid_len_o          (walk_laid_len),
+      .counted_len_i       (walk_counted_len)
   );
 
   assign ctrl_done_valid_o = walk_done;
@@ -580,7 +588,7 @@ module arn_bt #(
   logic marker_out;
   logic sweep_busy;
 
-  assign marker_in = req_valid_i && req_ready_o && (req_i.op == BT_FLIP) && (req_i.layers != '0);
+  assign marker_in  = req_valid_i && req_ready_o && (req_i.op == BT_FLIP) && (req_i.layers != '0);
   assign marker_out = req_pop && (req.op == BT_FLIP) && (req.layers != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -596,39 +604,48 @@ module arn_bt #(
   logic [KVH_W-1:0] sweep_kv_head;
   logic [ADDR_W-1:0] sweep_table;
   logic [RING_LEN_W-1:0] sweep_ring_len;
+  logic [RING_LEN_W-1:0] sweep_counted_len;
 
   arn_bt_sweep #(
       .CFG(CFG)
   ) u_sweep (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .glb_cfg_i       (glb_q),
-      .flip_i          (flip_take),
-      .flip_layers_i   (req.layers),
-      .flip_parity_i   (req.job.epoch[0]),
-      .epoch_busy_i    (epoch_busy_i),
-      .open_i          (seq_open),
-      .open_seq_i      ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
-      .open_base_i     ((ctrl_op_q == BT_FORK) ? ctrl_base2_q : ctrl_base_q),
-      .close_i         (seq_close),
-      .close_seq_i     (walk_info.seq),
-      .lcfg_allow_i    (!walk_busy && !ctrl_wait),
-      .lcfg_req_valid_o(sweep_lcfg_req_valid),
-      .lcfg_req_ready_i(lcfg_req_ready_i),
-      .lcfg_req_layer_o(sweep_lcfg_req_layer),
-      .lcfg_rsp_valid_i(lcfg_rsp_valid_i),
-      .lcfg_rsp_i      (lcfg_rsp_i),
-      .lcfg_wait_o     (sweep_lcfg_wait),
-      .pending_o       (pending),
-      .busy_o          (sweep_busy),
-      .step_want_o     (sweep_want),
-      .step_take_i     (step_start && !step_job),
-      .step_done_i     (step_done && !step_job),
-      .step_seq_o      (sweep_seq),
-      .step_layer_o    (sweep_layer),
-      .step_kv_head_o  (sweep_kv_head),
-      .step_table_o    (sweep_table),
-      .step_ring_len_o (sweep_ring_len)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .glb_cfg_i         (glb_q),
+      .flip_i            (flip_take),
+      .flip_layers_i     (req.layers),
+      .flip_parity_i     (req.job.epoch[0]),
+      .epoch_busy_i      (epoch_busy_i),
+      .open_i            (seq_open),
+      .open_seq_i        ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
+      .open_base_i       ((ctrl_op_q == BT_FORK) ? ctrl_base2_q : ctrl_base_q),
+      .close_i           (seq_close),
+      .close_seq_i       (walk_info.seq),
+      .laid_valid_i      (walk_laid_valid),
+      .laid_layer_i      (walk_laid_layer),
+      .laid_len_i        (walk_laid_len),
+      .counted_seq_i     (walk_acc_seq),
+      .counted_layer_i   (walk_acc_layer),
+      .counted_head_i    (walk_acc_kv_head),
+      .counted_len_o     (walk_counted_len),
+      .lcfg_allow_i      (!walk_busy && !ctrl_wait),
+      .lcfg_req_valid_o  (sweep_lcfg_req_valid),
+      .lcfg_req_ready_i  (lcfg_req_ready_i),
+      .lcfg_req_layer_o  (sweep_lcfg_req_layer),
+      .lcfg_rsp_valid_i  (lcfg_rsp_valid_i),
+      .lcfg_rsp_i        (lcfg_rsp_i),
+      .lcfg_wait_o       (sweep_lcfg_wait),
+      .pending_o         (pending),
+      .busy_o            (sweep_busy),
+      .step_want_o       (sweep_want),
+      .step_take_i       (step_start && !step_job),
+      .step_done_i       (step_done && !step_job),
+      .step_seq_o        (sweep_seq),
+      .step_layer_o      (sweep_layer),
+      .step_kv_head_o    (sweep_kv_head),
+      .step_table_o      (sweep_table),
+      .step_ring_len_o   (sweep_ring_len),
+      .step_counted_len_o(sweep_counted_len)
   );
 
   // Table step
@@ -649,6 +666,7 @@ module arn_bt #(
       .kv_head_i        (step_job ? req.job.kv_head : sweep_kv_head),
       .table_i          (step_job ? req_table : sweep_table),
       .ring_len_i       (step_len),
+      .counted_len_i    (step_job ? '0 : sweep_counted_len),
       .grow_only_i      (step_job),
       .anchor_valid_i   (step_job),
       .anchor_i         (LPAGE_W'(req.job.pos >> 5)),

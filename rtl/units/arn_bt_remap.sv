@@ -12,6 +12,7 @@ module arn_bt_remap #(
     input  logic                [  arn_pkg::KVH_W-1:0] kv_head_i,
     input  logic                [ arn_pkg::ADDR_W-1:0] table_i,
     input  logic                [                10:0] ring_len_i,
+    input  logic                [                10:0] counted_len_i,
     input  logic                                       grow_only_i,
     input  logic                                       anchor_valid_i,
     input  logic                [arn_pkg::LPAGE_W-1:0] anchor_i,
@@ -104,6 +105,8 @@ module arn_bt_remap #(
   logic [RING_LEN_W-1:0] old_len_q;
   logic [RING_LEN_W-1:0] keep_len_q;
   logic [RING_LEN_W-1:0] out_len_q;
+  logic [RING_LEN_W-1:0] counted_len_q;
+  logic skipped_q;
   logic [RING_LEN_W-1:0] old_newest_q;
   logic [1:0] header_hi_q;
   logic grow_only_q;
@@ -468,6 +471,8 @@ module arn_bt_remap #(
       old_len_q <= '0;
       keep_len_q <= '0;
       out_len_q <= '0;
+      counted_len_q <= '0;
+      skipped_q <= 1'b0;
       old_newest_q <= '0;
       header_hi_q <= '0;
       grow_only_q <= 1'b0;
@@ -534,6 +539,8 @@ module arn_bt_remap #(
             table_q <= table_i;
             new_len_q <= ring_len_i;
             out_len_q <= ring_len_i;
+            counted_len_q <= counted_len_i;
+            skipped_q <= 1'b0;
             grow_only_q <= grow_only_i;
             anchor_valid_q <= anchor_valid_i;
             anchor_q <= anchor_i;
@@ -569,6 +576,11 @@ module arn_bt_remap #(
               // Leave a table whose header cannot be read as it is
               status_q <= ST_READ_ERR;
               state_q  <= M_FINISH;
+            end else if (!header[31] && !grow_only_q && (counted_len_q > new_len_q)) begin
+              // Return the shrink's share of a table whose header is invalid, which no remap lays out
+              old_len_q <= counted_len_q;
+              skipped_q <= 1'b1;
+              state_q   <= M_UNRES;
             end else if (!header_ok || (header_len == new_len_q)) begin
               state_q <= M_FINISH;
             end else if (grow_only_q && (header_len > new_len_q)) begin
@@ -719,6 +731,10 @@ module arn_bt_remap #(
   a_no_job_shrink :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == M_UNRES) |-> !grow_only_q && (old_len_q > new_len_q) && (status_q == ST_OK));
+  a_skipped_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == M_UNRES) && skipped_q |-> (old_len_q == counted_len_q) && !hdr_sent_q &&
+      (taken_q == '0) && !top_seen_q);
   a_quiet_while_paused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && answers_idle);

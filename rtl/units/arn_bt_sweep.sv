@@ -17,6 +17,15 @@ module arn_bt_sweep #(
     input  logic                [  arn_pkg::ADDR_W-1:0]   open_base_i,
     input  logic                                           close_i,
     input  logic                [   arn_pkg::SEQ_W-1:0]   close_seq_i,
+    // Ring lengths that OPEN and FORK lay out
+    input  logic                                           laid_valid_i,
+    input  logic                [ arn_pkg::LAYER_W-1:0]   laid_layer_i,
+    input  logic                [                 10:0]   laid_len_i,
+    // Length that the reservation of a table still counts from before the change
+    input  logic                [   arn_pkg::SEQ_W-1:0]   counted_seq_i,
+    input  logic                [ arn_pkg::LAYER_W-1:0]   counted_layer_i,
+    input  logic                [   arn_pkg::KVH_W-1:0]   counted_head_i,
+    output logic                [                 10:0]   counted_len_o,
     // Layer look-up, shared with the command walker
     input  logic                                           lcfg_allow_i,
     output logic                                           lcfg_req_valid_o,
@@ -36,7 +45,8 @@ module arn_bt_sweep #(
     output logic                [ arn_pkg::LAYER_W-1:0]   step_layer_o,
     output logic                [   arn_pkg::KVH_W-1:0]   step_kv_head_o,
     output logic                [  arn_pkg::ADDR_W-1:0]   step_table_o,
-    output logic                [                 10:0]   step_ring_len_o
+    output logic                [                 10:0]   step_ring_len_o,
+    output logic                [                 10:0]   step_counted_len_o
 );
 
   import arn_pkg::*;
@@ -107,6 +117,22 @@ module arn_bt_sweep #(
   assign reopened = open_i && (open_seq_i == seq_q);
   assign base_re = (state_q == SW_SEQ) && seq_open && !open_i;
 
+  // Sequences whose tables were laid out before the change
+  logic [SEQS-1:0] before_q;
+  logic change;
+
+  assign change = flip_i && (flip_layers_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      before_q <= '0;
+    end else begin
+      if (change) before_q <= open_q;
+      if (close_i) before_q[close_seq_i] <= 1'b0;
+      if (open_i) before_q[open_seq_i] <= 1'b0;
+    end
+  end
+
   // Lowest pending layer
   logic [LAYER_W-1:0] first_pending;
 
@@ -127,6 +153,38 @@ module arn_bt_sweep #(
       ((state_q == SW_RUN) && step_done_i && (head_q + HEAD_CNT_W'(1) >= kv_heads_q) && last_seq) ||
       ((state_q == SW_LCFG_WAIT) && lcfg_rsp_valid_i && !layer_remaps);
   assign pending_clear = layer_done ? (LAYERS_MAX'(1) << layer_q) : '0;
+
+  // Ring length of each layer before its pending change
+  // Track it from the layouts of OPEN and FORK and from the end of each layer's remap, because
+  // a table whose header write failed has no other record of the length its reservation counts.
+  logic [CFG.MAX_LAYERS-1:0][RING_LEN_W-1:0] laid_q;
+
+  for (genvar l = 0; l < CFG.MAX_LAYERS; l++) begin : g_laid
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        laid_q[l] <= '0;
+      end else if (layer_done && (32'(layer_q) == l) && (state_q != SW_LCFG_WAIT)) begin
+        laid_q[l] <= ring_len_q;
+      end else if (laid_valid_i && (32'(laid_layer_i) == l) && !pending_q[l] &&
+                   !(change && flip_layers_i[l])) begin
+        laid_q[l] <= laid_len_i;
+      end
+    end
+  end
+
+  // A table still counts the old length until the walk of its layer has passed it
+  logic counted_walking;
+  logic counted_passed;
+  logic [RING_LEN_W-1:0] counted_laid;
+
+  assign counted_walking = (layer_q == counted_layer_i) && ((state_q == SW_SEQ) ||
+      (state_q == SW_BASE) || (state_q == SW_WANT) || (state_q == SW_RUN));
+  assign counted_passed = counted_walking && ((seq_q > counted_seq_i) ||
+      ((seq_q == counted_seq_i) && ((state_q == SW_WANT) || (state_q == SW_RUN)) &&
+       (head_q > HEAD_CNT_W'(counted_head_i))));
+  assign counted_laid = (32'(counted_layer_i) < CFG.MAX_LAYERS) ? laid_q[counted_layer_i] : '0;
+  assign counted_len_o = (before_q[counted_seq_i] && pending_q[counted_layer_i] && !counted_passed) ?
+      counted_laid : '0;
   assign lcfg_req_valid_o = (state_q == SW_LCFG) && lcfg_allow_i;
   assign lcfg_req_layer_o = layer_q;
   assign lcfg_wait_o = (state_q == SW_LCFG_WAIT);
@@ -229,6 +287,8 @@ module arn_bt_sweep #(
   assign step_kv_head_o = KVH_W'(head_q);
   assign step_table_o = base_q + (ADDR_W'({layer_q, KVH_W'(head_q)}) << glb_cfg_i.bt_table_log2);
   assign step_ring_len_o = ring_len_q;
+  assign step_counted_len_o = (before_q[seq_q] && (32'(layer_q) < CFG.MAX_LAYERS)) ? laid_q[layer_q] :
+      '0;
 
   // Unused fields
   logic unused;
@@ -260,6 +320,16 @@ module arn_bt_sweep #(
       close_i && (state_q == SW_RUN) |-> (close_seq_i != seq_q));
   a_open_close_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(open_i && close_i));
+  a_step_before_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_take_i && (step_counted_len_o != '0) |-> before_q[seq_q] && pending_q[layer_q]);
+  for (genvar l = 0; l < CFG.MAX_LAYERS; l++) begin : g_laid_held
+    a_laid_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_q[l] && !pending_clear[l] |=> $stable(
+        laid_q[l]
+    ));
+  end
 `endif
 
 endmodule

@@ -56,7 +56,13 @@ module arn_bt_walk #(
     // Ring lengths that remaps lay out
     input  logic                                       layout_valid_i,
     input  logic                [arn_pkg::LAYER_W-1:0] layout_layer_i,
-    input  logic                [                10:0] layout_len_i
+    input  logic                [                10:0] layout_len_i,
+    // Ring lengths that OPEN and FORK lay out
+    output logic                                       laid_valid_o,
+    output logic                [arn_pkg::LAYER_W-1:0] laid_layer_o,
+    output logic                [                10:0] laid_len_o,
+    // Length that the reservation of the table still counts from before a change
+    input  logic                [                10:0] counted_len_i
 );
 
   import arn_pkg::*;
@@ -153,10 +159,12 @@ module arn_bt_walk #(
       table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
 
   // Reservation a closed ring gives back
+  logic [RING_LEN_W-1:0] header_share;
   logic [RING_LEN_W-1:0] ring_share;
 
-  assign ring_share = (!res_err_i && res_entry_i.valid && (header_len > ring_len_q)) ? header_len :
+  assign header_share = (!res_err_i && res_entry_i.valid && (header_len > ring_len_q)) ? header_len :
       ring_len_q;
+  assign ring_share = (counted_len_i > header_share) ? counted_len_i : header_share;
 
   // Table size and page count of the command
   logic [CNT_W-1:0] table_entries;
@@ -176,6 +184,9 @@ module arn_bt_walk #(
   logic [1:0] layout_valid;
 
   assign layout_valid = {layout_valid_i, (state_q == W_TABLE) && local_q && !release_q};
+  assign laid_valid_o = layout_valid[0];
+  assign laid_layer_o = LAYER_W'(layer_q);
+  assign laid_len_o   = ring_len_q;
 
   arn_bt_reach #(
       .CFG(CFG)
