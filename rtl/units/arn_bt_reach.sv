@@ -1,7 +1,9 @@
 // Reach of the block tables for the close walk
 
 module arn_bt_reach #(
-    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT
+    parameter  arn_pkg::cfg_t CFG        = arn_pkg::CFG_DEFAULT,
+    localparam int unsigned   LAYOUTS    = 2,
+    localparam int unsigned   RING_LEN_W = 11
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -21,19 +23,21 @@ module arn_bt_reach #(
     input  logic [  arn_pkg::SEQ_W-1:0]                       query_seq_i,
     output logic [  arn_pkg::LPAGE_W:0]                       pages_o,
     // Ring lengths that tables are laid out with
-    input  logic [                 1:0]                       layout_valid_i,
-    input  logic [                 1:0][arn_pkg::LAYER_W-1:0] layout_layer_i,
-    input  logic [                 1:0][                10:0] layout_len_i,
+    input  logic [         LAYOUTS-1:0]                       layout_valid_i,
+    input  logic [         LAYOUTS-1:0][arn_pkg::LAYER_W-1:0] layout_layer_i,
+    input  logic [         LAYOUTS-1:0][      RING_LEN_W-1:0] layout_len_i,
     // Largest ring length of a layer
     input  logic [arn_pkg::LAYER_W-1:0]                       ring_layer_i,
-    output logic [                10:0]                       ring_len_o
+    output logic [      RING_LEN_W-1:0]                       ring_len_o
 );
 
   import arn_pkg::*;
 
   localparam int unsigned SEQS = 1 << SEQ_W;
   localparam int unsigned CNT_W = LPAGE_W + 1;
-  localparam int unsigned RING_LEN_W = 11;
+  localparam int unsigned MAX_PAGES = 1 << LPAGE_W;
+  localparam int unsigned MAX_WINDOW = 32768;
+  localparam int unsigned MAX_RING_LEN = (MAX_WINDOW + 31) / 32 + 1;
 
   // A global table maps no page at or above the largest page count that the OPEN, the FORK's
   // parent or a job of its sequence has given any global table of the sequence. A CLOSE reads up
@@ -124,7 +128,7 @@ module arn_bt_reach #(
 
     always_comb begin
       ring_next = ring_max_q[l];
-      for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned s = 0; s < LAYOUTS; s++) begin
         if (layout_valid_i[s] && (32'(layout_layer_i[s]) == l) && (layout_len_i[s] > ring_next)) begin
           ring_next = layout_len_i[s];
         end
@@ -149,7 +153,16 @@ module arn_bt_reach #(
   a_note_grows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_valid_q && !op_copy_q |-> wr_pages >= op_pages_q);
+  a_reach_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we |-> 32'(wr_pages) <= MAX_PAGES);
+  for (genvar s = 0; s < LAYOUTS; s++) begin : g_layout_bound
+    a_layout_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        layout_valid_i[s] |-> 32'(layout_len_i[s]) <= MAX_RING_LEN);
+  end
   for (genvar l = 0; l < CFG.MAX_LAYERS; l++) begin : g_ring_grows
+    a_ring_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ring_max_q[l]) <= MAX_RING_LEN);
     a_ring_grows :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ring_max_q[l] >= $past(
         ring_max_q[l]
