@@ -68,8 +68,7 @@ module arn_bt_cache #(
   typedef enum logic [1:0] {
     LN_INV,
     LN_PEND,
-    LN_VAL,
-    LN_ERR
+    LN_VAL
   } line_state_e;
 
   typedef struct packed {
@@ -159,6 +158,7 @@ module arn_bt_cache #(
   logic [LINES-1:0][LINE_ENTRIES-1:0] mask_q;
   logic [LINES-1:0] stale_q;
   logic [LINES-1:0][LINE_ENTRIES-1:0] wr_busy_q;
+  logic [LINES-1:0][BEATS-1:0] beat_err_q;
 
   // Form index and tag
   tag_t s1_tag;
@@ -192,13 +192,17 @@ module arn_bt_cache #(
   logic ar_free;
   logic s1_resources;
   logic s1_entry_busy;
+  logic s1_beat_err;
 
   assign s1_state = state_q[s1_idx];
   assign s1_entry_busy = wr_busy_q[s1_idx][s1_entry];
+  assign s1_beat_err = beat_err_q[s1_idx][s1.lpage[3:2]];
   assign s1_hit = (s1_state != LN_INV) && (tag_q[s1_idx] == s1_tag);
   assign s1_evictable = (pins_q[s1_idx] == '0) && (wr_pend_q[s1_idx] == '0) &&
       (s1_state != LN_PEND);
-  assign s1_need_fill = !s1_hit || (s1_state == LN_ERR) || stale_q[s1_idx];
+  // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
+  // flight waits for its fill and takes that beat's outcome.
+  assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || stale_q[s1_idx];
   // An entry write waits while a fill beat lands, so the bank write ports never collide. It also
   // waits for the response of an earlier write to its entry, so each entry has one write in flight.
   assign s1_resources = s1.write ? (wq_in_ready && wline_in_ready && !sys_rd_rsp_i.r_valid &&
@@ -216,8 +220,8 @@ module arn_bt_cache #(
   logic fill_valid;
   logic [IDX_W-1:0] fill_idx;
   logic [1:0] beat_q;
-  logic beat_err_q;
   logic r_fire;
+  logic beat_ok;
   logic fill_last;
 
   assign ar_fire = ar_valid_q && sys_rd_rsp_i.ar_ready;
@@ -267,6 +271,7 @@ module arn_bt_cache #(
   assign r_ready = live_q;
   assign r_fire = sys_rd_rsp_i.r_valid && r_ready;
   assign fill_last = r_fire && (beat_q == 2'd3);
+  assign beat_ok = (sys_rd_rsp_i.r.resp == RESP_OKAY);
 
   always_comb begin
     sys_rd_req_o = '0;
@@ -279,10 +284,8 @@ module arn_bt_cache #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-      beat_err_q <= 1'b0;
     end else if (r_fire) begin
       beat_q <= beat_q + 2'd1;
-      beat_err_q <= fill_last ? 1'b0 : (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY));
     end
   end
 
@@ -306,8 +309,9 @@ module arn_bt_cache #(
       bank_we[b] = 1'b0;
       bank_waddr[b] = fill_word;
       bank_wdata[b] = sys_rd_rsp_i.r.data[b*32+:32];
+      // Keep the bytes of a failed beat out of the line, and the entries written during the fill
       if (r_fire) begin
-        bank_we[b] = !fill_mask[b];
+        bank_we[b] = !fill_mask[b] && beat_ok;
       end else if (s1_wr_go && (s1.lpage[1:0] == 2'(b))) begin
         bank_we[b] = 1'b1;
         bank_waddr[b] = upd_word;
@@ -391,18 +395,19 @@ module arn_bt_cache #(
   res_t res_in;
   res_t res_out;
 
-  // A word of the line in flight may be read once its beat has landed without error
+  // A word of the line in flight may be read once its beat has landed
   logic head_landed;
   logic head_entry_busy;
+  logic head_beat_err;
 
   assign head_state = state_q[wait_head.idx];
-  assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q) &&
-      !beat_err_q;
+  assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q);
+  assign head_beat_err = beat_err_q[wait_head.idx][wait_head.word];
   assign head_entry_busy = wr_busy_q[wait_head.idx][{wait_head.word, wait_head.bank}];
   // A read of an entry whose write is unanswered waits for the response. The line then holds the
   // written value, or is marked stale and read again, so no read sees a value that memory lacks.
   assign wait_pop = wait_valid && !stale_q[wait_head.idx] && !head_entry_busy &&
-      ((head_state == LN_VAL) || (head_state == LN_ERR) || head_landed) &&
+      ((head_state == LN_VAL) || head_landed) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
 
   // A read that waits on a line whose entry write failed is answered from memory's content. Read
@@ -427,7 +432,7 @@ module arn_bt_cache #(
 
   always_ff @(posedge clk_i) begin
     if (wait_pop) begin
-      r1_err_q  <= (head_state == LN_ERR);
+      r1_err_q  <= head_beat_err;
       r1_bank_q <= wait_head.bank;
       r1_user_q <= wait_head.user;
     end else if (rd_en) begin
@@ -599,6 +604,7 @@ module arn_bt_cache #(
         mask_q[i] <= '0;
         stale_q[i] <= 1'b0;
         wr_busy_q[i] <= '0;
+        beat_err_q[i] <= '0;
       end
     end else begin
       for (int unsigned i = 0; i < LINES; i++) begin
@@ -609,9 +615,10 @@ module arn_bt_cache #(
         if (wr_up[i]) wr_busy_q[i][s1_entry] <= 1'b1;
         if (wr_down[i]) wr_busy_q[i][wline_head.entry] <= 1'b0;
 
-        // Fill landing
+        // Record each fill beat's outcome, and land the line with its last beat
+        if (r_fire && (fill_idx == IDX_W'(i))) beat_err_q[i][beat_q] <= !beat_ok;
         if (fill_last && (fill_idx == IDX_W'(i))) begin
-          state_q[i] <= (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY)) ? LN_ERR : LN_VAL;
+          state_q[i] <= LN_VAL;
           mask_q[i]  <= '0;
         end
 
@@ -634,14 +641,16 @@ module arn_bt_cache #(
         if (refill_go && (wait_head.idx == IDX_W'(i))) begin
           stale_q[i] <= 1'b0;
           state_q[i] <= LN_PEND;
-          mask_q[i]  <= '0;
+          mask_q[i] <= '0;
+          beat_err_q[i] <= '0;
         end
 
         // Mark entries written while their line fills, so the older fill data never lands on them
         if (s1_alloc && (s1_idx == IDX_W'(i))) begin
           state_q[i] <= LN_PEND;
-          tag_q[i]   <= s1_tag;
-          mask_q[i]  <= s1.write ? (LINE_ENTRIES'(1) << s1.lpage[3:0]) : '0;
+          tag_q[i] <= s1_tag;
+          mask_q[i] <= s1.write ? (LINE_ENTRIES'(1) << s1.lpage[3:0]) : '0;
+          beat_err_q[i] <= '0;
         end else if (wr_up[i] && (state_q[i] == LN_PEND)) begin
           mask_q[i][s1.lpage[3:0]] <= 1'b1;
         end
@@ -734,6 +743,18 @@ module arn_bt_cache #(
     a_busy_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) busy_count[i] == wr_pend_q[i]);
   end
+  // A failed fill beat writes no byte into the line, and each answer carries its own beat's outcome
+  a_fail_beat_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && !beat_ok |-> !(|bank_we));
+  a_fail_beat_not_direct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_beat_err);
+  a_fail_beat_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_pop |=> r1_err_q == $past(
+      head_beat_err
+  ));
+  a_fail_beat_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_pop && (head_state != LN_VAL) |-> head_landed);
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid &&

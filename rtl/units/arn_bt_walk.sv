@@ -752,6 +752,11 @@ module arn_bt_walk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fork_q |-> out_q <= OUT_W'(FORK_WINDOW));
   a_give_no_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) give_q |-> state_q != W_ALLOC_RSP);
+  // An entry that cannot be read is neither released nor written
+  a_fail_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == W_SCAN) && (scan_q == P_RES) && res_fire && !stop_q && res_err_i |=>
+      (scan_q == P_RES));
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> (state_q == W_ALLOC_RSP) || (dec_out_q != '0));
