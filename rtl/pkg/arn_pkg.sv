@@ -196,6 +196,28 @@ package arn_pkg;
     logic [PAGE_ID_W-1:0] page;
   } bt_entry_t;
 
+  // Local table header, entry 0 of a local table
+  localparam int unsigned BT_RING_LEN_W = 11;
+
+  typedef struct packed {
+    logic valid;
+    logic [3:0] reserved_hi;
+    logic [BT_RING_LEN_W-1:0] ring_len;
+    logic [2:0] reserved_lo;
+    logic [1:0] newest_hi;
+    logic [BT_RING_LEN_W-1:0] newest;
+  } bt_header_t;
+
+  // Tag of a job's table lookup, returned with its result
+  typedef struct packed {
+    logic pass;
+    logic last;
+    logic tail;
+    logic [ROW_W-1:0] row_lo;
+    logic [ROW_W-1:0] row_hi;
+    logic [LPAGE_W-1:0] lpage;
+  } bt_lookup_t;
+
   // Descriptor, 64 B little endian, so the last field is byte 0
   typedef struct packed {
     logic [127:0] reserved;

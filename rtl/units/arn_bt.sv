@@ -62,7 +62,7 @@ module arn_bt #(
 
   import arn_pkg::*;
 
-  localparam int unsigned USER_W = LPAGE_W + 2 * ROW_W + 3;
+  localparam int unsigned USER_W = $bits(bt_lookup_t);
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;

@@ -68,12 +68,6 @@ module arn_bt_emit #(
   localparam int unsigned STS_DEPTH = 8;
   localparam int unsigned WR_RES_DEPTH = 32;
 
-  // Lookup tags of a local job
-  localparam int unsigned U_ROW_HI = LPAGE_W;
-  localparam int unsigned U_ROW_LO = LPAGE_W + ROW_W;
-  localparam int unsigned U_TAIL = LPAGE_W + 2 * ROW_W;
-  localparam int unsigned U_LAST = U_TAIL + 1;
-
   typedef enum logic [4:0] {
     B_IDLE,
     B_RES,
@@ -146,9 +140,12 @@ module arn_bt_emit #(
   logic [ROW_W-1:0] res_row_hi;
   logic res_skip;
 
-  assign res_lpage = res_user_i[LPAGE_W-1:0];
-  assign res_row_lo = job_local_i ? res_user_i[U_ROW_LO+:ROW_W] : '0;
-  assign res_row_hi = job_local_i ? res_user_i[U_ROW_HI+:ROW_W] : ROW_W'(31);
+  bt_lookup_t res_tag;
+
+  assign res_tag = bt_lookup_t'(res_user_i);
+  assign res_lpage = res_tag.lpage;
+  assign res_row_lo = job_local_i ? res_tag.row_lo : '0;
+  assign res_row_hi = job_local_i ? res_tag.row_hi : ROW_W'(31);
   assign res_ok = !res_err_i && res_entry_i.valid && (res_entry_i.lpage_lo == res_lpage[13:0]);
   assign res_status = res_err_i ? ST_READ_ERR : ST_BT_INVALID;
 
@@ -157,8 +154,8 @@ module arn_bt_emit #(
 
   always_comb begin
     if (job_local_i) begin
-      res_tail = res_user_i[U_TAIL];
-      res_end  = res_user_i[U_LAST];
+      res_tail = res_tag.tail;
+      res_end  = res_tag.last;
     end else begin
       res_tail = (res_lpage == job_last_i);
       res_end = (job_append_i && !epass_q) ?
@@ -612,7 +609,7 @@ module arn_bt_emit #(
 
   // Keep the pass bit for the order check
   logic unused;
-  assign unused = ^{res_user_i[USER_W-1], alloc_rsp_i.pages[2:1]};
+  assign unused = ^{res_tag.pass, alloc_rsp_i.pages[2:1]};
 
 `ifndef SYNTHESIS
   a_hz_hold :
@@ -633,7 +630,7 @@ module arn_bt_emit #(
   a_ref_pushed_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ref_push |-> ref_in_ready);
   a_result_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_res_fire |-> res_user_i[USER_W-1] == epass_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_res_fire |-> res_tag.pass == epass_q);
   a_drop_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (drop_req_q || drop_wait_q) |-> !fsm_alloc_fire);

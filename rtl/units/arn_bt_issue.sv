@@ -108,7 +108,7 @@ module arn_bt_issue #(
   logic job_acc_write;
   logic [LPAGE_W-1:0] job_acc_lpage;
   bt_entry_t job_acc_data;
-  logic [USER_W-1:0] job_acc_user;
+  bt_lookup_t job_acc_tag;
 
   // Ring remap steps
   logic step_job_q;
@@ -209,24 +209,40 @@ module arn_bt_issue #(
   assign issue_acc_fire = job_acc_valid && acc_ready_i && !walk_busy_i;
   assign pass_done = cur_q.local_job ? local_pass_done : (step_q == cur_q.last);
 
+  // Build the header that a local job writes back
+  bt_header_t job_header;
+
+  always_comb begin
+    job_header = '0;
+    job_header.valid = 1'b1;
+    job_header.ring_len = local_ring_len;
+    job_header.newest_hi = cur_q.last[15:14];
+    job_header.newest = local_tail_slot;
+  end
+
   // An appending job looks up its tail entry first, so a taken entry stops the job early
   always_comb begin
     job_acc_valid = 1'b0;
     job_acc_write = 1'b0;
     job_acc_lpage = step_q;
     job_acc_data  = '0;
-    job_acc_user  = {pass_q, 12'b0, job_acc_lpage};
+    job_acc_tag   = '0;
+    job_acc_tag.pass = pass_q;
+    job_acc_tag.lpage = job_acc_lpage;
     if ((issue_q == I_RUN) && cur_q.local_job) begin
       job_acc_valid = local_acc_valid;
       job_acc_lpage = local_acc_entry;
-      job_acc_user = {pass_q, local_acc_last, local_acc_tail, local_acc_row_lo, local_acc_row_hi,
-                      local_acc_lpage};
+      job_acc_tag.last = local_acc_last;
+      job_acc_tag.tail = local_acc_tail;
+      job_acc_tag.row_lo = local_acc_row_lo;
+      job_acc_tag.row_hi = local_acc_row_hi;
+      job_acc_tag.lpage = local_acc_lpage;
     end else if (issue_q == I_RUN) begin
       job_acc_valid = 1'b1;
       if (cur_q.append && !pass_q) begin
         job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
       end
-      job_acc_user = {pass_q, 12'b0, job_acc_lpage};
+      job_acc_tag.lpage = job_acc_lpage;
     end else if ((issue_q == I_WRITE) && (cur_q.local_job || cur_q.cow)) begin
       job_acc_valid = 1'b1;
       job_acc_write = 1'b1;
@@ -244,8 +260,7 @@ module arn_bt_issue #(
       job_acc_valid = 1'b1;
       job_acc_write = 1'b1;
       job_acc_lpage = '0;
-      job_acc_data  = bt_entry_t'({1'b1, 4'b0, local_ring_len, 3'b0, cur_q.last[15:14],
-                                   local_tail_slot});
+      job_acc_data  = bt_entry_t'(job_header);
     end
   end
 
@@ -499,7 +514,7 @@ module arn_bt_issue #(
   assign acc_lpage_o = job_acc_lpage;
   assign acc_table_o = table_q;
   assign acc_data_o = job_acc_data;
-  assign acc_user_o = job_acc_user;
+  assign acc_user_o = job_acc_tag;
   assign note_valid_o = issue_acc_fire && (issue_q == I_WRITE) && !cur_q.local_job;
   assign note_seq_o = cur_q.seq;
   assign note_pages_o = (LPAGE_W + 1)'(cur_q.last) + (LPAGE_W + 1)'(1);

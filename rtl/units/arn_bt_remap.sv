@@ -150,15 +150,15 @@ module arn_bt_remap #(
   assign mark_hit = !grow_only_q && (mark_rdata == {1'b1, layer_q, head_q});
 
   // Decode the header
-  logic [31:0] header;
+  bt_header_t header;
   logic header_ok;
   logic [RING_LEN_W-1:0] header_len;
   logic [RING_LEN_W-1:0] header_newest;
 
-  assign header = 32'(res_entry_i);
-  assign header_len = header[26:16];
-  assign header_newest = header[10:0];
-  assign header_ok = header[31] && (header_len != '0) && (header_newest < header_len) &&
+  assign header = bt_header_t'(res_entry_i);
+  assign header_len = header.ring_len;
+  assign header_newest = header.newest;
+  assign header_ok = header.valid && (header_len != '0) && (header_newest < header_len) &&
       (header_len <= RING_LEN_W'(RING_MAX));
 
   // Scan the old ring from the newest slot down
@@ -341,6 +341,19 @@ module arn_bt_remap #(
     end
   end
 
+  // Build the new header
+  bt_header_t new_header;
+
+  always_comb begin
+    new_header = '0;
+    new_header.valid = 1'b1;
+    new_header.ring_len = new_len_q;
+    if (top_valid_q) begin
+      new_header.newest_hi = top_q[15:14];
+      new_header.newest = top_slot_q;
+    end
+  end
+
   // Cache accesses
   logic [13:0] place_lpage;
 
@@ -373,8 +386,7 @@ module arn_bt_remap #(
       M_HEADER: begin
         acc_valid_o = !pause_q && !hdr_sent_q;
         acc_write_o = 1'b1;
-        acc_data_o  = bt_entry_t'({1'b1, 4'b0, new_len_q, 3'b0, top_valid_q ? top_q[15:14] : 2'b0,
-                                   top_valid_q ? top_slot_q : '0});
+        acc_data_o  = bt_entry_t'(new_header);
       end
       default: ;
     endcase
@@ -563,7 +575,7 @@ module arn_bt_remap #(
             issued_q <= '0;
             issue_slot_q <= header_newest;
             old_newest_q <= header_newest;
-            header_hi_q <= header[12:11];
+            header_hi_q <= header.newest_hi;
             taken_q <= '0;
             top_seen_q <= 1'b0;
             top_valid_q <= 1'b0;
@@ -576,7 +588,7 @@ module arn_bt_remap #(
               // Leave a table whose header cannot be read as it is
               status_q <= ST_READ_ERR;
               state_q  <= M_FINISH;
-            end else if (!header[31] && !grow_only_q && (counted_len_q > new_len_q)) begin
+            end else if (!header.valid && !grow_only_q && (counted_len_q > new_len_q)) begin
               // Return the shrink's share of a table whose header is invalid, which no remap lays out
               old_len_q <= counted_len_q;
               skipped_q <= 1'b1;
@@ -683,7 +695,7 @@ module arn_bt_remap #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header[30:27], header[15:13]};
+  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header.reserved_hi, header.reserved_lo};
 
 `ifndef SYNTHESIS
   a_mark_one_writer :

@@ -151,10 +151,12 @@ module arn_bt_walk #(
   logic clear_header_q;
 
   // Header of a local table as read
+  bt_header_t header_read;
   logic [RING_LEN_W-1:0] header_len;
   logic [CNT_W-1:0] header_limit;
 
-  assign header_len = RING_LEN_W'(32'(res_entry_i) >> 16);
+  assign header_read = bt_header_t'(res_entry_i);
+  assign header_len = header_read.ring_len;
   assign header_limit = (CNT_W'(RING_ENTRY) + CNT_W'(header_len) > table_entries_q) ?
       table_entries_q : CNT_W'(RING_ENTRY) + CNT_W'(header_len);
 
@@ -253,7 +255,7 @@ module arn_bt_walk #(
   logic [13:0] map_lpage_lo;
   logic map_last;
   logic [1:0] local_chunk;
-  logic [31:0] header_word;
+  bt_header_t header_word;
 
   arn_bt_walk_layout u_layout (
       .clk_i      (clk_i),
@@ -707,7 +709,7 @@ module arn_bt_walk #(
   logic unused;
   assign unused = ^{lcfg_rsp_i.fmt, lcfg_rsp_i.sm_scale,
                     res_user_i, alloc_rsp_i.released, start_req_i, glb_cfg_i, res_entry_i.lpage_lo,
-                    req_q};
+                    header_read, req_q};
 
 `ifndef SYNTHESIS
   a_lcfg_hold :

@@ -1,29 +1,29 @@
 // Layout of a local table that OPEN maps
 
 module arn_bt_walk_layout (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Layer and initial length
-    input  logic [                31:0] length_i,
-    input  logic [                 6:0] sinks_i,
-    input  logic [                15:0] window_i,
-    input  logic [                10:0] ring_len_i,
+    input  logic                [                31:0] length_i,
+    input  logic                [                 6:0] sinks_i,
+    input  logic                [                15:0] window_i,
+    input  logic                [                10:0] ring_len_i,
     // Table start and the slot of its first ring page
-    input  logic                        start_i,
-    output logic                        ring_any_o,
-    output logic                        slot_done_o,
+    input  logic                                       start_i,
+    output logic                                       ring_any_o,
+    output logic                                       slot_done_o,
     // Segment choice, sink pages then ring pages
-    input  logic                        segment_i,
-    output logic                        more_o,
+    input  logic                                       segment_i,
+    output logic                                       more_o,
     // Entry writes of the segment
-    input  logic                        map_i,
-    input  logic                        map_fire_i,
-    output logic                        ring_o,
-    output logic [arn_pkg::LPAGE_W-1:0] entry_o,
-    output logic [                13:0] lpage_lo_o,
-    output logic                        last_o,
-    output logic [                 1:0] chunk_o,
-    output logic [                31:0] header_o
+    input  logic                                       map_i,
+    input  logic                                       map_fire_i,
+    output logic                                       ring_o,
+    output logic                [arn_pkg::LPAGE_W-1:0] entry_o,
+    output logic                [                13:0] lpage_lo_o,
+    output logic                                       last_o,
+    output logic                [                 1:0] chunk_o,
+    output arn_pkg::bt_header_t                        header_o
 );
 
   import arn_pkg::*;
@@ -142,7 +142,15 @@ module arn_bt_walk_layout (
   assign lpage_lo_o = map_lpage_q[13:0];
   assign last_o = (map_left_q == CNT_W'(1));
   assign chunk_o = (map_left_q >= CNT_W'(3)) ? 2'd3 : 2'(map_left_q);
-  assign header_o = {1'b1, 4'b0, ring_len_i, 3'b0, newest_hi_q, newest_q};
+
+  // Build the header
+  always_comb begin
+    header_o = '0;
+    header_o.valid = 1'b1;
+    header_o.ring_len = ring_len_i;
+    header_o.newest_hi = newest_hi_q;
+    header_o.newest = newest_q;
+  end
 
   // Unused fields
   logic unused;
