@@ -1275,17 +1275,29 @@ references removed. The header of a local table maps no page, so it is cleared b
 not counted. The sequence is closed when the record is written, and its
 faulted and shared flags are cleared.
 
-For a local table, CLOSE releases max(``RING_LEN``, ``R``) pages of reservation,
-where ``R`` is the current one.
+For a local table, CLOSE releases as many pages of reservation as the largest of
+the following:
+
+* the current ``R`` of the layer,
+* the header's ``RING_LEN``, when the header is valid and can be read,
+* the ``R`` of the layer before a window change whose remap has not reached the
+  table yet, when the sequence was open at the flip of that change.
+
+This is the reservation that the table holds, so a table gives its reservation
+back once, also when its header is invalid.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
-entries 0 to 2 + the largest ring length that the table has had since its
-sequence was opened. That is the largest of the ``R`` it was laid out with at
-OPEN or FORK and every ``R`` of its layer since, and it covers ``RING_LEN`` also
-when the header is invalid. CLOSE reads every entry of a global table. An
-invalid entry does not end the walk of either kind of table, so CLOSE removes
-the reference of every page that the table maps, whatever entries below it are
-invalid. A read
+entries 0 to 2 + the largest ring length that the table can have had. That is the largest ``R``
+that any table of its layer has been laid out with since reset, by an OPEN, a FORK
+or a remap, or ``RING_LEN`` when a valid header holds more. It covers every ``R``
+that the table was laid out with since its sequence was opened, also when the
+header is invalid. CLOSE reads a global table up to entry ``E`` - 1, where ``E``
+is the largest page count that any global table of the sequence has had:
+ceil(``n``/32) of its OPEN, the ``E`` of the parent at the FORK that opened it, and
+``p`` + 1 for every page ``p`` that a job of the sequence wrote into a global
+table, capped at the table size. An invalid entry does not end the walk of either
+kind of table, so CLOSE removes the reference of every page that the table maps,
+whatever entries below it are invalid. A read
 error on an entry does not stop the walk. The entry that could not be read is left
 as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
 walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
@@ -1525,7 +1537,10 @@ are not touched.
   layers that are being remapped and control commands wait for the whole step.
   The walker starts on a layer only after every
   job of the old epoch has completed. The committed count of a ring drops by
-  ``R_old`` - ``R_new`` when the ring is remapped.
+  ``R_old`` - ``R_new`` when the ring is remapped. The walker does not lay out a
+  table whose header is invalid, but when it reaches such a table of a sequence
+  that was open at the flip, it still lowers the committed count by ``R_old`` -
+  ``R_new``, so the reservation of that table follows the ``R`` of its layer.
 * After a grow, the first job of the new epoch that meets a ring laid out with a
   smaller length remaps it before it builds its page list, and the walker remaps
   the rings that no job visits. No page is released by a grow. The window covers
@@ -1552,9 +1567,9 @@ The following rules keep the committed count exact across a change.
   COMMIT again.
 * A FORK waits until ``REMAP_BUSY`` is clear before it reserves for the child, so
   that it copies tables laid out with the current length.
-* A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the sum, over the local
-  tables of the sequence, of the larger of the header's ``RING_LEN`` and the
-  current ``R`` of the layer (the current ``R`` where the header cannot be read).
+* A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the reservation of every
+  local table of the sequence as given in `CLOSE`_, also when it runs before the
+  walker has remapped the table.
 
 A released page is returned to its pool only after every read of it in flight has
 landed, so a shrink while reads of the reclaimed pages are in flight is safe. A
@@ -1576,8 +1591,8 @@ remap that meets an error stops, and its sequence becomes faulted:
   for it exactly once.
 
 In both cases no page is released twice or lost, ``POOL_LOCAL_COMMITTED`` keeps
-the reservation of the table until its sequence is closed (CLOSE releases the
-larger of the header's ``RING_LEN`` and the current ``R``, as always), and
+the reservation of the table until its sequence is closed (CLOSE releases it as
+`CLOSE`_ gives it), and
 ``REMAP_BUSY`` clears when every other table has been remapped. A remap by the
 walker reports its error by setting ``ERR_STATUS`` bit 18 (see `Errors`_). A job that
 remaps its own table reports the error in its record, with ``ST_READ_ERR`` or
@@ -1841,15 +1856,15 @@ of these events.
        sequence, ``RING`` 0. ``ERR_LOG1`` = the table index, 16 × ``layer`` +
        ``kv_head``
 
-A control command that meets a read or write error completes with that status. The
-engine can read the 64 B block that holds an entry before it writes the entry, so
-an OPEN or FORK can also meet a read error on a table of its new sequence. A
+A control command that meets a read or write error completes with that status. A
 command or job reports only the errors of the accesses that it needs. A failed
 read of a beat that holds none of the entries it reads or writes does not change
 its status, and the engine never writes back bytes of a block that were not read
-successfully. An OPEN
-or FORK that fails this way leaves its new sequence open and faulted, so you must
-close it. When the write of an entry that maps a page fails, the engine removes
+successfully. The engine can read the 64 B block that holds an entry before it
+writes the entry, but the write carries the entry's own 4 bytes alone and needs no
+read, so a failed read of a block that an OPEN or FORK only writes leaves its
+status as it is. An OPEN or FORK that meets an error on the tables of its new
+sequence leaves that sequence open and faulted, so you must close it. When the write of an entry that maps a page fails, the engine removes
 the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
 count it. When the write of a local table's header fails, the header stays invalid
 and the sink and ring entries that were written keep their pages. CLOSE reaches

@@ -62,7 +62,7 @@ module arn_bt #(
 
   import arn_pkg::*;
 
-  localparam int unsigned USER_W = LPAGE_W + 2 * ROW_W + 3;
+  localparam int unsigned USER_W = $bits(bt_lookup_t);
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
@@ -150,7 +150,6 @@ module arn_bt #(
   logic cache_idle;
   logic cache_wr_idle;
   logic cache_wr_err;
-  logic cache_fill_err;
   logic cache_wr_err_clear;
   logic cache_wr_done;
   logic cache_wr_done_err;
@@ -164,6 +163,15 @@ module arn_bt #(
   logic walk_alloc_req_valid;
   alloc_req_t walk_alloc_req;
   logic walk_alloc_rsp_ready;
+  logic [LAYER_W-1:0] step_layer;
+  logic [RING_LEN_W-1:0] step_len;
+  logic walk_laid_valid;
+  logic [LAYER_W-1:0] walk_laid_layer;
+  logic [RING_LEN_W-1:0] walk_laid_len;
+  logic [RING_LEN_W-1:0] walk_counted_len;
+  logic note_valid;
+  logic [SEQ_W-1:0] note_seq;
+  logic [LPAGE_W:0] note_pages;
 
   // Lookup side
   logic job_in_ready;
@@ -291,6 +299,9 @@ module arn_bt #(
       .cache_wr_idle_i(cache_wr_idle),
       .wr_done_i      (cache_wr_done),
       .wr_done_err_i  (cache_wr_done_err),
+      .note_valid_o   (note_valid),
+      .note_seq_o     (note_seq),
+      .note_pages_o   (note_pages),
       .walk_start_o   (walk_start),
       .walk_busy_i    (walk_busy),
       .walk_done_i    (walk_done),
@@ -469,7 +480,6 @@ module arn_bt #(
       .idle_o        (cache_idle),
       .wr_idle_o     (cache_wr_idle),
       .wr_err_o      (cache_wr_err),
-      .fill_err_o    (cache_fill_err),
       .wr_err_clear_i(cache_wr_err_clear),
       .wr_done_o     (cache_wr_done),
       .wr_done_err_o (cache_wr_done_err),
@@ -515,7 +525,6 @@ module arn_bt #(
       .cache_idle_i        (cache_idle),
       .cache_wr_idle_i     (cache_wr_idle),
       .cache_wr_err_i      (cache_wr_err),
-      .cache_fill_err_i    (cache_fill_err),
       .cache_wr_err_clear_o(cache_wr_err_clear),
       .wr_done_i           (cache_wr_done && walk_busy),
       .wr_done_err_i       (cache_wr_done_err),
@@ -524,7 +533,17 @@ module arn_bt #(
       .alloc_req_o         (walk_alloc_req),
       .alloc_rsp_valid_i   (alloc_rsp_valid_i),
       .alloc_rsp_ready_o   (walk_alloc_rsp_ready),
-      .alloc_rsp_i         (alloc_rsp_i)
+      .alloc_rsp_i         (alloc_rsp_i),
+      .note_valid_i        (note_valid),
+      .note_seq_i          (note_seq),
+      .note_pages_i        (note_pages),
+      .layout_valid_i      (step_start),
+      .layout_layer_i      (step_layer),
+      .layout_len_i        (step_len),
+      .laid_valid_o        (walk_laid_valid),
+      .laid_layer_o        (walk_laid_layer),
+      .laid_len_o          (walk_laid_len),
+      .counted_len_i       (walk_counted_len)
   );
 
   assign ctrl_done_valid_o = walk_done;
@@ -569,7 +588,7 @@ module arn_bt #(
   logic marker_out;
   logic sweep_busy;
 
-  assign marker_in = req_valid_i && req_ready_o && (req_i.op == BT_FLIP) && (req_i.layers != '0);
+  assign marker_in  = req_valid_i && req_ready_o && (req_i.op == BT_FLIP) && (req_i.layers != '0);
   assign marker_out = req_pop && (req.op == BT_FLIP) && (req.layers != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,45 +604,56 @@ module arn_bt #(
   logic [KVH_W-1:0] sweep_kv_head;
   logic [ADDR_W-1:0] sweep_table;
   logic [RING_LEN_W-1:0] sweep_ring_len;
+  logic [RING_LEN_W-1:0] sweep_counted_len;
 
   arn_bt_sweep #(
       .CFG(CFG)
   ) u_sweep (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .glb_cfg_i       (glb_q),
-      .flip_i          (flip_take),
-      .flip_layers_i   (req.layers),
-      .flip_parity_i   (req.job.epoch[0]),
-      .epoch_busy_i    (epoch_busy_i),
-      .open_i          (seq_open),
-      .open_seq_i      ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
-      .open_base_i     ((ctrl_op_q == BT_FORK) ? ctrl_base2_q : ctrl_base_q),
-      .close_i         (seq_close),
-      .close_seq_i     (walk_info.seq),
-      .lcfg_allow_i    (!walk_busy && !ctrl_wait),
-      .lcfg_req_valid_o(sweep_lcfg_req_valid),
-      .lcfg_req_ready_i(lcfg_req_ready_i),
-      .lcfg_req_layer_o(sweep_lcfg_req_layer),
-      .lcfg_rsp_valid_i(lcfg_rsp_valid_i),
-      .lcfg_rsp_i      (lcfg_rsp_i),
-      .lcfg_wait_o     (sweep_lcfg_wait),
-      .pending_o       (pending),
-      .busy_o          (sweep_busy),
-      .step_want_o     (sweep_want),
-      .step_take_i     (step_start && !step_job),
-      .step_done_i     (step_done && !step_job),
-      .step_seq_o      (sweep_seq),
-      .step_layer_o    (sweep_layer),
-      .step_kv_head_o  (sweep_kv_head),
-      .step_table_o    (sweep_table),
-      .step_ring_len_o (sweep_ring_len)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .glb_cfg_i         (glb_q),
+      .flip_i            (flip_take),
+      .flip_layers_i     (req.layers),
+      .flip_parity_i     (req.job.epoch[0]),
+      .epoch_busy_i      (epoch_busy_i),
+      .open_i            (seq_open),
+      .open_seq_i        ((ctrl_op_q == BT_FORK) ? ctrl_seq2_q : walk_info.seq),
+      .open_base_i       ((ctrl_op_q == BT_FORK) ? ctrl_base2_q : ctrl_base_q),
+      .close_i           (seq_close),
+      .close_seq_i       (walk_info.seq),
+      .laid_valid_i      (walk_laid_valid),
+      .laid_layer_i      (walk_laid_layer),
+      .laid_len_i        (walk_laid_len),
+      .counted_seq_i     (walk_acc_seq),
+      .counted_layer_i   (walk_acc_layer),
+      .counted_head_i    (walk_acc_kv_head),
+      .counted_len_o     (walk_counted_len),
+      .lcfg_allow_i      (!walk_busy && !ctrl_wait),
+      .lcfg_req_valid_o  (sweep_lcfg_req_valid),
+      .lcfg_req_ready_i  (lcfg_req_ready_i),
+      .lcfg_req_layer_o  (sweep_lcfg_req_layer),
+      .lcfg_rsp_valid_i  (lcfg_rsp_valid_i),
+      .lcfg_rsp_i        (lcfg_rsp_i),
+      .lcfg_wait_o       (sweep_lcfg_wait),
+      .pending_o         (pending),
+      .busy_o            (sweep_busy),
+      .step_want_o       (sweep_want),
+      .step_take_i       (step_start && !step_job),
+      .step_done_i       (step_done && !step_job),
+      .step_seq_o        (sweep_seq),
+      .step_layer_o      (sweep_layer),
+      .step_kv_head_o    (sweep_kv_head),
+      .step_table_o      (sweep_table),
+      .step_ring_len_o   (sweep_ring_len),
+      .step_counted_len_o(sweep_counted_len)
   );
 
   // Table step
   logic [RING_LEN_W-1:0] req_ring_len;
 
   assign req_ring_len = ring_length(req.job.snap.window);
+  assign step_layer = step_job ? req.job.layer : sweep_layer;
+  assign step_len = step_job ? req_ring_len : sweep_ring_len;
 
   arn_bt_remap #(
       .USER_W(USER_W)
@@ -632,10 +662,11 @@ module arn_bt #(
       .rst_ni           (rst_ni),
       .start_i          (step_start),
       .seq_i            (step_job ? req.job.seq : sweep_seq),
-      .layer_i          (step_job ? req.job.layer : sweep_layer),
+      .layer_i          (step_layer),
       .kv_head_i        (step_job ? req.job.kv_head : sweep_kv_head),
       .table_i          (step_job ? req_table : sweep_table),
-      .ring_len_i       (step_job ? req_ring_len : sweep_ring_len),
+      .ring_len_i       (step_len),
+      .counted_len_i    (step_job ? '0 : sweep_counted_len),
       .grow_only_i      (step_job),
       .anchor_valid_i   (step_job),
       .anchor_i         (LPAGE_W'(req.job.pos >> 5)),

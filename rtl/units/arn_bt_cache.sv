@@ -34,7 +34,6 @@ module arn_bt_cache #(
     output logic                                      idle_o,
     output logic                                      wr_idle_o,
     output logic                                      wr_err_o,
-    output logic                                      fill_err_o,
     input  logic                                      wr_err_clear_i,
     output logic                                      wr_done_o,
     output logic                                      wr_done_err_o,
@@ -48,6 +47,7 @@ module arn_bt_cache #(
   import arn_pkg::*;
 
   localparam int unsigned LINE_ENTRIES = 16;
+  localparam int unsigned ENTRY_W = $clog2(LINE_ENTRIES);
   localparam int unsigned BEATS = 4;
   localparam int unsigned BANKS = 4;
   localparam int unsigned LINES = CFG.TC_ENTRIES / LINE_ENTRIES;
@@ -55,6 +55,7 @@ module arn_bt_cache #(
   localparam int unsigned WORDS = LINES * BEATS;
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned LNUM_W = LPAGE_W - 4;
+  localparam int unsigned LADDR_W = ADDR_W - 6;
   localparam int unsigned PIN_W = 7;
   localparam int unsigned WAIT_DEPTH = 64;
   localparam int unsigned FILL_DEPTH = 8;
@@ -67,8 +68,7 @@ module arn_bt_cache #(
   typedef enum logic [1:0] {
     LN_INV,
     LN_PEND,
-    LN_VAL,
-    LN_ERR
+    LN_VAL
   } line_state_e;
 
   typedef struct packed {
@@ -107,6 +107,11 @@ module arn_bt_cache #(
     logic              err;
     logic [USER_W-1:0] user;
   } res_t;
+
+  typedef struct packed {
+    logic [IDX_W-1:0]   idx;
+    logic [ENTRY_W-1:0] entry;
+  } wline_t;
 
   // Registered input
   acc_t acc_in;
@@ -152,13 +157,17 @@ module arn_bt_cache #(
   logic [LINES-1:0][WRP_W-1:0] wr_pend_q;
   logic [LINES-1:0][LINE_ENTRIES-1:0] mask_q;
   logic [LINES-1:0] stale_q;
+  logic [LINES-1:0][LINE_ENTRIES-1:0] wr_busy_q;
+  logic [LINES-1:0][BEATS-1:0] beat_err_q;
 
   // Form index and tag
   tag_t s1_tag;
   logic [IDX_W-1:0] s1_idx;
   logic [LNUM_W-1:0] s1_lnum;
+  logic [ENTRY_W-1:0] s1_entry;
 
   assign s1_lnum = s1.lpage[LPAGE_W-1:4];
+  assign s1_entry = s1.lpage[ENTRY_W-1:0];
   assign s1_tag.seq = s1.seq;
   assign s1_tag.layer = s1.layer;
   assign s1_tag.kv_head = s1.kv_head;
@@ -182,15 +191,22 @@ module arn_bt_cache #(
   logic ar_valid_q;
   logic ar_free;
   logic s1_resources;
+  logic s1_entry_busy;
+  logic s1_beat_err;
 
   assign s1_state = state_q[s1_idx];
+  assign s1_entry_busy = wr_busy_q[s1_idx][s1_entry];
+  assign s1_beat_err = beat_err_q[s1_idx][s1.lpage[3:2]];
   assign s1_hit = (s1_state != LN_INV) && (tag_q[s1_idx] == s1_tag);
   assign s1_evictable = (pins_q[s1_idx] == '0) && (wr_pend_q[s1_idx] == '0) &&
       (s1_state != LN_PEND);
-  assign s1_need_fill = !s1_hit || (s1_state == LN_ERR) || stale_q[s1_idx];
-  // An entry write waits while a fill beat lands, so the bank write ports never collide
+  // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
+  // flight waits for its fill and takes that beat's outcome.
+  assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || stale_q[s1_idx];
+  // An entry write waits while a fill beat lands, so the bank write ports never collide. It also
+  // waits for the response of an earlier write to its entry, so each entry has one write in flight.
   assign s1_resources = s1.write ? (wq_in_ready && wline_in_ready && !sys_rd_rsp_i.r_valid &&
-                                    (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)))
+                                    (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)) && !s1_entry_busy)
                                  : (wait_in_ready && (pins_q[s1_idx] != '1));
   assign s1_go = s1_valid && s1_resources &&
       (!s1_need_fill || (s1_evictable && fill_in_ready && ar_free));
@@ -204,17 +220,26 @@ module arn_bt_cache #(
   logic fill_valid;
   logic [IDX_W-1:0] fill_idx;
   logic [1:0] beat_q;
-  logic beat_err_q;
   logic r_fire;
+  logic beat_ok;
   logic fill_last;
 
   assign ar_fire = ar_valid_q && sys_rd_rsp_i.ar_ready;
   assign ar_free = !ar_valid_q || sys_rd_rsp_i.ar_ready;
 
+  logic [LADDR_W-1:0] s1_laddr;
+  logic [LADDR_W-1:0] head_laddr;
+  logic refill_go;
+  logic fill_go;
+  logic [IDX_W-1:0] fill_in_idx;
+
+  assign s1_laddr = LADDR_W'((s1.table_addr + ADDR_W'({s1_lnum, 6'b0})) >> 6);
+  assign fill_go  = s1_alloc || refill_go;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (s1_alloc) begin
+    end else if (fill_go) begin
       ar_valid_q <= 1'b1;
     end else if (ar_fire) begin
       ar_valid_q <= 1'b0;
@@ -222,7 +247,8 @@ module arn_bt_cache #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_alloc) ar_addr_q <= s1.table_addr + ADDR_W'({s1_lnum, 6'b0});
+    if (s1_alloc) ar_addr_q <= {s1_laddr, 6'b0};
+    else if (refill_go) ar_addr_q <= {head_laddr, 6'b0};
   end
 
   arn_fifo #(
@@ -232,9 +258,9 @@ module arn_bt_cache #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (s1_alloc),
+      .in_valid_i (fill_go),
       .in_ready_o (fill_in_ready),
-      .in_data_i  (s1_idx),
+      .in_data_i  (fill_in_idx),
       .out_valid_o(fill_valid),
       .out_ready_i(fill_last),
       .out_data_o (fill_idx),
@@ -245,6 +271,7 @@ module arn_bt_cache #(
   assign r_ready = live_q;
   assign r_fire = sys_rd_rsp_i.r_valid && r_ready;
   assign fill_last = r_fire && (beat_q == 2'd3);
+  assign beat_ok = (sys_rd_rsp_i.r.resp == RESP_OKAY);
 
   always_comb begin
     sys_rd_req_o = '0;
@@ -257,10 +284,8 @@ module arn_bt_cache #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-      beat_err_q <= 1'b0;
     end else if (r_fire) begin
       beat_q <= beat_q + 2'd1;
-      beat_err_q <= fill_last ? 1'b0 : (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY));
     end
   end
 
@@ -284,8 +309,9 @@ module arn_bt_cache #(
       bank_we[b] = 1'b0;
       bank_waddr[b] = fill_word;
       bank_wdata[b] = sys_rd_rsp_i.r.data[b*32+:32];
+      // Keep the bytes of a failed beat out of the line, and the entries written during the fill
       if (r_fire) begin
-        bank_we[b] = !fill_mask[b];
+        bank_we[b] = !fill_mask[b] && beat_ok;
       end else if (s1_wr_go && (s1.lpage[1:0] == 2'(b))) begin
         bank_we[b] = 1'b1;
         bank_waddr[b] = upd_word;
@@ -335,6 +361,29 @@ module arn_bt_cache #(
       .count_o    (wait_count)
   );
 
+  // Block address of each line, for a line read again under its waiting reads
+  logic [IDX_W-1:0] head_laddr_idx_q;
+
+  arn_ram_1r1w #(
+      .WORDS(LINES),
+      .WIDTH(LADDR_W)
+  ) u_line_addr (
+      .clk_i  (clk_i),
+      .we_i   (s1_alloc),
+      .waddr_i(s1_idx),
+      .wdata_i(s1_laddr),
+      .re_i   (1'b1),
+      .raddr_i(wait_head.idx),
+      .rdata_o(head_laddr)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_laddr_idx_q <= '0;
+    else head_laddr_idx_q <= wait_head.idx;
+  end
+
+  assign fill_in_idx = s1_alloc ? s1_idx : wait_head.idx;
+
   // Read the head entry once its line has landed
   line_state_e head_state;
   logic [RES_CNT_W-1:0] res_count;
@@ -346,17 +395,29 @@ module arn_bt_cache #(
   res_t res_in;
   res_t res_out;
 
-  // A word of the line in flight may be read once its beat has landed without error
+  // A word of the line in flight may be read once its beat has landed
   logic head_landed;
+  logic head_entry_busy;
+  logic head_beat_err;
 
   assign head_state = state_q[wait_head.idx];
-  assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q) &&
-      !beat_err_q;
-  assign wait_pop = wait_valid &&
-      ((head_state == LN_VAL) || (head_state == LN_ERR) || head_landed) &&
+  assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q);
+  assign head_beat_err = beat_err_q[wait_head.idx][wait_head.word];
+  assign head_entry_busy = wr_busy_q[wait_head.idx][{wait_head.word, wait_head.bank}];
+  // A read of an entry whose write is unanswered waits for the response. The line then holds the
+  // written value, or is marked stale and read again, so no read sees a value that memory lacks.
+  assign wait_pop = wait_valid && !stale_q[wait_head.idx] && !head_entry_busy &&
+      ((head_state == LN_VAL) || head_landed) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
+
+  // A read that waits on a line whose entry write failed is answered from memory's content. Read
+  // the line again under its tag once its other writes are answered, so no write lands after the
+  // read. Its pins keep the line from being evicted meanwhile.
+  assign refill_go = wait_valid && stale_q[wait_head.idx] && (head_laddr_idx_q == wait_head.idx) &&
+      (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
+      fill_in_ready;
   // A hit on a landed line with nothing waiting is read at once
-  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill &&
+  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill && !s1_entry_busy &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || (s1_rd_go && s1_direct);
   assign rd_addr = wait_pop ? {wait_head.idx, wait_head.word} : {s1_idx, s1.lpage[3:2]};
@@ -371,7 +432,7 @@ module arn_bt_cache #(
 
   always_ff @(posedge clk_i) begin
     if (wait_pop) begin
-      r1_err_q  <= (head_state == LN_ERR);
+      r1_err_q  <= head_beat_err;
       r1_bank_q <= wait_head.bank;
       r1_user_q <= wait_head.user;
     end else if (rd_en) begin
@@ -427,6 +488,8 @@ module arn_bt_cache #(
   logic w_fire;
   logic b_fire;
   logic wline_valid;
+  wline_t wline_in;
+  wline_t wline_head;
   logic [IDX_W-1:0] wline_idx;
   logic wr_err_q;
 
@@ -450,9 +513,12 @@ module arn_bt_cache #(
       .count_o    ()
   );
 
-  // Lines with writes awaiting their response, in issue order
+  // Entries with writes awaiting their response, in issue order
+  assign wline_in.idx   = s1_idx;
+  assign wline_in.entry = s1_entry;
+
   arn_fifo #(
-      .T    (logic [IDX_W-1:0]),
+      .T    (wline_t),
       .DEPTH(WR_DEPTH)
   ) u_wline_fifo (
       .clk_i      (clk_i),
@@ -460,17 +526,19 @@ module arn_bt_cache #(
       .flush_i    (1'b0),
       .in_valid_i (s1_wr_go),
       .in_ready_o (wline_in_ready),
-      .in_data_i  (s1_idx),
+      .in_data_i  (wline_in),
       .out_valid_o(wline_valid),
       .out_ready_i(b_fire),
-      .out_data_o (wline_idx),
+      .out_data_o (wline_head),
       .count_o    ()
   );
 
+  assign wline_idx = wline_head.idx;
+
   assign aw_fire = wq_valid && !aw_done_q && sys_wr_rsp_i.aw_ready;
-  assign w_fire  = wq_valid && !w_done_q && sys_wr_rsp_i.w_ready;
-  assign wq_pop  = wq_valid && (aw_done_q || aw_fire) && (w_done_q || w_fire);
-  assign b_fire  = sys_wr_rsp_i.b_valid && live_q;
+  assign w_fire = wq_valid && !w_done_q && sys_wr_rsp_i.w_ready;
+  assign wq_pop = wq_valid && (aw_done_q || aw_fire) && (w_done_q || w_fire);
+  assign b_fire = sys_wr_rsp_i.b_valid && live_q;
   assign wr_done_o = b_fire;
   assign wr_done_err_o = (sys_wr_rsp_i.b_resp != RESP_OKAY);
 
@@ -511,20 +579,6 @@ module arn_bt_cache #(
 
   assign wr_err_o = wr_err_q;
 
-  // Note a fill that failed since the last clear, for a walk whose writes read their lines
-  logic fill_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_err_q <= 1'b0;
-    end else if (fill_last && (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY))) begin
-      fill_err_q <= 1'b1;
-    end else if (wr_err_clear_i) begin
-      fill_err_q <= 1'b0;
-    end
-  end
-
-  assign fill_err_o = fill_err_q;
 
   // Count pins and writes per line
   logic [LINES-1:0] pin_up;
@@ -549,15 +603,22 @@ module arn_bt_cache #(
         wr_pend_q[i] <= '0;
         mask_q[i] <= '0;
         stale_q[i] <= 1'b0;
+        wr_busy_q[i] <= '0;
+        beat_err_q[i] <= '0;
       end
     end else begin
       for (int unsigned i = 0; i < LINES; i++) begin
         pins_q[i] <= pins_q[i] + PIN_W'(pin_up[i]) - PIN_W'(pin_down[i]);
         wr_pend_q[i] <= wr_pend_q[i] + WRP_W'(wr_up[i]) - WRP_W'(wr_down[i]);
 
-        // Fill landing
+        // Track entries whose write is unanswered
+        if (wr_up[i]) wr_busy_q[i][s1_entry] <= 1'b1;
+        if (wr_down[i]) wr_busy_q[i][wline_head.entry] <= 1'b0;
+
+        // Record each fill beat's outcome, and land the line with its last beat
+        if (r_fire && (fill_idx == IDX_W'(i))) beat_err_q[i][beat_q] <= !beat_ok;
         if (fill_last && (fill_idx == IDX_W'(i))) begin
-          state_q[i] <= (beat_err_q || (sys_rd_rsp_i.r.resp != RESP_OKAY)) ? LN_ERR : LN_VAL;
+          state_q[i] <= LN_VAL;
           mask_q[i]  <= '0;
         end
 
@@ -576,11 +637,20 @@ module arn_bt_cache #(
         // Clear the mark when the line is filled again
         if (s1_alloc && (s1_idx == IDX_W'(i))) stale_q[i] <= 1'b0;
 
+        // Read the line again under the reads that wait on it
+        if (refill_go && (wait_head.idx == IDX_W'(i))) begin
+          stale_q[i] <= 1'b0;
+          state_q[i] <= LN_PEND;
+          mask_q[i] <= '0;
+          beat_err_q[i] <= '0;
+        end
+
         // Mark entries written while their line fills, so the older fill data never lands on them
         if (s1_alloc && (s1_idx == IDX_W'(i))) begin
           state_q[i] <= LN_PEND;
-          tag_q[i]   <= s1_tag;
-          mask_q[i]  <= s1.write ? (LINE_ENTRIES'(1) << s1.lpage[3:0]) : '0;
+          tag_q[i] <= s1_tag;
+          mask_q[i] <= s1.write ? (LINE_ENTRIES'(1) << s1.lpage[3:0]) : '0;
+          beat_err_q[i] <= '0;
         end else if (wr_up[i] && (state_q[i] == LN_PEND)) begin
           mask_q[i][s1.lpage[3:0]] <= 1'b1;
         end
@@ -624,6 +694,13 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_wr_rsp_i.b_valid |-> wline_valid);
   a_stale_not_direct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !stale_q[s1_idx]);
+  a_stale_head_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_pop |-> !stale_q[wait_head.idx]);
+  a_refill_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refill_go |-> (wr_pend_q[wait_head.idx] == '0) && !(b_fire && (wline_idx == wait_head.idx)));
+  a_refill_one_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(refill_go && s1_alloc));
   a_stale_refill_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_alloc |-> !(b_fire && (wline_idx == s1_idx)));
@@ -648,6 +725,36 @@ module arn_bt_cache #(
 
   a_no_line_after_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |=> dropped_live == '0);
+  // No read is answered from an entry whose write is unanswered
+  a_busy_not_direct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_entry_busy);
+  a_busy_head_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_pop |-> !head_entry_busy);
+  a_busy_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_wr_go |-> !s1_entry_busy);
+  a_busy_b_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_fire |-> wr_busy_q[wline_head.idx][wline_head.entry]);
+  logic [LINES-1:0][WRP_W-1:0] busy_count;
+
+  for (genvar i = 0; i < LINES; i++) begin : g_busy_count
+    assign busy_count[i] = WRP_W'($countones(wr_busy_q[i]));
+
+    a_busy_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_count[i] == wr_pend_q[i]);
+  end
+  // A failed fill beat writes no byte into the line, and each answer carries its own beat's outcome
+  a_fail_beat_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && !beat_ok |-> !(|bank_we));
+  a_fail_beat_not_direct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_beat_err);
+  a_fail_beat_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_pop |=> r1_err_q == $past(
+      head_beat_err
+  ));
+  a_fail_beat_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_pop && (head_state != LN_VAL) |-> head_landed);
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid &&

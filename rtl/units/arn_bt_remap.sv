@@ -12,6 +12,7 @@ module arn_bt_remap #(
     input  logic                [  arn_pkg::KVH_W-1:0] kv_head_i,
     input  logic                [ arn_pkg::ADDR_W-1:0] table_i,
     input  logic                [                10:0] ring_len_i,
+    input  logic                [                10:0] counted_len_i,
     input  logic                                       grow_only_i,
     input  logic                                       anchor_valid_i,
     input  logic                [arn_pkg::LPAGE_W-1:0] anchor_i,
@@ -104,6 +105,8 @@ module arn_bt_remap #(
   logic [RING_LEN_W-1:0] old_len_q;
   logic [RING_LEN_W-1:0] keep_len_q;
   logic [RING_LEN_W-1:0] out_len_q;
+  logic [RING_LEN_W-1:0] counted_len_q;
+  logic skipped_q;
   logic [RING_LEN_W-1:0] old_newest_q;
   logic [1:0] header_hi_q;
   logic grow_only_q;
@@ -147,15 +150,15 @@ module arn_bt_remap #(
   assign mark_hit = !grow_only_q && (mark_rdata == {1'b1, layer_q, head_q});
 
   // Decode the header
-  logic [31:0] header;
+  bt_header_t header;
   logic header_ok;
   logic [RING_LEN_W-1:0] header_len;
   logic [RING_LEN_W-1:0] header_newest;
 
-  assign header = 32'(res_entry_i);
-  assign header_len = header[26:16];
-  assign header_newest = header[10:0];
-  assign header_ok = header[31] && (header_len != '0) && (header_newest < header_len) &&
+  assign header = bt_header_t'(res_entry_i);
+  assign header_len = header.ring_len;
+  assign header_newest = header.newest;
+  assign header_ok = header.valid && (header_len != '0) && (header_newest < header_len) &&
       (header_len <= RING_LEN_W'(RING_MAX));
 
   // Scan the old ring from the newest slot down
@@ -338,6 +341,19 @@ module arn_bt_remap #(
     end
   end
 
+  // Build the new header
+  bt_header_t new_header;
+
+  always_comb begin
+    new_header = '0;
+    new_header.valid = 1'b1;
+    new_header.ring_len = new_len_q;
+    if (top_valid_q) begin
+      new_header.newest_hi = top_q[15:14];
+      new_header.newest = top_slot_q;
+    end
+  end
+
   // Cache accesses
   logic [13:0] place_lpage;
 
@@ -370,8 +386,7 @@ module arn_bt_remap #(
       M_HEADER: begin
         acc_valid_o = !pause_q && !hdr_sent_q;
         acc_write_o = 1'b1;
-        acc_data_o  = bt_entry_t'({1'b1, 4'b0, new_len_q, 3'b0, top_valid_q ? top_q[15:14] : 2'b0,
-                                   top_valid_q ? top_slot_q : '0});
+        acc_data_o  = bt_entry_t'(new_header);
       end
       default: ;
     endcase
@@ -468,6 +483,8 @@ module arn_bt_remap #(
       old_len_q <= '0;
       keep_len_q <= '0;
       out_len_q <= '0;
+      counted_len_q <= '0;
+      skipped_q <= 1'b0;
       old_newest_q <= '0;
       header_hi_q <= '0;
       grow_only_q <= 1'b0;
@@ -534,6 +551,8 @@ module arn_bt_remap #(
             table_q <= table_i;
             new_len_q <= ring_len_i;
             out_len_q <= ring_len_i;
+            counted_len_q <= counted_len_i;
+            skipped_q <= 1'b0;
             grow_only_q <= grow_only_i;
             anchor_valid_q <= anchor_valid_i;
             anchor_q <= anchor_i;
@@ -556,7 +575,7 @@ module arn_bt_remap #(
             issued_q <= '0;
             issue_slot_q <= header_newest;
             old_newest_q <= header_newest;
-            header_hi_q <= header[12:11];
+            header_hi_q <= header.newest_hi;
             taken_q <= '0;
             top_seen_q <= 1'b0;
             top_valid_q <= 1'b0;
@@ -569,6 +588,11 @@ module arn_bt_remap #(
               // Leave a table whose header cannot be read as it is
               status_q <= ST_READ_ERR;
               state_q  <= M_FINISH;
+            end else if (!header.valid && !grow_only_q && (counted_len_q > new_len_q)) begin
+              // Return the shrink's share of a table whose header is invalid, which no remap lays out
+              old_len_q <= counted_len_q;
+              skipped_q <= 1'b1;
+              state_q   <= M_UNRES;
             end else if (!header_ok || (header_len == new_len_q)) begin
               state_q <= M_FINISH;
             end else if (grow_only_q && (header_len > new_len_q)) begin
@@ -671,7 +695,7 @@ module arn_bt_remap #(
 
   // Unused fields
   logic unused;
-  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header[30:27], header[15:13]};
+  assign unused = ^{res_user_i, alloc_rsp_i, slot_busy, header.reserved_hi, header.reserved_lo};
 
 `ifndef SYNTHESIS
   a_mark_one_writer :
@@ -719,6 +743,10 @@ module arn_bt_remap #(
   a_no_job_shrink :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == M_UNRES) |-> !grow_only_q && (old_len_q > new_len_q) && (status_q == ST_OK));
+  a_skipped_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == M_UNRES) && skipped_q |-> (old_len_q == counted_len_q) && !hdr_sent_q &&
+      (taken_q == '0) && !top_seen_q);
   a_quiet_while_paused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && answers_idle);
