@@ -802,7 +802,14 @@ def reconcile_local(host, seq, key):
 
 
 async def open_with_error(host, traffic, seq, length, access, address):
-    """OPEN under traffic with one table range answering SLVERR; returns the record and the pages it mapped."""
+    """OPEN under traffic with one table range answering SLVERR; returns the record and its status.
+
+    A write error on an entry that the OPEN maps fails an access it needs, so the
+    OPEN must write that entry and complete with ST_WRITE_ERR. A read error fails
+    no access it needs, because it only writes its tables, so it completes with
+    ST_OK, maps every page as without the error and changes no byte of the table
+    but its own entries.
+    """
     errors = host.memory.read_errors if access == "read" else host.memory.write_errors
     errors.append((address, address + ENTRY_BYTES))
     posted = traffic.post(2)
@@ -816,46 +823,65 @@ async def open_with_error(host, traffic, seq, length, access, address):
     touched = host.memory.reads_of(address, address + ENTRY_BYTES, since) if access == "read" else [
         write for write in host.memory.writes if write[0] == "sys" and write[1] <= address < write[2] and write[3] >= since
     ]
-    want = engine.ST_OK
-    if touched:
-        want = engine.ST_READ_ERR if access == "read" else engine.ST_WRITE_ERR
+    want = engine.ST_OK if access == "read" else engine.ST_WRITE_ERR
     record = opening.record
-    host.log.info("OPEN of seq %d with a %s error: %s, pages_new %d, %d accesses of the failing entry",
-                  seq, access, engine.status_name(record.status), record.pages_new, len(touched))
+    host.log.info("OPEN of seq %d with a %s error: %s, pages_new %d, %d %ss of the failing entry",
+                  seq, access, engine.status_name(record.status), record.pages_new, len(touched), access)
+    if access == "write":
+        assert touched, f"OPEN of seq {seq} never wrote the failing entry 0x{address:x}, which it maps"
     assert record.status == want, (
         f"OPEN of seq {seq}: {engine.status_name(record.status)}, expected {engine.status_name(want)} "
         f"({len(touched)} {access}s of the failing entry)"
     )
+
+    # Check that the OPEN wrote no byte of the failing table outside the entries it maps
+    table = host.table_address(seq, 0, 1)
+    entries = -(-length // engine.TOKENS_PER_PAGE)
+    stray = [byte for byte in host.memory.bytes_written(table, table + (1 << host.bt_log2), since)
+             if byte >= table + entries * ENTRY_BYTES]
+    assert not stray, (
+        f"OPEN of seq {seq} wrote bytes 0x{stray[0]:x} to 0x{stray[-1]:x} of table (0, 1), "
+        f"past its {entries} entries"
+    )
+
+    # Check an OPEN that completes with ST_OK against the model in full
+    if want == engine.ST_OK:
+        await host.check(opening)
+        status = await host.read_reg(host_module.REG_ERR_STATUS)
+        assert status == 0, f"ERR_STATUS 0x{status:x} after an OPEN with ST_OK"
+        await host.check_pools(f"after the OPEN of seq {seq} with a {access} error")
+        return opening, want
+
+    # Take what the tables hold after a failed OPEN
     mapped = 0
     for key, table in host.model.sequences[seq].tables.items():
         mapped += reconcile_local(host, seq, key) if hasattr(table, "sinks") else reconcile_global(host, seq, key)
-    if want != engine.ST_OK:
-        host.model.sequences[seq].faulted = True
+    host.model.sequences[seq].faulted = True
 
     # Every page that no table references is free again
     await host.check_pools(f"after the OPEN of seq {seq} with a {access} error")
     if record.pages_new != mapped:
         host.count_faults.append(f"OPEN of seq {seq}: pages_new {record.pages_new}, but its tables map {mapped} pages")
-    if want != engine.ST_OK:
-        status = await host.read_reg(host_module.REG_ERR_STATUS)
-        assert status >> want & 1, f"ERR_STATUS 0x{status:x} lacks bit {want}"
+    status = await host.read_reg(host_module.REG_ERR_STATUS)
+    assert status >> want & 1, f"ERR_STATUS 0x{status:x} lacks bit {want}"
     return opening, want
 
 
 @cocotb.test()
 async def test_open_walk_errors(dut):
-    """An OPEN whose walk meets a write error and one that meets a read error return every held page they did not map.
+    """An OPEN whose walk meets a write error returns every held page it did not map, and a read error changes nothing.
 
     Two global tables of 7 pages and a ring table with one sink page are
-    opened at n = 200. The last entry of the second global table answers
-    SLVERR, so the CLOSE walk, which stops at the first invalid entry, still
-    reaches every page that was mapped. After the record, POOL_GLOBAL_FREE and
+    opened at n = 200. Entry 6 of the second global table answers SLVERR, so
+    the CLOSE walk, which stops at the first invalid entry, still reaches every
+    page that was mapped. After the failed write, POOL_GLOBAL_FREE and
     POOL_LOCAL_FREE must count every page that no table in memory references,
     and pages_new must equal the pages the tables map. Before the read case 32
-    other sequences fill the translation cache. An OPEN that never reads the
-    failing entry from memory is expected to complete with ST_OK. The specification
-    allows no OPEN that completes with ST_OK and maps fewer pages than it held,
-    so there is no such case.
+    other sequences fill the translation cache. An OPEN only writes its tables
+    and needs no read of them, so a failed read of their blocks leaves it ST_OK
+    with every page mapped, and a job of the table whose beat failed then runs.
+    The specification names no OPEN that needs a read of its tables, so there
+    is no read case with ST_READ_ERR.
     """
     env = make_env(dut, 321)
     layers = [LayerConfig(kind=0, fmt=0, kv_heads=2, sinks=0, window=1, sm_scale=SM_SCALE), local_layer(4, 32)]
@@ -871,11 +897,14 @@ async def test_open_walk_errors(dut):
             opening, status = await open_with_error(host, traffic, seq, 200, access, address)
             await clear_errors(host)
 
-            # A faulted sequence completes its jobs at admission; the CLOSE removes what was mapped
+            # A faulted sequence completes its jobs at admission; a sound one runs on the failed table
             later = []
             if status != engine.ST_OK:
                 later.append(host.post_job(seq, 200, heads=2))
                 assert later[0].expected.status == engine.ST_SEQ_FAULTED
+            else:
+                later.append(host.post_job(seq, 200, heads=2, kv_head=1))
+                assert later[0].expected.status == engine.ST_OK
             later.append(host.post_close(seq))
             await run(host, 0, later)
             await host.check_pools(f"after the CLOSE of seq {seq}")
