@@ -13,8 +13,9 @@ the RTL by the test of R2.
 The last column names the test or run that covers each finding. Tests named there
 are in the modules of ``dv/top`` (``test_main.py``, ``test_review.py``,
 ``test_local.py``, ``test_fp8.py``, ``test_fork.py``, ``test_epochs.py``,
-``test_resize.py``, ``test_pool_resize.py``, ``test_throughput.py`` and their
-long variants) and, except the long variants,
+``test_resize.py``, ``test_pool_resize.py``, ``test_throughput.py``,
+``test_errors.py``, ``test_gaps.py``, ``test_holds.py``, ``test_accounting.py``,
+``test_cow_timing.py`` and their long variants) and, except the long variants,
 run with ``make test``. Their current results are
 in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
 has no covering test in this release, and the entry says which feature it waits
@@ -431,3 +432,91 @@ allocator's accounting and the register view, and by the formal proofs.
        that allocates that entry in the same cycle.
      - ``make formal`` (``alloc_hz_prove``, page conservation by k-induction,
        with no assumption on the idle registration bus)
+
+Failed table accesses, copies and the table read
+================================================
+
+These faults were found by reading the walker, the translation cache, the copy
+and the order of the sys reads, and A4's walk case by the memory model's
+per-beat read responses. Each test below was written before its fix and failed
+on the RTL before it, except ``test_close_ring_after_header_write_error_and_grow``,
+which came with the fix of A2 and was not run on the RTL before it. A3 has no
+test. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
+and ``top_cow``), and those of ``top_accounting`` end with the
+page-conservation check of the pools and the tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A1
+     - The write of a global entry fails and a later entry write of the same
+       table succeeds. CLOSE and ABORT stop at the invalid entry, so the pages
+       above it stay allocated until ``POOL_INIT``.
+     - Leak
+     - CLOSE and ABORT read a global table up to the largest page count that
+       any OPEN, FORK or job has given the sequence, past invalid entries.
+     - ``test_close_abort_past_failed_entry``
+   * - A2
+     - The header write of a local table fails and the window later shrinks.
+       The ring pages above entry 2 + R stay allocated after CLOSE, and the
+       shrink, which skips the table, never returns its share of the
+       reservation.
+     - Leak
+     - CLOSE reads a ring up to the largest ring length its layer has had. The
+       remap returns the shrink share of a ring whose header is invalid, and a
+       CLOSE that comes before the remap returns the old length.
+     - ``test_close_ring_after_header_write_error``,
+       ``test_close_ring_after_header_write_error_and_grow``
+   * - A3
+     - An OPEN is refused a page after one of its entry writes failed. Its undo
+       stops at the failed entry and leaves the pages above it allocated.
+     - Leak
+     - The undo reads past invalid entries and releases every page the OPEN
+       mapped.
+     - No top-level test. The refusal needs more than ``HZ_ENTRIES`` local
+       pages outside every reservation, which the reservation rule does not
+       leave (see the README's weaknesses). The fix was read, not run.
+   * - A4
+     - A table read fails in one 16 B beat that holds none of the entries an
+       OPEN, FORK, CLOSE or ABORT needs. The command completes with
+       ``ST_READ_ERR`` or leaves the entries of the other beats in place.
+     - Wrong status, leak
+     - A command reports the status of the accesses it needs. The cache keeps
+       the failed beats of a fill, and no write ever carries bytes of a beat
+       that was not read.
+     - ``test_fill_error_outside_entries``, ``test_walk_error_beat``, with the
+       memory model answering each read beat with its own response
+   * - A5
+     - Two jobs of one table back to back, and the first job's entry write
+       fails. The second job's lookup is answered from the cache line before
+       the write's response, with the page that the failed write then frees.
+     - Data corruption
+     - A lookup of an entry whose write is not yet answered waits for the
+       response, and a failed write makes the waiting lookups read the line
+       again from memory.
+     - ``test_lookup_after_failed_write``
+   * - A6
+     - A BF16 copy gives the K and V chunks of one index one buffer slot, so
+       the V reads wait for the K writes and the copy takes two read
+       latencies, all on ``m_axi_kv0``.
+     - Performance
+     - Each chunk has its own buffer slot, K rows are read on ``m_axi_kv0``
+       and V rows on ``m_axi_kv1``, and every read of a copy is issued within
+       one read latency.
+     - ``test_copy_reads_in_one_latency`` (``top_fork``), ``test_cow_timing_bf16``
+       and ``test_cow_timing_fp8`` (``top_cow``)
+   * - A7
+     - In the cold latency case the job's block-table read waits on
+       ``m_axi_sys`` behind its 2 KB query read and its new K and V reads.
+     - Target miss
+     - The sys read arbiter holds the query and new K and V reads of a job
+       that the block-table stage starts at once, until its first table
+       lookups have been taken.
+     - ``test_cold_table_reads_lead``, and the latency tests of ``top``,
+       ``top_local`` and ``top_fp8``

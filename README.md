@@ -456,7 +456,9 @@ copy-on-write), `top_epochs` (commits and acknowledgements), `top_rings` (ring
 shares), `top_resize` (window grow and shrink, the remap and the design-review
 cases of reconfiguration), `top_resize_pool` (POOL_RESIZE, acknowledgements and
 dispatch bubbles of every epoch change), `top_gaps` and `top_errors` (further
-cases and error paths), the random suites (random command mix, one suite a full
+cases and error paths), `top_accounting` (page accounting after failed table
+accesses, lookups after a failed entry write and the order of a job's sys reads),
+`top_cow` (the time a copy-on-write adds to its job), the random suites (random command mix, one suite a full
 seed, then `top_random_union`, which checks that the seeds together reached
 every case) and `top_perf` (read rate). The longest suites also run in parts,
 so that no one suite holds up the end of a CI run. Each part `<suite>_<n>` runs
@@ -476,9 +478,9 @@ but those of the long suites runs in `make regress`.
 |---|---|---|---|
 | `unit_alloc_hz`, `unit_qk_smx` | every test | every test | every test |
 | `top` and its parts | every test | the smoke set (`top_smoke`) and `top_short` | every test |
-| `top_local`, `top_fp8`, `top_fork`, `top_epochs`, `top_rings`, `top_resize`, `top_resize_pool`, `top_gaps`, `top_errors` and their parts | every test | one short test each (`<suite>_short`) | every test |
-| The random suites | every test | one full seed (`top_random_short`) | every test |
-| `top_perf` | every test | its one test (`top_perf_short`) | every test |
+| `top_local`, `top_fp8`, `top_fork`, `top_cow`, `top_accounting`, `top_epochs`, `top_rings`, `top_resize`, `top_resize_pool`, `top_gaps`, `top_errors` and their parts | every test | one short test each (`<suite>_short`) | every test |
+| The random suites | every test | one seed of the global mix (`top_random_short`) | every test |
+| `top_perf` | every test | `test_kv_read_paths`, a load of two sequences whose rate is logged and not judged (`top_perf_short`) | every test |
 | `top_local_long`, `top_perf_long`, `top_gaps_long`, `top_resize_long` | none | none | none (`make sim-<suite>` only) |
 
 The four long suites run outside CI, each where CI keeps shorter tests of the
@@ -513,28 +515,21 @@ does not list.
 Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
 
 - `test_latency_cold` and `test_local_latency_cold`: the cold BF16 cases miss
-  the 1,500-cycle target. A cold case now evicts the job's block-table lines
-  with other sequences' traffic first and fails unless the job's table reads are
-  seen on `m_axi_sys` after the doorbell, so it pays a block-table round trip
-  that the earlier cold figures (1,503 and 1,395 cycles) did not. The global job
-  of 161 keys takes 1,739 cycles and the requirement's local case 1,681 cycles
-  (measured before the merge's skid buffer added one cycle to every job).
-  Behind the descriptor and the table round trips come about 66 KB of page
-  reads at 128 B/cycle, the compute tail, 128 output beats and the output's B
-  response, which add up to about 1,570 cycles for the local case even with no
-  gap between them, so a round trip must leave the chain before BF16 can meet
-  the target cold. The FP8 cold cases pass (1,434 global, 1,438 local). Two
-  attempts at reordering the sys reads (table read ahead of the query reads,
-  then of the new K and V reads too) reached 1,617 and 1,588 cycles for the
-  local case but broke other tests or were not run through every suite, so
-  neither is in this release.
+  the 1,500-cycle target (global job of 161 keys 1,710 cycles, the
+  requirement's local case 1,600). A cold case evicts the job's block-table
+  lines first and checks that the table read is seen on `m_axi_sys`. The table
+  read now leads the job's query and new K and V reads, which took about 80
+  cycles off the local case and 30 off the global one. Behind it the descriptor
+  and table round trips, the first page read latency, about 66 KB of pages at
+  128 B/cycle, 128 output beats and the output's B response add up to about
+  1,480 cycles before the compute tail, as the interface specification's section
+  on performance sets out, so BF16 cannot meet the target cold without removing
+  another round trip. The FP8 cold cases pass.
 - `test_cow_other_sequences_run`: while a copy-on-write waits 2,000 cycles for
   its source, the jobs of other sequences are translated and dispatched and
-  their page data lands within 150 cycles of the same traffic without the copy,
-  but the engine computes jobs and writes their records in dispatch order, so
-  their records come about 3,300 and 3,700 cycles late, right after the copying
-  job's record. Records that pass a stalled job need compute that can switch
-  jobs, which this release does not have.
+  their page data lands on time, but compute runs jobs in dispatch order by
+  design, so a job whose reads are late holds back the records of later jobs
+  (here about 3,300 and 3,700 cycles).
 
 Verification gaps:
 
@@ -575,7 +570,20 @@ Verification gaps:
   RETRY, a shrink that releases ring pages, FORK and CLOSE of busy sequences,
   append, block-table, descriptor and record errors, and the ABORT outcomes) of
   its full seeds together, not of each seed, because the design's timing decides
-  which seed reaches which case.
+  which seed reaches which case. The cases that the mix posts on purpose at the
+  end of each full seed (a FORK of a faulted parent, a job rung after its
+  sequence's ABORT record, a busy CLOSE on every ring, an error job of each
+  layer kind on every ring) are still reached by some seeds only: seed 909
+  reaches no FORK of a faulted parent, and the error jobs on a local BF16 layer
+  on rings 1 and 3 come from seeds 808 and 505 alone.
+- The OPEN undo after a refused page (design review A3) has no test. A refusal
+  needs more than `HZ_ENTRIES` local pages outside every reservation, which the
+  reservation rule leaves only if a job writes its record before its page reads
+  land. A probe of that case (an ABORT of a sequence with 65 ring pages under
+  20,000-cycle page reads) stalled and its cause was not found.
+- A CLOSE that comes after a window shrink's flip but before the walker reaches
+  a table with an invalid header returns the old ring length. That order depends
+  on timing and no test reaches it.
 - The host's check that no read of a row is issued before its append starts at
   the append that began the page's current use, because reads of the page's
   previous use may still be in flight. An early read of a job's own row before
@@ -587,19 +595,19 @@ Verification gaps:
 
 Weaknesses found by reasoning or probes, with no failing test:
 
-- The OPEN and FORK walker follows each entry write to its response and
-  releases the page of a failed one (`test_open_walk_errors`,
-  `test_fork_walk_errors`). By reading the walker, and with no test: when a
-  global entry write fails and a later write of the same table succeeds, CLOSE
-  stops at the invalid entry, so the later pages stay allocated until
-  `POOL_INIT`; when a local header write fails and the window later shrinks,
-  ring pages above entry 2 + R stay allocated after the CLOSE; when an OPEN's
-  allocation is refused after a failed write, its undo stops at the failed
-  entry; and an OPEN or FORK reports `ST_READ_ERR` for any failed line fill
-  under its walk, even of a beat that holds no entry it needs.
-- A failed entry write marks its translation-cache line for a fresh read from
-  memory. Lookups that were already queued on the line when the failure arrived
-  are still answered from the line, which holds the written value.
+- CLOSE reads a local table up to the largest ring length that its layer has
+  had since reset, so after a large shrink every CLOSE reads entries that are
+  all zero. A two-pass job that starts a new page waits, in its second pass, for
+  its own entry write's response, and the lookups queued behind a waiting lookup
+  wait with it. An entry written into a translation-cache line while the line
+  fills reads back as a read error if its own beat of the fill fails, until the
+  line is read again.
+- A table with an invalid header whose remap failed is not counted exactly
+  after a later window change the other way: a valid header left at the old
+  length followed by a grow over-counts the committed count by the grow, and a
+  failed grow remap followed by a shrink keeps the extra pages counted. The
+  reservation invariant in the interface specification's section on the
+  protocol models still reads max(`RING_LEN`, R), as the models checked it.
 - A remap clears each kept ring page that moves before it writes the page into
   its new slot, so a step writes up to `R_old` + `R_new` entries, about twice as
   many as a remap that writes each slot once. After a failed clear it releases
@@ -649,7 +657,11 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The score unit caps a rescale step at 255 and the merge caps its sum shift at
   63. The error that this leaves is below 2^-234 of the largest |V| by
   reasoning, and no test reaches it.
-- Copy reads wait for any append to their page and always use `m_axi_kv0`.
+- A copy issues all of its reads within one read latency, K rows on
+  `m_axi_kv0` and V rows on `m_axi_kv1`, but its 1 KB write bursts go out one
+  at a time after the B responses of the job's own append, so a BF16 copy of 31
+  rows still adds 632 cycles to its job and an FP8 copy 412 (`make
+  sim-top_cow`).
 - A copy-on-write no longer holds up the block-table stage, but records of jobs
   are still written in dispatch order. A job dispatched after a copying job
   writes its record only after the copying job's record, so a slow copy source
@@ -663,20 +675,26 @@ Weaknesses found by reasoning or probes, with no failing test:
   records hold them back (`test_cow_other_sequences_run`, a known issue). The
   append of a copying job can wait for one burst of its own copy, and the
   appends queued behind it wait with it.
-- A BF16 copy gives the K and V chunks of one index the same buffer slot in
-  `arn_app_copy`, so the V reads of a copy wait until the K chunks have been
-  written, and a copy takes about two source read latencies instead of one.
 - Reads of different words of the reference counts run at half rate, because
   the count RAM is single-port.
-- Timing margins by the synthesis estimate are 2 ps in `arn_cmd`, 12 ps in
-  `arn_alloc`, 68 ps in `arn_pv` and 8 ps in `arn_mrg`. Before the estimate's
-  repair, `arn_alloc` is 343 ps short and `arn_cmd` 232 ps short, `arn_pv` 224 ps short (the accumulator adds) and
-  `arn_mrg` 219 ps short (the record address from the ring settings, the
-  reciprocal's multiplies, the output converters and the denominator shift),
-  with hundreds of endpoints within 100 ps of the clock (see Results). Paths
-  from unit ports carry 40% of the clock as their budget in the unit runs, so
-  some of these, such as the ring settings into the merge, are register to
-  register with no logic outside the unit at the top level.
+- Timing margins by the synthesis estimate, on the RTL before this release's
+  splits and fixes, are 2 ps in `arn_cmd`, 12 ps in `arn_alloc`, 68 ps in
+  `arn_pv` and 8 ps in `arn_mrg`. Before the estimate's repair, `arn_alloc` is
+  343 ps short and `arn_cmd` 232 ps short, `arn_pv` 224 ps short (the
+  accumulator adds) and `arn_mrg` 219 ps short (the record address from the
+  ring settings, the reciprocal's multiplies, the output converters and the
+  denominator shift), with hundreds of endpoints within 100 ps of the clock.
+  Paths from unit ports carry 40% of the clock as their budget in the unit
+  runs, so some of these, such as the ring settings into the merge, are
+  register to register with no logic outside the unit at the top level. This
+  release adds paths that no synthesis has timed: the read hold from the
+  block-table stage into the sys read arbiter is combinational, and in
+  `arn_cmd` the sequencer's claim, the push strobes and the context lookups pass
+  between the split modules in the same cycle. `make synth` was not run on this
+  release.
+- A job's hold of the sys reads also applies to warm jobs, which need no table
+  read, so the warm FP8 cases take up to about 20 cycles longer than before
+  (1,291 and 1,302 cycles).
 - The KV read ports raise RREADY one cycle after the engine leaves reset, where
   the interface specification's "Manager ports" asks for RREADY high at all
   times outside reset. No read can be outstanding in that cycle. The top-level
@@ -712,14 +730,18 @@ Weaknesses found by reasoning or probes, with no failing test:
   `test_long_history` and the smoke set, and only the interleaved-beat tests
   `test_s2_interleaved_read_beats` and `test_s2_interleaved_sys_beats` see the
   wrong table entries that follow.
-- Bit ranges are named in `arn_pv*`, `arn_mrg.sv`, `arn_mrg_fac.sv`, `arn_qk.sv`,
-  `arn_qk_query.sv` and `arn_qk_fp8.sv`. `arn_smx*`, `arn_qk_dot.sv`,
-  `arn_fp_*.sv` and `arn_mrg_{sum,recip,cvt,wr,rec}.sv` still write some widths
-  as literals.
-- `arn_cmd.sv` is about 1,400 lines, `arn_bt.sv` about 1,070 and
-  `arn_bt_remap.sv` about 830, and `arn_bt_emit.sv`, `arn_bt_walk.sv`,
-  `arn_alloc.sv`, `arn_csr.sv` and `arn_csr_epoch.sv` have 710 to 780 lines
-  each, past the 600-line guide for splitting a module.
+- Widths and fields are named in the compute and merge units, and table
+  headers and lookup tags are built through their package structs. Some
+  arithmetic still concatenates literal zeros for a shift or a zero extension
+  (`arn_app_copy`, `arn_app_cvt`, `arn_cmd_heads`), and the register images in
+  `arn_csr` and `arn_fch_port` are built by concatenation. Of the compute and
+  merge modules whose widths were renamed, `arn_fp_round`, `arn_qk_fp8`,
+  `arn_fp_mul`, `arn_smx_exp2`, `arn_smx_head` and `arn_mrg_sum` were proved
+  equal to their earlier RTL by eqy; `arn_smx`, `arn_qk_dot` and the other
+  merge submodules were not, and rest on the tests.
+- No module has more than about 600 lines of logic, port lists and assertion
+  blocks aside. The largest is the control-command sequencer `arn_cmd_ctl`
+  (834 lines, 592 of logic without blank and comment lines).
 - The protocol models are small (one local table per sequence, one token a page,
   resizes of one page). The interface specification's section "Protocol
   models" lists what they leave out.
