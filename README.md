@@ -739,9 +739,10 @@ Weaknesses found by reasoning or probes, with no failing test:
   `arn_fp_mul`, `arn_smx_exp2`, `arn_smx_head` and `arn_mrg_sum` were proved
   equal to their earlier RTL by eqy; `arn_smx`, `arn_qk_dot` and the other
   merge submodules were not, and rest on the tests.
-- No module has more than about 600 lines of logic, port lists and assertion
-  blocks aside. The largest is the control-command sequencer `arn_cmd_ctl`
-  (834 lines, 592 of logic without blank and comment lines).
+- No module has more than about 600 lines of logic, counted without the port
+  list, the assertion block, blank lines and comments. The largest are `arn_bt`
+  (600) and the control-command sequencer `arn_cmd_ctl` (589, or 687 with blank
+  lines and comments).
 - The protocol models are small (one local table per sequence, one token a page,
   resizes of one page). The interface specification's section "Protocol
   models" lists what they leave out.
