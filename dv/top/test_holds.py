@@ -12,8 +12,8 @@ from tb_env import cycle
 
 
 # Admission states of an OPEN: the reservation request and the send to the walker
-S_RES_REQ = 20
-S_OPEN = 10
+S_RES_REQ = 6
+S_OPEN = 8
 
 
 def held_pages(dut):
@@ -29,7 +29,7 @@ async def expect_no_hold(host, what):
 
 async def raise_hold(dut, extra):
     """Raise the hold of the next OPEN above what its walk draws, as a wrong need sum would."""
-    cmd = dut.u_top.u_cmd
+    cmd = dut.u_top.u_cmd.u_ctl
     # Write it in the middle of the cycle that sends it to the allocator
     while True:
         await FallingEdge(dut.clk_i)
