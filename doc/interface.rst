@@ -1822,9 +1822,7 @@ Errors
 
 A write error on a block-table entry that a job writes (its new entry, or the
 header when it maps a ring page) is reported in that job's record as
-``ST_WRITE_ERR``, unless the job has already failed otherwise. The job's own
-lookup of that entry waits for the write's response and then finds the entry
-invalid, and the record still gives ``ST_WRITE_ERR`` for it.
+``ST_WRITE_ERR``, unless the job has already failed otherwise.
 
 A sequence becomes faulted on any read or write error of one of its jobs. The
 record does not say which access failed, and a failed new K or V read or a failed

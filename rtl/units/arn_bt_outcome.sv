@@ -116,10 +116,7 @@ module arn_bt_outcome #(
   always_comb begin
     sts_o = sts_head;
     sts_o.pages_freed = sts_head.pages_freed + 16'(slide_freed_q);
-    // A failed own entry write also makes the job's lookup of that entry read invalid
-    if (seen_err_q && ((sts_head.status == ST_OK) || (sts_head.status == ST_BT_INVALID))) begin
-      sts_o.status = ST_WRITE_ERR;
-    end
+    if ((sts_head.status == ST_OK) && seen_err_q) sts_o.status = ST_WRITE_ERR;
   end
 
 `ifndef SYNTHESIS
