@@ -47,7 +47,6 @@ module arn_bt_cache #(
   import arn_pkg::*;
 
   localparam int unsigned LINE_ENTRIES = 16;
-  localparam int unsigned ENTRY_W = $clog2(LINE_ENTRIES);
   localparam int unsigned BEATS = 4;
   localparam int unsigned BANKS = 4;
   localparam int unsigned LINES = CFG.TC_ENTRIES / LINE_ENTRIES;
@@ -108,11 +107,6 @@ module arn_bt_cache #(
     logic [USER_W-1:0] user;
   } res_t;
 
-  typedef struct packed {
-    logic [IDX_W-1:0]   idx;
-    logic [ENTRY_W-1:0] entry;
-  } wline_t;
-
   // Registered input
   acc_t acc_in;
   acc_t s1;
@@ -157,17 +151,14 @@ module arn_bt_cache #(
   logic [LINES-1:0][WRP_W-1:0] wr_pend_q;
   logic [LINES-1:0][LINE_ENTRIES-1:0] mask_q;
   logic [LINES-1:0] stale_q;
-  logic [LINES-1:0][LINE_ENTRIES-1:0] wr_busy_q;
   logic [LINES-1:0][BEATS-1:0] beat_err_q;
 
   // Form index and tag
   tag_t s1_tag;
   logic [IDX_W-1:0] s1_idx;
   logic [LNUM_W-1:0] s1_lnum;
-  logic [ENTRY_W-1:0] s1_entry;
 
   assign s1_lnum = s1.lpage[LPAGE_W-1:4];
-  assign s1_entry = s1.lpage[ENTRY_W-1:0];
   assign s1_tag.seq = s1.seq;
   assign s1_tag.layer = s1.layer;
   assign s1_tag.kv_head = s1.kv_head;
@@ -191,11 +182,9 @@ module arn_bt_cache #(
   logic ar_valid_q;
   logic ar_free;
   logic s1_resources;
-  logic s1_entry_busy;
   logic s1_beat_err;
 
   assign s1_state = state_q[s1_idx];
-  assign s1_entry_busy = wr_busy_q[s1_idx][s1_entry];
   assign s1_beat_err = beat_err_q[s1_idx][s1.lpage[3:2]];
   assign s1_hit = (s1_state != LN_INV) && (tag_q[s1_idx] == s1_tag);
   assign s1_evictable = (pins_q[s1_idx] == '0) && (wr_pend_q[s1_idx] == '0) &&
@@ -203,10 +192,9 @@ module arn_bt_cache #(
   // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
   // flight waits for its fill and takes that beat's outcome.
   assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || stale_q[s1_idx];
-  // An entry write waits while a fill beat lands, so the bank write ports never collide. It also
-  // waits for the response of an earlier write to its entry, so each entry has one write in flight.
+  // An entry write waits while a fill beat lands, so the bank write ports never collide
   assign s1_resources = s1.write ? (wq_in_ready && wline_in_ready && !sys_rd_rsp_i.r_valid &&
-                                    (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)) && !s1_entry_busy)
+                                    (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)))
                                  : (wait_in_ready && (pins_q[s1_idx] != '1));
   assign s1_go = s1_valid && s1_resources &&
       (!s1_need_fill || (s1_evictable && fill_in_ready && ar_free));
@@ -234,7 +222,7 @@ module arn_bt_cache #(
   logic [IDX_W-1:0] fill_in_idx;
 
   assign s1_laddr = LADDR_W'((s1.table_addr + ADDR_W'({s1_lnum, 6'b0})) >> 6);
-  assign fill_go  = s1_alloc || refill_go;
+  assign fill_go = s1_alloc || refill_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,16 +385,12 @@ module arn_bt_cache #(
 
   // A word of the line in flight may be read once its beat has landed
   logic head_landed;
-  logic head_entry_busy;
   logic head_beat_err;
 
   assign head_state = state_q[wait_head.idx];
   assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q);
   assign head_beat_err = beat_err_q[wait_head.idx][wait_head.word];
-  assign head_entry_busy = wr_busy_q[wait_head.idx][{wait_head.word, wait_head.bank}];
-  // A read of an entry whose write is unanswered waits for the response. The line then holds the
-  // written value, or is marked stale and read again, so no read sees a value that memory lacks.
-  assign wait_pop = wait_valid && !stale_q[wait_head.idx] && !head_entry_busy &&
+  assign wait_pop = wait_valid && !stale_q[wait_head.idx] &&
       ((head_state == LN_VAL) || head_landed) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
 
@@ -417,7 +401,7 @@ module arn_bt_cache #(
       (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
       fill_in_ready;
   // A hit on a landed line with nothing waiting is read at once
-  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill && !s1_entry_busy &&
+  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || (s1_rd_go && s1_direct);
   assign rd_addr = wait_pop ? {wait_head.idx, wait_head.word} : {s1_idx, s1.lpage[3:2]};
@@ -488,8 +472,6 @@ module arn_bt_cache #(
   logic w_fire;
   logic b_fire;
   logic wline_valid;
-  wline_t wline_in;
-  wline_t wline_head;
   logic [IDX_W-1:0] wline_idx;
   logic wr_err_q;
 
@@ -513,12 +495,9 @@ module arn_bt_cache #(
       .count_o    ()
   );
 
-  // Entries with writes awaiting their response, in issue order
-  assign wline_in.idx   = s1_idx;
-  assign wline_in.entry = s1_entry;
-
+  // Lines with writes awaiting their response, in issue order
   arn_fifo #(
-      .T    (wline_t),
+      .T    (logic [IDX_W-1:0]),
       .DEPTH(WR_DEPTH)
   ) u_wline_fifo (
       .clk_i      (clk_i),
@@ -526,19 +505,17 @@ module arn_bt_cache #(
       .flush_i    (1'b0),
       .in_valid_i (s1_wr_go),
       .in_ready_o (wline_in_ready),
-      .in_data_i  (wline_in),
+      .in_data_i  (s1_idx),
       .out_valid_o(wline_valid),
       .out_ready_i(b_fire),
-      .out_data_o (wline_head),
+      .out_data_o (wline_idx),
       .count_o    ()
   );
 
-  assign wline_idx = wline_head.idx;
-
   assign aw_fire = wq_valid && !aw_done_q && sys_wr_rsp_i.aw_ready;
-  assign w_fire = wq_valid && !w_done_q && sys_wr_rsp_i.w_ready;
-  assign wq_pop = wq_valid && (aw_done_q || aw_fire) && (w_done_q || w_fire);
-  assign b_fire = sys_wr_rsp_i.b_valid && live_q;
+  assign w_fire  = wq_valid && !w_done_q && sys_wr_rsp_i.w_ready;
+  assign wq_pop  = wq_valid && (aw_done_q || aw_fire) && (w_done_q || w_fire);
+  assign b_fire  = sys_wr_rsp_i.b_valid && live_q;
   assign wr_done_o = b_fire;
   assign wr_done_err_o = (sys_wr_rsp_i.b_resp != RESP_OKAY);
 
@@ -603,7 +580,6 @@ module arn_bt_cache #(
         wr_pend_q[i] <= '0;
         mask_q[i] <= '0;
         stale_q[i] <= 1'b0;
-        wr_busy_q[i] <= '0;
         beat_err_q[i] <= '0;
       end
     end else begin
@@ -611,9 +587,6 @@ module arn_bt_cache #(
         pins_q[i] <= pins_q[i] + PIN_W'(pin_up[i]) - PIN_W'(pin_down[i]);
         wr_pend_q[i] <= wr_pend_q[i] + WRP_W'(wr_up[i]) - WRP_W'(wr_down[i]);
 
-        // Track entries whose write is unanswered
-        if (wr_up[i]) wr_busy_q[i][s1_entry] <= 1'b1;
-        if (wr_down[i]) wr_busy_q[i][wline_head.entry] <= 1'b0;
 
         // Record each fill beat's outcome, and land the line with its last beat
         if (r_fire && (fill_idx == IDX_W'(i))) beat_err_q[i][beat_q] <= !beat_ok;
@@ -725,24 +698,6 @@ module arn_bt_cache #(
 
   a_no_line_after_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |=> dropped_live == '0);
-  // No read is answered from an entry whose write is unanswered
-  a_busy_not_direct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_entry_busy);
-  a_busy_head_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_pop |-> !head_entry_busy);
-  a_busy_one_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_wr_go |-> !s1_entry_busy);
-  a_busy_b_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_fire |-> wr_busy_q[wline_head.idx][wline_head.entry]);
-  logic [LINES-1:0][WRP_W-1:0] busy_count;
-
-  for (genvar i = 0; i < LINES; i++) begin : g_busy_count
-    assign busy_count[i] = WRP_W'($countones(wr_busy_q[i]));
-
-    a_busy_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_count[i] == wr_pend_q[i]);
-  end
   // A failed fill beat writes no byte into the line, and each answer carries its own beat's outcome
   a_fail_beat_unwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && !beat_ok |-> !(|bank_we));
