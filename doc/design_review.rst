@@ -441,7 +441,7 @@ and the order of the sys reads, and A4's walk case by the memory model's
 per-beat read responses. Each test below was written before its fix and failed
 on the RTL before it, except ``test_close_ring_after_header_write_error_and_grow``,
 which came with the fix of A2 and was not run on the RTL before it. A3 has no
-test. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
+test, and A5 is fixed only in part. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
 and ``top_cow``), and those of ``top_accounting`` end with the
 page-conservation check of the pools and the tables.
 
@@ -497,10 +497,11 @@ page-conservation check of the pools and the tables.
        fails. The second job's lookup is answered from the cache line before
        the write's response, with the page that the failed write then frees.
      - Data corruption
-     - A lookup of an entry whose write is not yet answered waits for the
-       response, and a failed write makes the waiting lookups read the line
-       again from memory.
-     - ``test_lookup_after_failed_write``
+     - A failed write makes the lookups waiting on its line read the line
+       again from memory. A lookup answered before the write's response is not
+       covered yet (see the README's known issues): making it wait for the
+       response also made a job's lookup of its own new entry fail.
+     - ``test_lookup_after_failed_write`` (a listed known issue)
    * - A6
      - A BF16 copy gives the K and V chunks of one index one buffer slot, so
        the V reads wait for the K writes and the copy takes two read

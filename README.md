@@ -525,6 +525,16 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
   1,480 cycles before the compute tail, as the interface specification's section
   on performance sets out, so BF16 cannot meet the target cold without removing
   another round trip. The FP8 cold cases pass.
+- `test_lookup_after_failed_write`: a lookup that the translation cache
+  answers from a line before an entry write to that line has its response uses
+  the written value, even when the write then fails and the page it names is
+  released. Lookups already waiting on the line when the write fails read it
+  again from memory. Making every lookup of an entry with an unanswered write
+  wait for the response was built and taken back, because a job's lookup of its
+  own new entry then read the entry invalid and the job's record gave
+  `ST_BT_INVALID` where `ST_WRITE_ERR` is specified (two seeds of the random
+  mix failed on it). The fix needs the cache to let a job's own lookups through,
+  which this release does not have.
 - `test_cow_other_sequences_run`: while a copy-on-write waits 2,000 cycles for
   its source, the jobs of other sequences are translated and dispatched and
   their page data lands on time, but compute runs jobs in dispatch order by
@@ -597,9 +607,7 @@ Weaknesses found by reasoning or probes, with no failing test:
 
 - CLOSE reads a local table up to the largest ring length that its layer has
   had since reset, so after a large shrink every CLOSE reads entries that are
-  all zero. A two-pass job that starts a new page waits, in its second pass, for
-  its own entry write's response, and the lookups queued behind a waiting lookup
-  wait with it. An entry written into a translation-cache line while the line
+  all zero. An entry written into a translation-cache line while the line
   fills reads back as a read error if its own beat of the fill fails, until the
   line is read again.
 - A table with an invalid header whose remap failed is not counted exactly
