@@ -2004,13 +2004,12 @@ the 1,500-cycle target (``test_local_latency_cold``, ``make sim-top_local``). A
 warm job has no table round trip, and an FP8 job reads half the page bytes, so
 both meet the target.
 
-A copy-on-write adds to the doorbell-to-record time of its job. At 200-cycle
-read and write latency, a BF16 job of 8 heads at ``t`` = 62 takes 1,302 cycles
-without a FORK and 2,076 cycles when it copies the 30 live rows of each half of
-its shared page, on the release whose copy issues the V reads only after the K
-writes (``test_copy_reads_in_one_latency``, ``make sim-top_fork``). The time
-after the copy reads are issued within one read latency is to be measured by
-the same test.
+The FORK suite measures the same on a BF16 job of 8 heads at ``t`` = 62 that
+copies the 30 live rows of each half of its shared page
+(``test_copy_reads_in_one_latency``, ``make sim-top_fork``). With the copy's V
+reads issued only after its K writes, the job took 2,076 cycles against 1,302
+without the FORK, on the simulator. With a slot per chunk and the reads on both
+ports it takes 1,931 cycles against 1,307, on Verilator in ``make test``.
 
 
 Protocol models
