@@ -535,6 +535,17 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
   `ST_BT_INVALID` where `ST_WRITE_ERR` is specified (two seeds of the random
   mix failed on it). The fix needs the cache to let a job's own lookups through,
   which this release does not have.
+- `test_random_full_seed_808`: near the end of the seed an OPEN of a sequence
+  with no history completes with `ST_RETRY` where the reference model's
+  committed count leaves room for its reservation, so the engine's local
+  committed count ends above the model's after the seed's window changes,
+  CLOSEs and ABORTs. This is a reservation accounting fault (a capacity leak),
+  and its cause was not found. The seed passed on the RTL before this release's
+  block-table changes and with the taken-back lookup wait in place, so it
+  follows the timing of the block-table unit. Because the seed stops there, four
+  bins of the random mix's cover points that only this seed posts are listed as
+  known misses (a POOL_RESIZE and a busy FORK on ring 2, a ring halt on ring 0,
+  an error job on a local BF16 layer on ring 1).
 - `test_cow_other_sequences_run`: while a copy-on-write waits 2,000 cycles for
   its source, the jobs of other sequences are translated and dispatched and
   their page data lands on time, but compute runs jobs in dispatch order by
