@@ -95,26 +95,29 @@ below.
 
 Each figure below was measured by the make target named beside it, on the
 simulation configuration (pools of 2,048 pages, every other size at its
-default). The requirement's latency case is a local job with one sink page and
+default). The `make test` figures come from its Verilator runs in a rehearsal of
+`.ci/run` on this release's final tree. The `make sim-top_perf_long` figure was
+measured on an earlier release and was not rerun. The requirement's latency case is a local job with one sink page and
 128 window tokens (S = 4, W = 128, t = 160 or 161, 8 heads) at 200-cycle read
 and write-response latency. A global job of the same size (161 keys) is measured
 beside it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,390 warm, 1,681 cold (missed), measured before the merge's skid buffer added one cycle to every job. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,282 warm, 1,438 cold (cold measured before the skid buffer's cycle) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
-| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,500 warm, 1,739 cold (missed), 1,705 and 1,944 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,282 warm, 1,434 cold (cold measured before the skid buffer's cycle) | `make test` (`test_fp8_latency_warm`, `_cold`) |
-| Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units). Over the FP8 suite, 100% of 168,448 outputs | `make test` (`test_fp8_accuracy_summary`) |
-| Worst output error | at most 4 ulps | 0.50 ulp (FP8 suite, rescale and read-rate tests) | `make test` |
+| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,391 warm, 1,600 cold (missed), 1,596 and 1,805 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,302 warm, 1,356 cold | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
+| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,500 warm, 1,710 cold (missed), 1,705 and 1,915 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,291 warm, 1,406 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units), and every accuracy summary of the run gives 100% | `make test` |
+| Worst output error | at most 4 ulps | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
-| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 17 cycles idle, 9 to 55 cycles under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
-| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 9, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 9 cycles (53 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
+| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 54 cycles behind old-epoch jobs and under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
+| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 10, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 10 cycles (45 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
-| Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 4,030 cycles | `make test` (`test_resize_no_bubble`) |
-| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 80 cycles during the remap against 83 before the COMMIT, doorbell to record at most 686 cycles against 505 | `make test` (`test_s5_shrink_bubble`) |
+| Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,966 cycles | `make test` (`test_resize_no_bubble`) |
+| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 79 cycles during the remap against 99 before the COMMIT, doorbell to record at most 696 cycles against 506 | `make test` (`test_s5_shrink_bubble`) |
+| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,944 against 1,311 cycles without the FORK (+633), FP8 1,742 against 1,330 (+412); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
 The specification's section "Performance targets" says how each figure is
 measured at the ports. With 10% of cycles paused on the KV read ports, the ports
