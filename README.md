@@ -411,6 +411,25 @@ and `make elab` comes last. Every stage runs even when another one fails, and
 the run ends with the time of each stage and fails if any stage failed.
 `CI_JOBS=<n>` and `CI_MUTANT_JOBS=<n>` in the environment set the job counts.
 
+A rehearsal of `.ci/run` on a clean clone of this release's final RTL with an
+empty HOME, held to 6 of this machine's 8 cores by `taskset` while the two-core
+rehearsal below used the other two, took 24 min 46 s: lint 21 s, `make test`
+1,456 s with `make formal` (140 s) and `make mutants` (699 s, seven proofs
+counted from their records) beside it, `make coverage` 4 s and `make elab` 2 s.
+Its test stage failed on `test_random_full_seed_808` and its coverage stage on
+the four cover bins that only that seed posts. Both are listed in
+`dv/known_issues.txt` since, and the result and coverage checks of that run's
+results pass against the final list. 
+A two-core rehearsal (`taskset -c 0,1` with `CI_JOBS=2`) ran on a tree of this
+release that still held the taken-back lookup wait of the translation cache. It
+took 71 min 4 s: lint 21 s, `make test` 4,234 s with `make formal` (239 s) and
+`make mutants` (1,836 s, one job) beside it, `make coverage` 4 s and `make elab`
+3 s. On that tree seeds 404 and 505 of the random mix and
+`test_open_fork_holds_returned` failed (since mended or taken back), and the two
+seeds stopped early, at about half and a quarter of their cycles, so a full run
+of the final tree on two cores takes some minutes longer. It was not repeated on
+the final tree.
+
 `make test` runs every CI suite on Verilator, from a random start with
 assertions and line, branch and cover-point coverage on. The simulator runs its
 own share beside them: the two unit testbenches, the smoke set of the mutant
