@@ -240,6 +240,11 @@ and on Verilator, and four tests of `top` (`test_single_job_t0`,
 `test_reset_mid_traffic`) passed on the simulator. The other suites were not run
 with these assertions.
 
+The synthesis, layout and equivalence figures in the rest of this section and
+in the layout table were measured on the RTL of earlier releases, before this
+release's module splits and fixes. None was rerun on this release, and where
+they say "this release" they mean the release they were measured on.
+
 `make synth` synthesizes the whole top at the ASAP7 slow corner. Its last run,
 on the tree before the timing changes to `arn_pv` and `arn_mrg` described below,
 met 400 MHz by the synthesis estimate with 66 ps to spare (2,967,121 cells),
@@ -741,8 +746,9 @@ Weaknesses found by reasoning or probes, with no failing test:
   times outside reset. No read can be outstanding in that cycle. The top-level
   assertion `a_kv_rready` therefore starts one cycle after reset.
 - Of the units, `arn_hz`, `arn_smx`, `arn_alloc`, `arn_mrg`, `arn_app`,
-  `arn_bt` and `arn_csr` have been laid out and their routed netlists proved
-  equal to their RTL in this release (see Results), and only `arn_hz`, `arn_smx`
+  `arn_bt` and `arn_csr` were laid out and their routed netlists proved
+  equal to their RTL on the RTL of an earlier release, before this release's
+  splits and fixes, and no layout was redone since (see Results), and only `arn_hz`, `arn_smx`
   and `arn_alloc` pass every layout check. `arn_smx` (160,928 cells) was laid
   out whole, past the 40,000-cell layout rule, because the configuration struct
   cannot shrink it, or `arn_mrg` (71,809), `arn_pv` (1,691,002) and `arn_qk`,
