@@ -442,7 +442,10 @@ runs (`top_smoke`) and a short test of every top-level suite (the `<suite>_short
 `EVENT_<suite>` lists name). `make coverage` judges the coverage of the
 Verilator runs that `make test` left in the build folder and runs no test
 itself. `make regress` runs every CI suite on the simulator and is run before
-each release, outside CI. It has not been run on this release yet.
+each release, outside CI. On this release's final RTL it took 54 min 45 s on
+six cores (`-j6`), with 192 tests passed and every failure listed in
+`dv/known_issues.txt` (seed 404 of the random mix fails on the simulator only,
+through a fault of the mix's generator).
 
 `make mutants` runs each row's test on the simulator that the row's `simulator`
 column names (`event` or `verilator`). `python3 dv/scripts/mutants.py measure
@@ -573,6 +576,11 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
   bins of the random mix's cover points that only this seed posts are listed as
   known misses (a POOL_RESIZE and a busy FORK on ring 2, a ring halt on ring 0,
   an error job on a local BF16 layer on ring 1).
+- `test_random_full_seed_404`, on the simulator only (`make regress`): the
+  mix's generator stops the seed when an error job it draws picks a table whose
+  next job the reference model predicts `ST_BT_INVALID`. The generator guards
+  only its end-of-seed error jobs against such tables. The seed passes on
+  Verilator.
 - `test_cow_other_sequences_run`: while a copy-on-write waits 2,000 cycles for
   its source, the jobs of other sequences are translated and dispatched and
   their page data lands on time, but compute runs jobs in dispatch order by
