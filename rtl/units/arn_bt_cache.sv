@@ -587,7 +587,6 @@ module arn_bt_cache #(
         pins_q[i] <= pins_q[i] + PIN_W'(pin_up[i]) - PIN_W'(pin_down[i]);
         wr_pend_q[i] <= wr_pend_q[i] + WRP_W'(wr_up[i]) - WRP_W'(wr_down[i]);
 
-
         // Record each fill beat's outcome, and land the line with its last beat
         if (r_fire && (fill_idx == IDX_W'(i))) beat_err_q[i][beat_q] <= !beat_ok;
         if (fill_last && (fill_idx == IDX_W'(i))) begin
