@@ -49,6 +49,24 @@ package arn_pkg;
       JOB_SLOTS: 32
   };
 
+  // Reduced sizes for the layout of units past the layout rule's cell count
+  // (fewer sequences, layers, slots, table lines, heads a pass and
+  // dimensions); the units that pass whole are laid out at CFG_DEFAULT
+  localparam cfg_t CFG_LAYOUT = '{
+      HEAD_DIM: 32,
+      HEADS_PER_PASS: 2,
+      NUM_SEQ: 16,
+      NUM_RINGS: 4,
+      MAX_LAYERS: 8,
+      MAX_KV_HEADS: 4,
+      POOL_PAGES: 2048,
+      STAGING_SLOTS: 8,
+      TC_ENTRIES: 64,
+      HZ_ENTRIES: 16,
+      KV_OUTSTANDING: 8,
+      JOB_SLOTS: 8
+  };
+
   // Field widths, fixed at the largest configuration
   localparam int unsigned ADDR_W = 48;
   localparam int unsigned SYS_DATA_W = 128;

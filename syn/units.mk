@@ -1,0 +1,15 @@
+# Configuration of each unit's layout, a CFG_* name of arn_pkg. A unit past
+# the layout rule's cell count is laid out at CFG_LAYOUT, with fewer
+# sequences, layers, slots, table lines, heads a pass and dimensions; a unit
+# left empty is laid out at the design's default configuration.
+SYN_CFG_csr =
+SYN_CFG_cmd =
+SYN_CFG_bt = CFG_LAYOUT
+SYN_CFG_alloc =
+SYN_CFG_hz =
+SYN_CFG_app = CFG_LAYOUT
+SYN_CFG_fch = CFG_LAYOUT
+SYN_CFG_qk =
+SYN_CFG_smx =
+SYN_CFG_pv =
+SYN_CFG_mrg = CFG_LAYOUT
