@@ -29,6 +29,13 @@ SYN_MEMORY_MAX_BITS ?= 4096
 # Unit runs keep the stages for the equivalence check of their layout
 SYN_UNIT_STAGES ?= $(abspath $(BUILD)/syn/arn_$*/stages)
 
+# Configuration of the synthesized top: empty for the design's own default.
+# A unit's layout configuration comes from syn/units.mk (SYN_CFG_<unit>).
+include syn/units.mk
+SYN_CFG ?=
+syn_cfg_of = $(if $(SYN_CFG),$(SYN_CFG),$(SYN_CFG_$(1)))
+syn_cfg_flag = $(if $(call syn_cfg_of,$(1)),-G CFG=arn_pkg::$(call syn_cfg_of,$(1)))
+
 # Whole design, and one unit with its own parts and the shared helpers
 SYN_TOP ?= arn_top
 SYN_FILES ?= $(addprefix rtl/,$(shell cat rtl/arn.f))
@@ -37,7 +44,8 @@ SYN_COMMON = rtl/pkg/arn_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/units
 syn_unit_files = $(SYN_COMMON) rtl/units/arn_$(1).sv $(wildcard rtl/units/arn_$(1)_*.sv)
 
 # Synthesis of one module: $(1) top, $(2) sources, $(3) output folder,
-# $(4) the folder for the stages that guide the equivalence checker, if any.
+# $(4) the folder for the stages that guide the equivalence checker, if any,
+# $(5) the configuration (a CFG_* name of the package), if not the default.
 # The run fails when the tool fails, when its result line is missing,
 # and, unless SYN_ALLOW_MISS=1, when the clock is missed.
 define syn_run
@@ -47,7 +55,7 @@ define syn_run
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME names no flow installation"; exit 1; }
 	SYN_CELL_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_EFFORT=$(SYN_EFFORT) SYN_THREADS=$(SYN_THREADS) \
-	  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) SYN_STAGES=$(4) \
+	  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) SYN_STAGES=$(4) SYN_CFG=$(5) \
 	  gatesyn tools/synth.tcl $(1) $(3) $(SYN_SDC) $(2) \
 	  > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
 	@grep -h -e 'FLOW-040' -e 'FLOW-046' $(3)/synth.log | sed 's/^Note: //' > $(3)/summary.txt
@@ -62,10 +70,10 @@ endef
 .PHONY: synth $(addprefix synth-,$(SYN_UNITS))
 
 synth:
-	$(call syn_run,$(SYN_TOP),$(SYN_FILES),$(BUILD)/syn/$(SYN_TOP))
+	$(call syn_run,$(SYN_TOP),$(SYN_FILES),$(BUILD)/syn/$(SYN_TOP),,$(SYN_CFG))
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call syn_run,arn_$*,$(call syn_unit_files,$*),$(BUILD)/syn/arn_$*,$(SYN_UNIT_STAGES))
+	$(call syn_run,arn_$*,$(call syn_unit_files,$*),$(BUILD)/syn/arn_$*,$(SYN_UNIT_STAGES),$(call syn_cfg_of,$*))
 
 # Layout of one unit through the stock flow on the router, from the
 # synthesized netlist, judged by its own timing: make pnr PNR_UNIT=hz
@@ -118,7 +126,7 @@ eqcheck:
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/in
 	@echo "eqcheck: arn_$(PNR_UNIT), routed netlist against the RTL in $(EQ_DIR)"
-	gatesyn ref --top arn_$(PNR_UNIT) $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	gatesyn ref --top arn_$(PNR_UNIT) $(call syn_cfg_flag,$(PNR_UNIT)) $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
 	  --ignore-assertions --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v \
 	  $(call syn_unit_files,$(PNR_UNIT)) > $(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
 	cp $(EQ_ROUTED) $(EQ_DIR)/in/net.v

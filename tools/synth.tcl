@@ -23,7 +23,13 @@ foreach pattern $::env(SYN_DONT_USE) {
 # Keep every register in its own polarity, as equivalence checking needs
 set_design_rules -same_polarity
 set_memory_limit $::env(SYN_MEMORY_MAX_BITS)
-read_rtl -top $top -ignore_assertions $sources
+# A unit laid out at a reduced configuration gets it as its CFG parameter
+set params {}
+if {[info exists ::env(SYN_CFG)] && $::env(SYN_CFG) ne ""} {
+  puts "synth: $top at configuration arn_pkg::$::env(SYN_CFG)"
+  set params [list -parameter CFG=arn_pkg::$::env(SYN_CFG)]
+}
+read_rtl -top $top -ignore_assertions {*}$params $sources
 set_reset_inputs rst_ni
 read_sdc $sdc_file
 
