@@ -1,8 +1,9 @@
 # Configuration of each unit's layout, a CFG_* name of arn_pkg. A unit past
 # the layout rule's cell count is laid out at CFG_LAYOUT, with fewer
 # sequences, layers, slots, table lines, heads a pass and dimensions; a unit
-# left empty is laid out at the design's default configuration.
-SYN_CFG_csr =
+# left empty is laid out at the design's default configuration, and csr at
+# its own CFG_LAYOUT_CSR, whose scale tables stay in register-file macros.
+SYN_CFG_csr = CFG_LAYOUT_CSR
 SYN_CFG_cmd =
 SYN_CFG_bt = CFG_LAYOUT
 SYN_CFG_alloc =

@@ -67,6 +67,23 @@ package arn_pkg;
       JOB_SLOTS: 8
   };
 
+  // Layout of the register unit: CFG_LAYOUT with a scale table of 128 entries, so that
+  // each bank stays one register-file macro as at the default instead of falling to flops
+  localparam cfg_t CFG_LAYOUT_CSR = '{
+      HEAD_DIM: 32,
+      HEADS_PER_PASS: 2,
+      NUM_SEQ: 16,
+      NUM_RINGS: 4,
+      MAX_LAYERS: 16,
+      MAX_KV_HEADS: 8,
+      POOL_PAGES: 2048,
+      STAGING_SLOTS: 8,
+      TC_ENTRIES: 64,
+      HZ_ENTRIES: 16,
+      KV_OUTSTANDING: 8,
+      JOB_SLOTS: 8
+  };
+
   // Field widths, fixed at the largest configuration
   localparam int unsigned ADDR_W = 48;
   localparam int unsigned SYS_DATA_W = 128;

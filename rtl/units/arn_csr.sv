@@ -50,8 +50,8 @@ module arn_csr #(
   import arn_pkg::*;
 
   localparam int unsigned RINGS = 4;
-  localparam int unsigned LAYERS = 1 << LAYER_W;
-  localparam int unsigned HEADS = 1 << KVH_W;
+  localparam int unsigned LAYERS = CFG.MAX_LAYERS;
+  localparam int unsigned HEADS = CFG.MAX_KV_HEADS;
   localparam int unsigned SCALE_W = LAYER_W + KVH_W;
   localparam int unsigned POOL_W = PAGE_ID_W;
   localparam int unsigned ERR_W = ERR_BIT_REMAP + 1;
@@ -74,17 +74,25 @@ module arn_csr #(
     return result;
   endfunction
 
-  function automatic area_e decode_area(input logic [7:0] page);
-    if (page == 8'h00) return AREA_GLOBAL;
-    if (page == 8'h01) return AREA_RING;
-    if (page[7:2] == 6'b000100) return AREA_LAYER;
-    if (page[7:5] == 3'b001) return AREA_SCALE;
+  // Leave out the layer and scale entries past the configured table
+  function automatic area_e decode_area(input logic [AXIL_ADDR_W-1:3] addr);
+    if (addr[15:8] == 8'h00) return AREA_GLOBAL;
+    if (addr[15:8] == 8'h01) return AREA_RING;
+    if ((addr[15:10] == 6'b000100) && (32'(addr[9:4]) < LAYERS)) return AREA_LAYER;
+    if ((addr[15:13] == 3'b001) && (32'(addr[12:7]) < LAYERS) && (32'(addr[6:3]) < HEADS)) begin
+      return AREA_SCALE;
+    end
     return AREA_NONE;
   endfunction
 
-  // Address fields are sized for the default table shape
-  if ((CFG.MAX_LAYERS != LAYERS) || (CFG.MAX_KV_HEADS != HEADS)) begin : g_shape_check
-    $error("arn_csr supports exactly %0d layers and %0d KV heads", LAYERS, HEADS);
+  // The register map keeps its default layout, and the tables index rows by address bits
+  if ((LAYERS < 2) || (LAYERS > LAYERS_MAX) || ((LAYERS & (LAYERS - 1)) != 0) || (HEADS < 2) ||
+      (HEADS > (1 << KVH_W)) || ((HEADS & (HEADS - 1)) != 0)) begin : g_shape_check
+    $error(
+        "arn_csr needs MAX_LAYERS and MAX_KV_HEADS powers of two, from 2 to %0d and %0d",
+        LAYERS_MAX,
+        1 << KVH_W
+    );
   end
 
   // Ports come up after reset
@@ -159,7 +167,7 @@ module arn_csr #(
   logic [5:0] wr_ring_reg;
   logic [7:0] wr_global_reg;
 
-  assign wr_area = decode_area(wr_addr[15:8]);
+  assign wr_area = decode_area(wr_addr[AXIL_ADDR_W-1:3]);
   assign wr_layer = wr_addr[LAYER_W+3:4];
   assign wr_field = wr_addr[3:2];
   assign wr_ring = wr_addr[7:6];
@@ -174,7 +182,7 @@ module arn_csr #(
   logic [7:0] rd_global_reg;
   logic [LAYER_W-1:0] rd_layer;
 
-  assign rd_area = decode_area(rd_addr[15:8]);
+  assign rd_area = decode_area(rd_addr[AXIL_ADDR_W-1:3]);
   assign rd_ring = rd_addr[7:6];
   assign rd_ring_reg = {rd_addr[5:2], 2'b00};
   assign rd_global_reg = {rd_addr[7:2], 2'b00};
@@ -335,7 +343,9 @@ module arn_csr #(
   assign num_layers_write = wr_now && (wr_area == AREA_GLOBAL) &&
       (wr_global_reg == REG_NUM_LAYERS[7:0]);
 
-  arn_csr_epoch u_epoch (
+  arn_csr_epoch #(
+      .CFG(CFG)
+  ) u_epoch (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .alive_i            (alive_q),

@@ -1,6 +1,8 @@
 // Epoch banks of the layer and scale tables
 
-module arn_csr_epoch (
+module arn_csr_epoch #(
+    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        alive_i,
@@ -61,10 +63,13 @@ module arn_csr_epoch (
 
   import arn_pkg::*;
 
-  localparam int unsigned LAYERS = 1 << LAYER_W;
-  localparam int unsigned HEADS = 1 << KVH_W;
+  localparam int unsigned LAYERS = CFG.MAX_LAYERS;
+  localparam int unsigned HEADS = CFG.MAX_KV_HEADS;
+  localparam int unsigned LAYER_IDX_W = $clog2(LAYERS);
+  localparam int unsigned HEAD_IDX_W = $clog2(HEADS);
   localparam int unsigned SCALE_W = LAYER_W + KVH_W;
-  localparam int unsigned SCALES = 1 << SCALE_W;
+  localparam int unsigned SCALE_IDX_W = LAYER_IDX_W + HEAD_IDX_W;
+  localparam int unsigned SCALES = 1 << SCALE_IDX_W;
 
   // Heads below a layer's KV head count
   function automatic logic [HEADS-1:0] head_mask(input logic [4:0] kv_heads);
@@ -72,6 +77,17 @@ module arn_csr_epoch (
     ones = (HEADS + 1)'(1) << kv_heads;
     return HEADS'(ones - 1'b1);
   endfunction
+
+  // Layers of the register map past the configured table
+  function automatic logic layer_mapped(input logic [LAYER_W-1:0] layer);
+    return (32'(layer) < LAYERS);
+  endfunction
+
+  // Table row of a scale entry of the register map
+  function automatic logic [SCALE_IDX_W-1:0] scale_row(input logic [SCALE_W-1:0] entry);
+    return {entry[KVH_W+:LAYER_IDX_W], entry[HEAD_IDX_W-1:0]};
+  endfunction
+
   localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
   localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
 
@@ -127,11 +143,15 @@ module arn_csr_epoch (
 
   // Banks
   logic active_q;
+  logic [LAYERS-1:0] bank_sel_q;
   logic shadow;
   logic [EPOCH_W-1:0] epoch_q;
   layer_cfg_t bank0_q[LAYERS];
   layer_cfg_t bank1_q[LAYERS];
   logic [LAYER_CNT_W-1:0] num_layers_q[2];
+  // The active layer count has its own register, which changes only at a flip, so that the
+  // settings output does not wait for the bank select to reach every layer mux
+  logic [LAYER_CNT_W-1:0] num_layers_active_q;
   logic [LAYERS-1:0] layer_dirty_q;
   logic num_layers_dirty_q;
   logic [LAYERS-1:0][HEADS-1:0] scale_dirty_q;
@@ -143,39 +163,45 @@ module arn_csr_epoch (
 
   assign shadow = !active_q;
 
+  // Each layer's bank muxes take their select from a copy of the active bank flag of their own,
+  // because one flag would drive some eight thousand mux inputs and slow every control path on it
   always_comb begin
     for (int l = 0; l < LAYERS; l++) begin
-      active_cfg[l] = active_q ? bank1_q[l] : bank0_q[l];
-      shadow_cfg[l] = active_q ? bank0_q[l] : bank1_q[l];
+      active_cfg[l] = bank_sel_q[l] ? bank1_q[l] : bank0_q[l];
+      shadow_cfg[l] = bank_sel_q[l] ? bank0_q[l] : bank1_q[l];
       scale_dirty_layer[l] = |scale_dirty_q[l];
     end
   end
   assign scale_dirty_any = |scale_dirty_layer;
 
-  assign layer_wold_o = layer_word(shadow_cfg[layer_widx_i], layer_wfield_i);
-  assign layer_rword_o = layer_word(shadow_cfg[layer_ridx_i], layer_rfield_i);
+  // Unmapped layers never reach here, because the address decode leaves them out
+  assign layer_wold_o = layer_word(shadow_cfg[layer_widx_i[LAYER_IDX_W-1:0]], layer_wfield_i);
+  assign layer_rword_o = layer_word(shadow_cfg[layer_ridx_i[LAYER_IDX_W-1:0]], layer_rfield_i);
   assign num_layers_shadow_o = num_layers_q[shadow];
-  assign num_layers_active_o = num_layers_q[active_q];
+  assign num_layers_active_o = num_layers_active_q;
 
   // Give each scale RAM one role by bank
   // The active bank serves snapshots and the copy source, and the shadow bank serves the host
   // and the copy destination.
   logic act_re;
-  logic [SCALE_W-1:0] act_raddr;
+  logic [SCALE_IDX_W-1:0] act_raddr;
   logic act_sel_q;
   logic shd_sel_q;
   logic shd_we;
-  logic [SCALE_W-1:0] shd_waddr;
+  logic [SCALE_IDX_W-1:0] shd_waddr;
   logic [63:0] shd_wdata;
+  logic [SCALE_IDX_W-1:0] host_raddr;
   logic [1:0] ram_re;
-  logic [1:0][SCALE_W-1:0] ram_raddr;
+  logic [1:0][SCALE_IDX_W-1:0] ram_raddr;
   logic [1:0] ram_we;
   logic [1:0][63:0] ram_rdata;
   logic [63:0] act_rdata;
 
+  assign host_raddr = scale_row(scale_raddr_i);
+
   for (genvar b = 0; b < 2; b++) begin : g_scale_ram
     assign ram_re[b] = (active_q == 1'(b)) ? act_re : scale_re_i;
-    assign ram_raddr[b] = (active_q == 1'(b)) ? act_raddr : scale_raddr_i;
+    assign ram_raddr[b] = (active_q == 1'(b)) ? act_raddr : host_raddr;
     assign ram_we[b] = (active_q != 1'(b)) && shd_we;
 
     arn_ram_1r1w #(
@@ -231,19 +257,21 @@ module arn_csr_epoch (
   logic [LAYER_W-1:0] grow_layer;
   logic grow_valid;
   logic [RES_W-1:0] grow_pages;
-  logic [LAYERS-1:0] grow_layers;
+  logic [LAYERS_MAX-1:0] grow_layers;
 
   // Softmax-scale writes leave the sum alone, so that a rescale commit does not wait for it
   assign grow_restart = (layer_we_i && !layer_wfield_i[1]) || num_layers_we_i || copy_layers;
 
-  arn_csr_grow u_grow (
+  arn_csr_grow #(
+      .CFG(CFG)
+  ) u_grow (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .restart_i          (grow_restart),
       .layer_o            (grow_layer),
-      .active_i           (active_cfg[grow_layer]),
-      .shadow_i           (shadow_cfg[grow_layer]),
-      .num_layers_active_i(num_layers_q[active_q]),
+      .active_i           (active_cfg[grow_layer[LAYER_IDX_W-1:0]]),
+      .shadow_i           (shadow_cfg[grow_layer[LAYER_IDX_W-1:0]]),
+      .num_layers_active_i(num_layers_active_q),
       .num_layers_shadow_i(num_layers_q[shadow]),
       .valid_o            (grow_valid),
       .grow_pages_o       (grow_pages),
@@ -297,6 +325,8 @@ module arn_csr_epoch (
       commit_rsp_valid_q <= 1'b0;
       commit_rsp_q <= '0;
       active_q <= 1'b0;
+      bank_sel_q <= '0;
+      num_layers_active_q <= '0;
       epoch_q <= '0;
     end else begin
       shape_diff_q <= shape_diff;
@@ -341,6 +371,8 @@ module arn_csr_epoch (
             commit_rsp_valid_q <= 1'b1;
             flipped_q <= 1'b1;
             active_q <= !active_q;
+            bank_sel_q <= {LAYERS{shadow}};
+            num_layers_active_q <= num_layers_q[shadow];
             epoch_q <= epoch_q + 1'b1;
             commit_rsp_q.status <= ST_OK;
             commit_rsp_q.epoch <= epoch_q + 1'b1;
@@ -356,6 +388,8 @@ module arn_csr_epoch (
             if (commit_go_i.flip) begin
               flipped_q <= 1'b1;
               active_q <= !active_q;
+              bank_sel_q <= {LAYERS{shadow}};
+              num_layers_active_q <= num_layers_q[shadow];
               epoch_q <= epoch_q + 1'b1;
               commit_rsp_q.status <= ST_OK;
               commit_rsp_q.epoch <= epoch_q + 1'b1;
@@ -387,13 +421,20 @@ module arn_csr_epoch (
   assign epoch_o = epoch_q;
 
   // Shadow writes and the copy forward
-  logic [LAYER_W-1:0] copy_layer_q;
-  logic [KVH_W-1:0] copy_head;
+  logic [LAYER_IDX_W-1:0] copy_layer_q;
+  logic [HEAD_IDX_W-1:0] copy_head;
   logic copy_issue;
   logic copy_wr_q;
-  logic [SCALE_W-1:0] copy_idx_q;
+  logic [SCALE_IDX_W-1:0] copy_idx_q;
+  logic [LAYER_IDX_W-1:0] layer_wrow;
+  logic [LAYER_IDX_W-1:0] scale_wlayer;
+  logic [HEAD_IDX_W-1:0] scale_whead;
   logic snap_take;
   logic rmw_q;
+
+  assign layer_wrow   = layer_widx_i[LAYER_IDX_W-1:0];
+  assign scale_wlayer = scale_waddr_i[KVH_W+:LAYER_IDX_W];
+  assign scale_whead  = scale_waddr_i[HEAD_IDX_W-1:0];
 
   // Layer entries are flops, so the whole dirty set moves in the response cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -409,23 +450,21 @@ module arn_csr_epoch (
     end else if (copy_layers) begin
       for (int l = 0; l < LAYERS; l++) begin
         if (layer_dirty_q[l]) begin
-          if (active_q) bank0_q[l] <= bank1_q[l];
+          if (bank_sel_q[l]) bank0_q[l] <= bank1_q[l];
           else bank1_q[l] <= bank0_q[l];
         end
       end
-      if (num_layers_dirty_q) num_layers_q[shadow] <= num_layers_q[active_q];
+      if (num_layers_dirty_q) num_layers_q[shadow] <= num_layers_active_q;
       layer_dirty_q <= '0;
       num_layers_dirty_q <= 1'b0;
     end else begin
       if (layer_we_i) begin
         if (shadow) begin
-          bank1_q[layer_widx_i] <=
-              layer_update(bank1_q[layer_widx_i], layer_wfield_i, layer_wdata_i);
+          bank1_q[layer_wrow] <= layer_update(bank1_q[layer_wrow], layer_wfield_i, layer_wdata_i);
         end else begin
-          bank0_q[layer_widx_i] <=
-              layer_update(bank0_q[layer_widx_i], layer_wfield_i, layer_wdata_i);
+          bank0_q[layer_wrow] <= layer_update(bank0_q[layer_wrow], layer_wfield_i, layer_wdata_i);
         end
-        if (layer_wfield_i != 2'd3) layer_dirty_q[layer_widx_i] <= 1'b1;
+        if (layer_wfield_i != 2'd3) layer_dirty_q[layer_wrow] <= 1'b1;
       end
       if (num_layers_we_i) begin
         num_layers_q[shadow] <= num_layers_wdata_i;
@@ -438,7 +477,7 @@ module arn_csr_epoch (
   always_comb begin
     copy_head = '0;
     for (int h = HEADS - 1; h >= 0; h--) begin
-      if (scale_dirty_q[copy_layer_q][h]) copy_head = KVH_W'(h);
+      if (scale_dirty_q[copy_layer_q][h]) copy_head = HEAD_IDX_W'(h);
     end
   end
 
@@ -462,8 +501,7 @@ module arn_csr_epoch (
       // makes both equal
       if (copy_layers) scale_diff_q <= '0;
       if (scale_we_i) begin
-        scale_diff_q[scale_waddr_i[SCALE_W-1:KVH_W]][scale_waddr_i[KVH_W-1:0]] <=
-            (scale_wdata_i != act_rdata);
+        scale_diff_q[scale_wlayer][scale_whead] <= (scale_wdata_i != act_rdata);
       end
 
       copy_wr_q <= copy_issue;
@@ -472,19 +510,18 @@ module arn_csr_epoch (
         copy_busy_q  <= 1'b1;
         copy_layer_q <= '0;
       end else if (copy_busy_q && !scale_dirty_layer[copy_layer_q]) begin
-        if (copy_layer_q == LAYER_W'(LAYERS - 1)) copy_busy_q <= 1'b0;
+        if (copy_layer_q == LAYER_IDX_W'(LAYERS - 1)) copy_busy_q <= 1'b0;
         else copy_layer_q <= copy_layer_q + 1'b1;
       end
       if (copy_issue) scale_dirty_q[copy_layer_q][copy_head] <= 1'b0;
-      if (scale_we_i)
-        scale_dirty_q[scale_waddr_i[SCALE_W-1:KVH_W]][scale_waddr_i[KVH_W-1:0]] <= 1'b1;
+      if (scale_we_i) scale_dirty_q[scale_wlayer][scale_whead] <= 1'b1;
     end
   end
 
   // Shadow write port, shared because host writes are dropped while the copy runs
   always_comb begin
     shd_we = scale_we_i || copy_wr_q;
-    shd_waddr = scale_we_i ? scale_waddr_i : copy_idx_q;
+    shd_waddr = scale_we_i ? scale_row(scale_waddr_i) : copy_idx_q;
     shd_wdata = scale_we_i ? scale_wdata_i : act_rdata;
   end
 
@@ -498,17 +535,25 @@ module arn_csr_epoch (
   logic lcfg_rsp_valid_q;
   layer_cfg_t lcfg_rsp_q;
   layer_cfg_t snap_cfg;
+  logic snap_mapped;
+  logic lcfg_mapped;
+  layer_cfg_t lcfg_cfg;
 
   assign snap_req_ready_o = alive_i;
   assign snap_take = snap_req_valid_i && snap_req_ready_o;
-  assign snap_cfg = active_cfg[snap_req_i.layer];
+
+  // Requests for layers past the table see an empty entry
+  assign snap_mapped = layer_mapped(snap_req_i.layer);
+  assign snap_cfg = snap_mapped ? active_cfg[snap_req_i.layer[LAYER_IDX_W-1:0]] : '0;
+  assign lcfg_mapped = layer_mapped(lcfg_req_layer_i);
+  assign lcfg_cfg = lcfg_mapped ? active_cfg[lcfg_req_layer_i[LAYER_IDX_W-1:0]] : '0;
   // The host merge reads the active pair beside the shadow pair to see whether it changes
   assign act_free_o = !snap_take;
   assign act_re = snap_take || copy_issue || scale_rmw_i;
 
   always_comb begin
-    act_raddr = scale_raddr_i;
-    if (snap_take) act_raddr = {snap_req_i.layer, snap_req_i.kv_head};
+    act_raddr = host_raddr;
+    if (snap_take) act_raddr = scale_row({snap_req_i.layer, snap_req_i.kv_head});
     else if (copy_issue) act_raddr = {copy_layer_q, copy_head};
   end
 
@@ -528,7 +573,7 @@ module arn_csr_epoch (
   always_ff @(posedge clk_i) begin
     if (snap_take) begin
       snap_s1_cfg_q <= snap_cfg;
-      snap_s1_layer_ok_q <= (LAYER_CNT_W'(snap_req_i.layer) < num_layers_q[active_q]);
+      snap_s1_layer_ok_q <= (LAYER_CNT_W'(snap_req_i.layer) < num_layers_active_q);
       snap_s1_head_ok_q <= ({1'b0, snap_req_i.kv_head} < snap_cfg.kv_heads);
     end
     if (snap_s1_valid_q) begin
@@ -544,7 +589,7 @@ module arn_csr_epoch (
       snap_rsp_q.snap.k_scale <= (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[31:0];
       snap_rsp_q.snap.v_scale <= (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[63:32];
     end
-    if (lcfg_req_valid_i && lcfg_req_ready_o) lcfg_rsp_q <= active_cfg[lcfg_req_layer_i];
+    if (lcfg_req_valid_i && lcfg_req_ready_o) lcfg_rsp_q <= lcfg_cfg;
   end
 
   assign snap_rsp_valid_o = snap_rsp_valid_q;
@@ -556,13 +601,15 @@ module arn_csr_epoch (
   // Sum what a sequence needs over the active layers
   logic [LAYER_W-1:0] need_layer;
 
-  arn_csr_need u_need (
+  arn_csr_need #(
+      .CFG(CFG)
+  ) u_need (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .active_i    (active_q),
       .layer_o     (need_layer),
-      .cfg_i       (active_cfg[need_layer]),
-      .num_layers_i(num_layers_q[active_q]),
+      .cfg_i       (active_cfg[need_layer[LAYER_IDX_W-1:0]]),
+      .num_layers_i(num_layers_active_q),
       .seq_need_o  (seq_need_o)
   );
 
@@ -601,6 +648,11 @@ module arn_csr_epoch (
   a_active_layers_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       num_layers_q[active_q] <= LAYER_CNT_W'(LAYERS));
+  a_bank_sel_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_sel_q == {LAYERS{active_q}});
+  a_active_layers_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      num_layers_active_q == num_layers_q[active_q]);
   a_merge_has_active_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scale_we_i |-> rmw_q);
   a_rmw_not_with_snapshot :

@@ -1,6 +1,8 @@
 // Window change summer
 
-module arn_csr_grow (
+module arn_csr_grow #(
+    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT
+) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     // Start again on any change of either bank
@@ -19,6 +21,7 @@ module arn_csr_grow (
 
   import arn_pkg::*;
 
+  localparam int unsigned LAYERS = CFG.MAX_LAYERS;
   localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned PART_W = RING_LEN_W + 5;
@@ -42,7 +45,7 @@ module arn_csr_grow (
       layer_q <= '0;
     end else if (run_q) begin
       layer_q <= layer_q + 1'b1;
-      if (layer_q == LAYER_W'(LAYERS_MAX - 1)) run_q <= 1'b0;
+      if (layer_q == LAYER_W'(LAYERS - 1)) run_q <= 1'b0;
     end
   end
 
@@ -78,7 +81,7 @@ module arn_csr_grow (
       s1_window_old_q <= '0;
     end else begin
       s1_valid_q <= run_q && !restart_i;
-      s1_last_q <= run_q && !restart_i && (layer_q == LAYER_W'(LAYERS_MAX - 1));
+      s1_last_q <= run_q && !restart_i && (layer_q == LAYER_W'(LAYERS - 1));
       s1_use_q <= in_use;
       s1_layer_q <= layer_q;
       s1_heads_q <= shadow_i.kv_heads;
@@ -178,7 +181,7 @@ module arn_csr_grow (
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> !run_q && !s3_valid_q);
   a_last_is_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q && s3_last_q |-> s3_layer_q == LAYER_W'(LAYERS_MAX - 1));
+      s3_valid_q && s3_last_q |-> s3_layer_q == LAYER_W'(LAYERS - 1));
   a_grow_only_on_change :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_part_q != '0) |-> s3_change_q);

@@ -1,6 +1,8 @@
 // Sequence need summer
 
-module arn_csr_need (
+module arn_csr_need #(
+    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT
+) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     // Active bank, which changes only at a flip
@@ -15,7 +17,7 @@ module arn_csr_need (
 
   import arn_pkg::*;
 
-  localparam int unsigned LAYERS = 1 << LAYER_W;
+  localparam int unsigned LAYERS = CFG.MAX_LAYERS;
   localparam int unsigned LAYER_CNT_W = LAYER_W + 1;
   localparam int unsigned NEED_ACC_W = RES_W + 1;
   localparam int unsigned RING_LEN_W = 11;
