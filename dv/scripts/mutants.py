@@ -182,7 +182,7 @@ def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ["rtl", "dv", "tools", "lint", "Makefile"]:
+    for item in ["rtl", "dv", "tools", "syn", "lint", "Makefile"]:
         src = ROOT / item
         if src.is_dir():
             shutil.copytree(src, work / item, ignore=shutil.ignore_patterns("__pycache__"))
