@@ -586,6 +586,11 @@ has its entry at 0x1000 + 0x10 × ``L``. Layer ``L`` and KV head ``h`` have scal
 entry ``n`` = 16 × ``L`` + ``h`` at 0x2000 + 8 × ``n``. The scale table is not reset, so you
 must write every scale entry that a committed FP8 layer uses.
 
+At a configuration with fewer layers or KV heads (``MAX_LAYERS`` and
+``MAX_KV_HEADS`` must be powers of two), the layer entries of layers at or
+above ``MAX_LAYERS``, and the scale entries of such layers or of heads at or
+above ``MAX_KV_HEADS``, are no registers. They read 0 and ignore writes.
+
 .. list-table::
    :header-rows: 1
    :widths: 9 24 10 8 8 41
@@ -1472,8 +1477,9 @@ under either epoch. The record's ``epoch`` field tells you which.
 The check fails in these cases.
 
 * A value is out of range for a layer below ``NUM_LAYERS``: ``KV_HEADS`` 0 or above
-  16, ``SINKS`` above 64, ``WINDOW`` 0 or above 32,768 for a local layer, or
-  ``NUM_LAYERS`` above 64.
+  ``MAX_KV_HEADS``, ``SINKS`` above 64, ``WINDOW`` 0 or above 32,768 for a local
+  layer, or ``NUM_LAYERS`` above ``MAX_LAYERS``. ``NUM_LAYERS`` holds any value
+  written, and only this check refuses one that is too large.
 * A BF16 layer exists while ``PAGE_16K`` is clear.
 * A local table would not fit in its block table, because 3 + ``R`` exceeds
   2^(``BT_TABLE_LOG2`` - 2).
