@@ -221,7 +221,8 @@ engine keeps the data of each burst apart by its ID.
 
 The engine holds room for all the data of a read before it issues the address, so
 it never needs another transfer to complete before it takes R. On the KV ports
-``RREADY`` is high at all times outside reset. ``BREADY``, and ``RREADY`` on
+``RREADY`` rises on the rising edge after the engine leaves reset, before it can
+issue a read, and then stays high until the next reset. ``BREADY``, and ``RREADY`` on
 ``m_axi_sys``, may be low for a few cycles, but they never wait for another
 transfer to complete.
 
