@@ -157,9 +157,12 @@ module arn_tb_top (
   assign engine_rst_n = rst_ni;
 `endif
 
-  // Engine with reduced pools
+  // Engine with reduced pools. The synthesized netlist is built at that
+  // configuration and has no parameter, so ARN_NETLIST leaves the list empty.
   arn_top #(
+`ifndef ARN_NETLIST
       .CFG(arn_pkg::CFG_SIM)
+`endif
   ) u_top (
       .clk_i(engine_clk),
       .rst_ni(engine_rst_n),
