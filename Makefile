@@ -6,6 +6,7 @@ SEED ?= 1
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/gate.mk
 
 RTL_DIR ?= $(CURDIR)/rtl
 RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
