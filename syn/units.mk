@@ -3,7 +3,7 @@
 # sequences, layers, slots, table lines, heads a pass and dimensions; a unit
 # left empty is laid out at the design's default configuration.
 SYN_CFG_csr =
-SYN_CFG_cmd =
+SYN_CFG_cmd = CFG_LAYOUT
 SYN_CFG_bt = CFG_LAYOUT
 SYN_CFG_alloc =
 SYN_CFG_hz =

@@ -79,8 +79,8 @@ module arn_cmd #(
   import arn_pkg::*;
 
   localparam int unsigned RINGS = 4;
-  localparam int unsigned SEQS = 1 << SEQ_W;
-  localparam int unsigned SLOTS = 1 << JOB_W;
+  localparam int unsigned SEQS = CFG.NUM_SEQ;
+  localparam int unsigned SLOTS = CFG.JOB_SLOTS;
   localparam int unsigned REC_CNT_W = 13;
 
   function automatic logic is_control(input logic [7:0] opcode);
@@ -98,9 +98,16 @@ module arn_cmd #(
     return (opcode == OP_POOL_RESIZE) || (opcode == OP_COMMIT);
   endfunction
 
-  if ((CFG.NUM_SEQ != SEQS) || (CFG.JOB_SLOTS != SLOTS) || (CFG.NUM_RINGS != RINGS)) begin : g_check
+  // Sequences and job slots are powers of two, so their tables are indexed by the low bits
+  localparam bit SEQS_OK = (SEQS >= 2) && (SEQS <= (1 << SEQ_W)) && ((SEQS & (SEQS - 1)) == 0);
+  localparam bit SLOTS_OK = (SLOTS >= 2) && (SLOTS <= (1 << JOB_W)) && ((SLOTS & (SLOTS - 1)) == 0);
+
+  if ((CFG.NUM_RINGS != RINGS) || !SEQS_OK || !SLOTS_OK) begin : g_check
     $error(
-        "arn_cmd supports exactly %0d sequences, %0d job slots and %0d rings", SEQS, SLOTS, RINGS
+        "arn_cmd needs %0d rings and powers of two up to %0d sequences and %0d job slots",
+        RINGS,
+        1 << SEQ_W,
+        1 << JOB_W
     );
   end
 
@@ -277,6 +284,7 @@ module arn_cmd #(
   logic [RINGS-1:0] credit_ok;
   logic [RINGS-1:0][RING_IDX_W-1:0] take_index;
   logic records_idle;
+  logic [SLOTS-1:0] cancel;
 
   assign job_done = cpl_done_valid_i && cpl_done_i.has_job;
 
@@ -290,7 +298,9 @@ module arn_cmd #(
   assign ctx_seq = job_busy ? job_seq : ctl_seq;
 
   arn_cmd_ctx #(
-      .RINGS(RINGS)
+      .RINGS(RINGS),
+      .SEQS (SEQS),
+      .SLOTS(SLOTS)
   ) u_ctx (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -338,8 +348,10 @@ module arn_cmd #(
       .slot_free_any_o  (slot_free_any),
       .slot_free_idx_o  (slot_free_idx),
       .slots_idle_o     (slots_idle),
-      .cancel_o         (cancel_o)
+      .cancel_o         (cancel)
   );
+
+  assign cancel_o = (1 << JOB_W)'(cancel);
 
   arn_cmd_ring #(
       .RINGS(RINGS)
@@ -441,7 +453,9 @@ module arn_cmd #(
   logic [RING_W-1:0] job_ring;
   logic job_epoch_bank;
 
-  arn_cmd_job u_job (
+  arn_cmd_job #(
+      .SEQS(SEQS)
+  ) u_job (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .table_log2_i     (table_log2_q),
@@ -497,7 +511,8 @@ module arn_cmd #(
   logic flip_taken;
 
   arn_cmd_ctl #(
-      .RINGS(RINGS)
+      .RINGS(RINGS),
+      .SEQS (SEQS)
   ) u_ctl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -586,12 +601,25 @@ module arn_cmd #(
 
   // Count records owed on the bypass path per ring. A control command holds its ring until
   // its record, and every record ahead of it on that path, has been written.
+  // A completion comes from a port late in the cycle, so it is counted a cycle later, which only
+  // holds a control command a cycle longer.
   logic [RINGS-1:0][REC_CNT_W-1:0] rec_owed_q;
+  logic [RINGS-1:0] rec_freed_q;
   logic [RING_W-1:0] rec_ring;
   logic rec_done;
 
   assign rec_ring = job_busy ? job_ring : ctl_ring;
   assign rec_done = cpl_done_valid_i && !cpl_done_i.has_job;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_freed_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        rec_freed_q[r] <= rec_done && (cpl_done_i.ring == RING_W'(r));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -601,7 +629,7 @@ module arn_cmd #(
         logic up;
         logic down;
         up   = rec_push && (rec_ring == RING_W'(r));
-        down = rec_done && (cpl_done_i.ring == RING_W'(r));
+        down = rec_freed_q[r];
         if (up && !down) rec_owed_q[r] <= rec_owed_q[r] + 1'b1;
         else if (down && !up) rec_owed_q[r] <= rec_owed_q[r] - 1'b1;
       end
@@ -664,8 +692,9 @@ module arn_cmd #(
   a_one_record_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(job_rec_push && ctl_rec_push));
   a_rec_owed_never_negative :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_done |-> rec_owed_q[cpl_done_i.ring] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_done |=> rec_owed_q[$past(
+      cpl_done_i.ring
+  )] != '0);
   a_parked_ring_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adm_take |-> !parked[adm_ring]);
   a_quiet_in_reset :

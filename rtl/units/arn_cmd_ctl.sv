@@ -1,7 +1,8 @@
 // Control-command sequencer
 
 module arn_cmd_ctl #(
-    parameter int unsigned RINGS = 4
+    parameter int unsigned RINGS = 4,
+    parameter int unsigned SEQS  = 1 << arn_pkg::SEQ_W
 ) (
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
@@ -86,11 +87,14 @@ module arn_cmd_ctl #(
 
   import arn_pkg::*;
 
-  localparam int unsigned SEQS = 1 << SEQ_W;
   localparam int unsigned OPEN_PAGES_W = 19;
   localparam int unsigned OPEN_PROD_W = 30;
   localparam int unsigned GLOBAL_HEADS_W = 11;
   localparam int unsigned GROW_PROD_W = RES_W + SEQ_W + 1;
+  localparam int unsigned OPEN_SPLIT = OPEN_PAGES_W / 2;
+  localparam int unsigned OPEN_PART_W = GLOBAL_HEADS_W + OPEN_PAGES_W - OPEN_SPLIT;
+  localparam int unsigned GROW_SPLIT = (SEQ_W + 1) / 2;
+  localparam int unsigned GROW_PART_W = RES_W + SEQ_W + 1 - GROW_SPLIT;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -119,7 +123,8 @@ module arn_cmd_ctl #(
     S_MOVE_RSP,
     S_CTRL,
     S_CLOSE_SEND,
-    S_ACK
+    S_ACK,
+    S_OPEN_ADD
   } state_e;
 
   typedef struct packed {
@@ -174,11 +179,12 @@ module arn_cmd_ctl #(
   logic ack_valid;
   logic [RING_W-1:0] ack_ring;
   logic fence_ready;
+  logic fence_take;
   logic [RING_W-1:0] fence_ring;
   logic step_go;
 
   // Completions and parked steps go ahead of the next command at the ring heads
-  assign claim_o = ctrl_valid_i || close_valid || ack_valid || fence_ready;
+  assign claim_o = ctrl_valid_i || close_valid || ack_valid || fence_take;
   assign step_go = (state_q == S_IDLE) && !job_busy_i;
 
   // Sequencer
@@ -199,6 +205,8 @@ module arn_cmd_ctl #(
   seq_need_t need_q;
   logic [OPEN_PAGES_W-1:0] open_pages_q;
   logic [OPEN_PROD_W-1:0] open_prod_q;
+  logic [OPEN_PART_W-1:0] open_low_q;
+  logic [OPEN_PART_W-1:0] open_high_q;
   logic [27:0] open_pages;
   logic open_too_long;
   logic [OPEN_PROD_W+1:0] open_hold;
@@ -211,6 +219,9 @@ module arn_cmd_ctl #(
   logic [RES_W-1:0] grow_q;
   logic [LAYERS_MAX-1:0] layers_q;
   logic [GROW_PROD_W-1:0] grow_prod_q;
+  logic [GROW_PART_W-1:0] grow_low_q;
+  logic [GROW_PART_W-1:0] grow_high_q;
+  logic fence_settled_q;
   logic [RES_W-1:0] grow_amount;
   logic go_flip_q;
   logic move_too_big;
@@ -287,6 +298,8 @@ module arn_cmd_ctl #(
       need_q <= '0;
       open_pages_q <= '0;
       open_prod_q <= '0;
+      open_low_q <= '0;
+      open_high_q <= '0;
       reserve_q <= '0;
       hold_q <= '0;
       release_amount_q <= '0;
@@ -294,10 +307,20 @@ module arn_cmd_ctl #(
       grow_q <= '0;
       layers_q <= '0;
       grow_prod_q <= '0;
+      grow_low_q <= '0;
+      grow_high_q <= '0;
+      fence_settled_q <= 1'b0;
       go_flip_q <= 1'b0;
     end else begin
       // Keep the grow of every open sequence at hand while the fence settles
-      if (fence_o) grow_prod_q <= GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count_i);
+      // The product takes two cycles, in halves of the open count and then their sum, so the
+      // fence is taken only from its second cycle on.
+      fence_settled_q <= fence_o;
+      if (fence_o) begin
+        grow_low_q  <= GROW_PART_W'(grow_q) * GROW_PART_W'(open_count_i[GROW_SPLIT-1:0]);
+        grow_high_q <= GROW_PART_W'(grow_q) * GROW_PART_W'(open_count_i[SEQ_W:GROW_SPLIT]);
+        grow_prod_q <= GROW_PROD_W'(grow_low_q) + (GROW_PROD_W'(grow_high_q) << GROW_SPLIT);
+      end
 
       unique case (state_q)
         S_IDLE: begin
@@ -312,7 +335,7 @@ module arn_cmd_ctl #(
           end else if (step_go && ack_valid) begin
             state_q <= S_ACK;
             cur_ring_q <= ack_ring;
-          end else if (step_go && fence_ready) begin
+          end else if (step_go && fence_take) begin
             state_q <= S_GROW_REQ;
             cur_ring_q <= fence_ring;
             cur_q <= '0;
@@ -401,9 +424,17 @@ module arn_cmd_ctl #(
           end
         end
 
+        // Multiply in two halves of the page count
         S_OPEN_MUL: begin
-          open_prod_q <= OPEN_PROD_W'(need_q.global_heads[GLOBAL_HEADS_W-1:0]) *
-              OPEN_PROD_W'(open_pages_q);
+          open_low_q <= OPEN_PART_W'(need_q.global_heads[GLOBAL_HEADS_W-1:0]) *
+              OPEN_PART_W'(open_pages_q[OPEN_SPLIT-1:0]);
+          open_high_q <= OPEN_PART_W'(need_q.global_heads[GLOBAL_HEADS_W-1:0]) *
+              OPEN_PART_W'(open_pages_q[OPEN_PAGES_W-1:OPEN_SPLIT]);
+          state_q <= S_OPEN_ADD;
+        end
+
+        S_OPEN_ADD: begin
+          open_prod_q <= OPEN_PROD_W'(open_low_q) + (OPEN_PROD_W'(open_high_q) << OPEN_SPLIT);
           state_q <= S_OPEN_SUM;
         end
 
@@ -751,6 +782,9 @@ module arn_cmd_ctl #(
   assign remap_wait = remap_busy_i || flip_queued_q;
   assign remap_pending_o = flip_queued_q;
 
+  // Take a settled fence only
+  assign fence_take = fence_ready && fence_settled_q;
+
   // Context and state
   assign seq_o = cur_seq;
   assign seq2_o = cur_seq2;
@@ -790,6 +824,17 @@ module arn_cmd_ctl #(
   a_fence_holds_seq_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_o && start_i |-> !is_seq_control(
       start_desc_i.opcode
+  ));
+  a_grow_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == S_GROW_REQ) |->
+      grow_prod_q == GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count_i));
+  a_open_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == S_OPEN_SUM) |-> open_prod_q == OPEN_PROD_W'(
+      need_q.global_heads[GLOBAL_HEADS_W-1:0]
+  ) * OPEN_PROD_W'(
+      open_pages_q
   ));
   a_grow_with_no_seq_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,6 +37,7 @@ module arn_cmd_fetch #(
   localparam int unsigned MAX_BURST = 4;
   localparam int unsigned SIZE_W = 13;
   localparam int unsigned GEN_W = 2;
+  localparam int unsigned SLOT_TOP = 6 + SIZE_W;
 
   // A ring reset steps the ring's generation, and bursts of an older one land unused
   typedef struct packed {
@@ -80,6 +81,19 @@ module arn_cmd_fetch #(
     end
   end
 
+  // Step each fetch pointer by every burst size
+  // The doorbell check and the pointer update both select from these, so neither waits for an
+  // adder behind a late select.
+  logic [RINGS-1:0][MAX_BURST:0][RING_IDX_W-1:0] ptr_step;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      for (int k = 0; k <= MAX_BURST; k++) begin
+        ptr_step[r][k] = fetch_ptr_q[r] + RING_IDX_W'(k);
+      end
+    end
+  end
+
   // Size and place each ring's next burst a cycle ahead, then gate it by halt and reset. Room
   // counts every descriptor asked for and not yet taken, so several bursts of a ring can be in
   // flight at once. A ring holds at most one round of its turns (four descriptors per unit of
@@ -91,7 +105,7 @@ module arn_cmd_fetch #(
       burst_addr_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
-        logic [RING_IDX_W-1:0] unfetched;
+        logic [2:0] unfetched;
         logic [SIZE_W-1:0] size;
         logic [SIZE_W-1:0] slot;
         logic [SIZE_W-1:0] to_end;
@@ -99,19 +113,37 @@ module arn_cmd_fetch #(
         logic [HOLD_W-1:0] room;
         logic [6:0] to_page;
         logic [ADDR_W-1:0] addr;
+        logic carry;
+        logic ones_below;
+        logic [SIZE_W-1:0] addr_low;
+        logic [ADDR_W-SLOT_TOP-1:0] addr_high;
 
-        unfetched = ring_cfg_i[r].sq_tail - fetch_ptr_q[r];
-        size = SIZE_W'(1) << ring_cfg_i[r].size_log2;
-        slot = SIZE_W'(fetch_ptr_q[r]) & (size - 1'b1);
+        size   = SIZE_W'(1) << ring_cfg_i[r].size_log2;
+        slot   = SIZE_W'(fetch_ptr_q[r]) & (size - 1'b1);
         to_end = size - slot;
-        room = (asked_q[r] < limit_q[r]) ? limit_q[r] - asked_q[r] : '0;
-        count = (room > HOLD_W'(MAX_BURST)) ? 3'(MAX_BURST) : 3'(room);
-        if (unfetched < RING_IDX_W'(count)) count = 3'(unfetched);
+        room   = (asked_q[r] < limit_q[r]) ? limit_q[r] - asked_q[r] : '0;
+        count  = (room > HOLD_W'(MAX_BURST)) ? 3'(MAX_BURST) : 3'(room);
         if (to_end < SIZE_W'(count)) count = 3'(to_end);
+        // Add the slot offset in the low bits and select the carried high bits
+        {carry, addr_low} = {1'b0, ring_cfg_i[r].sq_base[SLOT_TOP-1:6]} + {1'b0, slot};
+        // Flip each high bit whose lower bits are all ones, so the carry meets one gate a bit
+        ones_below = 1'b1;
+        for (int b = 0; b < ADDR_W - SLOT_TOP; b++) begin
+          addr_high[b] = ring_cfg_i[r].sq_base[SLOT_TOP+b] ^ (carry && ones_below);
+          ones_below   = ones_below && ring_cfg_i[r].sq_base[SLOT_TOP+b];
+        end
+        addr = {addr_high, addr_low, ring_cfg_i[r].sq_base[5:0]};
         // Stop at a 4 KB boundary
-        addr = ring_cfg_i[r].sq_base + (ADDR_W'(slot) << 6);
         to_page = 7'd64 - 7'(addr[11:6]);
         if (to_page < 7'(count)) count = 3'(to_page);
+        // Compare the doorbell with the pointer steps instead of subtracting
+        // SQ_TAIL arrives straight from the register port, late in the cycle, so only equality
+        // tests follow it. A tail more than a burst ahead counts as a full burst.
+        unfetched = 3'(MAX_BURST);
+        for (int k = MAX_BURST - 1; k >= 0; k--) begin
+          if (ring_cfg_i[r].sq_tail == ptr_step[r][k]) unfetched = 3'(k);
+        end
+        if (unfetched < count) count = unfetched;
         burst_count_q[r] <= count;
         burst_addr_q[r] <= addr;
         want_q[r] <= enable_i && ring_cfg_i[r].enable && (count != 3'd0) &&
@@ -174,6 +206,22 @@ module arn_cmd_fetch #(
   assign in_burst.start = fetch_ptr_q[pick];
   assign in_burst.count = burst_count[pick];
 
+  // Keep the oldest burst in a register ahead of the queue
+  // The landing check runs from the burst through its generation to the ring buffers, and a read
+  // through the queue's multiplexer does not fit in front of it. A burst reaches the register in
+  // the cycle after its issue, as it would reach the head of the queue.
+  logic   queue_valid;
+  logic   queue_in_valid;
+  logic   queue_pop;
+  logic   front_load;
+  logic   front_valid_q;
+  burst_t queue_burst;
+  burst_t front_q;
+
+  assign front_load = !front_valid_q || out_pop;
+  assign queue_in_valid = ar_load && !(front_load && !queue_valid);
+  assign queue_pop = front_load && queue_valid;
+
   arn_fifo #(
       .T    (burst_t),
       .DEPTH(BURSTS)
@@ -181,14 +229,27 @@ module arn_cmd_fetch #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ar_load),
+      .in_valid_i (queue_in_valid),
       .in_ready_o (out_ready),
       .in_data_i  (in_burst),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_pop),
-      .out_data_o (out_burst),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_burst),
       .count_o    ()
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_valid_q <= 1'b0;
+      front_q <= '0;
+    end else if (front_load) begin
+      front_valid_q <= queue_valid || ar_load;
+      front_q <= queue_valid ? queue_burst : in_burst;
+    end
+  end
+
+  assign out_valid = front_valid_q;
+  assign out_burst = front_q;
 
   // Assemble four beats into a descriptor. Room was held at issue, so R is never held off.
   logic [BEATS-2:0][SYS_DATA_W-1:0] beats_q;
@@ -327,7 +388,8 @@ module arn_cmd_fetch #(
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         if (ar_load && (pick == RING_W'(r))) begin
-          fetch_ptr_q[r] <= fetch_ptr_q[r] + RING_IDX_W'(burst_count[r]);
+          fetch_ptr_q[r] <= ptr_step[r][(burst_count[r] > 3'(MAX_BURST)) ? 3'(MAX_BURST) :
+                                               burst_count[r]];
         end
         asked_q[r] <= asked_q[r] + ((ar_load && (pick == RING_W'(r))) ?
             HOLD_W'(burst_count[r]) : '0) - HOLD_W'(head_pop_i[r]) - HOLD_W'(dropped[r]);
@@ -369,6 +431,8 @@ module arn_cmd_fetch #(
       ar_valid_q && !sys_rd_rsp_i.ar_ready |=> ar_valid_q && $stable(
       ar_q
   ));
+  a_front_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid |-> front_valid_q);
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> out_valid);
   a_room_held :

@@ -1,6 +1,8 @@
 // Job admission
 
-module arn_cmd_job (
+module arn_cmd_job #(
+    parameter int unsigned SEQS = 1 << arn_pkg::SEQ_W
+) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                [                    4:0] table_log2_i,
@@ -50,7 +52,6 @@ module arn_cmd_job (
 
   import arn_pkg::*;
 
-  localparam int unsigned SEQS = 1 << SEQ_W;
   localparam int unsigned MAX_HEADS = 16;
 
   typedef enum logic [3:0] {

@@ -78,53 +78,68 @@ module arn_cmd_out #(
       .count_o    (bt_count)
   );
 
-  arn_fifo #(
-      .T    (job_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_app_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (job_push_i),
-      .in_ready_o (app_room),
-      .in_data_i  (job_i),
-      .out_valid_o(app_valid_o),
-      .out_ready_i(app_ready_i),
-      .out_data_o (app_job_o),
-      .count_o    (app_count)
-  );
+  // Job queues of app, qk and mrg
+  // The three take every job in the same push, so they share one store and keep only their own
+  // read pointers and counts. Each behaves as a FIFO of OUT_DEPTH entries of its own.
+  localparam int unsigned JOB_READERS = 3;
+  localparam int unsigned JOB_PTR_W = (OUT_DEPTH > 1) ? $clog2(OUT_DEPTH) : 1;
 
-  arn_fifo #(
-      .T    (job_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_qk_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (job_push_i),
-      .in_ready_o (qk_room),
-      .in_data_i  (job_i),
-      .out_valid_o(qk_valid_o),
-      .out_ready_i(qk_ready_i),
-      .out_data_o (qk_job_o),
-      .count_o    (qk_count)
-  );
+  job_t job_mem_q[2**JOB_PTR_W];
+  logic [JOB_PTR_W-1:0] job_wr_ptr_q;
+  logic [JOB_READERS-1:0][JOB_PTR_W-1:0] job_rd_ptr_q;
+  logic [JOB_READERS-1:0][OUT_CNT_W-1:0] job_count_q;
+  logic [JOB_READERS-1:0] job_room;
+  logic [JOB_READERS-1:0] job_valid;
+  logic [JOB_READERS-1:0] job_ready;
+  logic [JOB_READERS-1:0] job_pop;
+  logic job_store;
 
-  arn_fifo #(
-      .T    (job_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_mrg_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (job_push_i),
-      .in_ready_o (mrg_room),
-      .in_data_i  (job_i),
-      .out_valid_o(mrg_valid_o),
-      .out_ready_i(mrg_ready_i),
-      .out_data_o (mrg_job_o),
-      .count_o    (mrg_count)
-  );
+  assign job_ready = {mrg_ready_i, qk_ready_i, app_ready_i};
+  assign job_store = job_push_i && job_room_o;
+
+  for (genvar q = 0; q < JOB_READERS; q++) begin : g_job_reader
+    assign job_room[q]  = (job_count_q[q] != OUT_CNT_W'(OUT_DEPTH));
+    assign job_valid[q] = (job_count_q[q] != '0);
+    assign job_pop[q]   = job_valid[q] && job_ready[q];
+  end
+
+  // Advance the pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_wr_ptr_q <= '0;
+      job_rd_ptr_q <= '0;
+      job_count_q  <= '0;
+    end else begin
+      if (job_store) begin
+        job_wr_ptr_q <= (job_wr_ptr_q == JOB_PTR_W'(OUT_DEPTH - 1)) ? '0 : job_wr_ptr_q + 1'b1;
+      end
+      for (int q = 0; q < JOB_READERS; q++) begin
+        if (job_pop[q]) begin
+          job_rd_ptr_q[q] <= (job_rd_ptr_q[q] == JOB_PTR_W'(OUT_DEPTH - 1)) ? '0 :
+              job_rd_ptr_q[q] + 1'b1;
+        end
+        job_count_q[q] <= job_count_q[q] + OUT_CNT_W'(job_store) - OUT_CNT_W'(job_pop[q]);
+      end
+    end
+  end
+
+  // Store the jobs; data needs no reset
+  always_ff @(posedge clk_i) begin
+    if (job_store) job_mem_q[job_wr_ptr_q] <= job_i;
+  end
+
+  assign app_room = job_room[0];
+  assign qk_room = job_room[1];
+  assign mrg_room = job_room[2];
+  assign app_valid_o = job_valid[0];
+  assign qk_valid_o = job_valid[1];
+  assign mrg_valid_o = job_valid[2];
+  assign app_job_o = job_mem_q[job_rd_ptr_q[0]];
+  assign qk_job_o = job_mem_q[job_rd_ptr_q[1]];
+  assign mrg_job_o = job_mem_q[job_rd_ptr_q[2]];
+  assign app_count = job_count_q[0];
+  assign qk_count = job_count_q[1];
+  assign mrg_count = job_count_q[2];
 
   arn_fifo #(
       .T    (rec_req_t),
@@ -177,6 +192,19 @@ module arn_cmd_out #(
   a_push_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (bt_push_i |-> bt_room_o) and (rec_push_i |-> rec_room_o));
+  a_job_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (job_count_q[0] <= OUT_CNT_W'(OUT_DEPTH)) && (job_count_q[1] <= OUT_CNT_W'(OUT_DEPTH)) &&
+      (job_count_q[2] <= OUT_CNT_W'(OUT_DEPTH)));
+  a_job_stable_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (app_valid_o && !app_ready_i |=> app_valid_o && $stable(
+      app_job_o
+  )) and(qk_valid_o && !qk_ready_i |=> qk_valid_o && $stable(
+      qk_job_o
+  )) and(mrg_valid_o && !mrg_ready_i |=> mrg_valid_o && $stable(
+      mrg_job_o
+  )));
   a_pop_only_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_pop_i |-> ctrl_valid_o);
 `endif

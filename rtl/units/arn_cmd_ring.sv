@@ -79,6 +79,21 @@ module arn_cmd_ring #(
 
   assign credit_ok_o = credit_ok_q;
 
+  // Free a record slot a cycle after its completion
+  // The completion comes from a port late in the cycle, and the counter's carry chain does not fit
+  // behind it. A late free only keeps the credit flag and the idle flag low a cycle longer.
+  logic [RINGS-1:0] freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        freed_q[r] <= cpl_valid_i && (cpl_ring_i == RING_W'(r));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_index_q <= '0;
@@ -95,8 +110,8 @@ module arn_cmd_ring #(
         done = cpl_valid_i && (cpl_ring_i == RING_W'(r));
         if (take) take_index_q[r] <= take_index_q[r] + 1'b1;
         if (done) cq_tail_q[r] <= cq_tail_q[r] + 1'b1;
-        if (take && !done) reserved_q[r] <= reserved_q[r] + 1'b1;
-        else if (done && !take) reserved_q[r] <= reserved_q[r] - 1'b1;
+        if (take && !freed_q[r]) reserved_q[r] <= reserved_q[r] + 1'b1;
+        else if (freed_q[r] && !take) reserved_q[r] <= reserved_q[r] - 1'b1;
         if (fetch_err_valid_i && (fetch_err_ring_i == RING_W'(r))) begin
           halted_q[r] <= 1'b1;
           halt_code_q[r] <= ST_READ_ERR;
@@ -197,8 +212,9 @@ module arn_cmd_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_halt && fetch_err_valid_i |-> !rec_pend_q);
   a_credit_never_negative :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_valid_i |-> reserved_q[cpl_ring_i] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_i |=> reserved_q[$past(
+      cpl_ring_i
+  )] != '0);
   a_takes_spaced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |=> !take_i);
   a_credit_before_take :
