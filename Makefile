@@ -18,12 +18,17 @@ SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_
   top_fork top_accounting top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
-  top_fp8_1 top_random_union unit_qk_smx unit_alloc_hz
+  top_fp8_1 top_random_union unit_qk_smx unit_alloc_hz unit_cmd
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
 SUITE_unit_alloc_hz_PYPATH = $(CURDIR)/dv/unit/alloc_hz:$(CURDIR)/dv
 SUITE_unit_alloc_hz_SRC = -F $(CURDIR)/dv/unit/alloc_hz/files.f
+
+SUITE_unit_cmd_TOP = arn_cmd_tb
+SUITE_unit_cmd_MODULES = test_cmd
+SUITE_unit_cmd_PYPATH = $(CURDIR)/dv/unit/cmd:$(CURDIR)/dv
+SUITE_unit_cmd_SRC = -F $(CURDIR)/dv/unit/cmd/files.f
 
 SUITE_unit_qk_smx_TOP = arn_qk_smx_tb
 SUITE_unit_qk_smx_MODULES = test_qk_smx
@@ -162,7 +167,7 @@ EVENT_top_errors = test_slide_entry_write_error
 EVENT_LISTS = $(patsubst EVENT_%,%,$(filter EVENT_top%,$(.VARIABLES)))
 SHORT_SUITES = $(addsuffix _short,$(EVENT_LISTS))
 # The longest first, as for SUITES: make test starts them before the Verilator suites
-EVENT_SUITES = top_perf_short top_smoke top_random_short top_resize_short unit_qk_smx unit_alloc_hz \
+EVENT_SUITES = top_perf_short top_smoke top_random_short top_resize_short unit_qk_smx unit_alloc_hz unit_cmd \
   $(filter-out top_perf_short top_random_short top_resize_short,$(SHORT_SUITES))
 
 $(eval $(call suite_like,top_random_short,top,test_random))
