@@ -53,6 +53,23 @@ module arn_cmd_tb #(
 
   import arn_pkg::*;
 
+  logic unit_clk;
+
+`ifdef VERILATOR
+  // Hold the unit's clock low until the first falling edge after time 0
+  // A Verilator model starts from random two-state values and can see a false rising edge at
+  // time 0, where the assertions would sample state that no reset has reached.
+  logic clock_started = 1'b0;
+
+  always @(negedge clk_i) begin
+    if ($realtime > 0) clock_started <= 1'b1;
+  end
+
+  assign unit_clk = clk_i && clock_started;
+`else
+  assign unit_clk = clk_i;
+`endif
+
   glb_cfg_t glb_cfg;
   ring_cfg_t [3:0] ring_cfg;
   ring_sts_t [3:0] ring_sts;
@@ -103,7 +120,7 @@ module arn_cmd_tb #(
   assign r_ready_o  = sys_rd_req.r_ready;
 
   // Answer snapshots with a valid global layer, and every page request with a fresh page
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge unit_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_rsp_valid_q <= 1'b0;
       alloc_rsp_valid_q <= 1'b0;
@@ -144,7 +161,7 @@ module arn_cmd_tb #(
   arn_cmd #(
       .CFG(CFG)
   ) u_cmd (
-      .clk_i             (clk_i),
+      .clk_i             (unit_clk),
       .rst_ni            (rst_ni),
       .glb_cfg_i         (glb_cfg),
       .ring_cfg_i        (ring_cfg),

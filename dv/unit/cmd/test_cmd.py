@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 CLOCK_NS = 2.5
 NUM_SEQ = 16
@@ -46,7 +46,12 @@ class Env:
         self.records = {}
 
     async def start(self):
+        # Give rst_ni a real falling edge first, because a two-state start with random values can
+        # hold it low with no edge, and the asynchronous reset would never reach the flops
         dut = self.dut
+        dut.rst_ni.value = 1
+        await Timer(1, unit="ps")
+        dut.rst_ni.value = 0
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns", impl="gpi").start())
         for name in ("enable_i", "ar_ready_i", "r_valid_i", "r_data_i", "r_last_i", "bt_ready_i",
                      "job_ready_i", "rec_ready_i", "ctrl_done_valid_i", "ctrl_done_status_i",
