@@ -32,7 +32,7 @@ simulation configuration ``CFG_SIM`` differs only in ``POOL_PAGES`` (2,048).
      - What you see
    * - ``NUM_SEQ``
      - 256
-     - Sequence numbers 0 to 255
+     - Sequence numbers 0 to 255 (0 to ``NUM_SEQ`` - 1 at a smaller configuration)
    * - ``NUM_RINGS``
      - 4
      - Submission and completion ring pairs
@@ -1240,7 +1240,7 @@ OPEN
 
 OPEN opens sequence ``seq`` with block-table base ``addr0`` and initial length
 ``n`` = ``arg``. It fails with ``ST_SEQ_STATE`` if the sequence is open, and with
-``ST_BAD_PARAM`` if ``seq`` is above 255 or a global table is too small for ``n``.
+``ST_BAD_PARAM`` if ``seq`` is at or above ``NUM_SEQ`` or a global table is too small for ``n``.
 
 For local layers OPEN reserves ``RES`` = sum over local layers of ``KV_HEADS`` × ``R``
 local pages (see `Reservations`_) and writes the header of every local table.
@@ -1331,7 +1331,7 @@ FORK
 
 FORK opens child ``seq2`` as a copy of the open parent ``seq``, with block-table
 base ``addr0``. It fails, checked in this order, with ``ST_BAD_PARAM`` if either
-number is above 255 or they are equal, with ``ST_SEQ_STATE`` if the parent is not
+number is at or above ``NUM_SEQ`` or they are equal, with ``ST_SEQ_STATE`` if the parent is not
 open or the child is open, and with ``ST_SEQ_FAULTED`` if the parent is faulted.
 
 At dispatch FORK sets the forking flag on the parent. From then on a job of the
@@ -1623,7 +1623,7 @@ decides the record, which is written at once without any change of state.
      - Check
      - Status if it fails
    * - 1
-     - ``num_heads`` 1 to 16, ``seq`` below 256, ``layer`` below the active
+     - ``num_heads`` 1 to 16, ``seq`` below ``NUM_SEQ``, ``layer`` below the active
        ``NUM_LAYERS``, ``kv_head`` below the layer's ``KV_HEADS``, ``t`` at most
        2^21 - 1, and for a global layer ``t``/32 below the table's entry count
      - ``ST_BAD_PARAM``
