@@ -114,6 +114,7 @@ module arn_bt #(
   // Cache access ports of the two clients
   logic job_acc_valid;
   logic job_acc_write;
+  logic job_acc_start;
   logic [SEQ_W-1:0] job_acc_seq;
   logic [LAYER_W-1:0] job_acc_layer;
   logic [KVH_W-1:0] job_acc_kv_head;
@@ -135,6 +136,7 @@ module arn_bt #(
   logic acc_valid;
   logic acc_ready;
   logic acc_write;
+  logic acc_start;
   logic [SEQ_W-1:0] acc_seq;
   logic [LAYER_W-1:0] acc_layer;
   logic [KVH_W-1:0] acc_kv_head;
@@ -288,6 +290,7 @@ module arn_bt #(
       .acc_valid_o    (job_acc_valid),
       .acc_ready_i    (acc_ready),
       .acc_write_o    (job_acc_write),
+      .acc_start_o    (job_acc_start),
       .acc_seq_o      (job_acc_seq),
       .acc_layer_o    (job_acc_layer),
       .acc_kv_head_o  (job_acc_kv_head),
@@ -448,7 +451,8 @@ module arn_bt #(
     end
   end
 
-  assign acc_seq = walk_busy ? walk_acc_seq : (step_owns ? step_acc_seq : job_acc_seq);
+  assign acc_seq   = walk_busy ? walk_acc_seq : (step_owns ? step_acc_seq : job_acc_seq);
+  assign acc_start = !walk_busy && !step_owns && job_acc_start;
 
   arn_bt_cache #(
       .CFG         (CFG),
@@ -465,6 +469,7 @@ module arn_bt #(
       .acc_valid_i   (acc_valid),
       .acc_ready_o   (acc_ready),
       .acc_write_i   (acc_write),
+      .acc_start_i   (acc_start),
       .acc_seq_i     (acc_seq),
       .acc_layer_i   (acc_layer),
       .acc_kv_head_i (acc_kv_head),

@@ -17,6 +17,7 @@ module arn_bt_cache #(
     input  logic                                      acc_valid_i,
     output logic                                      acc_ready_o,
     input  logic                                      acc_write_i,
+    input  logic                                      acc_start_i,
     input  logic               [  arn_pkg::SEQ_W-1:0] acc_seq_i,
     input  logic               [arn_pkg::LAYER_W-1:0] acc_layer_i,
     input  logic               [  arn_pkg::KVH_W-1:0] acc_kv_head_i,
@@ -62,6 +63,7 @@ module arn_bt_cache #(
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned RES_DEPTH = 4;
   localparam int unsigned WRP_W = $clog2(WR_DEPTH + 1);
+  localparam int unsigned MARK_W = $clog2(WR_DEPTH) + 2;
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -79,6 +81,7 @@ module arn_bt_cache #(
 
   typedef struct packed {
     logic               write;
+    logic               start;
     logic [SEQ_W-1:0]   seq;
     logic [LAYER_W-1:0] layer;
     logic [KVH_W-1:0]   kv_head;
@@ -92,6 +95,8 @@ module arn_bt_cache #(
     logic [IDX_W-1:0]  idx;
     logic [1:0]        word;
     logic [1:0]        bank;
+    logic              hold;
+    logic [MARK_W-1:0] mark;
     logic [USER_W-1:0] user;
   } wait_t;
 
@@ -122,6 +127,7 @@ module arn_bt_cache #(
   end
 
   assign acc_in.write = acc_write_i;
+  assign acc_in.start = acc_start_i;
   assign acc_in.seq = acc_seq_i;
   assign acc_in.layer = acc_layer_i;
   assign acc_in.kv_head = acc_kv_head_i;
@@ -165,6 +171,25 @@ module arn_bt_cache #(
   assign s1_tag.lnum = s1_lnum;
   assign s1_idx = IDX_W'(s1_lnum) ^ IDX_W'(s1.seq) ^ IDX_W'({s1.layer, 1'b0}) ^
       IDX_W'({s1.kv_head, 2'b00});
+
+  // Lines that an earlier job has written
+  logic [MARK_W-1:0] wr_sent_q;
+  logic [MARK_W-1:0] wr_back_q;
+  logic [MARK_W-1:0] start_mark_q;
+  logic [LINES-1:0] older_q;
+  logic [LINES-1:0] line_busy;
+  logic s1_hold;
+  logic [MARK_W-1:0] s1_mark;
+
+  for (genvar i = 0; i < LINES; i++) begin : g_line_busy
+    assign line_busy[i] = (wr_pend_q[i] != '0);
+  end
+
+  // A job's read of a line with an earlier job's write unanswered waits until every write sent
+  // before the job started is answered. A failed write has then made the line stale, so the read
+  // is answered from memory. The job's own writes never hold its reads.
+  assign s1_hold = !s1.write && (s1.start ? line_busy[s1_idx] : older_q[s1_idx]);
+  assign s1_mark = s1.start ? wr_sent_q : start_mark_q;
 
   // Hit and fill decision
   line_state_e s1_state;
@@ -331,6 +356,8 @@ module arn_bt_cache #(
   assign wait_in.idx  = s1_idx;
   assign wait_in.word = s1.lpage[3:2];
   assign wait_in.bank = s1.lpage[1:0];
+  assign wait_in.hold = s1_hold;
+  assign wait_in.mark = s1_mark;
   assign wait_in.user = s1.user;
 
   arn_fifo #(
@@ -386,11 +413,16 @@ module arn_bt_cache #(
   // A word of the line in flight may be read once its beat has landed
   logic head_landed;
   logic head_beat_err;
+  logic [MARK_W-1:0] head_ahead;
+  logic head_held;
+
+  assign head_ahead = wait_head.mark - wr_back_q;
+  assign head_held = wait_head.hold && !head_ahead[MARK_W-1] && (head_ahead != '0);
 
   assign head_state = state_q[wait_head.idx];
   assign head_landed = fill_valid && (fill_idx == wait_head.idx) && (wait_head.word < beat_q);
   assign head_beat_err = beat_err_q[wait_head.idx][wait_head.word];
-  assign wait_pop = wait_valid && !stale_q[wait_head.idx] &&
+  assign wait_pop = wait_valid && !stale_q[wait_head.idx] && !head_held &&
       ((head_state == LN_VAL) || head_landed) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
 
@@ -400,8 +432,8 @@ module arn_bt_cache #(
   assign refill_go = wait_valid && stale_q[wait_head.idx] && (head_laddr_idx_q == wait_head.idx) &&
       (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
       fill_in_ready;
-  // A hit on a landed line with nothing waiting is read at once
-  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill &&
+  // A hit on a landed line with nothing waiting and no earlier job's write is read at once
+  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill && !s1_hold &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || (s1_rd_go && s1_direct);
   assign rd_addr = wait_pop ? {wait_head.idx, wait_head.word} : {s1_idx, s1.lpage[3:2]};
@@ -473,6 +505,7 @@ module arn_bt_cache #(
   logic b_fire;
   logic wline_valid;
   logic [IDX_W-1:0] wline_idx;
+  logic [$clog2(WR_DEPTH+1)-1:0] wline_count;
   logic wr_err_q;
 
   assign wq_in.addr = {s1.table_addr[ADDR_W-1:4] + (ADDR_W - 4)'(s1.lpage[LPAGE_W-1:2]), 4'b0};
@@ -509,7 +542,7 @@ module arn_bt_cache #(
       .out_valid_o(wline_valid),
       .out_ready_i(b_fire),
       .out_data_o (wline_idx),
-      .count_o    ()
+      .count_o    (wline_count)
   );
 
   assign aw_fire = wq_valid && !aw_done_q && sys_wr_rsp_i.aw_ready;
@@ -556,6 +589,24 @@ module arn_bt_cache #(
 
   assign wr_err_o = wr_err_q;
 
+  // Count the writes sent and answered, and mark the lines that a job finds written at its start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_sent_q <= '0;
+      wr_back_q <= '0;
+      start_mark_q <= '0;
+      older_q <= '0;
+    end else begin
+      if (s1_wr_go) wr_sent_q <= wr_sent_q + MARK_W'(1);
+      if (b_fire) wr_back_q <= wr_back_q + MARK_W'(1);
+      if (s1_go && s1.start) begin
+        start_mark_q <= wr_sent_q;
+        older_q <= line_busy;
+      end else if (wr_back_q == start_mark_q) begin
+        older_q <= '0;
+      end
+    end
+  end
 
   // Count pins and writes per line
   logic [LINES-1:0] pin_up;
@@ -709,6 +760,20 @@ module arn_bt_cache #(
   a_fail_beat_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_pop && (head_state != LN_VAL) |-> head_landed);
+  // A read held by an earlier job's writes leaves only once they are answered
+  a_start_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && s1.start |-> !s1.write);
+  a_hold_not_direct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_hold);
+  a_held_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_pop && wait_head.hold |-> head_ahead[MARK_W-1] || (head_ahead == '0));
+  a_mark_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_valid && wait_head.hold |-> (head_ahead + MARK_W'(WR_DEPTH)) <= MARK_W'(2 * WR_DEPTH));
+  a_writes_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      MARK_W'(wline_count) == wr_sent_q - wr_back_q);
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid &&

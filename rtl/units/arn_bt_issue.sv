@@ -28,6 +28,7 @@ module arn_bt_issue #(
     output logic                                          acc_valid_o,
     input  logic                                          acc_ready_i,
     output logic                                          acc_write_o,
+    output logic                                          acc_start_o,
     output logic                [     arn_pkg::SEQ_W-1:0] acc_seq_o,
     output logic                [   arn_pkg::LAYER_W-1:0] acc_layer_o,
     output logic                [     arn_pkg::KVH_W-1:0] acc_kv_head_o,
@@ -305,6 +306,15 @@ module arn_bt_issue #(
   // Keep the hold until the last lookup's fill address is on the port
   assign table_hold_o = hold_now || (hold_tail_q != '0);
 
+  // Mark the first access of each job, which the cache takes as the job's start
+  logic opening_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) opening_q <= 1'b0;
+    else if (job_go) opening_q <= 1'b1;
+    else if (issue_acc_fire) opening_q <= 1'b0;
+  end
+
   // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
   logic entry_err_q;
 
@@ -508,6 +518,7 @@ module arn_bt_issue #(
   assign yield_o = yield_q;
   assign acc_valid_o = job_acc_valid;
   assign acc_write_o = job_acc_write;
+  assign acc_start_o = opening_q;
   assign acc_seq_o = cur_q.seq;
   assign acc_layer_o = cur_q.layer;
   assign acc_kv_head_o = cur_q.kv_head;
@@ -526,6 +537,9 @@ module arn_bt_issue #(
                     local_tail_lpage};
 
 `ifndef SYNTHESIS
+  a_start_is_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_acc_fire && opening_q |-> !job_acc_write);
   a_decision_awaited :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_post_i |-> !dec_valid_q && (issue_q == I_WAIT_DEC));
