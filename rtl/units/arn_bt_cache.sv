@@ -378,6 +378,7 @@ module arn_bt_cache #(
 
   // Block address of each line, for a line read again under its waiting reads
   logic [IDX_W-1:0] head_laddr_idx_q;
+  logic head_laddr_live_q;
 
   arn_ram_1r1w #(
       .WORDS(LINES),
@@ -392,9 +393,15 @@ module arn_bt_cache #(
       .rdata_o(head_laddr)
   );
 
+  // Use the address only if a read waited a cycle ago, because an empty queue's head names no line
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) head_laddr_idx_q <= '0;
-    else head_laddr_idx_q <= wait_head.idx;
+    if (!rst_ni) begin
+      head_laddr_idx_q  <= '0;
+      head_laddr_live_q <= 1'b0;
+    end else begin
+      head_laddr_idx_q  <= wait_head.idx;
+      head_laddr_live_q <= wait_valid;
+    end
   end
 
   assign fill_in_idx = s1_alloc ? s1_idx : wait_head.idx;
@@ -429,7 +436,8 @@ module arn_bt_cache #(
   // A read that waits on a line whose entry write failed is answered from memory's content. Read
   // the line again under its tag once its other writes are answered, so no write lands after the
   // read. Its pins keep the line from being evicted meanwhile.
-  assign refill_go = wait_valid && stale_q[wait_head.idx] && (head_laddr_idx_q == wait_head.idx) &&
+  assign refill_go = wait_valid && stale_q[wait_head.idx] && head_laddr_live_q &&
+      (head_laddr_idx_q == wait_head.idx) &&
       (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
       fill_in_ready;
   // A hit on a landed line with nothing waiting and no earlier job's write is read at once
