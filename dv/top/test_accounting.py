@@ -12,7 +12,7 @@ from model.engine import Expected
 from test_errors import GLOBAL_LAYER, local_layer, make_env, open_seq, post_predicted_job, run, start
 from test_local import EVICTING_SEQS
 from test_resize import post_window_commit, wait_remap, write_window
-from tb_env import cycle, evict_tables, job_entries
+from tb_env import Latency, cycle, evict_tables, job_entries
 
 ENTRY_BYTES = 4
 BEAT_BYTES = 16
@@ -373,6 +373,50 @@ async def test_lookup_after_failed_write(dut):
         await finish(env, host)
 
     await env.run(body(), 100_000, "test_lookup_after_failed_write")
+
+
+@cocotb.test()
+async def test_own_lookup_after_failed_write(dut):
+    """A two-pass job whose own entry write fails completes with ST_WRITE_ERR, whenever the response comes.
+
+    Sequence 52 holds 256 tokens, and its job at t = 256 with 16 heads maps page
+    8 into entry 8 and then looks the entry up again in its second pass. The
+    write answers SLVERR. The job must complete with ST_WRITE_ERR and count its
+    page as new, not ST_BT_INVALID from a second-pass lookup that read entry 8
+    again after the failure. The case runs with the write response one cycle
+    after the write, so it arrives while the second pass's lookups wait on the
+    cache, and again with 100 cycles, so it arrives after they were answered.
+    """
+    env = make_env(dut, 406, sys=((20, 60), (100, 100)))
+
+    async def body():
+        host = await start(env, 406, [GLOBAL_LAYER], global_size=64, local_size=128, rings=(0,))
+        seq = 52
+        length = 256
+        tail = length // engine.TOKENS_PER_PAGE
+        for write_latency in (1, 100):
+            env.sys_settings.write_latency = Latency(env.rng, write_latency)
+            await open_seq(host, seq, length)
+            entry = host.table_address(seq, 0, 0) + tail * ENTRY_BYTES
+            host.memory.write_errors.append((entry, entry + ENTRY_BYTES))
+            job = host.post_job(seq, length, heads=16)
+            host.expect_failure(job, engine.ST_WRITE_ERR)
+            dropped = host.model.sequences[seq].tables[(0, 0)].pages.pop(tail)
+            host.model.global_pool.decref(dropped)
+            await collect_unchecked(host, 0, [job])
+            host.memory.write_errors.clear()
+            env.log.info("write response after %d cycles: the job ends with %s", write_latency, engine.status_name(job.record.status))
+            expect_record(job, engine.ST_WRITE_ERR, pages_new=1, pages_freed=0)
+            words = table_words(host, seq, (0, 0))
+            assert not words[tail], f"entry {tail} reads 0x{words[tail]:08x} after its write failed"
+            await host.check_pools(f"after the failed write of entry {tail} answered in {write_latency} cycles")
+
+            closing = host.post_close(seq)
+            assert closing.expected.pages_freed == tail
+            await run(host, 0, [closing])
+        await finish(env, host)
+
+    await env.run(body(), 200_000, "test_own_lookup_after_failed_write")
 
 
 # Order of a cold job's reads on m_axi_sys

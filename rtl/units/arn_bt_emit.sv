@@ -149,6 +149,12 @@ module arn_bt_emit #(
   assign res_ok = !res_err_i && res_entry_i.valid && (res_entry_i.lpage_lo == res_lpage[13:0]);
   assign res_status = res_err_i ? ST_READ_ERR : ST_BT_INVALID;
 
+  // The entry that the job wrote reads back wrong in its second pass only if the write failed and
+  // the cache read the line again, so the record gives the write error, not ST_BT_INVALID
+  logic own_lost;
+
+  assign own_lost = epass_q && mapped_q && !res_err_i;
+
   // Leave out a window or sink page that the table does not map, as only the tail must exist
   assign res_skip = job_local_i && !res_err_i && !res_ok;
 
@@ -267,7 +273,7 @@ module arn_bt_emit #(
               tail_row_lo_q <= res_row_lo;
               row_hi_q <= job_row_i;
               row_lo_q <= res_row_lo;
-              if ((status_q == ST_OK) && !res_ok) status_q <= res_status;
+              if ((status_q == ST_OK) && !res_ok) status_q <= own_lost ? ST_WRITE_ERR : res_status;
               if (!epass_q) begin
                 emit_q <= B_FIN;
               end else begin
