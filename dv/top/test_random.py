@@ -543,6 +543,9 @@ class RandomRun:
         fresh = [key for key in keys if (layer_class(self.host.model.layers[key[0]]), seq.ring) not in self.error_cells]
         target = [key for key in fresh if layer_class(self.host.model.layers[key[0]]) == self.error_target(seq.ring)]
         key = self.rng.choice(target or fresh or keys)
+        # A local table opened with a history fails its next job until that job reaches a new ring page
+        if key not in self.runnable_keys(seq, layer_class(self.host.model.layers[key[0]])):
+            return False
         pos = seq.next_pos[key]
         if kind == "page_read" and pos == 0:
             kind = "query_read"
