@@ -441,7 +441,7 @@ and the order of the sys reads, and A4's walk case by the memory model's
 per-beat read responses. Each test below was written before its fix and failed
 on the RTL before it, except ``test_close_ring_after_header_write_error_and_grow``,
 which came with the fix of A2 and was not run on the RTL before it. A3 has no
-test, and A5 is fixed only in part. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
+test. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
 and ``top_cow``), and those of ``top_accounting`` end with the
 page-conservation check of the pools and the tables.
 
@@ -498,10 +498,12 @@ page-conservation check of the pools and the tables.
        the write's response, with the page that the failed write then frees.
      - Data corruption
      - A failed write makes the lookups waiting on its line read the line
-       again from memory. A lookup answered before the write's response is not
-       covered yet (see the README's known issues): making it wait for the
-       response also made a job's lookup of its own new entry fail.
-     - ``test_lookup_after_failed_write`` (a listed known issue)
+       again from memory. The issue side marks each job's first access, and a
+       lookup of a line that held an unanswered entry write when its job
+       started waits until every write sent before that start is answered, so
+       a failed write has made the line stale and the lookup reads memory. A
+       job's own writes do not hold its own lookups.
+     - ``test_lookup_after_failed_write``
    * - A6
      - A BF16 copy gives the K and V chunks of one index one buffer slot, so
        the V reads wait for the K writes and the copy takes two read
@@ -521,3 +523,13 @@ page-conservation check of the pools and the tables.
        lookups have been taken.
      - ``test_cold_table_reads_lead``, and the latency tests of ``top``,
        ``top_local`` and ``top_fp8``
+   * - A8
+     - A two-pass job's entry write fails while its second-pass lookup of that
+       entry waits in the cache, or arrives after the response. The line is
+       read again, the entry reads invalid, and the record gives
+       ``ST_BT_INVALID`` with ``pages_new`` 1.
+     - Wrong status
+     - The emission side gives ``ST_WRITE_ERR`` for a second-pass lookup that
+       reads the job's own new entry back wrong without a read error.
+     - ``test_own_lookup_after_failed_write``, which failed on the RTL with
+       only the cache hold of A5
