@@ -277,6 +277,8 @@ class RandomRun:
         self.pending_free = 0
         self.pending_reserve = 0
         self.controls = 0
+        self.refusals = 0
+        self.committed_checks = 0
         self.scales = {host.model.epoch: self.epoch_scales()}
         self.error_bits = set()
         self.posted = {op: 0 for op in self.mix}
@@ -315,6 +317,7 @@ class RandomRun:
         self.pending_free += pending_free
         self.pending_reserve += pending_reserve
         self.controls += int(control)
+        self.refusals += int(job.get("refused", False))
         self.outstanding[ring] += 1
         self.posted[op] += 1
         self.ring_posted.add((op, ring))
@@ -336,6 +339,14 @@ class RandomRun:
         """The reservation fits even if no CLOSE in flight has released its own yet."""
         model = self.host.model
         return model.local_committed + self.pending_reserve + reserve <= local.local_capacity(model)
+
+    def releases_held(self):
+        """Hold back CLOSE and ABORT while an OPEN or FORK refused for its reservation is in flight.
+
+        Rings run in free order, so a release that completes first would let the
+        refused command take its reservation after all.
+        """
+        return self.refusals > 0
 
     def tables(self):
         return self.host.model.tables_of()
@@ -648,6 +659,7 @@ class RandomRun:
             raise AssertionError(f"OPEN of seq {seq.number} predicted {engine.status_name(status)}")
         if status == engine.ST_RETRY:
             seq.held = True
+            submission.job["refused"] = True
         if status == engine.ST_OK:
             seq.state = "opening"
             seq.ring = self.rng.randrange(4) if job_ring is None else job_ring
@@ -670,7 +682,7 @@ class RandomRun:
         else:
             seq = self.choose(("open", "faulted"), idle=True, where=self.closable)
         ring = self.rng.randrange(4)
-        if seq is None or not self.ring_room(ring) or self.commit_blocks or self.controls_paused("close"):
+        if seq is None or not self.ring_room(ring) or self.commit_blocks or self.controls_paused("close") or self.releases_held():
             return False
         await self.close(seq, ring)
         return True
@@ -713,7 +725,7 @@ class RandomRun:
 
     async def post_close_busy(self, ring=None):
         """CLOSE on the sequence's own ring behind its jobs, which were admitted before the closing flag and run."""
-        if self.commit_blocks or self.controls_paused("close_busy"):
+        if self.commit_blocks or self.controls_paused("close_busy") or self.releases_held():
             return False
         where = lambda seq: self.busy(seq) and ring in (None, seq.ring)
         seq = self.choose(("open", "faulted"), where=where)
@@ -749,7 +761,7 @@ class RandomRun:
         if seq is None:
             busy = self.choose(("open", "faulted"), where=lambda seq: seq.in_flight > 0 and abortable(seq) and not seq.saved_for)
             seq = busy or self.choose(("open", "faulted"), where=lambda seq: abortable(seq) and not seq.saved_for)
-        if seq is None or self.commit_blocks or self.controls_paused("abort"):
+        if seq is None or self.commit_blocks or self.controls_paused("abort") or self.releases_held():
             return False
         # Mostly on another ring, where jobs behind the closing flag meet it at admission
         if ring is None:
@@ -836,6 +848,7 @@ class RandomRun:
             child.next_pos = dict(parent.next_pos)
         else:
             parent.held = child.held = True
+            submission.job["refused"] = status == engine.ST_RETRY
             self.error_forks += int(status == engine.ST_SEQ_STATE)
             submission.job["error_fork"] = status == engine.ST_SEQ_STATE
         if status == engine.ST_SEQ_FAULTED:
@@ -1182,6 +1195,7 @@ class RandomRun:
         self.pending_free -= job["pending_free"]
         self.pending_reserve -= job["pending_reserve"]
         self.controls -= int(job["control"])
+        self.refusals -= int(job.get("refused", False))
         self.resolve_epoch(submission)
         try:
             if "abort" in job:
@@ -1258,6 +1272,24 @@ class RandomRun:
             "checked tag %d (%s, ring %d): %s, epoch %d", submission.tag, op, submission.ring,
             engine.status_name(record.status), record.epoch,
         )
+        if job["control"] and not any(self.outstanding):
+            await self.check_committed(submission)
+
+    async def check_committed(self, submission):
+        """Compare POOL_LOCAL_COMMITTED with the model once every command has its record and no remap is pending."""
+        host = self.host
+        posted = sum(self.posted.values())
+        if await host.read_reg(host_module.REG_STATUS) & STATUS_REMAP_BUSY:
+            return
+        value = await host.read_reg(host_module.REG_POOL_LOCAL_COMMITTED)
+        # A command posted during the reads has already moved the model's count
+        if sum(self.posted.values()) != posted or any(self.outstanding):
+            return
+        assert value == host.model.local_committed, (
+            f"POOL_LOCAL_COMMITTED {value} after tag {submission.tag} ({submission.job['op']}) with nothing in flight, "
+            f"the model counts {host.model.local_committed}"
+        )
+        self.committed_checks += 1
 
     def learn_failed_page(self, submission):
         """Learn the new page of a job that failed after its block-table stage.
@@ -1686,7 +1718,9 @@ class RandomRun:
 
     async def make_room(self):
         """Close an idle sequence, shared ones first, when the reservation leaves no room for another OPEN."""
-        if self.commit_blocks or self.controls_paused("close") or self.reservation_fits(local.reservation(self.host.model)):
+        if self.commit_blocks or self.controls_paused("close") or self.releases_held():
+            return False
+        if self.reservation_fits(local.reservation(self.host.model)):
             return False
         idle = [
             seq for seq in self.sequences.values()
@@ -1909,6 +1943,7 @@ class RandomRun:
             f"model holds {host.local_size - host.model.local_free} local pages and {host.model.local_committed} committed after every CLOSE"
         )
         await host.check_pools("after every sequence closed")
+        self.env.log.info("committed count matched the model at %d quiet points", self.committed_checks)
         for number in SEQUENCES:
             area = host.memory.read(host.bt_base(number), host_module.BT_SEQ_STRIDE)
             assert area == bytes(len(area)), f"block tables of seq {number} not all zero after CLOSE"
