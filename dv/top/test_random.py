@@ -86,7 +86,7 @@ def save_seed_result(kind, seed):
     folder = Path.cwd().parent / RESULTS_FOLDER
     folder.mkdir(exist_ok=True)
     record = {"kind": kind, "seed": seed, "posted": result["posted"], "reached": result["reached"],
-              "mix": sorted(result["mix"])}
+              "mix": sorted(result["mix"]), "cells": sorted(result["cells"])}
     (folder / f"{kind}_{seed}.json").write_text(json.dumps(record))
 
 
@@ -96,7 +96,8 @@ def load_seed_results():
     for path in sorted((Path.cwd().parent / RESULTS_FOLDER).glob("*.json")):
         record = json.loads(path.read_text())
         results[record["kind"]][record["seed"]] = {
-            "posted": record["posted"], "reached": record["reached"], "mix": set(record["mix"])}
+            "posted": record["posted"], "reached": record["reached"], "mix": set(record["mix"]),
+            "cells": {tuple(cell) for cell in record.get("cells", [])}}
     return results
 HEAD_CHOICES = [1, 2, 3, 4, 5, 8, 9, 12, 16]
 SEQUENCES = list(range(160, 176))
@@ -861,16 +862,17 @@ class RandomRun:
         await self.host.doorbell(ring)
         return True
 
-    async def post_fork_busy(self):
+    async def post_fork_busy(self, ring=None):
         """FORK on the parent's ring behind its jobs in flight; the FORK waits for them and copies their tables."""
         if self.commit_blocks or self.controls_paused("fork_busy"):
             return False
         if not self.reservation_fits(local.reservation(self.host.model)):
             return False
-        parent = self.choose(("open",), where=self.busy)
+        where = lambda seq: self.busy(seq) and ring in (None, seq.ring)
+        parent = self.choose(("open",), where=where)
         if parent is None:
-            await self.make_busy(("open",))
-            parent = self.choose(("open",), where=self.busy)
+            await self.make_busy(("open",), ring)
+            parent = self.choose(("open",), where=where)
         child = self.choose(("closed",), idle=True)
         if parent is None or child is None or not self.ring_room(parent.ring):
             return False
@@ -957,6 +959,7 @@ class RandomRun:
         self.error_bits.add(16)
         self.reached[kind] += 1
         self.posted["ring_halt"] += 1
+        self.ring_posted.add(("ring_halt", ring))
         sample_error(kind)
         sample_command("ring_halt", ring, None)
         sample_control("ring_halt", ring, "every kind and format" if self.full else "global BF16 only")
@@ -1126,9 +1129,10 @@ class RandomRun:
                         local_host.check_table(host, number, key, "after the window change")
         await host.check_pools("after the window change")
 
-    async def post_pool_resize(self):
+    async def post_pool_resize(self, ring=None):
         """Move free pages between the pools with every ring drained, so that the free counts are exact."""
-        ring = self.rng.randrange(4)
+        if ring is None:
+            ring = self.rng.randrange(4)
         if self.commit_ring is not None or self.controls or self.error_pending or not self.ring_room(ring):
             return False
         self.commit_blocks = self.jobs_blocked = True
@@ -1698,6 +1702,7 @@ class RandomRun:
             self.env.log.info("case %s: %d after %d tries at the end", goal, self.reached[goal], tries)
         await self.reach_busy_closes()
         await self.reach_error_cells()
+        await self.reach_ring_cells()
 
     def ring_sequence(self, ring, purpose="", where=None):
         """An open sequence of one owner whose jobs go to ring, or one being opened there."""
@@ -1716,7 +1721,7 @@ class RandomRun:
             return False
         return await self.post_open(history, job_ring=ring)
 
-    async def make_room(self):
+    async def make_room(self, spare=None):
         """Close an idle sequence, shared ones first, when the reservation leaves no room for another OPEN."""
         if self.commit_blocks or self.controls_paused("close") or self.releases_held():
             return False
@@ -1725,7 +1730,7 @@ class RandomRun:
         idle = [
             seq for seq in self.sequences.values()
             if seq.state in ("open", "faulted") and seq.in_flight == 0 and not seq.held and not seq.saved_for
-            and self.closable(seq) and self.ring_room(seq.ring)
+            and self.closable(seq) and self.ring_room(seq.ring) and seq.ring != spare
         ]
         if not idle:
             return False
@@ -1777,6 +1782,32 @@ class RandomRun:
                     await self.open_on_ring(ring, False, "error", lambda seq: bool(self.runnable_keys(seq, cell[0])))
                     await ClockCycles(self.env.dut.clk_i, 50)
             self.env.log.info("error job of %s on ring %d: %s after %d tries at the end", cell[0], ring, cell in self.error_cells, tries)
+
+    async def reach_ring_cells(self):
+        """Post a POOL_RESIZE and a FORK of a busy sequence on every ring that has had none."""
+        for op, post in (("pool_resize", self.post_pool_resize), ("fork_busy", self.post_fork_busy)):
+            if op not in self.mix:
+                continue
+            for ring in range(4):
+                tries = 0
+                while (op, ring) not in self.ring_posted and tries < 200:
+                    tries += 1
+                    self.check_stall()
+                    self.end_pause()
+                    if await post(ring):
+                        continue
+
+                    # Give a FORK a parent on the ring that is not shared, and room for the child's reservation
+                    if op == "fork_busy":
+                        seq = self.ring_sequence(ring)
+                        if seq is None:
+                            await self.open_on_ring(ring)
+                        elif not self.reservation_fits(local.reservation(self.host.model)):
+                            await self.make_room(spare=ring)
+                        elif seq.state == "open" and seq.in_flight == 0 and not self.family_busy(seq):
+                            await self.post_job(seq)
+                    await ClockCycles(self.env.dut.clk_i, 50)
+                self.env.log.info("%s on ring %d: %s after %d tries at the end", op, ring, (op, ring) in self.ring_posted, tries)
 
     async def post_abort_faulted(self):
         """ABORT of a faulted sequence on its own ring behind its job, which meets the fault at admission."""
@@ -1923,7 +1954,7 @@ class RandomRun:
         if unposted:
             self.env.log.warning("this seed never posted %s, which the check over every seed decides", unposted)
         kind = "full" if self.full else "global"
-        SEED_RESULTS[kind][self.seed] = {"posted": dict(self.posted), "reached": {}, "mix": set(self.mix)}
+        SEED_RESULTS[kind][self.seed] = {"posted": dict(self.posted), "reached": {}, "mix": set(self.mix), "cells": set(self.ring_posted)}
         if self.full:
             goals = {goal: count for goal, count in self.reached.items() if GOALS[goal] is None or self.features.get(GOALS[goal])}
             self.env.log.info("cases reached: %s", ", ".join(f"{goal} {count}" for goal, count in goals.items()))
@@ -2120,4 +2151,15 @@ async def test_random_union_of_seeds(dut):
         if unreached:
             failures.append(f"the full mix never reached {unreached} on any of seeds {seeds}")
         log.info("%s seeds %s: %d commands and %d cases checked over the union", kind, seeds, len(allowed), len(goals))
+
+    # Every command of either mix on every ring, over the seeds of both mixes
+    results = [result for kind in saved.values() for result in kind.values()]
+    if results:
+        allowed = set().union(*(result["mix"] for result in results))
+        cells = set().union(*(result["cells"] for result in results))
+        wanted = [(op, ring) for op in FULL_MIX if op in allowed for ring in range(4)]
+        missed = [cell for cell in wanted if cell not in cells]
+        log.info("%d of %d commands by ring posted over every seed", len(wanted) - len(missed), len(wanted))
+        if missed:
+            failures.append(f"no seed posted {missed} (command, ring)")
     assert not failures, "; ".join(failures)
