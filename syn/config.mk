@@ -25,6 +25,9 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Put the macros' M4 pins on the tracks that reach them
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))place_macros.tcl
+
 # Repair hold to 20 ps above zero, a margin for the difference between
 # the router's parasitics and sign-off extraction at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
