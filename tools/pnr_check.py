@@ -27,19 +27,52 @@ FIGURES = [
 ]
 
 
-# Slacks that the corner report must give, each at least zero
-CORNER_CHECKS = [("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")]
+# Lines that the corner report must give, each (name, key, rule, limit):
+# setup and hold slack at each corner, the earliest arrival at an input port
+# (the minimum input delay is zero, so only the neighbours' clock latency
+# makes it positive) and the macro pins left off the routing grid
+CORNER_CHECKS = [
+    ("setup", "WC", ">=", 0.0),
+    ("setup", "BC", ">=", 0.0),
+    ("hold", "WC", ">=", 0.0),
+    ("hold", "BC", ">=", 0.0),
+    ("port_early", "WC", ">", 0.0),
+    ("port_early", "BC", ">", 0.0),
+    ("macro_pins", "off_grid", "<=", 0),
+    ("nets", "unrouted", "<=", 0),
+]
+
+# Lines that the corner report gives for the record
+CORNER_FIGURES = [("port_late", "WC"), ("port_late", "BC")]
+
+KNOWN_LINES = {(name, key) for name, key, _, _ in CORNER_CHECKS} | set(CORNER_FIGURES)
 
 
 def corner_slacks(path):
-    """Read the per-corner slack lines; an unparsed line fails the check."""
+    """Read the corner report; an unknown, repeated or unparsed line fails the check."""
     slacks = {}
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) != 3:
+        if len(fields) != 3 or (fields[0], fields[1]) not in KNOWN_LINES:
             raise ValueError(f"unparsed line in {path}: {line!r}")
-        slacks[(fields[0], fields[1])] = float(fields[2])
+        if (fields[0], fields[1]) in slacks:
+            raise ValueError(f"repeated line in {path}: {line!r}")
+        try:
+            slacks[(fields[0], fields[1])] = float(fields[2])
+        except ValueError:
+            raise ValueError(f"unparsed value in {path}: {line!r}") from None
     return slacks
+
+
+def holds(value, rule, limit):
+    """Whether a figure meets its rule; a missing figure never does."""
+    if value is None:
+        return False
+    if rule == ">=":
+        return float(value) >= limit
+    if rule == ">":
+        return float(value) > limit
+    return float(value) <= limit
 
 
 def main() -> int:
@@ -59,24 +92,24 @@ def main() -> int:
             return 1
         stages[name] = json.loads(path.read_text())
 
-    # Report the plain figures
-    for stage, metric in FIGURES:
-        print(f"     {metric} = {stages[stage].get(metric, 'missing')}")
-
-    # Judge the rules, a missing figure counting as a failure
+    # Report the plain figures, a missing one counting as a failure
     failed = 0
-    for stage, metric, rule, limit in RULES:
+    for stage, metric in FIGURES:
         value = stages[stage].get(metric)
         if value is None:
-            verdict = False
-        elif rule == ">=":
-            verdict = float(value) >= limit
+            print(f"FAIL {metric} missing")
+            failed += 1
         else:
-            verdict = float(value) <= limit
+            print(f"     {metric} = {value}")
+
+    # Judge the rules, a missing figure counting as a failure
+    for stage, metric, rule, limit in RULES:
+        value = stages[stage].get(metric)
+        verdict = holds(value, rule, limit)
         print(f"{'PASS' if verdict else 'FAIL'} {metric} = {value} ({rule} {limit})")
         failed += not verdict
 
-    # Judge setup and hold at each corner
+    # Judge the corner report
     if not corner_file.is_file():
         print(f"FAIL missing {corner_file}")
         return 1
@@ -85,13 +118,20 @@ def main() -> int:
     except ValueError as error:
         print(f"FAIL {error}")
         return 1
-    for check, corner in CORNER_CHECKS:
-        value = slacks.get((check, corner))
-        verdict = value is not None and value >= 0.0
-        print(f"{'PASS' if verdict else 'FAIL'} {check} slack at {corner} = {value} (>= 0)")
+    for name, key in CORNER_FIGURES:
+        value = slacks.get((name, key))
+        if value is None:
+            print(f"FAIL {name} {key} missing")
+            failed += 1
+        else:
+            print(f"     {name} {key} = {value}")
+    for name, key, rule, limit in CORNER_CHECKS:
+        value = slacks.get((name, key))
+        verdict = holds(value, rule, limit)
+        print(f"{'PASS' if verdict else 'FAIL'} {name} {key} = {value} ({rule} {limit})")
         failed += not verdict
-    total = len(RULES) + len(CORNER_CHECKS)
-    print(f"pnr check: {failed} of {total} rules failed")
+    total = len(FIGURES) + len(RULES) + len(CORNER_FIGURES) + len(CORNER_CHECKS)
+    print(f"pnr check: {failed} of {total} figures and rules failed")
     return 1 if failed else 0
 
 
