@@ -36,9 +36,11 @@ proc macro_grid_miss {coordinate track} {
   return [expr {($coordinate - $first) % $pitch}]
 }
 
-# Centres of an instance's placed signal pins, each a shape on one layer
-proc macro_grid_pin_centres {inst layer} {
-  set centres {}
+# Placed signal pins of an instance as {inner_x y}: the x of the pin edge
+# that faces into the macro, and the y of the pin's centre line
+proc macro_grid_pins {inst layer} {
+  set outline [$inst getBBox]
+  set pins {}
   foreach iterm [$inst getITerms] {
     set mterm [$iterm getMTerm]
     if {[$mterm getSigType] != "SIGNAL"} {
@@ -52,34 +54,41 @@ proc macro_grid_pin_centres {inst layer} {
       }
     }
     set box [$iterm getBBox]
-    lappend centres [list [expr {([$box xMin] + [$box xMax]) / 2}] \
-      [expr {([$box yMin] + [$box yMax]) / 2}]]
+    if {[$box xMin] == [$outline xMin]} {
+      set inner [$box xMax]
+    } elseif {[$box xMax] == [$outline xMax]} {
+      set inner [$box xMin]
+    } else {
+      error "macro grid: pin [$mterm getName] of [$inst getName] is not on a side edge"
+    }
+    lappend pins [list $inner [expr {([$box yMin] + [$box yMax]) / 2}]]
   }
-  return $centres
+  return $pins
 }
 
-# Misses of one macro's pins: off M4 tracks in y, off M5 tracks in x.
-# Returns the shift that puts the first pin on both, and the pin counts.
+# Misses of one macro's pins: centre lines off M4 tracks, inner edges off
+# M5 tracks. Returns the shift that puts the first pin on both, the pin
+# count and the counts of pins off each grid.
 proc macro_grid_check {inst} {
   set track_y [macro_grid_track $::macro_pin_layer y]
   set track_x [macro_grid_track $::macro_access_layer x]
   if {[lsearch -exact {R0 MX MY R180} [$inst getOrient]] < 0} {
     error "macro grid: [$inst getName] is turned to [$inst getOrient], which puts its pins across their layer"
   }
-  set centres [macro_grid_pin_centres $inst $::macro_pin_layer]
-  if {[llength $centres] == 0} {
+  set pins [macro_grid_pins $inst $::macro_pin_layer]
+  if {[llength $pins] == 0} {
     error "macro grid: [$inst getName] has no signal pin on $::macro_pin_layer"
   }
   set off_y 0
   set off_x 0
-  foreach centre $centres {
-    lassign $centre x y
+  foreach pin $pins {
+    lassign $pin x y
     incr off_y [expr {[macro_grid_miss $y $track_y] != 0}]
     incr off_x [expr {[macro_grid_miss $x $track_x] != 0}]
   }
 
   # Shift to the nearer track, both ways
-  lassign [lindex $centres 0] x y
+  lassign [lindex $pins 0] x y
   set shift {}
   foreach miss [list [macro_grid_miss $x $track_x] [macro_grid_miss $y $track_y]] \
     pitch [list [lindex $track_x 1] [lindex $track_y 1]] {
@@ -89,7 +98,7 @@ proc macro_grid_check {inst} {
       lappend shift [expr {-$miss}]
     }
   }
-  return [list {*}$shift [llength $centres] $off_x $off_y]
+  return [list {*}$shift [llength $pins] $off_x $off_y]
 }
 
 # Block macros of the design

@@ -2,9 +2,11 @@
 
 source [file join [file dirname [info script]] macro_grid.tcl]
 
-# Move each macro by less than half a pitch, so its pins lie on M4 tracks
-# and M5 tracks cross their centres. The macro placer snaps y alone, and
-# earlier layouts left router faults at the pin edges of off-grid macros.
+# Move each macro by less than half a pitch, so its pins' centre lines lie
+# on M4 tracks and their inner edges on M5 tracks. The macro placer snaps y
+# alone. Of the x positions tried on the register file, the one with an M5
+# track at the pins' inner edge routed clean on either side, and one with the
+# track through the pins' centres left the most faults at the M4 supply rails.
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set core [[ord::get_db_block] getCoreArea]
 foreach inst [macro_grid_macros] {
