@@ -4,9 +4,10 @@
 set clock_period 2500
 set io_max_share 0.4
 
-# Clock insertion delay of a unit's registers, the soonest of the 240 to
-# 490 ps seen at the slow corner in earlier unit layouts. It stands in until
-# the router's own tree replaces it.
+# Clock insertion delay taken for every unit's registers, the soonest of
+# the 240 to 490 ps seen at the slow corner in earlier unit layouts. It is
+# one figure for both corners, so a unit whose own tree is much longer gets
+# hold buffers on its inputs.
 set tree_latency 240
 
 # Engine clock, 400 MHz
