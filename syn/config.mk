@@ -25,8 +25,10 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# Put the macros' M4 pins on the tracks that reach them
+# Put the macros' M4 pins on the tracks that reach them, and keep the
+# router's M4 to M5 vias out of the macros once the power grid is in
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))place_macros.tcl
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_via_block.tcl
 
 # Repair hold to 20 ps above zero, a margin for the difference between
 # the router's parasitics and sign-off extraction at the fast corner
