@@ -18,6 +18,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Settings of one unit, where it needs its own (syn/<unit>.mk)
+-include $(dir $(DESIGN_CONFIG))$(DESIGN_NAME).mk
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
