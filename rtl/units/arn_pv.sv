@@ -12,7 +12,7 @@ module arn_pv #(
     // V store read
     output logic                                          v_rd_en_o,
     output logic                [arn_pkg::STG_ADDR_W-1:0] v_rd_addr_o,
-    input  logic                [arn_pkg::STG_WORD_W-1:0] v_rd_data_i,
+    input  logic                [    CFG.HEAD_DIM*16-1:0] v_rd_data_i,
     input  logic                                          v_rd_hold_i,
     // Slot release
     output logic                                          slot_free_valid_o,
@@ -31,6 +31,7 @@ module arn_pv #(
 
   localparam int unsigned HEADS = CFG.HEADS_PER_PASS;
   localparam int unsigned DIMS = CFG.HEAD_DIM;
+  localparam int unsigned WORD_W = DIMS * BF16_BITS;
   localparam int unsigned BANKS = 2;
   localparam int unsigned EXP_W = 16;
   localparam int unsigned FIELD_W = 8;
@@ -50,6 +51,7 @@ module arn_pv #(
   localparam int unsigned FP32_MANT_W = 23;
   localparam int unsigned SPECIAL_W = $bits(V_SPECIAL_NONE);
   localparam int unsigned LANE_W = $clog2(PV_RD_DIMS);
+  localparam int unsigned RD_GROUPS_MAX = 16;
   localparam int unsigned SHIFT_MAX = (1 << SHIFT_W) - 1;
 
   // Product LSB weight is 2^(ep + ev - LSB_BIAS) with FP32 bias 127+23 and BF16 bias 127+7
@@ -70,8 +72,8 @@ module arn_pv #(
     logic skip;
     logic bank;
     logic [HEAD_CNT_W-1:0] heads;
-    logic [PASS_HEADS-1:0][RESCALE_W-1:0] rescale;
-    logic [PASS_HEADS-1:0][FP32_W-1:0] prob;
+    logic [HEADS-1:0][RESCALE_W-1:0] rescale;
+    logic [HEADS-1:0][FP32_W-1:0] prob;
   } tok_t;
 
   typedef struct packed {
@@ -82,7 +84,7 @@ module arn_pv #(
 
   typedef struct packed {
     tok_t tok;
-    logic [STG_WORD_W-1:0] word;
+    logic [WORD_W-1:0] word;
   } entry_t;
 
   typedef struct packed {
@@ -106,9 +108,10 @@ module arn_pv #(
     return level[0];
   endfunction
 
-  // Check the configuration
-  if (HEADS != PASS_HEADS || DIMS != DIM) begin : g_cfg_check
-    $error("arn_pv: HEADS_PER_PASS and HEAD_DIM must match the package");
+  // Check the configuration against the stream fields and the read groups
+  if (HEADS > PASS_HEADS || DIMS % PART_N != 0 || DIMS > PV_RD_DIMS * RD_GROUPS_MAX)
+  begin : g_cfg_check
+    $error("arn_pv: HEAD_DIM must be a multiple of 16 up to 128, HEADS_PER_PASS at most 8");
   end
 
   // Take tokens and read V rows
@@ -122,6 +125,7 @@ module arn_pv #(
 
   arn_pv_in #(
       .HEADS    (HEADS),
+      .WORD_W   (WORD_W),
       .BANKS    (BANKS),
       .BUF_DEPTH(BUF_DEPTH),
       .GROUP_W  (GROUP_W),
@@ -175,7 +179,7 @@ module arn_pv #(
 
   arn_pv_dec #(
       .DIMS   (DIMS),
-      .WORD_W (STG_WORD_W),
+      .WORD_W (WORD_W),
       .VSIG_W (VSIG_W),
       .FIELD_W(FIELD_W)
   ) u_dec (
@@ -386,15 +390,14 @@ module arn_pv #(
     end
   end
 
-  // Align products to the head exponent
+  // Align products to the head exponent. The magnitude leaves this stage in
+  // ones' complement for a negative product, so that the sign drives only the
+  // extension and the carry of the accumulator.
 
   logic [HEADS-1:0][DIMS-1:0][MAG_W-1:0] s4_mag_q;
   logic [HEADS-1:0][DIMS-1:0] s4_rnd_q;
   logic [HEADS-1:0][DIMS-1:0] s4_sgn_q;
-  logic [HEADS-1:0] s4_en_q;
-  logic [HEADS-1:0] s4_first_q;
   logic [HEADS-1:0] s4_shift_q;
-  logic [HEADS-1:0][SHIFT_W-1:0] s4_shamt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s4_valid_q <= 1'b0;
@@ -403,29 +406,78 @@ module arn_pv #(
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      s4_ctl_q <= s3_ctl_q;
-      s4_en_q <= s3_en_q;
-      s4_first_q <= s3_first_q;
+      s4_ctl_q   <= s3_ctl_q;
       s4_shift_q <= s3_shift_q;
-      s4_shamt_q <= s3_shamt_q;
       for (int h = 0; h < HEADS; h++) begin
         for (int d = 0; d < DIMS; d++) begin
           logic [FIELD_W:0] sum;
           logic [SHIFT_W-1:0] amount;
           logic [MAG_W:0] wide;
+          logic sign;
           sum = (FIELD_W + 1)'(s3_base_q[h]) + (FIELD_W + 1)'(s3_delta_q[d]);
           amount = (sum > (FIELD_W + 1)'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : SHIFT_W'(sum);
           wide = (MAG_W + 1)'({s3_prod_q[h][d], 1'b0} >> amount);
-          s4_mag_q[h][d] <= wide[MAG_W:1];
+          sign = s3_psgn_q[h] ^ s3_vsgn_q[d];
+          s4_mag_q[h][d] <= wide[MAG_W:1] ^ {MAG_W{sign}};
           s4_rnd_q[h][d] <= wide[0];
-          s4_sgn_q[h][d] <= s3_psgn_q[h] ^ s3_vsgn_q[d];
+          s4_sgn_q[h][d] <= sign;
         end
       end
     end
   end
 
+  // Give every lane its own bank select, head controls and write modes, so
+  // that no single register drives all accumulators
+  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_bank_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_first_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0][SHIFT_W-1:0] lane_shamt_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_shift_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_wait_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_add_q;
+  logic [HEADS-1:0][DIMS-1:0] lane_add_we;
+  logic s3_add;
+
+  assign s3_add = s3_valid_q && (s3_ctl_q.kind == TK_TOKEN) && !s3_ctl_q.skip;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      for (int h = 0; h < HEADS; h++) begin
+        for (int d = 0; d < DIMS; d++) begin
+          lane_bank_q[h][d]  <= s3_ctl_q.bank;
+          lane_first_q[h][d] <= s3_first_q[h];
+          lane_shamt_q[h][d] <= s3_shamt_q[h];
+        end
+      end
+    end
+  end
+
+  // A beat that raises an exponent shifts first and waits one cycle to add
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_shift_q <= '0;
+      lane_wait_q  <= '0;
+      lane_add_q   <= '0;
+    end else if (adv) begin
+      for (int h = 0; h < HEADS; h++) begin
+        for (int d = 0; d < DIMS; d++) begin
+          lane_shift_q[h][d] <= s3_valid_q && s3_shift_q[h];
+          lane_wait_q[h][d]  <= s3_valid_q && (|s3_shift_q);
+          lane_add_q[h][d]   <= s3_add && s3_en_q[h];
+        end
+      end
+    end else begin
+      lane_shift_q <= '0;
+      lane_wait_q  <= '0;
+    end
+  end
+
+  assign lane_add_we = lane_add_q & ~lane_wait_q;
+
   // Accumulate, shifting first when an exponent rises
   pv_rd_req_t rd_req_q;
+  // Each head reads through its own copy of the bank and group
+  (* keep *) logic [HEADS-1:0] rd_bank_q;
+  (* keep *) logic [HEADS-1:0][GROUP_W-1:0] rd_group_q;
   logic [PV_RD_DIMS-1:0][ACC_W-1:0] rd_acc;
 
   logic shift_done_q;
@@ -451,23 +503,22 @@ module arn_pv #(
       .MAG_W  (MAG_W),
       .SHIFT_W(SHIFT_W),
       .ACC_W  (ACC_W),
-      .RD_DIMS(PV_RD_DIMS)
+      .RD_DIMS(PV_RD_DIMS),
+      .GROUP_W(GROUP_W)
   ) u_acc (
-      .clk_i        (clk_i),
-      .bank_i       (s4_ctl_q.bank),
-      .shift_i      (shift_phase),
-      .add_i        (add_now),
-      .shift_heads_i(s4_shift_q),
-      .add_heads_i  (s4_en_q),
-      .first_i      (s4_first_q),
-      .shamt_i      (s4_shamt_q),
-      .mag_i        (s4_mag_q),
-      .rnd_i        (s4_rnd_q),
-      .sgn_i        (s4_sgn_q),
-      .rd_bank_i    (rd_req_q.bank),
-      .rd_head_i    (rd_req_q.head),
-      .rd_group_i   (rd_req_q.group),
-      .rd_acc_o     (rd_acc)
+      .clk_i     (clk_i),
+      .bank_i    (lane_bank_q),
+      .shift_i   (lane_shift_q),
+      .add_i     (lane_add_we),
+      .first_i   (lane_first_q),
+      .shamt_i   (lane_shamt_q),
+      .mag_i     (s4_mag_q),
+      .rnd_i     (s4_rnd_q),
+      .sgn_i     (s4_sgn_q),
+      .rd_bank_i (rd_bank_q),
+      .rd_head_i (rd_req_q.head),
+      .rd_group_i(rd_group_q),
+      .rd_acc_o  (rd_acc)
   );
 
   // Queue finished banks for mrg so that the array never waits on it
@@ -506,7 +557,11 @@ module arn_pv #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_valid_i) rd_req_q <= rd_req_i;
+    if (rd_valid_i) begin
+      rd_req_q   <= rd_req_i;
+      rd_bank_q  <= {HEADS{rd_req_i.bank}};
+      rd_group_q <= {HEADS{rd_req_i.group}};
+    end
   end
 
   // Report an empty head as zero, a poisoned head with the NaN exponent, and V specials by dimension

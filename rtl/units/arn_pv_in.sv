@@ -2,6 +2,7 @@
 
 module arn_pv_in #(
     parameter int unsigned HEADS = 8,
+    parameter int unsigned WORD_W = 2048,
     parameter int unsigned BANKS = 2,
     parameter int unsigned BUF_DEPTH = 2,
     parameter int unsigned GROUP_W = 4,
@@ -17,7 +18,7 @@ module arn_pv_in #(
     // V store read
     output logic                                     v_rd_en_o,
     output logic           [arn_pkg::STG_ADDR_W-1:0] v_rd_addr_o,
-    input  logic           [arn_pkg::STG_WORD_W-1:0] v_rd_data_i,
+    input  logic           [             WORD_W-1:0] v_rd_data_i,
     input  logic                                     v_rd_hold_i,
     // Slot release
     output logic                                     slot_free_valid_o,
@@ -117,8 +118,10 @@ module arn_pv_in #(
     issue_tok.bank = (in_q.kind == TK_JOB_START) ? next_bank_q : cur_bank_q;
     issue_tok.heads = (in_q.kind != TK_JOB_START) ? heads_q :
         ((in_q.heads == '0) ? HEAD_CNT_W'(HEADS) : in_q.heads);
-    issue_tok.rescale = in_q.rescale;
-    issue_tok.prob = in_q.prob;
+    for (int h = 0; h < HEADS; h++) begin
+      issue_tok.rescale[h] = in_q.rescale[h];
+      issue_tok.prob[h] = in_q.prob[h];
+    end
   end
 
   // Take probabilities through a skid buffer, so that ready leaves a register
@@ -163,11 +166,11 @@ module arn_pv_in #(
 
   // Hold rows that arrive while the array stalls; two rows cover the read latency
   logic tok_valid;
-  logic [STG_WORD_W-1:0] row_out;
+  logic [WORD_W-1:0] row_out;
   tok_t tok_out;
 
   arn_fifo #(
-      .T    (logic [STG_WORD_W-1:0]),
+      .T    (logic [WORD_W-1:0]),
       .DEPTH(BUF_DEPTH)
   ) u_row_buf (
       .clk_i      (clk_i),
