@@ -24,7 +24,7 @@ module arn_qk #(
     // K store read
     output logic                                      k_rd_en_o,
     output logic            [arn_pkg::STG_ADDR_W-1:0] k_rd_addr_o,
-    input  logic            [arn_pkg::STG_WORD_W-1:0] k_rd_data_i,
+    input  logic            [    CFG.HEAD_DIM*16-1:0] k_rd_data_i,
     input  logic                                      k_rd_hold_i,
     // Scores
     output logic                                      score_valid_o,
@@ -41,7 +41,8 @@ module arn_qk #(
   localparam int unsigned FP8_W = 8;
   localparam int unsigned FP32_W = 32;
   localparam int unsigned PASSES = 2;
-  localparam int unsigned FILL_W = $clog2(HEADS);
+  // One head still takes a one-bit index
+  localparam int unsigned FILL_W = (HEADS > 1) ? $clog2(HEADS) : 1;
   localparam int unsigned HEAD_CNT_W = $clog2(HEADS + 1);
   localparam int unsigned WORD_W = STG_ADDR_W - STG_W;
   // Score pipeline: the store read, the decode stage and the array
@@ -52,6 +53,12 @@ module arn_qk #(
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STATE_W = 3;
   localparam int unsigned QUEUE_SELS = 2;
+
+  // Check the configuration against the query beats and the stream fields
+  if (HEADS > PASS_HEADS || HEAD_DIM < 16 || (HEAD_DIM & (HEAD_DIM - 1)) != 0)
+  begin : g_cfg_check
+    $error("arn_qk: HEADS_PER_PASS must be at most 8 and HEAD_DIM a power of 2 from 16");
+  end
 
   typedef logic [BF16_W-1:0] bf16_t;
   typedef bf16_t [HEAD_DIM-1:0] query_t;
@@ -318,7 +325,8 @@ module arn_qk #(
       .sys_rd_rsp_t(sys_rd_rsp_t),
       .ent_t       (ent_t),
       .query_t     (query_t),
-      .PASSES      (PASSES)
+      .PASSES      (PASSES),
+      .FILL_W      (FILL_W)
   ) u_query (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -451,7 +459,7 @@ module arn_qk #(
 
   for (genvar h = 0; h < HEADS; h++) begin : g_head
     arn_qk_dot #(
-        .DIM(HEAD_DIM)
+        .CFG(CFG)
     ) u_dot (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

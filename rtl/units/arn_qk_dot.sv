@@ -1,7 +1,8 @@
 // One head of the score array
 
 module arn_qk_dot #(
-    parameter int unsigned DIM = arn_pkg::DIM
+    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT,
+    parameter int unsigned   DIM = CFG.HEAD_DIM
 ) (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
@@ -87,6 +88,17 @@ module arn_qk_dot #(
       m_exp_d[i] = exp_sum(q[i].exp, k[i].exp, q_skip_i[i] || k_skip_i[i]);
     end
   end
+
+  // Count the levels of 3:2 compressors that take a number of rows down to a few
+  function automatic int unsigned csa_levels(int unsigned rows, int unsigned target);
+    int unsigned levels;
+    levels = 0;
+    while (rows > target) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
 
   // Reduce exponents as a balanced tree over two stages. The products are
   // aligned in a third, where the exponent sums are formed again from the
@@ -215,7 +227,7 @@ module arn_qk_dot #(
   // Reduce the terms and the ones' complement corrections to four
   // carry-save rows
   localparam int unsigned T1_ROWS = 4;
-  localparam int unsigned T1_LEVELS = 9;
+  localparam int unsigned T1_LEVELS = csa_levels(DIM + 1, T1_ROWS);
   localparam int unsigned CSA_ROWS = 2;
   localparam int unsigned LAST_LEVELS = 2;
   logic [DIM:0][SUM_W-1:0] t1_in;

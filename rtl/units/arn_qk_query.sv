@@ -6,7 +6,8 @@ module arn_qk_query #(
     parameter type sys_rd_rsp_t = arn_pkg::sys_rd_rsp_t,
     parameter type ent_t = logic,
     parameter type query_t = logic,
-    parameter int unsigned PASSES = 2
+    parameter int unsigned PASSES = 2,
+    parameter int unsigned FILL_W = 3
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -30,7 +31,7 @@ module arn_qk_query #(
     // Query store read of the active entry
     input  logic                                                   q_re_i,
     input  logic                                                   q_pass_i,
-    input  logic        [         $clog2(CFG.HEADS_PER_PASS)-1:0] q_head_i,
+    input  logic        [                                  FILL_W-1:0] q_head_i,
     output query_t                                                 q_rdata_o
 );
 
@@ -49,11 +50,13 @@ module arn_qk_query #(
   localparam int unsigned QWORDS = QJOBS * MAX_HEADS;
   localparam int unsigned QADDR_W = $clog2(QWORDS);
   localparam int unsigned HEAD_IDX_W = $clog2(MAX_HEADS);
-  localparam int unsigned BEAT_CNT_W = $clog2(MAX_HEADS * BEATS_PER_HEAD + 1);
   localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned PAGE_BEATS = (1 << PAGE_OFFSET_W) / BEAT_BYTES;
   localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS) + 1;
+  // A beat count also holds the beats left to the end of the page
+  localparam int unsigned JOB_BEAT_W = $clog2(MAX_HEADS * BEATS_PER_HEAD + 1);
+  localparam int unsigned BEAT_CNT_W = (JOB_BEAT_W > PAGE_BEAT_W) ? JOB_BEAT_W : PAGE_BEAT_W;
   localparam int unsigned AXI_LEN_W = 8;
 
   typedef struct packed {
@@ -266,7 +269,11 @@ module arn_qk_query #(
     end
   end
 
-  assign q_raddr = {act_ptr_q, q_pass_i, q_head_i};
+  // Heads of the second pass follow those of the first
+  logic [HEAD_IDX_W-1:0] q_rhead;
+
+  assign q_rhead = q_pass_i ? HEAD_IDX_W'(HEADS) + HEAD_IDX_W'(q_head_i) : HEAD_IDX_W'(q_head_i);
+  assign q_raddr = {act_ptr_q, q_rhead};
 
   arn_ram_1r1w #(
       .WORDS(QWORDS),

@@ -34,7 +34,8 @@ module arn_smx #(
   // cycle. Partials are rarer and use a shallower queue.
   localparam int unsigned PROB_DEPTH = 24;
   localparam int unsigned PART_DEPTH = 16;
-  localparam int unsigned HALVES = 2;
+  // A pass of one head keeps its probabilities in one queue
+  localparam int unsigned HALVES = (HEADS > 1) ? 2 : 1;
   localparam int unsigned HALF_HEADS = HEADS / HALVES;
   localparam int unsigned CREDIT_W = $clog2(PROB_DEPTH + 1);
   localparam int unsigned PART_CNT_W = $clog2(PART_DEPTH + 1);
