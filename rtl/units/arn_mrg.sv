@@ -68,8 +68,8 @@ module arn_mrg #(
   localparam int unsigned GROUP_W = 4;
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned MAX_BURST = 64;
-  localparam int unsigned HEAD_BYTES = 256;
-  localparam int unsigned PASS_BYTES = HEAD_BYTES * PASS_HEADS;
+  localparam int unsigned HEAD_BYTES = CFG.HEAD_DIM * 2;
+  localparam int unsigned PASS_BYTES = HEAD_BYTES * HEADS;
   localparam int unsigned FP32_W = 32;
   localparam int unsigned TAG_W = 32;
   localparam int unsigned PAGES_W = 32;
@@ -84,6 +84,11 @@ module arn_mrg #(
   localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned PAGE_BEATS = 1 << (PAGE_OFFSET_W - BEAT_BYTE_W);
   localparam logic [FP32_W-1:0] FP32_ONE = FP32_W'(32'h3F80_0000);
+
+  // Check the configuration against the bank read fields
+  if (HEADS > PASS_HEADS || GROUPS < 1 || GROUPS > (1 << GROUP_W)) begin : g_cfg_check
+    $error("arn_mrg: HEADS_PER_PASS must be at most 8 and HEAD_DIM a multiple of 8 up to 128");
+  end
 
   typedef struct packed {
     logic [JOB_W-1:0] slot;
@@ -486,7 +491,7 @@ module arn_mrg #(
     end else if ((out_state_q == OUT_WAIT) && bank_take && pass_go) begin
       gen_active_q <= 1'b1;
       gen_addr_q   <= out_job.out_addr + (out_pass_q ? ADDR_W'(PASS_BYTES) : '0);
-      gen_left_q   <= BEATS_W'(heads_now) << GROUP_W;
+      gen_left_q   <= BEATS_W'(heads_now) * BEATS_W'(GROUPS);
     end else if (gen_push) begin
       gen_addr_q <= gen_addr_q + (ADDR_W'(gen_beats) << 4);
       gen_left_q <= gen_left_q - gen_beats;

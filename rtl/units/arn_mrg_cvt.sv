@@ -22,9 +22,6 @@ module arn_mrg_cvt #(
   localparam int unsigned E_W = 20;
   localparam int unsigned LZC_W = $clog2(ACC_W + 1);
   localparam int unsigned NORM_W = 26;
-  localparam int unsigned LO_W = 8;
-  localparam int unsigned MID_W = 8;
-  localparam int unsigned HI_W = MANT_W - LO_W - MID_W;
   localparam int unsigned PROD_W = NORM_W + MANT_W;
   localparam int unsigned SH_W = 5;
   localparam int DENORM_MAX = (1 << SH_W) - 1;
@@ -56,7 +53,9 @@ module arn_mrg_cvt #(
   logic nan1_q;
   logic zero1_q;
   logic signed [E_W-1:0] exp1_q;
-  logic [MANT_W-1:0] fm1_q;
+  // Every lane holds its own copy of the head scale, so that synthesis does
+  // not merge the eight copies into one register that drives all products
+  (* keep *) logic [MANT_W-1:0] fm1_q;
 
   always_ff @(posedge clk_i) begin
     mag1_q  <= acc_i[ACC_W-1] ? (~acc_i + ACC_W'(1)) : acc_i;
@@ -78,7 +77,7 @@ module arn_mrg_cvt #(
   logic nan2_q;
   logic zero2_q;
   logic signed [E_W-1:0] exp2_q;
-  logic [MANT_W-1:0] fm2_q;
+  (* keep *) logic [MANT_W-1:0] fm2_q;
 
   always_comb begin
     lzc = LZC_W'(ACC_W);
@@ -98,10 +97,15 @@ module arn_mrg_cvt #(
     fm2_q   <= fm1_q;
   end
 
-  // Multiply by the head scale in three slices
-  logic [NORM_W+HI_W-1:0] hi3_q;
-  logic [NORM_W+MID_W-1:0] mid3_q;
-  logic [NORM_W+LO_W-1:0] lo3_q;
+  // Multiply by the head scale. The partial products are reduced to two
+  // carry-save rows in one stage and added in the next, so that no carry
+  // chain meets the fan-out of the scale bits.
+  localparam int unsigned CSA_ROWS = 2;
+  localparam int unsigned CSA_LEVELS = 7;
+
+  logic [MANT_W-1:0][PROD_W-1:0] pp_rows;
+  logic [CSA_ROWS-1:0][PROD_W-1:0] csa_rows;
+  logic [CSA_ROWS-1:0][PROD_W-1:0] rows3_q;
   logic [PROD_W-1:0] prod4_q;
   logic sign3_q;
   logic nan3_q;
@@ -112,10 +116,24 @@ module arn_mrg_cvt #(
   logic zero4_q;
   logic signed [E_W-1:0] exp4_q;
 
+  always_comb begin
+    for (int j = 0; j < MANT_W; j++) begin
+      pp_rows[j] = fm2_q[j] ? (PROD_W'(norm2_q) << j) : '0;
+    end
+  end
+
+  arn_fp_csa #(
+      .N     (MANT_W),
+      .W     (PROD_W),
+      .LEVELS(CSA_LEVELS),
+      .OUT   (CSA_ROWS)
+  ) u_csa (
+      .rows_i(pp_rows),
+      .rows_o(csa_rows)
+  );
+
   always_ff @(posedge clk_i) begin
-    hi3_q   <= (NORM_W + HI_W)'(norm2_q) * (NORM_W + HI_W)'(fm2_q[MANT_W-1:LO_W+MID_W]);
-    mid3_q  <= (NORM_W + MID_W)'(norm2_q) * (NORM_W + MID_W)'(fm2_q[LO_W+:MID_W]);
-    lo3_q   <= (NORM_W + LO_W)'(norm2_q) * (NORM_W + LO_W)'(fm2_q[LO_W-1:0]);
+    rows3_q <= csa_rows;
     sign3_q <= sign2_q;
     nan3_q  <= nan2_q;
     zero3_q <= zero2_q;
@@ -123,7 +141,7 @@ module arn_mrg_cvt #(
   end
 
   always_ff @(posedge clk_i) begin
-    prod4_q <= (PROD_W'(hi3_q) << (LO_W + MID_W)) + (PROD_W'(mid3_q) << LO_W) + PROD_W'(lo3_q);
+    prod4_q <= rows3_q[0] + rows3_q[1];
     sign4_q <= sign3_q;
     nan4_q  <= nan3_q;
     zero4_q <= zero3_q;

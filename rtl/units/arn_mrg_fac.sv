@@ -32,7 +32,8 @@ module arn_mrg_fac #(
 
   import arn_pkg::*;
 
-  localparam int unsigned HEAD_W = $clog2(HEADS);
+  // One head still takes a one-bit index
+  localparam int unsigned HEAD_W = (HEADS > 1) ? $clog2(HEADS) : 1;
 
   // Factor set and head of a scale in flight
   typedef struct packed {

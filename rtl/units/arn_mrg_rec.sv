@@ -42,6 +42,7 @@ module arn_mrg_rec #(
   import arn_pkg::*;
 
   localparam int unsigned REC_SHIFT = $clog2($bits(cpl_rec_t) / 8);
+  localparam int unsigned RING_SIZE_W = $bits(ring_cfg_i[0].size_log2);
 
   logic run_q;
   cpl_entry_t cpl_head;
@@ -102,8 +103,6 @@ module arn_mrg_rec #(
   logic pick_rec;
   logic [RING_IDX_W-1:0] ring_idx_q[RINGS];
   logic [RING_W-1:0] pick_ring;
-  logic [RING_IDX_W-1:0] pick_idx;
-  logic [RING_IDX_W-1:0] slot_mask;
   logic [ADDR_W-1:0] pick_addr;
   cpl_rec_t pick_data;
   rec_info_t pick_info;
@@ -116,10 +115,36 @@ module arn_mrg_rec #(
   assign cpl_pop = pick_job;
   assign bdone_pop = pick_job;
 
+  // Keep each ring's next record address and phase in registers, formed from
+  // copies of the ring's settings and from its index of the cycle before.
+  // Picks are at least two cycles apart, so a pick always finds the address
+  // of the ring's index. A change of the settings reaches the records two
+  // cycles late, long before a record can follow the register write.
+  logic [RINGS-1:0][ADDR_W-1:0] cq_base_q;
+  logic [RINGS-1:0][RING_SIZE_W-1:0] size_log2_q;
+  logic [RINGS-1:0][ADDR_W-1:0] slot_addr_q;
+  logic [RINGS-1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_base_q <= '0;
+      size_log2_q <= '0;
+      slot_addr_q <= '0;
+      phase_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        logic [RING_IDX_W-1:0] mask;
+        cq_base_q[r]   <= ring_cfg_i[r].cq_base;
+        size_log2_q[r] <= ring_cfg_i[r].size_log2;
+        mask = ~({RING_IDX_W{1'b1}} << size_log2_q[r]);
+        slot_addr_q[r] <= cq_base_q[r] + (ADDR_W'(ring_idx_q[r] & mask) << REC_SHIFT);
+        phase_q[r] <= ring_idx_q[r][size_log2_q[r]];
+      end
+    end
+  end
+
   assign pick_ring = pick_job ? cpl_head.ring : rec_i.rec.ring[RING_W-1:0];
-  assign pick_idx = ring_idx_q[pick_ring];
-  assign slot_mask = ~({RING_IDX_W{1'b1}} << ring_cfg_i[pick_ring].size_log2);
-  assign pick_addr = ring_cfg_i[pick_ring].cq_base + (ADDR_W'(pick_idx & slot_mask) << REC_SHIFT);
+  assign pick_addr = slot_addr_q[pick_ring];
 
   // A write error counts only when the job had no earlier failure
   assign job_rec_status = (cpl_head.status != ST_OK) ? cpl_head.status :
@@ -158,7 +183,7 @@ module arn_mrg_rec #(
       pick_info.epoch_lsb = rec_i.rec.epoch[0];
       pick_info.tag = rec_i.rec.tag;
     end
-    pick_data.flags[CPL_FLAG_PHASE] = pick_idx[ring_cfg_i[pick_ring].size_log2];
+    pick_data.flags[CPL_FLAG_PHASE] = phase_q[pick_ring];
     pick_info.ring = pick_ring;
   end
 
@@ -245,6 +270,9 @@ module arn_mrg_rec #(
   assign rq_info_o = rq_info_q;
 
 `ifndef SYNTHESIS
+  a_pick_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pick_job || pick_rec) |=> !(pick_job || pick_rec));
   a_bdone_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_done_i |-> bdone_room);
   a_cpl_room :

@@ -25,7 +25,7 @@ module arn_mrg_recip #(
 
   import arn_pkg::*;
 
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = 12;
   localparam int unsigned M_W = 28;
   localparam int unsigned SEED_W = 11;
   localparam int unsigned SEED_IDX_W = 7;
@@ -39,9 +39,6 @@ module arn_mrg_recip #(
   localparam int unsigned SCALE_SHIFT_W = $clog2(VSIG_W);
   // Seeds are taken at the midpoints of buckets 2^-8 wide
   localparam int unsigned MID_SCALE = 1 << (SEED_IDX_W + 1);
-  localparam int unsigned SPLIT = 13;
-  localparam int unsigned T_SPLIT = 16;
-  localparam int unsigned V_SPLIT = 8;
 
   // Low product bits below the kept precision are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,93 +125,204 @@ module arn_mrg_recip #(
     r0_q <= seed_table[m0_q[M_W-2-:SEED_IDX_W]];
   end
 
-  // Form m * r0 in 1.23
-  logic [M_W-1:0] m2_q;
-  logic [SEED_W-1:0] r0_2_q;
+  // The products below reduce their partial products to two carry-save rows
+  // in one cycle and add the rows in the next, so that no carry chain meets
+  // the fan-out of the multiplier bits
+  localparam int unsigned CSA_ROWS = 2;
+  localparam int unsigned A1_PROD_W = M_W + SEED_W;
+  localparam int unsigned R1_PROD_W = SEED_W + A1_W;
+  localparam int unsigned SEED_LEVELS = 5;
+
+  // Form m * r0 in 1.23 over two cycles
+  logic [SEED_W-1:0][A1_PROD_W-1:0] a1_pp;
+  logic [CSA_ROWS-1:0][A1_PROD_W-1:0] a1_csa;
+  logic [CSA_ROWS-1:0][A1_PROD_W-1:0] a1_rows_q;
+  logic [M_W-1:0] m_rows_q;
+  logic [SEED_W-1:0] r0_rows_q;
+  logic [M_W-1:0] m_a1_q;
+  logic [SEED_W-1:0] r0_a1_q;
   logic [A1_W-1:0] a1_q;
 
-  always_ff @(posedge clk_i) begin
-    logic [M_W+SEED_W-1:0] prod;
-    prod = (M_W + SEED_W)'(m1_q) * (M_W + SEED_W)'(r0_q);
-    m2_q   <= m1_q;
-    r0_2_q <= r0_q;
-    a1_q   <= prod[M_W+SEED_W-1-:A1_W];
+  always_comb begin
+    for (int j = 0; j < SEED_W; j++) begin
+      a1_pp[j] = r0_q[j] ? (A1_PROD_W'(m1_q) << j) : '0;
+    end
   end
 
-  // Form r1 = r0 * (2 - a1), with a ones' complement for the subtract
-  logic [ M_W-1:0] m3_q;
+  arn_fp_csa #(
+      .N     (SEED_W),
+      .W     (A1_PROD_W),
+      .LEVELS(SEED_LEVELS),
+      .OUT   (CSA_ROWS)
+  ) u_a1_csa (
+      .rows_i(a1_pp),
+      .rows_o(a1_csa)
+  );
+
+  always_ff @(posedge clk_i) begin
+    a1_rows_q <= a1_csa;
+    m_rows_q  <= m1_q;
+    r0_rows_q <= r0_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [A1_PROD_W-1:0] prod;
+    prod = a1_rows_q[0] + a1_rows_q[1];
+    m_a1_q <= m_rows_q;
+    r0_a1_q <= r0_rows_q;
+    a1_q <= prod[A1_PROD_W-1-:A1_W];
+  end
+
+  // Form r1 = r0 * (2 - a1) over two cycles, with a ones' complement for the subtract
+  logic [A1_W-1:0] t1;
+  logic [SEED_W-1:0][R1_PROD_W-1:0] r1_pp;
+  logic [CSA_ROWS-1:0][R1_PROD_W-1:0] r1_csa;
+  logic [CSA_ROWS-1:0][R1_PROD_W-1:0] r1_rows_q;
+  logic [M_W-1:0] m_r1_rows_q;
+  logic [M_W-1:0] m_r1_q;
   logic [R1_W-1:0] r1_q;
 
-  always_ff @(posedge clk_i) begin
-    logic [A1_W-1:0] t1;
-    logic [SEED_W+A1_W-1:0] prod;
-    t1   = ~a1_q;
-    prod = (SEED_W + A1_W)'(r0_2_q) * (SEED_W + A1_W)'(t1);
-    m3_q <= m2_q;
-    r1_q <= prod[SEED_W+A1_W-1-:R1_W];
+  assign t1 = ~a1_q;
+
+  always_comb begin
+    for (int j = 0; j < SEED_W; j++) begin
+      r1_pp[j] = r0_a1_q[j] ? (R1_PROD_W'(t1) << j) : '0;
+    end
   end
 
+  arn_fp_csa #(
+      .N     (SEED_W),
+      .W     (R1_PROD_W),
+      .LEVELS(SEED_LEVELS),
+      .OUT   (CSA_ROWS)
+  ) u_r1_csa (
+      .rows_i(r1_pp),
+      .rows_o(r1_csa)
+  );
+
+  always_ff @(posedge clk_i) begin
+    r1_rows_q   <= r1_csa;
+    m_r1_rows_q <= m_a1_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [R1_PROD_W-1:0] prod;
+    prod = r1_rows_q[0] + r1_rows_q[1];
+    m_r1_q <= m_r1_rows_q;
+    r1_q   <= prod[R1_PROD_W-1-:R1_W];
+  end
+
+  localparam int unsigned A2_PROD_W = M_W + R1_W;
+  localparam int unsigned R2_PROD_W = R1_W + A2_W;
+  localparam int unsigned F_PROD_W = R2_W + VSIG_W;
+
   // Form m * r1 in 1.31 over two cycles
-  logic [M_W+SPLIT-1:0] a2_hi_q;
-  logic [M_W+SPLIT-1:0] a2_lo_q;
+  logic [R1_W-1:0][A2_PROD_W-1:0] a2_pp;
+  logic [CSA_ROWS-1:0][A2_PROD_W-1:0] a2_csa;
+  logic [CSA_ROWS-1:0][A2_PROD_W-1:0] a2_rows_q;
   logic [R1_W-1:0] r1_4_q;
   logic [A2_W-1:0] a2_q;
   logic [R1_W-1:0] r1_5_q;
 
+  always_comb begin
+    for (int j = 0; j < R1_W; j++) begin
+      a2_pp[j] = r1_q[j] ? (A2_PROD_W'(m_r1_q) << j) : '0;
+    end
+  end
+
+  arn_fp_csa #(
+      .N     (R1_W),
+      .W     (A2_PROD_W),
+      .LEVELS(7),
+      .OUT   (CSA_ROWS)
+  ) u_a2_csa (
+      .rows_i(a2_pp),
+      .rows_o(a2_csa)
+  );
+
   always_ff @(posedge clk_i) begin
-    a2_hi_q <= (M_W + SPLIT)'(m3_q) * (M_W + SPLIT)'(r1_q[R1_W-1:SPLIT]);
-    a2_lo_q <= (M_W + SPLIT)'(m3_q) * (M_W + SPLIT)'(r1_q[SPLIT-1:0]);
-    r1_4_q  <= r1_q;
+    a2_rows_q <= a2_csa;
+    r1_4_q    <= r1_q;
   end
 
   always_ff @(posedge clk_i) begin
-    logic [M_W+R1_W-1:0] prod;
-    prod = ((M_W + R1_W)'(a2_hi_q) << SPLIT) + (M_W + R1_W)'(a2_lo_q);
-    a2_q   <= prod[M_W+R1_W-2-:A2_W];
+    logic [A2_PROD_W-1:0] prod;
+    prod = a2_rows_q[0] + a2_rows_q[1];
+    a2_q   <= prod[A2_PROD_W-2-:A2_W];
     r1_5_q <= r1_4_q;
   end
 
   // Form r2 = r1 * (2 - a2) over two cycles
-  logic [R1_W+T_SPLIT-1:0] r2_hi_q;
-  logic [R1_W+T_SPLIT-1:0] r2_lo_q;
+  logic [A2_W-1:0] t2;
+  logic [R1_W-1:0][R2_PROD_W-1:0] r2_pp;
+  logic [CSA_ROWS-1:0][R2_PROD_W-1:0] r2_csa;
+  logic [CSA_ROWS-1:0][R2_PROD_W-1:0] r2_rows_q;
   logic [R2_W-1:0] r2_q;
 
+  assign t2 = ~a2_q;
+
+  always_comb begin
+    for (int j = 0; j < R1_W; j++) begin
+      r2_pp[j] = r1_5_q[j] ? (R2_PROD_W'(t2) << j) : '0;
+    end
+  end
+
+  arn_fp_csa #(
+      .N     (R1_W),
+      .W     (R2_PROD_W),
+      .LEVELS(7),
+      .OUT   (CSA_ROWS)
+  ) u_r2_csa (
+      .rows_i(r2_pp),
+      .rows_o(r2_csa)
+  );
+
   always_ff @(posedge clk_i) begin
-    logic [A2_W-1:0] t2;
-    t2 = ~a2_q;
-    r2_hi_q <= (R1_W + T_SPLIT)'(r1_5_q) * (R1_W + T_SPLIT)'(t2[A2_W-1:T_SPLIT]);
-    r2_lo_q <= (R1_W + T_SPLIT)'(r1_5_q) * (R1_W + T_SPLIT)'(t2[T_SPLIT-1:0]);
+    r2_rows_q <= r2_csa;
   end
 
   always_ff @(posedge clk_i) begin
-    logic [R1_W+A2_W-1:0] prod;
-    prod = ((R1_W + A2_W)'(r2_hi_q) << T_SPLIT) + (R1_W + A2_W)'(r2_lo_q);
-    r2_q <= prod[R1_W+A2_W-3-:R2_W];
+    logic [R2_PROD_W-1:0] prod;
+    prod = r2_rows_q[0] + r2_rows_q[1];
+    r2_q <= prod[R2_PROD_W-3-:R2_W];
   end
 
-  // Apply the value scale in three slices of its significand, and normalize
-  logic [R2_W+V_SPLIT-1:0] f_hi_q;
-  logic [R2_W+V_SPLIT-1:0] f_mid_q;
-  logic [R2_W+V_SPLIT-1:0] f_lo_q;
+  // Apply the value scale and normalize
+  logic [VSIG_W-1:0][F_PROD_W-1:0] f_pp;
+  logic [CSA_ROWS-1:0][F_PROD_W-1:0] f_csa;
+  logic [CSA_ROWS-1:0][F_PROD_W-1:0] f_rows_q;
   logic [MANT_W-1:0] mant_q;
   logic signed [EXP_W-1:0] exp_q;
 
+  always_comb begin
+    for (int j = 0; j < VSIG_W; j++) begin
+      f_pp[j] = side_q[9].vsig[j] ? (F_PROD_W'(r2_q) << j) : '0;
+    end
+  end
+
+  arn_fp_csa #(
+      .N     (VSIG_W),
+      .W     (F_PROD_W),
+      .LEVELS(7),
+      .OUT   (CSA_ROWS)
+  ) u_f_csa (
+      .rows_i(f_pp),
+      .rows_o(f_csa)
+  );
+
   always_ff @(posedge clk_i) begin
-    f_hi_q  <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[VSIG_W-1-:V_SPLIT]);
-    f_mid_q <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[V_SPLIT+:V_SPLIT]);
-    f_lo_q  <= (R2_W + V_SPLIT)'(r2_q) * (R2_W + V_SPLIT)'(side_q[7].vsig[V_SPLIT-1:0]);
+    f_rows_q <= f_csa;
   end
 
   always_ff @(posedge clk_i) begin
-    logic [R2_W+VSIG_W-1:0] prod;
-    prod = ((R2_W + VSIG_W)'(f_hi_q) << (2 * V_SPLIT)) + ((R2_W + VSIG_W)'(f_mid_q) << V_SPLIT) +
-        (R2_W + VSIG_W)'(f_lo_q);
-    if (prod[R2_W+VSIG_W-1]) begin
-      mant_q <= prod[R2_W+VSIG_W-1-:MANT_W];
-      exp_q  <= side_q[8].exp;
+    logic [F_PROD_W-1:0] prod;
+    prod = f_rows_q[0] + f_rows_q[1];
+    if (prod[F_PROD_W-1]) begin
+      mant_q <= prod[F_PROD_W-1-:MANT_W];
+      exp_q  <= side_q[10].exp;
     end else begin
-      mant_q <= prod[R2_W+VSIG_W-2-:MANT_W];
-      exp_q  <= side_q[8].exp - EXP_W'(1);
+      mant_q <= prod[F_PROD_W-2-:MANT_W];
+      exp_q  <= side_q[10].exp - EXP_W'(1);
     end
   end
 

@@ -150,7 +150,7 @@ module arn_mrg_sum #(
       end
     end else if (consume && (kind_q == TK_TOKEN)) begin
       for (int h = 0; h < HEADS; h++) begin
-        sum_q[h] <= (seen_q[h] ? sum_q[h] : '0) + addend_q[h];
+        sum_q[h] <= sum_q[h] + addend_q[h];
         if (!seen_q[h] || ($signed(max_q[h]) > $signed(run_max_q[h]))) run_max_q[h] <= max_q[h];
       end
     end else if (consume && (kind_q == TK_END)) begin
@@ -175,6 +175,9 @@ module arn_mrg_sum #(
       fin_valid_o && !fin_ready_i |=> fin_valid_o && $stable(
       fin_sum_o
   ));
+  // The sum of a head that no slot has added to is zero, so an add needs no clear
+  a_unseen_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seen_q[0] |-> (sum_q[0] == '0));
   a_max_rises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_q && (kind_q == TK_TOKEN) && seen_q[0] |->
