@@ -53,8 +53,8 @@ package arn_pkg;
   // (fewer sequences, layers, slots, table lines, heads a pass and
   // dimensions); the units that pass whole are laid out at CFG_DEFAULT
   localparam cfg_t CFG_LAYOUT = '{
-      HEAD_DIM: 32,
-      HEADS_PER_PASS: 2,
+      HEAD_DIM: 16,
+      HEADS_PER_PASS: 1,
       NUM_SEQ: 16,
       NUM_RINGS: 4,
       MAX_LAYERS: 8,
