@@ -18,7 +18,7 @@ SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_
   top_fork top_accounting top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
-  top_fp8_1 top_random_union unit_qk_smx unit_alloc_hz
+  top_fp8_1 top_random_union unit_qk_smx unit_qk_smx_small unit_alloc_hz
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -29,6 +29,14 @@ SUITE_unit_qk_smx_TOP = arn_qk_smx_tb
 SUITE_unit_qk_smx_MODULES = test_qk_smx
 SUITE_unit_qk_smx_PYPATH = $(CURDIR)/dv/unit/qk_smx:$(CURDIR)/dv
 SUITE_unit_qk_smx_SRC = -F $(CURDIR)/dv/unit/qk_smx/files.f
+
+# The same tests on a top that sets the units to the layout configuration
+SUITE_unit_qk_smx_small_TOP = arn_qk_smx_small_tb
+SUITE_unit_qk_smx_small_MODULES = test_qk_smx
+SUITE_unit_qk_smx_small_PYPATH = $(SUITE_unit_qk_smx_PYPATH)
+SUITE_unit_qk_smx_small_SRC = $(SUITE_unit_qk_smx_SRC) $(CURDIR)/dv/unit/qk_smx/arn_qk_smx_small_tb.sv
+sim-unit_qk_smx_small sim-verilator-unit_qk_smx_small: export QK_SMX_HEAD_DIM = 16
+sim-unit_qk_smx_small sim-verilator-unit_qk_smx_small: export QK_SMX_HEADS_PER_PASS = 1
 
 SUITE_top_TOP = arn_tb_top
 SUITE_top_MODULES = test_main,test_review
@@ -162,7 +170,7 @@ EVENT_top_errors = test_slide_entry_write_error
 EVENT_LISTS = $(patsubst EVENT_%,%,$(filter EVENT_top%,$(.VARIABLES)))
 SHORT_SUITES = $(addsuffix _short,$(EVENT_LISTS))
 # The longest first, as for SUITES: make test starts them before the Verilator suites
-EVENT_SUITES = top_perf_short top_smoke top_random_short top_resize_short unit_qk_smx unit_alloc_hz \
+EVENT_SUITES = top_perf_short top_smoke top_random_short top_resize_short unit_qk_smx unit_qk_smx_small unit_alloc_hz \
   $(filter-out top_perf_short top_random_short top_resize_short,$(SHORT_SUITES))
 
 $(eval $(call suite_like,top_random_short,top,test_random))

@@ -2,92 +2,10 @@
 
 module arn_qk_smx_tb
   import arn_pkg::*;
-(
-    input  logic                     clk,
-    input  logic                     rst_n,
-    // Jobs
-    input  logic                     job_valid,
-    output logic                     job_ready,
-    input  logic [        JOB_W-1:0] job_slot,
-    input  logic [      HEADS_W-1:0] job_num_heads,
-    input  logic [       ADDR_W-1:0] job_q_addr,
-    input  logic [             31:0] job_sm_scale,
-    input  logic [             31:0] job_k_scale,
-    // Query reads
-    output logic                     sys_ar_valid,
-    input  logic                     sys_ar_ready,
-    output logic [       ADDR_W-1:0] sys_ar_addr,
-    output logic [              7:0] sys_ar_len,
-    input  logic                     sys_r_valid,
-    output logic                     sys_r_ready,
-    input  logic [   SYS_DATA_W-1:0] sys_r_data,
-    input  logic [              1:0] sys_r_resp,
-    input  logic                     sys_r_last,
-    // Slots
-    input  logic                     slot_valid,
-    output logic                     slot_ready,
-    input  logic [        JOB_W-1:0] slot_job,
-    input  logic                     slot_pass,
-    input  logic                     slot_end_mark,
-    input  logic [     STATUS_W-1:0] slot_status,
-    input  logic [        STG_W-1:0] slot_stg,
-    input  logic                     slot_fmt,
-    input  logic [        POS_W-1:0] slot_tok_base,
-    input  logic [              3:0] slot_word_lo,
-    input  logic [              3:0] slot_word_hi,
-    input  logic [        ROW_W-1:0] slot_row_lo,
-    input  logic [        ROW_W-1:0] slot_row_hi,
-    // K store fill
-    input  logic                     kst_we,
-    input  logic [   STG_ADDR_W-1:0] kst_addr,
-    input  logic [   STG_WORD_W-1:0] kst_data,
-    input  logic                     kst_hold,
-    output logic                     kst_landed,
-    output logic [        STG_W-1:0] kst_landed_stg,
-    // Scores, observed between the units
-    output logic                     score_valid,
-    output logic                     score_ready,
-    output logic [              1:0] score_kind,
-    output logic [        JOB_W-1:0] score_job,
-    output logic                     score_pass,
-    output logic [     STATUS_W-1:0] score_status,
-    output logic [        STG_W-1:0] score_stg,
-    output logic [        ROW_W-1:0] score_row,
-    output logic                     score_live,
-    output logic                     score_last,
-    output logic [              3:0] score_heads,
-    output logic [             31:0] score_sm_scale,
-    output logic [             31:0] score_k_scale,
-    output logic [PASS_HEADS*32-1:0] score_data,
-    // Probabilities
-    output logic                     prob_valid,
-    input  logic                     prob_ready,
-    output logic [              1:0] prob_kind,
-    output logic [        JOB_W-1:0] prob_job,
-    output logic                     prob_pass,
-    output logic [     STATUS_W-1:0] prob_status,
-    output logic [        STG_W-1:0] prob_stg,
-    output logic [        ROW_W-1:0] prob_row,
-    output logic                     prob_skip,
-    output logic                     prob_last,
-    output logic [              3:0] prob_heads,
-    output logic [ PASS_HEADS*8-1:0] prob_rescale,
-    output logic [PASS_HEADS*32-1:0] prob_data,
-    // Partials
-    output logic                     part_valid,
-    input  logic                     part_ready,
-    output logic [              1:0] part_kind,
-    output logic [        JOB_W-1:0] part_job,
-    output logic                     part_pass,
-    output logic [     STATUS_W-1:0] part_status,
-    output logic [PASS_HEADS*16-1:0] part_max,
-    output logic [PASS_HEADS*32-1:0] part_sum,
-    // Stand-alone FP32 multiplier, the one the softmax unit uses
-    input  logic                     mul_valid,
-    input  logic [             31:0] mul_a,
-    input  logic [             31:0] mul_b,
-    output logic                     mul_out_valid,
-    output logic [             31:0] mul_out
+#(
+    parameter cfg_t CFG = CFG_DEFAULT
+) (
+`include "arn_qk_smx_ports.svh"
 );
 
   localparam int unsigned STG_WORDS = 1 << STG_ADDR_W;
@@ -198,7 +116,7 @@ module arn_qk_smx_tb
   part_t  part;
 
   arn_qk #(
-      .CFG(CFG_DEFAULT)
+      .CFG(CFG)
   ) u_qk (
       .clk_i        (dut_clk),
       .rst_ni       (dut_rst_n),
@@ -212,7 +130,7 @@ module arn_qk_smx_tb
       .slot_i       (slot),
       .k_rd_en_o    (k_rd_en),
       .k_rd_addr_o  (k_rd_addr),
-      .k_rd_data_i  (k_rd_data),
+      .k_rd_data_i  (k_rd_data[CFG.HEAD_DIM*BF16_BITS-1:0]),
       .k_rd_hold_i  (k_hold),
       .score_valid_o(score_valid),
       .score_ready_i(score_ready),
@@ -220,7 +138,7 @@ module arn_qk_smx_tb
   );
 
   arn_smx #(
-      .CFG(CFG_DEFAULT)
+      .CFG(CFG)
   ) u_smx (
       .clk_i        (dut_clk),
       .rst_ni       (dut_rst_n),
@@ -244,6 +162,9 @@ module arn_qk_smx_tb
       .out_valid_o(mul_out_valid),
       .prod_o     (mul_out)
   );
+
+  assign cfg_head_dim = 8'(CFG.HEAD_DIM);
+  assign cfg_heads_per_pass = 4'(CFG.HEADS_PER_PASS);
 
   // Flatten the streams
   assign score_kind = score.kind;

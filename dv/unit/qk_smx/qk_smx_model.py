@@ -7,12 +7,15 @@ tolerance.
 """
 
 import math
+import os
 
 import ml_dtypes
 import numpy as np
 
-DIM = 128
-HEADS = 8
+# Head dimension and heads a pass of the units under test. A suite at another
+# configuration sets both, and the tests check them against the testbench.
+DIM = int(os.environ.get("QK_SMX_HEAD_DIM", "128"))
+HEADS = int(os.environ.get("QK_SMX_HEADS_PER_PASS", "8"))
 LOG2E_BITS = 0x3FB8AA3B
 QNAN = 0x7FC00000
 MAX_NONE = -32768

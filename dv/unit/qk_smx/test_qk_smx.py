@@ -38,6 +38,9 @@ from qk_smx_model import (
 CLOCK_NS = 2.5
 STG_SLOTS = 32
 WORDS_PER_SLOT = 16
+# A job takes up to two passes, and each head's query fills DIM BF16 values
+MAX_HEADS = 2 * HEADS
+HEAD_BYTES = 2 * DIM
 SM_SCALE = f32_bits(1.0 / math.sqrt(DIM))
 ONE = f32_bits(1.0)
 
@@ -87,6 +90,11 @@ class Job:
         self.q_error = q_error
 
 
+def scaled_heads(count):
+    """A head count written for eight heads a pass, scaled to the units' heads a pass."""
+    return -(-count * HEADS // 8)
+
+
 def field(value, index, width):
     return (value >> (index * width)) & ((1 << width) - 1)
 
@@ -103,6 +111,8 @@ class Bench:
 
     def __init__(self, dut, seed, prob_rate=1.0, part_rate=1.0, r_rate=1.0, ar_rate=1.0):
         self.dut = dut
+        # The staging store sits in the testbench, one level down on a top that wraps it
+        self.core = getattr(dut, "u_tb", dut)
         self.rng = random.Random(seed)
         # Store holds come from a stream of their own, so other stimulus stays as it was
         self.hold_rng = random.Random(seed + 1000)
@@ -170,24 +180,24 @@ class Bench:
         if int(dut.kst_landed.value):
             stg = int(dut.kst_landed_stg.value)
             self.landed[stg] = self.landed.get(stg, 0) + 1
-        self.store_holds += int(dut.u_kst.rd_hold_o.value)
-        self.max_fill = max(self.max_fill, int(dut.u_kst.fill.value))
+        self.store_holds += int(self.core.u_kst.rd_hold_o.value)
+        self.max_fill = max(self.max_fill, int(self.core.u_kst.fill.value))
 
     # Scenario
 
     def add_job(self, job):
         base = job.q_addr
-        self.ranges.append((base, base + 256 * job.heads))
+        self.ranges.append((base, base + HEAD_BYTES * job.heads))
         for h, row in enumerate(job.queries):
             for i, b in enumerate(row):
-                addr = base + 256 * h + 2 * i
+                addr = base + HEAD_BYTES * h + 2 * i
                 self.memory[addr] = int(b) & 0xFF
                 self.memory[addr + 1] = (int(b) >> 8) & 0xFF
         if job.q_error:
-            self.error_lines.add((base + 256 * (job.heads - 1)) // 16)
+            self.error_lines.add((base + HEAD_BYTES * (job.heads - 1)) // 16)
         self.job_queue.append(job)
         for pass_index, pas in enumerate(job.passes):
-            first = 8 * pass_index
+            first = HEADS * pass_index
             heads = min(job.heads - first, HEADS)
             self.expected_scores.append(
                 {
@@ -562,6 +572,9 @@ class Bench:
 async def start(dut, seed):
     """Start the clock and reset the testbench."""
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
+    # Check the sizes the model was given against the testbench's units
+    assert int(dut.cfg_head_dim.value) == DIM, f"testbench head dimension {int(dut.cfg_head_dim.value)}, model {DIM}"
+    assert int(dut.cfg_heads_per_pass.value) == HEADS, f"testbench heads a pass {int(dut.cfg_heads_per_pass.value)}, model {HEADS}"
     bench = Bench(dut, seed)
     bench.idle_inputs()
     dut.rst_n.value = 0
@@ -623,7 +636,7 @@ async def test_dot_random(dut):
     bench = await start(dut, 11)
     rng = np.random.default_rng(11)
     addr = 0x10000
-    for ident, heads in enumerate((8, 1, 16, 3, 12, 5)):
+    for ident, heads in enumerate(scaled_heads(n) for n in (8, 1, 16, 3, 12, 5)):
         job = make_job(rng, ident, heads, addr, [2, 1], lambda n: normal_rows(rng, n), lambda n: normal_rows(rng, n))
         bench.add_job(job)
         addr += 0x1000
@@ -659,14 +672,14 @@ async def test_dot_special(dut):
     """Subnormals, zeros, NaN, infinity, wide exponent spread and cancellation."""
     bench = await start(dut, 12)
     rng = np.random.default_rng(12)
-    queries = special_rows(rng, 8)
+    queries = special_rows(rng, HEADS)
     # Cancellation: the key mirrors the first query with one element changed
     mirror = queries[0].copy() ^ 0x8000
     mirror[5] = bf16_bits([1.0])[0]
     keys = special_rows(rng, 15) + [mirror]
     slot = Slot(0, 15, 0, 15, keys)
     bench.add_job(Job(0, queries, [Pass([slot])], 0x20000))
-    queries2 = special_rows(rng, 16)
+    queries2 = special_rows(rng, MAX_HEADS)
     keys2 = special_rows(rng, 16)
     bench.add_job(Job(1, queries2, [Pass([Slot(0, 15, 0, 15, keys2)]), Pass([Slot(0, 15, 0, 15, keys2)])], 0x21000))
     await bench.run(20000)
@@ -709,7 +722,7 @@ async def test_masking(dut):
     """Live ranges inside slots, masked leading rows and a slot with no live row."""
     bench = await start(dut, 14)
     rng = np.random.default_rng(14)
-    queries = normal_rows(rng, 6)
+    queries = normal_rows(rng, scaled_heads(6))
     slots = [
         Slot(0, 15, 5, 15, normal_rows(rng, 16)),
         Slot(0, 15, 0, 9, normal_rows(rng, 16)),
@@ -720,7 +733,7 @@ async def test_masking(dut):
     bench.add_job(Job(0, queries, [Pass(slots)], 0x40000, k_scale=f32_bits(0.75)))
     # Nothing live until the second slot
     slots2 = [Slot(0, 15, 16, 15, normal_rows(rng, 16)), Slot(0, 15, 12, 15, normal_rows(rng, 16))]
-    bench.add_job(Job(1, normal_rows(rng, 8), [Pass(slots2)], 0x41000))
+    bench.add_job(Job(1, normal_rows(rng, HEADS), [Pass(slots2)], 0x41000))
     await bench.run(20000)
     report(dut, bench, "masking")
 
@@ -737,7 +750,7 @@ async def test_backpressure_errors(dut):
     pyrng = random.Random(15)
     addr = 0x50000
     for ident in range(14):
-        heads = pyrng.randint(1, 16)
+        heads = pyrng.randint(1, MAX_HEADS)
         statuses = [ST_OK, ST_OK]
         if ident == 4:
             statuses = [ST_BT_INVALID, ST_BT_INVALID]
@@ -783,7 +796,7 @@ async def test_random_stress(dut):
     rng = np.random.default_rng(18)
     pyrng = random.Random(18)
     for ident in range(40):
-        heads = pyrng.randint(1, 16)
+        heads = pyrng.randint(1, MAX_HEADS)
         passes = []
         for _ in range(2 if heads > HEADS else 1):
             slots = [random_slot(rng, pyrng) for _ in range(pyrng.randint(0, 4))]
@@ -819,9 +832,9 @@ async def test_fp8_keys(dut):
         fp8_slot(rng, 2, 9, 5, 18, scale=4.0),
         fp8_slot(rng, 0, 15, 7, 31, scale=0.01),
     ]
-    bench.add_job(Job(0, normal_rows(rng, 8), [Pass(slots)], 0x90000, k_scale=f32_bits(0.0625)))
+    bench.add_job(Job(0, normal_rows(rng, HEADS), [Pass(slots)], 0x90000, k_scale=f32_bits(0.0625)))
     slots2 = [fp8_slot(rng, 0, 7, 0, 15), fp8_slot(rng, 8, 15, 16, 30)]
-    bench.add_job(Job(1, normal_rows(rng, 11), [Pass(slots2), Pass(slots2)], 0x91000, k_scale=f32_bits(3.5)))
+    bench.add_job(Job(1, normal_rows(rng, scaled_heads(11)), [Pass(slots2), Pass(slots2)], 0x91000, k_scale=f32_bits(3.5)))
     await bench.run(20000)
     report(dut, bench, "fp8 keys")
 
@@ -843,9 +856,11 @@ async def test_dot_subnormal_results(dut):
     tie_key = np.zeros(DIM)
     tie_key[0] = 2.0**-73 * (1 + 2.0**-7)
     tie_key[1] = 2.0**-73
-    queries[7] = bf16_bits(tie_query)
+    queries[-1] = bf16_bits(tie_query)
     keys[5] = bf16_bits(tie_key)
-    bench.add_job(Job(0, queries, [Pass([Slot(0, 15, 0, 15, keys)])], 0xA0000))
+    # Fewer heads a pass read the slot more often, so that as many scores are checked
+    copies = max(1, 8 // HEADS)
+    bench.add_job(Job(0, queries, [Pass([Slot(0, 15, 0, 15, keys) for _ in range(copies)])], 0xA0000))
     await bench.run(20000)
     subnormal = sum(
         1
@@ -928,7 +943,7 @@ async def test_throughput(dut):
     rng = np.random.default_rng(17)
     slots = full_slots(rng, 24, lambda n: normal_rows(rng, n))
     await bench.preload(slots)
-    bench.add_job(Job(0, normal_rows(rng, 8), [Pass(slots)], 0x80000))
+    bench.add_job(Job(0, normal_rows(rng, HEADS), [Pass(slots)], 0x80000))
     await bench.run(20000)
     report(dut, bench, "throughput")
     cycles = [beat["cycle"] for beat in bench.scores if beat["kind"] == TK_TOKEN]
@@ -944,7 +959,7 @@ async def test_reset_mid_traffic(dut):
     bench.prob_rate = 0.5
     rng = np.random.default_rng(16)
     for ident in range(3):
-        bench.add_job(make_job(rng, ident, 12, 0x60000 + 0x2000 * ident, [3], lambda n: normal_rows(rng, n), lambda n: normal_rows(rng, n)))
+        bench.add_job(make_job(rng, ident, scaled_heads(12), 0x60000 + 0x2000 * ident, [3], lambda n: normal_rows(rng, n), lambda n: normal_rows(rng, n)))
     await bench.run(400, finish=False)
     dut._log.info("reset after %d probability beats", len(bench.probs))
     assert 0 < len(bench.probs) < len(bench.expected_probs), "reset did not land in mid-traffic"
@@ -956,7 +971,7 @@ async def test_reset_mid_traffic(dut):
     dut.rst_n.value = 1
     bench.clear()
     bench.prob_rate = 1.0
-    bench.add_job(make_job(rng, 5, 9, 0x70000, [2, 1], lambda n: normal_rows(rng, n), lambda n: normal_rows(rng, n)))
+    bench.add_job(make_job(rng, 5, scaled_heads(9), 0x70000, [2, 1], lambda n: normal_rows(rng, n), lambda n: normal_rows(rng, n)))
     await bench.run(20000)
     report(dut, bench, "after reset")
 
@@ -1088,8 +1103,8 @@ async def test_store_read_storm(dut):
     rng = np.random.default_rng(23)
     slots = [fp8_slot(rng, 0, 15, 0, 31) for _ in range(6)] + [Slot(0, 15, 0, 15, normal_rows(rng, 16)) for _ in range(6)]
     rng.shuffle(slots)
-    bench.add_job(Job(0, normal_rows(rng, 8), [Pass(slots)], 0xB0000))
-    bench.add_job(Job(1, normal_rows(rng, 16), [Pass(slots[:5]), Pass(slots[5:])], 0xB1000, k_scale=f32_bits(0.5)))
+    bench.add_job(Job(0, normal_rows(rng, HEADS), [Pass(slots)], 0xB0000))
+    bench.add_job(Job(1, normal_rows(rng, MAX_HEADS), [Pass(slots[:5]), Pass(slots[5:])], 0xB1000, k_scale=f32_bits(0.5)))
     await bench.run(30000)
     dut._log.info("the store held key reads in %d cycles; its landing queue reached %d of 8", bench.store_holds, bench.max_fill)
     report(dut, bench, "store read storm")
