@@ -25,7 +25,7 @@ module arn_mrg_recip #(
 
   import arn_pkg::*;
 
-  localparam int unsigned STAGES = 12;
+  localparam int unsigned STAGES = 10;
   localparam int unsigned M_W = 28;
   localparam int unsigned SEED_W = 11;
   localparam int unsigned SEED_IDX_W = 7;
@@ -125,93 +125,36 @@ module arn_mrg_recip #(
     r0_q <= seed_table[m0_q[M_W-2-:SEED_IDX_W]];
   end
 
-  // The products below reduce their partial products to two carry-save rows
-  // in one cycle and add the rows in the next, so that no carry chain meets
-  // the fan-out of the multiplier bits
-  localparam int unsigned CSA_ROWS = 2;
-  localparam int unsigned A1_PROD_W = M_W + SEED_W;
-  localparam int unsigned R1_PROD_W = SEED_W + A1_W;
-  localparam int unsigned SEED_LEVELS = 5;
-
-  // Form m * r0 in 1.23 over two cycles
-  logic [SEED_W-1:0][A1_PROD_W-1:0] a1_pp;
-  logic [CSA_ROWS-1:0][A1_PROD_W-1:0] a1_csa;
-  logic [CSA_ROWS-1:0][A1_PROD_W-1:0] a1_rows_q;
-  logic [M_W-1:0] m_rows_q;
-  logic [SEED_W-1:0] r0_rows_q;
-  logic [M_W-1:0] m_a1_q;
-  logic [SEED_W-1:0] r0_a1_q;
+  // Form m * r0 in 1.23
+  logic [M_W-1:0] m2_q;
+  logic [SEED_W-1:0] r0_2_q;
   logic [A1_W-1:0] a1_q;
 
-  always_comb begin
-    for (int j = 0; j < SEED_W; j++) begin
-      a1_pp[j] = r0_q[j] ? (A1_PROD_W'(m1_q) << j) : '0;
-    end
-  end
-
-  arn_fp_csa #(
-      .N     (SEED_W),
-      .W     (A1_PROD_W),
-      .LEVELS(SEED_LEVELS),
-      .OUT   (CSA_ROWS)
-  ) u_a1_csa (
-      .rows_i(a1_pp),
-      .rows_o(a1_csa)
-  );
-
   always_ff @(posedge clk_i) begin
-    a1_rows_q <= a1_csa;
-    m_rows_q  <= m1_q;
-    r0_rows_q <= r0_q;
+    logic [M_W+SEED_W-1:0] prod;
+    prod = (M_W + SEED_W)'(m1_q) * (M_W + SEED_W)'(r0_q);
+    m2_q   <= m1_q;
+    r0_2_q <= r0_q;
+    a1_q   <= prod[M_W+SEED_W-1-:A1_W];
   end
 
-  always_ff @(posedge clk_i) begin
-    logic [A1_PROD_W-1:0] prod;
-    prod = a1_rows_q[0] + a1_rows_q[1];
-    m_a1_q <= m_rows_q;
-    r0_a1_q <= r0_rows_q;
-    a1_q <= prod[A1_PROD_W-1-:A1_W];
-  end
-
-  // Form r1 = r0 * (2 - a1) over two cycles, with a ones' complement for the subtract
-  logic [A1_W-1:0] t1;
-  logic [SEED_W-1:0][R1_PROD_W-1:0] r1_pp;
-  logic [CSA_ROWS-1:0][R1_PROD_W-1:0] r1_csa;
-  logic [CSA_ROWS-1:0][R1_PROD_W-1:0] r1_rows_q;
-  logic [M_W-1:0] m_r1_rows_q;
-  logic [M_W-1:0] m_r1_q;
+  // Form r1 = r0 * (2 - a1), with a ones' complement for the subtract
+  logic [ M_W-1:0] m3_q;
   logic [R1_W-1:0] r1_q;
 
-  assign t1 = ~a1_q;
-
-  always_comb begin
-    for (int j = 0; j < SEED_W; j++) begin
-      r1_pp[j] = r0_a1_q[j] ? (R1_PROD_W'(t1) << j) : '0;
-    end
-  end
-
-  arn_fp_csa #(
-      .N     (SEED_W),
-      .W     (R1_PROD_W),
-      .LEVELS(SEED_LEVELS),
-      .OUT   (CSA_ROWS)
-  ) u_r1_csa (
-      .rows_i(r1_pp),
-      .rows_o(r1_csa)
-  );
-
   always_ff @(posedge clk_i) begin
-    r1_rows_q   <= r1_csa;
-    m_r1_rows_q <= m_a1_q;
+    logic [A1_W-1:0] t1;
+    logic [SEED_W+A1_W-1:0] prod;
+    t1   = ~a1_q;
+    prod = (SEED_W + A1_W)'(r0_2_q) * (SEED_W + A1_W)'(t1);
+    m3_q <= m2_q;
+    r1_q <= prod[SEED_W+A1_W-1-:R1_W];
   end
 
-  always_ff @(posedge clk_i) begin
-    logic [R1_PROD_W-1:0] prod;
-    prod = r1_rows_q[0] + r1_rows_q[1];
-    m_r1_q <= m_r1_rows_q;
-    r1_q   <= prod[R1_PROD_W-1-:R1_W];
-  end
-
+  // The three products below reduce their partial products to two
+  // carry-save rows in one cycle and add the rows in the next, so that no
+  // carry chain meets the fan-out of the multiplier bits
+  localparam int unsigned CSA_ROWS = 2;
   localparam int unsigned A2_PROD_W = M_W + R1_W;
   localparam int unsigned R2_PROD_W = R1_W + A2_W;
   localparam int unsigned F_PROD_W = R2_W + VSIG_W;
@@ -226,7 +169,7 @@ module arn_mrg_recip #(
 
   always_comb begin
     for (int j = 0; j < R1_W; j++) begin
-      a2_pp[j] = r1_q[j] ? (A2_PROD_W'(m_r1_q) << j) : '0;
+      a2_pp[j] = r1_q[j] ? (A2_PROD_W'(m3_q) << j) : '0;
     end
   end
 
@@ -296,7 +239,7 @@ module arn_mrg_recip #(
 
   always_comb begin
     for (int j = 0; j < VSIG_W; j++) begin
-      f_pp[j] = side_q[9].vsig[j] ? (F_PROD_W'(r2_q) << j) : '0;
+      f_pp[j] = side_q[7].vsig[j] ? (F_PROD_W'(r2_q) << j) : '0;
     end
   end
 
@@ -319,10 +262,10 @@ module arn_mrg_recip #(
     prod = f_rows_q[0] + f_rows_q[1];
     if (prod[F_PROD_W-1]) begin
       mant_q <= prod[F_PROD_W-1-:MANT_W];
-      exp_q  <= side_q[10].exp;
+      exp_q  <= side_q[8].exp;
     end else begin
       mant_q <= prod[F_PROD_W-2-:MANT_W];
-      exp_q  <= side_q[10].exp - EXP_W'(1);
+      exp_q  <= side_q[8].exp - EXP_W'(1);
     end
   end
 
