@@ -70,8 +70,8 @@ package arn_pkg;
   // Layout of the register unit: CFG_LAYOUT with a scale table of 128 entries, so that
   // each bank stays one register-file macro as at the default instead of falling to flops
   localparam cfg_t CFG_LAYOUT_CSR = '{
-      HEAD_DIM: 32,
-      HEADS_PER_PASS: 2,
+      HEAD_DIM: 16,
+      HEADS_PER_PASS: 1,
       NUM_SEQ: 16,
       NUM_RINGS: 4,
       MAX_LAYERS: 16,
