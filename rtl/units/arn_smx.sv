@@ -43,6 +43,11 @@ module arn_smx #(
   localparam int unsigned PART_SEL_COPIES = 2;
   localparam int unsigned CSTATE_W = 2;
 
+  // Refuse an odd head count above one, whose last head no half queue would carry
+  if (HEADS > 1 && HEADS % 2 != 0) begin : g_heads_check
+    $error("arn_smx: HEADS_PER_PASS must be 1 or even");
+  end
+
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
