@@ -555,32 +555,6 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
   1,480 cycles before the compute tail, as the interface specification's section
   on performance sets out, so BF16 cannot meet the target cold without removing
   another round trip. The FP8 cold cases pass.
-- `test_lookup_after_failed_write`: a lookup that the translation cache
-  answers from a line before an entry write to that line has its response uses
-  the written value, even when the write then fails and the page it names is
-  released. Lookups already waiting on the line when the write fails read it
-  again from memory. Making every lookup of an entry with an unanswered write
-  wait for the response was built and taken back, because a job's lookup of its
-  own new entry then read the entry invalid and the job's record gave
-  `ST_BT_INVALID` where `ST_WRITE_ERR` is specified (two seeds of the random
-  mix failed on it). The fix needs the cache to let a job's own lookups through,
-  which this release does not have.
-- `test_random_full_seed_808`: near the end of the seed an OPEN of a sequence
-  with no history completes with `ST_RETRY` where the reference model's
-  committed count leaves room for its reservation, so the engine's local
-  committed count ends above the model's after the seed's window changes,
-  CLOSEs and ABORTs. This is a reservation accounting fault (a capacity leak),
-  and its cause was not found. The seed passed on the RTL before this release's
-  block-table changes and with the taken-back lookup wait in place, so it
-  follows the timing of the block-table unit. Because the seed stops there, four
-  bins of the random mix's cover points that only this seed posts are listed as
-  known misses (a POOL_RESIZE and a busy FORK on ring 2, a ring halt on ring 0,
-  an error job on a local BF16 layer on ring 1).
-- `test_random_full_seed_404`, on the simulator only (`make regress`): the
-  mix's generator stops the seed when an error job it draws picks a table whose
-  next job the reference model predicts `ST_BT_INVALID`. The generator guards
-  only its end-of-seed error jobs against such tables. The seed passes on
-  Verilator.
 - `test_cow_other_sequences_run`: while a copy-on-write waits 2,000 cycles for
   its source, the jobs of other sequences are translated and dispatched and
   their page data lands on time, but compute runs jobs in dispatch order by
@@ -628,10 +602,16 @@ Verification gaps:
   its full seeds together, not of each seed, because the design's timing decides
   which seed reaches which case. The cases that the mix posts on purpose at the
   end of each full seed (a FORK of a faulted parent, a job rung after its
-  sequence's ABORT record, a busy CLOSE on every ring, an error job of each
-  layer kind on every ring) are still reached by some seeds only: seed 909
-  reaches no FORK of a faulted parent, and the error jobs on a local BF16 layer
-  on rings 1 and 3 come from seeds 808 and 505 alone.
+  sequence's ABORT record, a busy CLOSE, a POOL_RESIZE and a busy FORK on every
+  ring, an error job of each layer kind on every ring) are still reached by
+  some seeds only, where the seed's state leaves no room for them.
+  `test_random_union_of_seeds` checks every command on every ring over the
+  seeds together.
+- The random mix predicts an OPEN's or FORK's reservation outcome when it posts
+  the command, while the engine decides at dispatch, so the mix posts no CLOSE
+  or ABORT while a command that it predicts refused is in flight. After each
+  control command, once every command has its record and no remap is pending,
+  it compares `POOL_LOCAL_COMMITTED` with the model.
 - The OPEN undo after a refused page (design review A3) has no test. A refusal
   needs more than `HZ_ENTRIES` local pages outside every reservation, which the
   reservation rule leaves only if a job writes its record before its page reads
@@ -780,6 +760,10 @@ Weaknesses found by reasoning or probes, with no failing test:
   timing nor an equivalence proof. The hold repair added about 75,000 buffers
   to it, and the router ran out of tracks among its cells. `arn_pv` and `arn_qk`
   were not laid out.
+- A job's lookup of a translation-cache line that held an unanswered entry
+  write when the job started waits until every write sent before that start is
+  answered, and the lookups queued behind it wait with it. The next job of a
+  table after an appending job can so take up to one more write round trip.
 - Mutant 19 (the length of the table cache's line fills) survives the
   top-level smoke tests: a fill of six beats where four are due passes
   `test_long_history` and the smoke set, and only the interleaved-beat tests
