@@ -84,6 +84,23 @@ package arn_pkg;
       JOB_SLOTS: 8
   };
 
+  // Layout of the fetch unit: CFG_LAYOUT with 16 reads in flight a port, so that the
+  // partial-word RAMs stay in register-file macros, and 4 staging slots
+  localparam cfg_t CFG_LAYOUT_FCH = '{
+      HEAD_DIM: 16,
+      HEADS_PER_PASS: 1,
+      NUM_SEQ: 16,
+      NUM_RINGS: 4,
+      MAX_LAYERS: 8,
+      MAX_KV_HEADS: 4,
+      POOL_PAGES: 2048,
+      STAGING_SLOTS: 4,
+      TC_ENTRIES: 64,
+      HZ_ENTRIES: 16,
+      KV_OUTSTANDING: 16,
+      JOB_SLOTS: 8
+  };
+
   // Field widths, fixed at the largest configuration
   localparam int unsigned ADDR_W = 48;
   localparam int unsigned SYS_DATA_W = 128;
