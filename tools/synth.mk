@@ -122,8 +122,11 @@ EQ_PHYSICAL = TAPCELL* FILLER* DECAP*
 # (golden_x: dont_care). A read past the end of an array that a reduced
 # configuration leaves short gives x in the reference and any value in the
 # netlist, and under golden_x: free the netlist would have to match every
-# value, which the checker cannot decide. Every other job keeps golden_x: free.
-EQ_X_FINDINGS = x|undriven|full_case|parallel_case
+# value, which the checker cannot decide. The x that a multiplexer's unused
+# default leaves (x Const) is not among them, so such a job keeps the
+# stricter golden_x: free. EQ_GOLDEN_X=free or dont_care sets it by hand.
+EQ_X_FINDINGS = x Index|undriven|full_case|parallel_case
+EQ_GOLDEN_X ?=
 
 .PHONY: eqcheck
 
@@ -137,7 +140,9 @@ eqcheck:
 	  --ignore-assertions --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v \
 	  $(call syn_unit_files,$(PNR_UNIT)) > $(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
 	@x_lines=$$(grep -E '^($(EQ_X_FINDINGS)) ' $(EQ_DIR)/in/findings.txt); \
-	  if [ -n "$$x_lines" ]; then \
+	  if [ -n "$(EQ_GOLDEN_X)" ]; then \
+	    echo "eqcheck: golden_x is $(EQ_GOLDEN_X), as given"; echo $(EQ_GOLDEN_X) > $(EQ_DIR)/golden_x; \
+	  elif [ -n "$$x_lines" ]; then \
 	    echo "eqcheck: the reference names x, so golden_x is dont_care:"; echo "$$x_lines" | sed 's/^/  /'; \
 	    grep '^warning ' $(EQ_DIR)/in/findings.txt | sed 's/^/  /'; \
 	    echo dont_care > $(EQ_DIR)/golden_x; \
