@@ -9,7 +9,7 @@ prove: depth 1
 cover: mode cover
 reserve: mode cover
 reserve: depth 34
-cover: depth 17
+cover: depth 21
 
 [engines]
 smtbmc bitwuzla

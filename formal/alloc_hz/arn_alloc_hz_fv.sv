@@ -353,6 +353,8 @@ module arn_alloc_hz_fv (
       (u_alloc.g_skid[0].u_skid.skid_valid_q && local_alloc(u_alloc.g_skid[0].u_skid.skid_q)) ||
       (u_alloc.g_skid[1].u_skid.main_valid_q && local_alloc(u_alloc.g_skid[1].u_skid.main_q)) ||
       (u_alloc.g_skid[1].u_skid.skid_valid_q && local_alloc(u_alloc.g_skid[1].u_skid.skid_q)) ||
+      (u_alloc.pick_valid_q && local_alloc(u_alloc.pick_q)) ||
+      (u_alloc.spare_valid_q && local_alloc(u_alloc.spare_q)) ||
       (cmd_held_q && local_alloc(cmd_req_q)) || (bt_held_q && local_alloc(bt_req_q));
 
   always_comb begin

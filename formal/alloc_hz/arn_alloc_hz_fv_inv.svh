@@ -3,6 +3,7 @@
   localparam int unsigned ENTRY_W = PAGE_ID_W + 1;
   localparam int unsigned LANE_W = 9;
   localparam int unsigned COUNT_WORDS = 2 * POOL / 4;
+  localparam int unsigned ROOM_W = RES_W + 3;
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
@@ -80,7 +81,7 @@
   end
 
   // Gather the count operations in the request stages
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 7;
   logic [STAGES-1:0] stage_valid;
   alloc_req_t [STAGES-1:0] stage_req;
 
@@ -96,6 +97,10 @@
     stage_req[4] = '0;
     stage_req[4].op = done_op;
     stage_req[4].page = done_page;
+    stage_valid[5] = u_alloc.pick_valid_q;
+    stage_req[5] = u_alloc.pick_q;
+    stage_valid[6] = u_alloc.spare_valid_q;
+    stage_req[6] = u_alloc.spare_q;
   end
 
   // Check the pipeline of count operations against the client model
@@ -200,6 +205,14 @@
   // Check the stack registers and every stacked entry
   for (genvar s = 0; s < 2; s++) begin : g_stack_check
     always_comb begin
+      if (rst_ni && !stack_busy[s]) begin
+        assert (u_alloc.g_stack[s].u_stack.has_word_q == (mem_words[s] != '0));
+        assert (u_alloc.g_stack[s].u_stack.few_words_q == (mem_words[s] <= 3'd1));
+        assert (u_alloc.g_stack[s].u_stack.at_least_q ==
+            {cache_count[s] >= 4'd3, cache_count[s] >= 4'd2, cache_count[s] >= 4'd1, 1'b1});
+        assert (u_alloc.g_stack[s].u_stack.short_q ==
+            {total[s] < 4'd3, total[s] < 4'd2, total[s] < 4'd1, 1'b0});
+      end
       if (rst_ni && inited_q && !stack_busy[s]) begin
         assert (cache_count[s] <= 4'd8);
         assert (mem_words[s] <= 3'(WORDS));
@@ -230,7 +243,31 @@
   // Check the pages on their way back, the mover and the fixes, which no move can start
   always_comb begin
     if (rst_ni) begin
-      assert (u_alloc.u_move.owed_q == '0 && !u_alloc.u_move.flight_q);
+      assert (u_alloc.u_move.owed_q == '0 && u_alloc.u_move.pend_q == '0 &&
+          !u_alloc.u_move.flight_q);
+      if (u_alloc.spare_valid_q) assert (u_alloc.pick_valid_q);
+      assert (u_alloc.u_pool.unheld_q ==
+          u_alloc.u_pool.free_q[POOL_GLOBAL] - u_alloc.u_pool.held_q);
+      if (!u_alloc.u_pool.room_stale_q) begin
+        assert (u_alloc.u_pool.reserve_room_q ==
+            ROOM_W'(u_alloc.u_pool.limit_q) -
+            ROOM_W'(u_alloc.u_pool.committed_q));
+        assert (u_alloc.u_pool.local_room_q ==
+            ROOM_W'(POOL) -
+            ROOM_W'(u_alloc.u_pool.local_size_q));
+        assert (u_alloc.u_pool.global_room_q ==
+            ROOM_W'(POOL) -
+            ROOM_W'(u_alloc.u_pool.global_size_q));
+        assert (u_alloc.u_pool.local_spare_q ==
+            ROOM_W'(u_alloc.u_pool.local_size_q) -
+            ROOM_W'(u_alloc.u_pool.committed_q) -
+            ROOM_W'(ENTRIES));
+      end
+      if (init_sent_q) begin
+        assert (32'(u_alloc.global_size_cfg_q) == 32'(global_size_i));
+        assert (32'(u_alloc.local_size_cfg_q) == 32'(local_size_i));
+      end
+
       assert (u_alloc.fix_valid_q == '0 && !u_alloc.s2_fix_q);
       assert (u_alloc.u_free_fifo.count_q <= 3'd4);
       assert (u_alloc.u_free_fifo.wr_ptr_q ==
@@ -355,7 +392,9 @@
             32'(stage_valid[1] && is_count_op(stage_req[1].op) && 32'(stage_req[1].page) == p) +
             32'(stage_valid[2] && is_count_op(stage_req[2].op) && 32'(stage_req[2].page) == p) +
             32'(stage_valid[3] && is_count_op(stage_req[3].op) && 32'(stage_req[3].page) == p) +
-            32'(stage_valid[4] && is_count_op(stage_req[4].op) && 32'(stage_req[4].page) == p)));
+            32'(stage_valid[4] && is_count_op(stage_req[4].op) && 32'(stage_req[4].page) == p) +
+            32'(stage_valid[5] && is_count_op(stage_req[5].op) && 32'(stage_req[5].page) == p) +
+            32'(stage_valid[6] && is_count_op(stage_req[6].op) && 32'(stage_req[6].page) == p)));
       end
     end
   end

@@ -92,17 +92,26 @@ module arn_alloc #(
   end
 
   // Clamp the configured pool sizes
-  logic [TOTAL_W-1:0] global_size_in;
-  logic [TOTAL_W-1:0] local_size_in;
+  // The clamped sizes are registered, because only an initialization reads them, and it starts
+  // a cycle after its request at the earliest.
+  logic [TOTAL_W-1:0] global_size_cfg_q;
+  logic [TOTAL_W-1:0] local_size_cfg_q;
   glb_cfg_t glb_cfg_unused;
 
   // Only the pool sizes are used here
   assign glb_cfg_unused = glb_cfg_i;
 
-  assign global_size_in = (32'(glb_cfg_i.global_size) > POOL) ? TOTAL_W'(POOL) :
-      TOTAL_W'(glb_cfg_i.global_size);
-  assign local_size_in = (32'(glb_cfg_i.local_size) > POOL) ? TOTAL_W'(POOL) :
-      TOTAL_W'(glb_cfg_i.local_size);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_size_cfg_q <= '0;
+      local_size_cfg_q  <= '0;
+    end else begin
+      global_size_cfg_q <= (32'(glb_cfg_i.global_size) > POOL) ? TOTAL_W'(POOL) :
+          TOTAL_W'(glb_cfg_i.global_size);
+      local_size_cfg_q <= (32'(glb_cfg_i.local_size) > POOL) ? TOTAL_W'(POOL) :
+          TOTAL_W'(glb_cfg_i.local_size);
+    end
+  end
 
   // Sequence the initialization
   logic [SPACE_W-1:0] space_q;
@@ -136,8 +145,8 @@ module arn_alloc #(
         clear_busy_q <= 1'b1;
         clear_word_q <= '0;
         ready_q <= 1'b0;
-        space_q <= SPACE_W'(global_size_in) + SPACE_W'(local_size_in);
-        init_global_q <= global_size_in;
+        space_q <= SPACE_W'(global_size_cfg_q) + SPACE_W'(local_size_cfg_q);
+        init_global_q <= global_size_cfg_q;
       end else if (clear_busy_q) begin
         clear_word_q <= clear_word_q + 1'b1;
         if (clear_word_q == CLEAR_W'(COUNT_WORDS - 1)) clear_busy_q <= 1'b0;
@@ -151,8 +160,9 @@ module arn_alloc #(
 
   // Keep one stack per pool
   entry_t [1:0][2:0] pop_entries;
-  logic [1:0][3:0] stack_avail;
+  logic [1:0][3:0] stack_at_least;
   logic [1:0][TOTAL_W-1:0] stack_total;
+  logic [1:0][3:0] stack_short;
   logic [1:0][1:0] pop_count;
   logic [1:0] push_valid;
   entry_t [1:0] push_entry;
@@ -170,13 +180,14 @@ module arn_alloc #(
         .rst_ni       (rst_ni),
         .init_start_i (init_start),
         .init_pool_i  (1'(p)),
-        .init_base_i  ((p == POOL_LOCAL) ? PAGE_ID_W'(global_size_in) : '0),
-        .init_size_i  ((p == POOL_LOCAL) ? local_size_in : global_size_in),
+        .init_base_i  ((p == POOL_LOCAL) ? PAGE_ID_W'(global_size_cfg_q) : '0),
+        .init_size_i  ((p == POOL_LOCAL) ? local_size_cfg_q : global_size_cfg_q),
         .init_busy_o  (stack_busy[p]),
         .pop_count_i  (pop_count[p]),
         .pop_entries_o(pop_entries[p]),
-        .avail_o      (stack_avail[p]),
+        .at_least_o   (stack_at_least[p]),
         .total_o      (stack_total[p]),
+        .short_o      (stack_short[p]),
         .push_valid_i (push_valid[p]),
         .push_entry_i (push_entry[p]),
         .ram_want_o   (stack_ram_want[p]),
@@ -189,6 +200,10 @@ module arn_alloc #(
   end
 
   // Pick one request, only from a client with response room
+  // The pick is registered ahead of the request stage, so that the arbiter and the response
+  // counts stay off the path from the fire decision into the free counts. A spare slot behind
+  // it lets the pick load on registered room alone. Room counts both slots, the response stage
+  // and the queue.
   logic [CLIENTS-1:0][RSP_CNT_W-1:0] rsp_count;
   logic [CLIENTS-1:0] rsp_room;
   logic [CLIENTS-1:0] eligible;
@@ -196,12 +211,20 @@ module arn_alloc #(
   logic grant_idx;
   logic s2_client_q;
   logic s1_fire;
+  logic pick_load;
+  logic pick_valid_q;
+  logic pick_client_q;
+  alloc_req_t pick_q;
+  logic spare_valid_q;
+  logic spare_client_q;
+  alloc_req_t spare_q;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_room
-    assign rsp_room[c] = (32'(rsp_count[c]) + 32'(s2_valid_q && (s2_client_q == 1'(c)))) <
-        RSP_DEPTH;
+    assign rsp_room[c] = (32'(rsp_count[c]) + 32'(s2_valid_q && (s2_client_q == 1'(c))) +
+        32'(pick_valid_q && (pick_client_q == 1'(c))) +
+        32'(spare_valid_q && (spare_client_q == 1'(c)))) < RSP_DEPTH;
     assign eligible[c] = req_valid[c] && rsp_room[c];
-    assign req_ready[c] = s1_fire && grant[c];
+    assign req_ready[c] = pick_load && grant[c];
   end
 
   arn_rr_arb #(
@@ -210,10 +233,44 @@ module arn_alloc #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (eligible),
-      .advance_i  (s1_fire),
+      .advance_i  (pick_load),
       .grant_o    (grant),
       .grant_idx_o(grant_idx)
   );
+
+  // Hold the picked requests until they fire, the older one in the request stage
+  logic pick_to_spare;
+  logic pick_to_head;
+
+  assign pick_load = (eligible != '0) && !spare_valid_q;
+  assign pick_to_spare = pick_load && pick_valid_q && !s1_fire;
+  assign pick_to_head = pick_load && !pick_to_spare;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      if (s1_fire) pick_valid_q <= spare_valid_q || pick_load;
+      else if (pick_load) pick_valid_q <= 1'b1;
+      if (s1_fire) spare_valid_q <= 1'b0;
+      else if (pick_to_spare) spare_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_fire && spare_valid_q) begin
+      pick_q <= spare_q;
+      pick_client_q <= spare_client_q;
+    end else if (pick_to_head) begin
+      pick_q <= req[grant_idx];
+      pick_client_q <= grant_idx;
+    end
+    if (pick_to_spare) begin
+      spare_q <= req[grant_idx];
+      spare_client_q <= grant_idx;
+    end
+  end
 
   // Decode the chosen request
   // Every request is refused until the first initialization
@@ -222,7 +279,7 @@ module arn_alloc #(
   logic is_count_op;
   logic in_range;
   word_t sel_word;
-  logic [2:0] need;
+  logic read_want;
   logic alloc_fail;
   logic alloc_wait;
   logic count_go;
@@ -230,41 +287,62 @@ module arn_alloc #(
   logic flush_forced;
   logic free_room;
   logic stall;
+  logic check_wait;
   logic fix_pending;
   logic [FREE_CNT_W-1:0] free_count;
 
   logic sel_pool;
   logic [1:0][TOTAL_W-1:0] pool_free;
-  logic [TOTAL_W-1:0] sel_free;
+  logic [1:0][1:0][3:0] free_short;
   logic alloc_ok;
 
-  assign sel = req[grant_idx];
+  assign sel = pick_q;
   assign sel_pool = sel.pool;
   assign is_alloc = (sel.op == AL_ALLOC);
   assign is_count_op = (sel.op == AL_DECREF) || (sel.op == AL_RELEASE_SHARED) ||
       (sel.op == AL_INCREF);
   assign in_range = (32'(sel.page) < 32'(space_q));
   assign sel_word = word_t'(sel.page >> 2);
-  assign need = 3'(sel.count);
-  assign alloc_fail = (sel.count == '0) || (sel_free < TOTAL_W'(need));
+  assign alloc_fail = (sel.count == '0) || free_short[sel_pool][sel.from_hold][sel.count];
   assign count_go = ready_q && is_count_op && in_range;
+  assign read_want = fix_pending || (pick_valid_q && ready_q && is_count_op);
   assign free_room = (32'(free_count) + 2) <= FREE_DEPTH;
-  assign stall = (ready_q && is_alloc && alloc_wait) || (count_go && !hit && flush_forced);
-  assign s1_fire = (eligible != '0) && !init_active && free_room && !stall && !fix_pending;
+  assign stall = (ready_q && is_alloc && alloc_wait) || (count_go && !hit && flush_forced) ||
+      check_wait;
+  assign s1_fire = pick_valid_q && !init_active && free_room && !stall && !fix_pending;
 
   // Borrow from the giving stack while this pool is owed pages it does not hold yet
+  // Borrows and waits are flagged for every pool, hold flag and count from registers alone, and
+  // the picked request selects its own. A word taken this cycle is no longer owed.
   logic [TOTAL_W-1:0] owed;
   pool_e owed_pool;
-  logic [TOTAL_W-1:0] owed_avail;
   logic flight;
   pool_e flight_pool;
+  logic [3:0] owed_enough;
+  logic [1:0][3:0] borrow_at;
+  logic [1:0][3:0] src_at;
+  logic [1:0][1:0][3:0] wait_at;
   logic borrow;
   logic pop_src;
 
-  assign borrow = (owed_pool == pool_e'(sel_pool)) && (stack_total[sel_pool] < TOTAL_W'(need)) &&
-      (owed_avail >= TOTAL_W'(need));
-  assign pop_src = borrow ? !sel_pool : sel_pool;
-  assign alloc_wait = !alloc_fail && (stack_avail[pop_src] < 4'(need));
+  for (genvar k = 0; k < 4; k++) begin : g_need
+    for (genvar p = 0; p < 2; p++) begin : g_pool
+      assign borrow_at[p][k] = (owed_pool == pool_e'(p)) && stack_short[p][k] && owed_enough[k];
+      assign src_at[p][k] = borrow_at[p][k] ? 1'(1 - p) : 1'(p);
+
+      for (genvar h = 0; h < 2; h++) begin : g_hold
+        if (k == 0) begin : g_none
+          assign wait_at[p][h][k] = 1'b0;
+        end else begin : g_some
+          assign wait_at[p][h][k] = !free_short[p][h][k] && !stack_at_least[src_at[p][k]][k];
+        end
+      end
+    end
+  end
+
+  assign borrow = borrow_at[sel_pool][sel.count];
+  assign pop_src = src_at[sel_pool][sel.count];
+  assign alloc_wait = wait_at[sel_pool][sel.from_hold][sel.count];
 
   // Keep the pool sizes, free counts, reservations and holds
   logic [TOTAL_W-1:0] committed;
@@ -283,18 +361,19 @@ module arn_alloc #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .init_start_i  (init_start),
-      .global_size_i (global_size_in),
-      .local_size_i  (local_size_in),
+      .global_size_i (global_size_cfg_q),
+      .local_size_i  (local_size_cfg_q),
       .ready_i       (ready_q),
       .req_i         (sel),
       .fire_i        (s1_fire),
       .alloc_pop_i   (alloc_pop),
       .free_in_i     (free_in),
-      .sel_free_o    (sel_free),
+      .free_short_o  (free_short),
       .reserve_ok_o  (reserve_ok),
       .unreserve_ok_o(unreserve_ok),
       .move_ok_o     (move_ok),
       .move_fire_o   (move_fire),
+      .check_wait_o  (check_wait),
       .free_o        (pool_free),
       .committed_o   (committed),
       .local_size_o  (local_size),
@@ -346,12 +425,12 @@ module arn_alloc #(
       .borrow_count_i  (sel.count),
       .alloc_pop_i     (alloc_pop),
       .free_push_i     (free_in),
-      .stack_avail_i   (stack_avail),
+      .stack_at_least_i(stack_at_least),
       .stack_ram_want_i(stack_ram_want),
       .stack_has_word_i(stack_has_word),
       .owed_o          (owed),
+      .owed_enough_o   (owed_enough),
       .owed_pool_o     (owed_pool),
-      .owed_avail_o    (owed_avail),
       .flight_o        (flight),
       .flight_pool_o   (flight_pool),
       .take_o          (take),
@@ -428,7 +507,7 @@ module arn_alloc #(
       s2_word_q <= fix_word;
       s2_fix_pool_q <= fix_pool_q;
     end else if (s1_fire) begin
-      s2_client_q <= grant_idx;
+      s2_client_q <= pick_client_q;
       s2_from_wb_q <= hit;
       s2_op_q <= sel.op;
       s2_page_q <= sel.page;
@@ -457,6 +536,7 @@ module arn_alloc #(
       .fix_word_i    (fix_word),
       .fix_pending_i (fix_pending),
       .client_read_i (s1_fire && count_go),
+      .read_want_i   (read_want),
       .fix_go_i      (fix_go),
       .hit_o         (hit),
       .fix_hit_o     (fix_hit),
@@ -607,6 +687,8 @@ module arn_alloc #(
   a_sizes_fill_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_q |-> 32'(local_size) + 32'(global_size) == 32'(space_q));
+  a_spare_behind_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> pick_valid_q);
   a_fix_before_clients :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fix_pending |-> !s1_fire);
   a_move_no_pop_clash :
@@ -632,7 +714,7 @@ module arn_alloc #(
   always_ff @(posedge clk_i) begin
     if (init_start) begin
       for (int unsigned i = 0; i < 2 * POOL; i++) begin
-        page_free_q[i] <= (i < 32'(global_size_in) + 32'(local_size_in));
+        page_free_q[i] <= (i < 32'(global_size_cfg_q) + 32'(local_size_cfg_q));
       end
     end else begin
       if (alloc_pop) begin

@@ -18,6 +18,7 @@ module arn_alloc_count #(
     input  logic               [ WORD_W-1:0] fix_word_i,
     input  logic                             fix_pending_i,
     input  logic                             client_read_i,
+    input  logic                             read_want_i,
     input  logic                             fix_go_i,
     output logic                             hit_o,
     output logic                             fix_hit_o,
@@ -77,8 +78,10 @@ module arn_alloc_count #(
   logic count_read;
   logic idle_flush;
 
+  // Flush when idle only in a cycle that can take no read. The read itself is decided late in
+  // the cycle, and the RAM address and write enable must not wait for it.
   assign count_read = (client_read_i && !hit_o) || (fix_go_i && !fix_hit_o);
-  assign idle_flush = !clear_busy_i && !flush_forced && !count_read && wb_valid_q && wb_dirty_q;
+  assign idle_flush = !clear_busy_i && !flush_forced && !read_want_i && wb_valid_q && wb_dirty_q;
 
   // Clear every count and mark each page with the pool that initialization gives it
   always_comb begin
@@ -200,6 +203,8 @@ module arn_alloc_count #(
 `ifndef SYNTHESIS
   a_flush_no_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_forced && count_read));
+  a_read_wanted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_read |-> read_want_i);
   a_fix_free_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_fix_i |-> old_count == '0);
 `endif

@@ -18,8 +18,9 @@ module arn_alloc_stack #(
     // Pops from the top, up to three a cycle
     input  logic [                   1:0]              pop_count_i,
     output logic [                   2:0][ENTRY_W-1:0] pop_entries_o,
-    output logic [                   3:0]              avail_o,
+    output logic [                   3:0]              at_least_o,
     output logic [           TOTAL_W-1:0]              total_o,
+    output logic [                   3:0]              short_o,
     // One push a cycle
     input  logic                                       push_valid_i,
     input  logic [           ENTRY_W-1:0]              push_entry_i,
@@ -48,6 +49,8 @@ module arn_alloc_stack #(
   entry_t [CACHE_N-1:0] cache_q;
   logic [CNT_W-1:0] cache_count_q;
   logic [WORDS_W-1:0] mem_words_q;
+  logic has_word_q;
+  logic few_words_q;
   logic arriving_q;
 
   // Initialization state
@@ -71,7 +74,7 @@ module arn_alloc_stack #(
   logic [CNT_W-1:0] level;
 
   assign level = cache_count_q + (arriving_q ? CNT_W'(2) : CNT_W'(0));
-  assign refill = !init_busy_q && !hold_i && (mem_words_q != '0) && (level <= REFILL_LEVEL);
+  assign refill = !init_busy_q && !hold_i && has_word_q && (level <= REFILL_LEVEL);
   assign spill = !init_busy_q && !hold_i && (cache_count_q >= SPILL_LEVEL);
   assign init_last = (init_word_q + 1'b1 >= init_words_q);
 
@@ -79,8 +82,8 @@ module arn_alloc_stack #(
   // A refill landing this cycle counts as wanting the port too, so that the register part holds
   // at most seven entries in the cycle of a mover write and cannot overflow while its spill waits.
   assign ram_want_o = !init_busy_q && ((cache_count_q >= SPILL_LEVEL) || arriving_q ||
-      ((mem_words_q != '0) && (level <= REFILL_LEVEL)));
-  assign has_word_o = (mem_words_q != '0);
+      (has_word_q && (level <= REFILL_LEVEL)));
+  assign has_word_o = has_word_q;
   assign take_word_o = ram_rdata;
 
   // Select the RAM access
@@ -133,14 +136,39 @@ module arn_alloc_stack #(
     assign pop_entries_o[i] = cache_q[index];
   end
 
-  assign avail_o = cache_count_q;
   assign total_o = TOTAL_W'(cache_count_q) + (arriving_q ? TOTAL_W'(2) : TOTAL_W'(0)) +
       TOTAL_W'({mem_words_q, 1'b0});
   assign init_busy_o = init_busy_q;
 
+  // Flag the register part holding each count and the total below it
+  // The flags are registered for the request stage, and only the lowest totals need the sum.
+  function automatic logic [7:0] low_flags(logic [CNT_W-1:0] count, logic arriving, logic word_odd,
+                                           logic few);
+    logic [CNT_W:0] few_total;
+    logic [3:0] at_least;
+    logic [3:0] short;
+    few_total = (CNT_W + 1)'(count) + (arriving ? (CNT_W + 1)'(2) : '0) +
+        (word_odd ? (CNT_W + 1)'(2) : '0);
+    for (int unsigned k = 0; k < 4; k++) begin
+      at_least[k] = (count >= CNT_W'(k));
+      short[k] = few && (few_total < (CNT_W + 1)'(k));
+    end
+    return {short, at_least};
+  endfunction
+
+  logic [3:0] at_least_q;
+  logic [3:0] short_q;
+
+  assign at_least_o = at_least_q;
+  assign short_o = short_q;
+
   // Shift, refill, pop and push the register part
-  entry_t [CACHE_N-1:0] cache_next;
-  logic   [  CNT_W-1:0] count_next;
+  // The push slot is matched against every pop count first, because the pops arrive last
+  entry_t [CACHE_N-1:0]      cache_next;
+  logic   [  CNT_W-1:0]      count_next;
+  logic   [  CNT_W-1:0]      count_base;
+  logic   [        2:0]      push_base;
+  logic   [CACHE_N-1:0][3:0] push_at;
 
   always_comb begin
     cache_next = cache_q;
@@ -155,10 +183,48 @@ module arn_alloc_stack #(
       cache_next[1] = ram_rdata[2*ENTRY_W-1:ENTRY_W];
       count_next = count_next + CNT_W'(2);
     end
+    count_base = count_next;
+    push_base  = count_next[2:0];
+    for (int unsigned i = 0; i < CACHE_N; i++) begin
+      for (int unsigned v = 0; v < 4; v++) push_at[i][v] = (push_base == 3'(i + v));
+    end
     count_next = count_next - CNT_W'(pop_count_i);
     if (push_valid_i) begin
-      cache_next[count_next[2:0]] = push_entry_i;
+      for (int unsigned i = 0; i < CACHE_N; i++) begin
+        if (push_at[i][pop_count_i]) cache_next[i] = push_entry_i;
+      end
       count_next = count_next + 1'b1;
+    end
+  end
+
+  // Keep flags of an empty RAM part and of one word at most beside the word count
+  // The flags follow from the old count and the single word that moves, without the new sum.
+  logic [WORDS_W-1:0] mem_words_next;
+  logic words_up;
+  logic words_down;
+  logic has_word_next;
+  logic few_words_next;
+
+  assign mem_words_next = mem_words_q - WORDS_W'(refill) + WORDS_W'(spill) - WORDS_W'(take_i) +
+      WORDS_W'(hold_i);
+  assign words_up = spill || hold_i;
+  assign words_down = refill || take_i;
+  assign has_word_next = (has_word_q && !few_words_q) ||
+      (has_word_q && !(words_down && !words_up)) || (words_up && !words_down);
+  assign few_words_next = !has_word_q || (few_words_q && !(words_up && !words_down)) ||
+      ((mem_words_q == WORDS_W'(2)) && words_down && !words_up);
+
+  // Form the low-count flags for every pop count and push, which arrive last
+  logic [3:0][1:0][7:0] flags_at;
+
+  for (genvar v = 0; v < 4; v++) begin : g_flags_pop
+    for (genvar b = 0; b < 2; b++) begin : g_flags_push
+      assign flags_at[v][b] = low_flags(
+          count_base - CNT_W'(v) + CNT_W'(b),
+          refill,
+          mem_words_q[0] ^ (words_up || words_down),
+          few_words_next
+      );
     end
   end
 
@@ -166,20 +232,33 @@ module arn_alloc_stack #(
     if (!rst_ni) begin
       cache_count_q <= '0;
       mem_words_q <= '0;
+      has_word_q <= 1'b0;
+      few_words_q <= 1'b1;
+      {short_q, at_least_q} <= low_flags('0, 1'b0, 1'b0, 1'b1);
       arriving_q <= 1'b0;
     end else if (init_start_i) begin
       cache_count_q <= '0;
       mem_words_q <= '0;
+      has_word_q <= 1'b0;
+      few_words_q <= 1'b1;
+      {short_q, at_least_q} <= low_flags('0, 1'b0, 1'b0, 1'b1);
       arriving_q <= 1'b0;
     end else if (init_busy_q) begin
       if (init_last) begin
         cache_count_q <= CNT_W'(init_odd_q);
-        mem_words_q   <= init_words_q;
+        mem_words_q <= init_words_q;
+        has_word_q <= (init_words_q != '0);
+        few_words_q <= (init_words_q[WORDS_W-1:1] == '0);
+        {short_q, at_least_q} <= low_flags(
+            CNT_W'(init_odd_q), 1'b0, init_words_q[0], (init_words_q[WORDS_W-1:1] == '0)
+        );
       end
     end else begin
       cache_count_q <= count_next;
-      mem_words_q <= mem_words_q - WORDS_W'(refill) + WORDS_W'(spill) - WORDS_W'(take_i) +
-          WORDS_W'(hold_i);
+      mem_words_q <= mem_words_next;
+      has_word_q <= has_word_next;
+      few_words_q <= few_words_next;
+      {short_q, at_least_q} <= flags_at[pop_count_i][push_valid_i];
       arriving_q <= refill;
     end
   end
@@ -219,6 +298,17 @@ module arn_alloc_stack #(
   end
 
 `ifndef SYNTHESIS
+  a_short_matches_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_busy_q |-> short_o == {total_o < 3, total_o < 2, total_o < 1, 1'b0} &&
+      at_least_o == {cache_count_q >= 3, cache_count_q >= 2, cache_count_q >= 1, 1'b1});
+  a_one_word_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_busy_q |-> $onehot0(
+      {refill, spill, take_i, hold_i}
+  ));
+  a_word_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      has_word_q == (mem_words_q != '0) && few_words_q == (mem_words_q <= WORDS_W'(1)));
   a_cache_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cache_count_q <= CNT_W'(CACHE_N));
   a_mem_bound :

@@ -405,7 +405,7 @@ class Env:
                     client.current = None
             alloc = dut.u_alloc
             if int(alloc.s1_fire.value):
-                client = self.clients[int(alloc.grant_idx.value)]
+                client = self.clients[int(alloc.pick_client_q.value)]
                 if not client.buffered:
                     self.fail(f"{client.prefix} request taken that was never sent")
                 self.accept(client, client.buffered.popleft())
