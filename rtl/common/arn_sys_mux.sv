@@ -15,6 +15,7 @@ module arn_sys_mux #(
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                rd_hold_i,
+    input  logic                rd_hold_soon_i,
     input  rd_req_t [RD_N-1:0]  rd_req_i,
     output rd_rsp_t [RD_N-1:0]  rd_rsp_o,
     input  wr_req_t [WR_N-1:0]  wr_req_i,
@@ -45,12 +46,13 @@ module arn_sys_mux #(
 
   // Keep the held clients off the port while the hold is asserted
   // The hold is registered, because it comes from another unit late in the cycle and would
-  // otherwise reach the grants and every client's address handshake.
+  // otherwise reach the grants and every client's address handshake. A job handed to the table
+  // side raises it a cycle early, so that the first cycle of the job is held as well.
   logic hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hold_q <= 1'b0;
-    else hold_q <= rd_hold_i;
+    else hold_q <= rd_hold_i || rd_hold_soon_i;
   end
 
   assign ar_req = ar_ask & ~(RD_HELD & {RD_N{hold_q}});
