@@ -15,7 +15,6 @@ module arn_sys_mux #(
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                rd_hold_i,
-    input  logic                rd_hold_soon_i,
     input  rd_req_t [RD_N-1:0]  rd_req_i,
     output rd_rsp_t [RD_N-1:0]  rd_rsp_o,
     input  wr_req_t [WR_N-1:0]  wr_req_i,
@@ -45,17 +44,7 @@ module arn_sys_mux #(
   end
 
   // Keep the held clients off the port while the hold is asserted
-  // The hold is registered, because it comes from another unit late in the cycle and would
-  // otherwise reach the grants and every client's address handshake. A job handed to the table
-  // side raises it a cycle early, so that the first cycle of the job is held as well.
-  logic hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_q <= 1'b0;
-    else hold_q <= rd_hold_i || rd_hold_soon_i;
-  end
-
-  assign ar_req = ar_ask & ~(RD_HELD & {RD_N{hold_q}});
+  assign ar_req = ar_ask & ~(RD_HELD & {RD_N{rd_hold_i}});
   assign ar_req_hi = ar_req & ~RD_LOW_PRIO;
   assign ar_pick = (ar_req_hi != '0) ? ar_req_hi : ar_req;
 
@@ -209,7 +198,7 @@ module arn_sys_mux #(
   for (genvar i = 0; i < RD_N; i++) begin : g_held_check
     if (RD_HELD[i]) begin : g_held
       a_held_waits :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !rd_rsp_o[i].ar_ready);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_i |-> !rd_rsp_o[i].ar_ready);
     end
   end
 `endif

@@ -301,22 +301,20 @@ module arn_top #(
 
   // Query prefetch yields to app and bt, and both wait for a job's table reads
   logic table_hold;
-  logic table_hold_soon;
 
   arn_sys_mux #(
       .RD_LOW_PRIO(SYS_RD_CLIENTS'(1) << SYS_RD_QK),
       .RD_HELD    ((SYS_RD_CLIENTS'(1) << SYS_RD_QK) | (SYS_RD_CLIENTS'(1) << SYS_RD_APP))
   ) u_sys_mux (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .rd_hold_i     (table_hold),
-      .rd_hold_soon_i(table_hold_soon),
-      .rd_req_i      (sys_rd_req),
-      .rd_rsp_o      (sys_rd_rsp),
-      .wr_req_i      (sys_wr_req),
-      .wr_rsp_o      (sys_wr_rsp),
-      .axi_req_o     (sys_req),
-      .axi_rsp_i     (sys_rsp)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .rd_hold_i(table_hold),
+      .rd_req_i (sys_rd_req),
+      .rd_rsp_o (sys_rd_rsp),
+      .wr_req_i (sys_wr_req),
+      .wr_rsp_o (sys_wr_rsp),
+      .axi_req_o(sys_req),
+      .axi_rsp_i(sys_rsp)
   );
 
   // Settings and status
@@ -393,9 +391,6 @@ module arn_top #(
   ctrl_done_t ctrl_done;
   logic cpl_done_valid;
   cpl_done_t cpl_done;
-
-  // Raise the sys read hold a cycle ahead when a job reaches the table side
-  assign table_hold_soon = bt_req_valid && bt_req_ready && (bt_req.op == BT_JOB);
 
   // In-flight tracking
   logic hz_job_start;
