@@ -951,7 +951,19 @@ def move_traffic(rng, base):
     return generate
 
 
-async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay):
+def quiet_spells(busy, quiet, period, length):
+    """The busy traffic, with the last `length` cycles of every `period` given to the quiet one."""
+
+    def generate(env):
+        if env.cycle % period >= period - length:
+            quiet(env)
+        else:
+            busy(env)
+
+    return generate
+
+
+async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay, spells=None):
     global_size, local_size = sizes
     env = await setup_loose(dut, seed, global_size, local_size)
     mon = MoveMonitor(env)
@@ -959,7 +971,12 @@ async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay):
     rng = random.Random(seed)
     for client in env.clients:
         client.valid_prob, client.ready_prob = probs
-    env.generator = move_traffic(rng, random_traffic(rng, {"alloc": 0.6, "decref": 0.45}, 0.4, 0.05))
+    busy = move_traffic(rng, random_traffic(rng, {"alloc": 0.6, "decref": 0.45}, 0.4, 0.05))
+    env.generator = busy
+    # Pause the allocations for a spell now and then, so that freed pages fill the stacks
+    if spells is not None:
+        quiet = move_traffic(rng, random_traffic(rng, {"alloc": 0.0, "decref": 1.0}, 0.4, 0.05))
+        env.generator = quiet_spells(busy, quiet, *spells)
     for _ in range(cycles // 1000):
         await env.cycles(1000)
         dut._log.info(
@@ -1003,5 +1020,5 @@ async def test_move_random_refill(dut):
 
 @cocotb.test()
 async def test_move_random_backpressure(dut):
-    """The same with gaps on the requests and slow responses."""
-    await run_move_random(dut, 132, 10000, (60, 190), (0.6, 0.5), (20, 300))
+    """The same with gaps on the requests, slow responses and spells without allocations."""
+    await run_move_random(dut, 132, 10000, (60, 190), (0.6, 0.5), (20, 300), spells=(2000, 500))
