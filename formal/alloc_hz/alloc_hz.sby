@@ -9,6 +9,8 @@ prove: depth 1
 cover: mode cover
 reserve: mode cover
 reserve: depth 34
+# The tracker's release is the deepest cover, reached at step 18 with the pick registered ahead of
+# the request stage. The depth leaves two steps to spare.
 cover: depth 21
 
 [engines]
