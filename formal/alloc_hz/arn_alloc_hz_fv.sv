@@ -364,6 +364,17 @@ module arn_alloc_hz_fv (
     end
     if (cmd_new) assume (cmd_req_i.op != AL_UNRESERVE);
     if (bt_new) assume (bt_req_i.op != AL_UNRESERVE);
+
+    // Narrow the clients to the traffic of the refusal
+    // The search runs deep, and each free input costs the solver most there. A trace found
+    // with fewer choices still shows the refusal, and increments, shared releases and global
+    // allocations play no part in it.
+    if (cmd_new) begin
+      assume (cmd_req_i.op == AL_RESERVE || cmd_req_i.op == AL_DECREF || local_alloc(cmd_req_i));
+    end
+    if (bt_new) begin
+      assume (bt_req_i.op == AL_RESERVE || bt_req_i.op == AL_DECREF || local_alloc(bt_req_i));
+    end
     if (cmd_new && local_alloc(cmd_req_i)) begin
       assume (!local_in_flight && !(bt_req_valid_i && local_alloc(bt_req_i)));
       assume (32'(local_held) + 32'(cmd_req_i.count) <= 32'(u_alloc.u_pool.committed_q));
