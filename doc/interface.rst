@@ -2016,7 +2016,7 @@ copies the 30 live rows of each half of its shared page
 (``test_copy_reads_in_one_latency``, ``make sim-top_fork``). With the copy's V
 reads issued only after its K writes, the job took 2,076 cycles against 1,302
 without the FORK, on the simulator. With a slot per chunk and the reads on both
-ports it takes 1,931 cycles against 1,307, on Verilator in ``make test``.
+ports it takes 1,933 cycles against 1,307, on Verilator in ``make test``.
 
 
 Protocol models

@@ -105,9 +105,9 @@ beside it.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,391 warm, 1,600 cold (missed), 1,596 and 1,805 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,302 warm, 1,356 cold | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
-| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,500 warm, 1,710 cold (missed), 1,705 and 1,915 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,291 warm, 1,406 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,302 warm, 1,356 and 1,357 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
+| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,500 warm, 1,711 cold (missed), 1,705 and 1,916 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,291 warm, 1,407 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
 | Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units), and every accuracy summary of the run gives 100% | `make test` |
 | Worst output error | at most 4 ulps | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
@@ -117,7 +117,7 @@ beside it.
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
 | Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,966 cycles | `make test` (`test_resize_no_bubble`) |
 | Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 79 cycles during the remap against 99 before the COMMIT, doorbell to record at most 696 cycles against 506 | `make test` (`test_s5_shrink_bubble`) |
-| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,944 against 1,311 cycles without the FORK (+633), FP8 1,742 against 1,330 (+412); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
+| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,945 against 1,311 cycles without the FORK (+634), FP8 1,743 against 1,330 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
 The specification's section "Performance targets" says how each figure is
 measured at the ports. With 10% of cycles paused on the KV read ports, the ports
@@ -189,22 +189,13 @@ Line and branch coverage comes from `make coverage`, which runs every suite of
 `make test` on Verilator from a random start with assertions on and counts the
 shipped RTL in `rtl/units`, `rtl/common`, `rtl/top` and `rtl/pkg`. The goal is
 90% of the line points and of the branch points, and `dv/coverage_exclusions.txt`
-holds no exclusion. A rehearsal of `.ci/run` on a clean clone with an empty
-HOME, on this release's tree before `test_gap_fork_of_faulted_parent` was added,
-reached 94.5% of the line points and 97.7% of the branch points of those four
-folders. Its cover-point check missed four bins: a FORK of a faulted parent, in
-the control-status point and in the random mix's FORK outcomes, and a job with an
-injected error on a local BF16 layer on rings 1 and 3. The seeds' outcomes
-follow the testbench's timing, and the testbench's new pause driver changed
-them: the same seeds had reached these bins before it, and now reach two
-command-and-ring pairs that they had missed. `test_gap_fork_of_faulted_parent`
-was added for the control-status bin. With it, `make sim-top_gaps`,
-`make sim-verilator-top_gaps` and `make coverage-verilator` were run again in
-the rehearsal's build folder: every bin is hit but five of the random mix's own
-points (an ABORT of a sequence that is not open, a CLOSE of a busy sequence on
-ring 1, a FORK of a faulted parent, and the two error jobs above). A bin listed
-in `dv/known_issues.txt` as `cover.POINT[BIN]` with its reason is reported as a
-known miss and does not fail the target, and those five are listed.
+holds no exclusion. The rehearsal of `.ci/run` below, on this release's final
+RTL, reached 91.3% of the line points (3,232 of 3,540) and 94.7% of the branch
+points (4,533 of 4,786) of those four folders, and hit all 310 cover-point bins,
+with none listed as a known miss. The random mix reaches the bins that its draw
+alone missed through the commands that each full seed posts on purpose at its
+end. A bin listed in `dv/known_issues.txt` as `cover.POINT[BIN]` with its reason
+is reported as a known miss and does not fail the target.
 
 `make formal` runs the SymbiYosys proofs of `formal/` at small sizes. Each proof
 must end in a pass, so a failed or undecided proof, or a missing tool, fails the
@@ -212,8 +203,8 @@ target. The proofs are unbounded unless the table says otherwise.
 
 | Proof | Unit and size | What it shows | Method |
 |---|---|---|---|
-| `alloc_hz_prove` | `arn_alloc` with `arn_hz`, 8 pages (`POOL_PAGES` = 8, pool sizes of any split up to 8 pages), 2 tracker entries, 2 sequences | Page conservation: every page is on a free stack, on its way back to one (free FIFO, deferred in the tracker, tracker output) or held by references, exactly once, its stored count is the number of references less one, and each pool's free count matches. No reuse in flight: an allocation pops only a page with no references and no registered read that has not retired. | k-induction, depth 1, with the 87 invariant assertions of `formal/alloc_hz/arn_alloc_hz_fv_inv.svh` |
-| `alloc_hz_cover` | the same | An allocation, a release of a deferred free, a local allocation under a reservation and a return to the local stack are reached | cover, 17 cycles |
+| `alloc_hz_prove` | `arn_alloc` with `arn_hz`, 8 pages (`POOL_PAGES` = 8, pool sizes of any split up to 8 pages), 2 tracker entries, 2 sequences | Page conservation: every page is on a free stack, on its way back to one (free FIFO, deferred in the tracker, tracker output) or held by references, exactly once, its stored count is the number of references less one, and each pool's free count matches. No reuse in flight: an allocation pops only a page with no references and no registered read that has not retired. | k-induction, depth 1, with the 99 invariant assertions of `formal/alloc_hz/arn_alloc_hz_fv_inv.svh` |
+| `alloc_hz_cover` | the same | An allocation, a release of a deferred free, a local allocation under a reservation and a return to the local stack are reached | cover, 21 cycles |
 | `wrr_prove` | `arn_cmd_wrr`, 4 rings, any weights | While a ring requests and the weights in use stay unchanged, the other rings are granted at most twice the sum of their turns per round (a weight of 0 counts as 1) before it, so at most 90 grants with every weight at 15 | k-induction, depth 4 |
 | `ready_prove` | `arn_fch_ready`, 4 slots, 2 queued end markers, up to 3 words a slot | Each allocated slot is handed to compute exactly once, after all its words have landed and within its own pass. End markers leave in pass order and only after every slot of their pass. | PDR |
 | `ready_cover` | the same | Two passes with slots are handed over | cover, 16 cycles |
@@ -240,165 +231,98 @@ and on Verilator, and four tests of `top` (`test_single_job_t0`,
 `test_reset_mid_traffic`) passed on the simulator. The other suites were not run
 with these assertions.
 
-The synthesis, layout and equivalence figures in the rest of this section and
-in the layout table were measured on the RTL of earlier releases, before this
-release's module splits and fixes. None was rerun on this release, and where
-they say "this release" they mean the release they were measured on.
+### Synthesis and layout
 
-`make synth` synthesizes the whole top at the ASAP7 slow corner. Its last run,
-on the tree before the timing changes to `arn_pv` and `arn_mrg` described below,
-met 400 MHz by the synthesis estimate with 66 ps to spare (2,967,121 cells),
-with a path into the value array's products as the latest one. It was not rerun
-after those changes. Before the estimate's repair of wires and buffers, the same run
-reports its worst slack as -557 ps, on a path of `arn_alloc` from the count of
-held global pages through the free-page check into the address of the count
-RAM. Neither is a sign-off figure, and that run predates the pipelining of
-`arn_cmd` below. Unit by unit (`make synth-<unit>`, synthesis
-estimate, on the merged resize work) the margins are 60 ps (`csr`), 36 ps
-(`bt`) and 10 ps (`hz`), from this release's `make pnr PNR_UNIT=smx` 32 ps (`smx`), and from
-the earlier release 27 ps (`qk`), 24 ps (`fch`) and 14 ps (`app`). The unit
-synthesis of this release's layout runs (`make pnr PNR_UNIT=<unit>`) gives
-10 ps (`app`) and 6 ps (`fch`), and `bt` misses by 32 ps there.
+`make synth` synthesizes the whole top at the default configuration at the
+ASAP7 slow corner. On this release's final RTL it gives 3,123,636 cells
+(437,077 registers) and meets 400 MHz by the synthesis estimate with 129 ps to
+spare, the latest path running into the value array's products. Before the
+estimate's repair of wires and buffers (ideal clocks, wires by fan-out) its
+worst slack is -163.6 ps and its total negative slack -83,491 ps. Of the 1,000
+worst endpoints that `near_paths.txt` lists, 996 are accumulator and product
+registers of `arn_pv`, and the others are in `arn_mrg` (-72.8 ps) and `arn_bt`
+(-37.2 ps). The run took 29 min 27 s with three threads on a loaded machine.
 
-The synthesis tool aims its estimate at 1 ps of slack and spends any further
-slack on area, so the estimate alone says little about how close a path is.
-Its own timing before the repair of wires and buffers (ideal clocks, wires by
-fan-out) is given beside it below, from `results.txt` of each run, and
-`near_paths.txt` lists every endpoint within 100 ps of the clock by that timing. The value array and the merge
-were changed as follows, without a change of the clock or of the constraints.
+The short paths that an earlier full synthesis showed were reworked unit by
+unit, without a change of the clock or the constraints. `make synth-<unit>`
+synthesizes a unit at its layout configuration, and `SYN_CFG=CFG_DEFAULT` at
+the default one, which is the one the table gives.
 
-| Unit | Change | Estimate before and after | Before repair, before and after | Cells after | Make target |
+| Unit | Change | Worst slack before repair, before and after | Estimate after | Cells after | Make target |
 |---|---|---|---|---|---|
-| `arn_pv` | Each head multiplies its own copy of the V significands and each group of 16 dimensions its own copy of the probabilities; the exponent maximum moved a stage later; probabilities enter through a skid buffer | 1 ps, 68 ps | -280.5 ps, -224.2 ps (total -1,035,039 ps, -679,964 ps) | 1,691,002 (184,282 registers) | `make synth-pv SYN_THREADS=3` |
-| `arn_mrg` | Value-scale and head-scale products in three slices; partials and command records enter through skid buffers | 1 ps, 8 ps (24 ps after the split into `arn_mrg_fac`) | -149.3 ps, -219.1 ps (total -5,685 ps, -7,379 ps) | 71,809 (15,595 registers), 71,419 after the split | `make synth-mrg SYN_THREADS=3` |
+| `arn_alloc` | The picked request is registered ahead of the request stage, and the grant decision selects flags and sums that are already registered | -329.9 ps, -171.0 ps (the pop count into the stack's `cache_q`) | 1 ps | 10,671 | `make synth-alloc` |
+| `arn_cmd` | The doorbell is checked by pointer steps, the fetch pointer and burst address come off late selects, the oldest burst waits in a register, record slots are freed a cycle late, OPEN and grow products take two steps, and one job store serves the three job queues | -223.7 ps, +72.6 ps | 7 ps | 63,218 | `make synth-cmd SYN_CFG=CFG_DEFAULT` |
+| `arn_csr` | The active layer count has its own register, and each layer's bank select its own copy | +177.5 ps, +128.6 ps | 176 ps | 73,707 | `make synth-csr SYN_CFG=CFG_DEFAULT` |
+| `arn_pv` | Every accumulator lane has its own copies of the bank select, first flag, shift and modes, and magnitudes leave the shift stage complemented | -224.2 ps (in the full synthesis of the earlier RTL), -213 ps | 44 ps | 1,708,092 | `make synth-pv SYN_CFG=CFG_DEFAULT` |
+| `arn_mrg` | Each output lane keeps its own scale registers, the scale and reciprocal products end in carry-save rows added a stage later, and record addresses come from registered ring settings | -107 ps, -73 ps | 27 ps | 78,370 | `make synth-mrg SYN_CFG=CFG_DEFAULT` |
 
-The skid buffer on the merge's partials adds one cycle to every job (the
-global BF16 job now takes 1,500 cycles warm and 1,504 cold). After the change
-the latest paths before repair are the accumulator adds of `arn_pv` (the sign
-and bank select fanned out to every lane) and, in `arn_mrg`, the record address
-from the ring settings, the reciprocal's multiplies, the output converters and
-the denominator shift, so both units still miss the 100 ps guide before repair
-(see Known issues).
+The target of no negative path before repair is missed in `arn_pv`, `arn_mrg`
+and `arn_alloc` after two attempts each (see Known issues).
 
-Each unit is laid out on its own from `syn/config.mk` and `syn/constraints.sdc`
-by `make pnr PNR_UNIT=<unit> SYN_THREADS=3`, which checks every router DRC and
-antenna figure and the worst setup and hold slack at the slow (WC) and the fast
-(BC) corner. `make eqcheck PNR_UNIT=<unit>` then proves the routed netlist
-equal to the unit's RTL. The layout rule allows 40,000 cells a block. The
-configuration struct cannot reduce a unit below its package-fixed widths (the
-value array, the score array and the merge check or use `HEAD_DIM` 128 and 8
-heads a pass), so no reduced layout was built, and `arn_smx` was laid out whole
-at 160,928 cells and `arn_mrg` at 71,419, past that limit. The layout of
-`arn_mrg` misses setup at the slow corner by 33.66 ps (113 ps in all) on the
-path from the pv read data port into the output converter's magnitude, which
-carries the port budget of 40% of the clock; at the top level that port is a
-register of `arn_pv` with no logic on the way.
+Each unit is laid out on its own by `make pnr PNR_UNIT=<unit>` from
+`syn/config.mk` and `syn/constraints.sdc`, and `make eqcheck PNR_UNIT=<unit>`
+proves the routed netlist equal to the unit's RTL at the same configuration.
+The layout rule lays out a block past 40,000 cells at reduced sizes of the
+configuration struct, and `syn/units.mk` names each unit's configuration.
 
-`arn_alloc` (9,854 cells) was laid out again on this release's RTL and passes
-every check. `arn_csr` (73,033 cells) and `arn_cmd` (69,449 cells) were laid
-out whole, past the 40,000-cell rule, and neither closes. In both, the router
-leaves spacing, end-of-line and short violations on M4 at the pin edges of the
-register-file macros (`fakeregfile_128x64`) behind their RAM wrappers, and it
-stops after five rounds because the count no longer falls. Every violation of
-the first `arn_csr` layout lies within 1.5 um of the pin edge of 2 of its 16
-macros, and 1,908 of the 1,940 of `arn_cmd` lie as close to the pin edges of 11
-of its 14 macros. The one open net of `arn_cmd` is elsewhere, on M1. In the
-first `arn_csr` layout, the wires that land on pins next to the macro's own M4
-supply rails end 0.019 um from the ends of those rails. The cause was not
-found. Of two macros of `arn_csr` placed alike (same row, orientation and gap
-to the next macro), one routes clean and the other has 391 violations at its
-pin edge, and more room around the macros (the second attempt below) did not
-help.
-The flow stopped in detailed routing for `arn_cmd`, on the open net, and for
-`arn_csr` at the final report, which extracts no parasitics from routing with
-shorts, so neither unit has setup or hold figures.
+| Configuration | Head dimension, heads a pass | Sequences, layers, KV heads | Staging slots, cache lines, tracker | KV reads a port, job slots | Units laid out at it |
+|---|---|---|---|---|---|
+| `CFG_DEFAULT` | 128, 8 | 256, 64, 16 | 32, 512, 64 | 32, 32 | `arn_hz`, `arn_alloc`, `arn_smx` |
+| `CFG_LAYOUT` | 16, 1 | 16, 8, 4 | 8, 64, 16 | 8, 8 | `arn_cmd`, `arn_bt`, `arn_app`, `arn_qk`, `arn_pv`, `arn_mrg` |
+| `CFG_LAYOUT_CSR` | 16, 1 | 16, 16, 8 | 8, 64, 16 | 8, 8 | `arn_csr` (one register-file macro a scale bank, as at the default) |
+| `CFG_LAYOUT_FCH` | 16, 1 | 16, 8, 4 | 4, 64, 16 | 16, 8 | `arn_fch` (its partial-word RAMs stay in macros) |
 
-`syn/config.mk` keeps cells 2 um clear of each RAM macro (`MACRO_PLACE_HALO`).
-The RAM macros have all their pins on M4 along one edge, and the second runs of
-`arn_app` and `arn_fch` below set the halo to 5 um for that run to give the
-router more room at those pins. Neither unit passed with it, and `arn_alloc`
-passes with 2 um, so the committed setting stays at 2 um. `arn_hz`, `arn_smx`
-and `arn_mrg` hold no macros, and the flow reads the halo only where there are
-macros. `arn_alloc`, `arn_csr`, `arn_cmd`, `arn_app`, `arn_bt` and `arn_fch`
-were laid out with `SYN_THREADS=2`.
+Every configuration keeps 4 rings and pools of up to 2,048 pages. The units
+elaborate at each of them. `unit_qk_smx_small` runs the score array and softmax
+testbench at `CFG_LAYOUT`'s head dimension and heads a pass, `unit_cmd` runs
+`arn_cmd` at `CFG_LAYOUT` and `unit_csr` runs `arn_csr` at `CFG_LAYOUT_CSR`.
+No simulation runs the other units at a reduced configuration.
 
-| Unit | Cells (synthesis) | Cells placed, area | Setup WC, BC | Hold WC, BC | Router DRC | Equivalence | Make target |
-|---|---|---|---|---|---|---|---|
-| `arn_hz` | 15,550 | 17,893, 2,197 um^2 | 222.51 ps, 898.76 ps | 81.21 ps, 32.07 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=hz`, `make eqcheck PNR_UNIT=hz` |
-| `arn_smx` | 160,928 | 187,306, 24,867 um^2 | 460.97 ps, 961.89 ps | 44.47 ps, 18.37 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=smx`, `make eqcheck PNR_UNIT=smx` |
-| `arn_mrg` | 71,419 | 95,130, 12,777 um^2 | -33.66 ps (missed), 808.42 ps | 41.91 ps, 20.94 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=mrg`, `make eqcheck PNR_UNIT=mrg` |
-| `arn_alloc` | 9,854 | 48,483 and 48 macros, 165,672 um^2 | 69.66 ps, 837.52 ps | 48.34 ps, 23.09 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=alloc SYN_THREADS=2`, `make eqcheck PNR_UNIT=alloc SYN_THREADS=2` |
-| `arn_csr` | 73,033 | 93,521 and 16 macros, 16,834 um^2 at global route | not measured | not measured | 720 (missed), no antenna violation | proved | `make pnr PNR_UNIT=csr SYN_THREADS=2`, `make eqcheck PNR_UNIT=csr SYN_THREADS=2` |
-| `arn_cmd` | 69,449 | 101,629 and 14 macros, 16,799 um^2 at global route | not measured | not measured | 1,940 and 1 unrouted net (missed), no antenna violation | failed, no routed netlist | `make pnr PNR_UNIT=cmd SYN_THREADS=2`, `make eqcheck PNR_UNIT=cmd SYN_THREADS=2` |
-| `arn_app` | 44,466 | 86,384 and 24 macros, 16,627 um^2 | -37.84 ps (missed), 263.31 ps | -81.06 ps (missed), -78.19 ps (missed) | 338 (missed), no antenna violation | proved | `make pnr PNR_UNIT=app SYN_THREADS=2`, `make eqcheck PNR_UNIT=app SYN_THREADS=2` |
-| `arn_bt` | 117,324 | 160,653 and 2 macros, 27,208 um^2 | -58.45 ps (missed), 794.93 ps | 68.45 ps, 17.65 ps | 0, no antenna violation | proved | `make pnr PNR_UNIT=bt SYN_THREADS=2`, `make eqcheck PNR_UNIT=bt SYN_THREADS=2` |
-| `arn_fch` | 184,294 | not routed (326,888 and 80 macros, 140,539 um^2 at global route) | none, the flow stopped in detailed routing | none | 7,535 left with unrouted nets (missed), no antenna violation | not run, no routed netlist | `make pnr PNR_UNIT=fch SYN_THREADS=2` |
+The port delays refer to a virtual clock 240 ps behind the clock edge, the
+insertion delay of the units' trees at the slow corner, so that a port sees a
+neighbour's register behind the same tree. Inputs and outputs get 40% of the
+clock as their latest delay and 0 as their earliest. The register-file macros
+are placed with their M4 pins' inner edges on M5 tracks (`syn/place_macros.tcl`),
+and M4 to M5 vias are blocked over the macros while the router works
+(`syn/macro_via_block.tcl`), so that it reaches their pins from outside. The
+fast corner's trees are shorter (about 110 to 170 ps), so outputs lose hold
+slack against the one latency after routing, and `arn_app`, `arn_fch`,
+`arn_qk`, `arn_mrg`, `arn_cmd` and `arn_bt` repair hold to 40 ps and `arn_smx`
+to 45 ps instead of 20 ps (`syn/arn_<unit>.mk`).
 
-Of the 48,483 cells placed in `arn_alloc`, 29,285 are tap cells, because its
-48 RAM macros (162,575 um^2 of the area) set the die at 415,035 um^2. The
-`arn_csr` row is its first attempt, the better of two. For the second, the
-macro halo of `syn/config.mk` was raised from 2 um to the platform's 10 um,
-which keeps cells and other macros 10 um off a macro's pin side. The router
-then left 1,816 violations, so the setting was not kept. `arn_cmd` was tried
-once, because that halo was the only setting in view that the one config could
-take for every unit. The `arn_csr` proof is of the routed netlist of the first
-attempt, violations included. `make eqcheck PNR_UNIT=cmd` fails because the
-router wrote no netlist. The unit runs (`SYN_THREADS=2`) took 7.2 minutes
-(`alloc`), 13.3 and 17.6 minutes (`csr`, to the failed final report) and 12.0
-minutes (`cmd`, to the stop in detailed routing), and the proofs 25 s (`alloc`)
-and 113 s (`csr`).
+| Unit | Configuration | Cells (synthesis) | Cells placed, macros, area | Setup WC, BC | Hold WC, BC | Router DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `arn_hz` | default | 15,265 | 17,166, none, 2,147 um^2 | 285.42 ps, 793.44 ps | 75.59 ps, 14.39 ps | 0 | proved | `make pnr PNR_UNIT=hz SYN_THREADS=3`, `make eqcheck PNR_UNIT=hz SYN_THREADS=3` |
+| `arn_alloc` | default | 10,588 | 44,925, 48, 165,628 um^2 | 330.92 ps, 862.51 ps | 69.13 ps, 29.68 ps | 0 | proved | `make pnr PNR_UNIT=alloc SYN_THREADS=3`, `make eqcheck PNR_UNIT=alloc SYN_THREADS=2` |
+| `arn_csr` | `CFG_LAYOUT_CSR` | 22,226 | 33,193, 2, 4,745 um^2 | 820.75 ps, 1,053.58 ps | 61.70 ps, 7.95 ps | 0 | proved | `make pnr PNR_UNIT=csr SYN_THREADS=2`, `make eqcheck PNR_UNIT=csr SYN_THREADS=2` |
+| `arn_cmd` | `CFG_LAYOUT` | 37,474 | 66,884, 13, 11,668 um^2 | 513.65 ps, 946.46 ps | 70.04 ps, 12.86 ps | 0 | proved | `make pnr PNR_UNIT=cmd SYN_THREADS=3`, `make eqcheck PNR_UNIT=cmd SYN_THREADS=2` |
+| `arn_bt` | `CFG_LAYOUT` | 64,664 | 77,521, 3, 14,462 um^2 | 41.59 ps, 279.54 ps | 66.78 ps, 6.13 ps | 0 | BT_EQ_CELL | `make pnr PNR_UNIT=bt SYN_THREADS=3`, `make eqcheck PNR_UNIT=bt SYN_THREADS=3 EQ_WALL=1200` |
+| `arn_app` | `CFG_LAYOUT` | 45,491 | 64,051, 32, 17,062 um^2 | 153.44 ps, 340.11 ps | 69.18 ps, 3.69 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=app SYN_THREADS=3`, `make eqcheck PNR_UNIT=app SYN_THREADS=3` |
+| `arn_fch` | `CFG_LAYOUT_FCH` | 157,939 | 236,383, 80, 131,257 um^2 | 278.50 ps, 792.86 ps | 86.31 ps, 24.37 ps | 0 | proved | `make pnr PNR_UNIT=fch SYN_THREADS=3`, `make eqcheck PNR_UNIT=fch SYN_THREADS=3` |
+| `arn_qk` | `CFG_LAYOUT` | 36,271 | 43,088, none, 5,730 um^2 | 185.05 ps, 346.40 ps | 68.60 ps, 18.92 ps | 0 | proved | `make pnr PNR_UNIT=qk SYN_THREADS=3`, `make eqcheck PNR_UNIT=qk SYN_THREADS=3` |
+| `arn_smx` | default | 161,234 | 193,464, none, 25,259 um^2 | 667.59 ps, 1,032.26 ps | 85.10 ps, 6.88 ps | 0 | proved | `make pnr PNR_UNIT=smx SYN_THREADS=3`, `make eqcheck PNR_UNIT=smx SYN_THREADS=3` |
+| `arn_pv` | `CFG_LAYOUT` | 35,198 | 42,359, none, 5,275 um^2 | 198.91 ps, 352.29 ps | 51.92 ps, 4.92 ps | 0 | no answer (missed) | `make pnr PNR_UNIT=pv SYN_THREADS=3`, `make eqcheck PNR_UNIT=pv SYN_THREADS=3` |
+| `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | no answer (missed) | `make pnr PNR_UNIT=mrg SYN_THREADS=3`, `make eqcheck PNR_UNIT=mrg SYN_THREADS=3` |
 
-`arn_app` was laid out twice. The first run, with the 2 um halo, left 3,163
-router violations, most of them spacing and shorts on M4 at the pin edges of its
-24 register-file macros, and the flow stopped in its final report because
-extraction refused the shorts, so that run has no sign-off timing. The second
-run, with the 5 um halo, gave the row above. Its 338 violations are on M4 at the
-pin edge of one macro that was placed 6.9 um from its neighbour. The two runs of
-`make pnr PNR_UNIT=app SYN_THREADS=2` took 12 min 5 s and 10 min 55 s, and
-`make eqcheck PNR_UNIT=app SYN_THREADS=2` 34 s. `arn_bt` was laid out once
-(17 min 51 s), from the block-table RTL of this release, and
-`make eqcheck PNR_UNIT=bt SYN_THREADS=2` took 6 min 38 s.
+Every run above has no unrouted net, no antenna violation and no macro pin off
+the grid, and every check of `tools/pnr_check.py` passes. `arn_fch`, `arn_mrg`,
+`arn_bt` and `arn_smx` stay past 40,000 cells: the fetch unit's two store write
+queues (32,768 of its 42,320 registers) and the merge unit's eight output lanes
+and job tables do not scale with the configuration struct, no layout
+configuration of `arn_bt` below `CFG_LAYOUT` was tried, and `arn_smx` passes
+whole at the default.
 
-`arn_fch` was laid out twice, and both runs stopped in detailed routing with
-unrouted nets. The first run used the 2 um halo. The second, with the 5 um halo,
-took 36 min 56 s and left 7,535 violations after four rounds, most of them
-spacing and shorts on M4 and M2, and the places with the most of them lie among
-cells where the router found more nets than tracks, away from the macros. The
-clock tree reaches 584 to 600 ps, and the hold repair added 50,453 buffers after
-the tree and 24,132 at global route, so the placed unit holds 326,888 cells
-against 184,294 from synthesis. With no routed netlist there is no sign-off
-timing and no equivalence check. The first run was recorded with 176,624 cells
-from synthesis.
+The first attempts of `arn_app`, `arn_smx`, `arn_mrg`, `arn_cmd` and `arn_bt`
+with the 20 ps hold margin missed fast-corner hold on output ports by 9.05,
+2.86, 0.43, 12.54 and 9.83 ps, and each passed on its second attempt with the
+margin of its `syn/arn_<unit>.mk`. A minimum output delay that follows the fast
+corner's tree (82 ps) also closed `arn_cmd` and `arn_bt`, with far fewer hold
+buffers, but it is not kept, so that every unit is timed against the same
+constraints. The unit runs took 4 to 16 minutes each on a machine loaded by
+other runs (`arn_fch` 15 min 22 s, `arn_smx` 12 min 8 s), and the proofs 20 s
+to 2 min 22 s.
 
-The setup and hold misses of `arn_app` and `arn_bt` are on paths from input
-ports. The constraints time a port from the ideal clock edge with a minimum
-delay of 0, while the unit's registers see the propagated clock tree (latency
-240 to 490 ps), so the hold repair puts buffers on the inputs, and the same
-buffers lengthen the setup paths that leave that input. In `arn_app` the hold
-repair at global route stopped at its buffer limit after 14,397 buffers. The
-worst setup path runs from `glb_cfg_i[46]` to `u_copy.page_part_q[15]`, with
-1.08 ns of hold buffers beside 0.87 ns of logic, and the worst hold path from
-`req_valid_i` to `req_ptr_q[0]`. The failing setup paths of `arn_bt` are `req_i[38]` to
-`markers_q[0]` (-58.45 ps) and `markers_q[1]` (-39.0 ps) and `req_i[646]` to
-`cur_q[61]` (-33.5 ps). The worst of them carries 1.27 ns of hold buffers
-beside 0.54 ns of logic. The path figures beyond the table were read with
-`report_checks` at the slow corner on the routed result of each `make pnr` run.
-
-The admission and descriptor paths of `arn_cmd` were pipelined against the worst
-slack that synthesis reports before the estimate's repair, which counts wires by
-fan-out alone. The unit registers the ring settings, `POOL_READY` and the global
-settings it uses, so it sees a register write one cycle later, except a doorbell,
-which it still takes at once. A descriptor buffer is refilled from its RAM only
-once its head is empty, so the RAM's read address no longer waits for admission.
-The table gives both figures of `make synth-alloc` and `make synth-cmd` (run with
-`SYN_THREADS=2`). The target of at least 100 ps before the repair is not met, and
-`arn_alloc` is unchanged.
-
-| Unit | Before the repair | Estimate | Worst path before the repair |
-|---|---|---|---|
-| `arn_alloc` | -343 ps | 12 ps | the response count of the request stage through the arbiter, the allocation check and the free-count update |
-| `arn_cmd`, before | -850 ps | 2 ps | a ring's reset request from the port through admission into the descriptor buffer's read address |
-| `arn_cmd`, after | -232 ps | 2 ps | a ring's reset request and doorbell from the port into the fetch's burst sizing, then the burst order queue into the descriptor buffers |
+GATE_TEXT
 
 ## Running
 
@@ -417,35 +341,30 @@ the run ends with the time of each stage and fails if any stage failed.
 `CI_JOBS=<n>` and `CI_MUTANT_JOBS=<n>` in the environment set the job counts.
 
 A rehearsal of `.ci/run` on a clean clone of this release's final RTL with an
-empty HOME, held to 6 of this machine's 8 cores by `taskset` while the two-core
-rehearsal below used the other two, took 24 min 46 s: lint 21 s, `make test`
-1,456 s with `make formal` (140 s) and `make mutants` (699 s, seven proofs
-counted from their records) beside it, `make coverage` 4 s and `make elab` 2 s.
-Its test stage failed on `test_random_full_seed_808` and its coverage stage on
-the four cover bins that only that seed posts. Both are listed in
-`dv/known_issues.txt` since, and the result and coverage checks of that run's
-results pass against the final list. 
-A two-core rehearsal (`taskset -c 0,1` with `CI_JOBS=2`) ran on a tree of this
-release that still held the taken-back lookup wait of the translation cache. It
-took 71 min 4 s: lint 21 s, `make test` 4,234 s with `make formal` (239 s) and
-`make mutants` (1,836 s, one job) beside it, `make coverage` 4 s and `make elab`
-3 s. On that tree seeds 404 and 505 of the random mix and
-`test_open_fork_holds_returned` failed (since mended or taken back), and the two
-seeds stopped early, at about half and a quarter of their cycles, so a full run
-of the final tree on two cores takes some minutes longer. It was not repeated on
-the final tree.
+empty HOME, held to 6 of this machine's 8 cores by `taskset` (`CI_JOBS=6`) while
+unit layouts and a full synthesis ran on the machine, took 37 min 21 s: lint
+30 s, `make test` 2,200 s with `make formal` (373 s) and `make mutants`
+(1,193 s, seven proofs counted from their records) beside it, `make coverage`
+4 s and `make elab` 3 s. It passed every stage: 213 Verilator tests passed and
+the three listed known issues failed as listed, 77 simulator tests passed, and
+all 30 mutants were killed, proved equivalent or waived. No two-core rehearsal
+was run on this release. The previous release's, on a tree with fewer unit
+testbenches, took 71 min 4 s, and this release adds three unit testbench models
+for Verilator to build and runs its full random seeds 10 to 15% longer.
 
 `make test` runs every CI suite on Verilator, from a random start with
 assertions and line, branch and cover-point coverage on. The simulator runs its
-own share beside them: the two unit testbenches, the smoke set of the mutant
+own share beside them: the unit testbenches, the smoke set of the mutant
 runs (`top_smoke`) and a short test of every top-level suite (the `<suite>_short` suites, whose tests the Makefile's
 `EVENT_<suite>` lists name). `make coverage` judges the coverage of the
 Verilator runs that `make test` left in the build folder and runs no test
 itself. `make regress` runs every CI suite on the simulator and is run before
-each release, outside CI. On this release's final RTL it took 54 min 45 s on
-six cores (`-j6`), with 192 tests passed and every failure listed in
-`dv/known_issues.txt` (seed 404 of the random mix fails on the simulator only,
-through a fault of the mix's generator).
+each release, outside CI. It was not run on this release's RTL. On the
+previous release's final RTL it took 54 min 45 s on six cores (`-j6`), with 192
+tests passed and one failure, seed 404 of the random mix on the simulator,
+through a fault of the mix's generator that is mended since
+(`make sim-top_random_404` passed after the mend, on this release's RTL before
+the changes of the datapath units and the allocator).
 
 `make mutants` runs each row's test on the simulator that the row's `simulator`
 column names (`event` or `verilator`). `python3 dv/scripts/mutants.py measure
@@ -476,10 +395,12 @@ their records.
 | `make synth` | Synthesis of the whole top at the ASAP7 slow corner (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | Synthesis and the OpenROAD flow for one unit, with the routed result checked at both corners (outside CI) |
 | `make eqcheck PNR_UNIT=<unit>` | Proves the routed netlist of that unit equal to its RTL (outside CI) |
+| `make gate` | Synthesizes `arn_top` at `CFG_SIM` when no netlist is in the build folder, replays the ports of a global and a local job, recorded from the cocotb test on the RTL, on the netlist, runs the reset test from an unknown start on it, and judges both against `dv/known_issues.txt` (outside CI; `dv/gate/README.rst` tells how) |
 
 `make sim-<suite>` runs one suite on the simulator and `make
-sim-verilator-<suite>` on Verilator. The suites are `unit_alloc_hz` and
-`unit_qk_smx` (the unit testbenches), and the top-level suites `top` (main path
+sim-verilator-<suite>` on Verilator. The suites are `unit_alloc_hz`, `unit_qk_smx`,
+`unit_qk_smx_small`, `unit_csr` and `unit_cmd` (the unit testbenches, the last
+three at reduced configurations), and the top-level suites `top` (main path
 and second-review cases), `top_local` (local layers, reservations, ABORT and the
 ring halt), `top_fp8` (FP8 and arrival order), `top_fork` (FORK and
 copy-on-write), `top_epochs` (commits and acknowledgements), `top_rings` (ring
@@ -506,7 +427,7 @@ but those of the long suites runs in `make regress`.
 
 | Suites | `make test` on Verilator | `make test` on the simulator | `make regress` |
 |---|---|---|---|
-| `unit_alloc_hz`, `unit_qk_smx` | every test | every test | every test |
+| `unit_alloc_hz`, `unit_qk_smx`, `unit_qk_smx_small`, `unit_csr`, `unit_cmd` | every test | every test | every test |
 | `top` and its parts | every test | the smoke set (`top_smoke`) and `top_short` | every test |
 | `top_local`, `top_fp8`, `top_fork`, `top_cow`, `top_accounting`, `top_epochs`, `top_rings`, `top_resize`, `top_resize_pool`, `top_gaps`, `top_errors` and their parts | every test | one short test each (`<suite>_short`) | every test |
 | The random suites | every test | one seed of the global mix (`top_random_short`) | every test |
@@ -545,7 +466,7 @@ does not list.
 Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
 
 - `test_latency_cold` and `test_local_latency_cold`: the cold BF16 cases miss
-  the 1,500-cycle target (global job of 161 keys 1,710 cycles, the
+  the 1,500-cycle target (global job of 161 keys 1,711 cycles, the
   requirement's local case 1,600). A cold case evicts the job's block-table
   lines first and checks that the table read is seen on `m_axi_sys`. The table
   read now leads the job's query and new K and V reads, which took about 80
@@ -664,7 +585,11 @@ Weaknesses found by reasoning or probes, with no failing test:
   allocator and tracker (`formal/alloc_hz`, task `reserve`) refuses a local
   allocation within the committed count while freed pages are still in the
   allocator's free queue, its update stage and the tracker's output queue, which
-  the spare of `HZ_ENTRIES` pages does not cover. Assertions in `arn_bt_emit`
+  the spare of `HZ_ENTRIES` pages does not cover. That trace was found on the
+  allocator before its request stage gained a register. On this release's
+  allocator the task, with its clients narrowed to reservations, decrements and
+  local allocations, was stopped unfinished after about 25 minutes at step 28
+  of its 34, so the refusal is not shown again there. Assertions in `arn_bt_emit`
   check that a refused request is asked again for the same job with its status,
   release and copy unchanged, and that a slide or copy maps only the page of a
   granted response (`a_refused_waits`, `a_refused_stays`, `a_copy_granted`,
@@ -711,59 +636,37 @@ Weaknesses found by reasoning or probes, with no failing test:
   appends queued behind it wait with it.
 - Reads of different words of the reference counts run at half rate, because
   the count RAM is single-port.
-- Timing margins by the synthesis estimate, on the RTL before this release's
-  splits and fixes, are 2 ps in `arn_cmd`, 12 ps in `arn_alloc`, 68 ps in
-  `arn_pv` and 8 ps in `arn_mrg`. Before the estimate's repair, `arn_alloc` is
-  343 ps short and `arn_cmd` 232 ps short, `arn_pv` 224 ps short (the
-  accumulator adds) and `arn_mrg` 219 ps short (the record address from the
-  ring settings, the reciprocal's multiplies, the output converters and the
-  denominator shift), with hundreds of endpoints within 100 ps of the clock.
-  Paths from unit ports carry 40% of the clock as their budget in the unit
-  runs, so some of these, such as the ring settings into the merge, are
-  register to register with no logic outside the unit at the top level. This
-  release adds paths that no synthesis has timed: the read hold from the
-  block-table stage into the sys read arbiter is combinational, and in
-  `arn_cmd` the sequencer's claim, the push strobes and the context lookups pass
-  between the split modules in the same cycle. `make synth` was not run on this
-  release.
+- Before the synthesis estimate's repair, `make synth` still shows negative
+  paths, -163.6 ps at worst, almost all of them in the accumulators and
+  products of `arn_pv`, and the unit runs show `arn_pv` -213 ps, `arn_alloc`
+  -171 ps and `arn_mrg` -73 ps. Each was reworked twice, so these stay listed
+  misses of the timing target (see Synthesis and layout). The read hold from
+  the block-table stage into the sys read arbiter is combinational, and
+  registering it let a new K or V read pass a cold job's table reads (the cold
+  local case went from 1,600 to 1,602 cycles and `test_cold_table_reads_lead`
+  failed), so it was taken back. The estimate meets the clock in every run.
 - A job's hold of the sys reads also applies to warm jobs, which need no table
   read, so the warm FP8 cases take up to about 20 cycles longer than before
   (1,291 and 1,302 cycles).
-- The KV read ports raise RREADY one cycle after the engine leaves reset, where
-  the interface specification's "Manager ports" asks for RREADY high at all
-  times outside reset. No read can be outstanding in that cycle. The top-level
-  assertion `a_kv_rready` therefore starts one cycle after reset.
-- Of the units, `arn_hz`, `arn_smx`, `arn_alloc`, `arn_mrg`, `arn_app`,
-  `arn_bt` and `arn_csr` were laid out and their routed netlists proved
-  equal to their RTL on the RTL of an earlier release, before this release's
-  splits and fixes, and no layout was redone since (see Results), and only `arn_hz`, `arn_smx`
-  and `arn_alloc` pass every layout check. `arn_smx` (160,928 cells) was laid
-  out whole, past the 40,000-cell layout rule, because the configuration struct
-  cannot shrink it, or `arn_mrg` (71,809), `arn_pv` (1,691,002) and `arn_qk`,
-  below the package's fixed head dimension and heads a pass. `arn_app` (44,466
-  cells), `arn_bt` (117,324), `arn_csr` (73,033) and `arn_cmd` (69,449) were
-  also laid out whole, and whether the configuration struct can reduce them was
-  not examined. The layout of `arn_mrg` misses setup at the slow corner by
-  33.66 ps after one attempt. The layout of `arn_app` misses after two attempts,
-  with 338 router violations, setup at the slow corner by 37.84 ps and hold at
-  both corners by 81.06 ps and 78.19 ps. The layout of `arn_bt` misses setup at
-  the slow corner by 58.45 ps after one attempt. The timing misses of `arn_app`
-  and `arn_bt` are on input-port paths that the hold repair lengthens (see
-  Results). Referring the port delays to a clock that follows the tree, or a
-  register at each affected input, could remove that conflict. Neither was
-  tried. The router leaves DRC violations at the pin edges of the register-file
-  macros of `arn_csr` (720, the better of two attempts) and `arn_cmd` (1,940 and
-  one unrouted net, one attempt), so neither has final timing, and `arn_cmd`
-  has no routed netlist to prove. `arn_fch` (184,294 cells with its staging
-  RAMs) was laid out whole twice, the second time with the 5 um macro halo, and
-  both times the router stopped with unrouted nets, so it has neither sign-off
-  timing nor an equivalence proof. The hold repair added about 75,000 buffers
-  to it, and the router ran out of tracks among its cells. `arn_pv` and `arn_qk`
-  were not laid out.
-- A job's lookup of a translation-cache line that held an unanswered entry
-  write when the job started waits until every write sent before that start is
-  answered, and the lookups queued behind it wait with it. The next job of a
-  table after an appending job can so take up to one more write round trip.
+- The routed netlists of `arn_pv` and `arn_mrg` have no equivalence proof:
+  `make eqcheck` ends without an answer (1,510 registers of `arn_mrg` and 573
+  of `arn_pv` found no partner, and a run of `arn_pv` with the reset named ran
+  out of its time budget). BT_EQ
+- `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout
+  rule's 40,000 cells (157,939, 65,757, 64,664 and 161,234 cells), because
+  the fetch unit's store write queues and the merge unit's output lanes and job
+  tables do not scale with the configuration struct, no smaller layout
+  configuration of `arn_bt` was tried, and `arn_smx` passes whole.
+- The port delays use one clock latency (240 ps, the slow corner's tree) at
+  both corners, while the fast corner's trees reach about 110 to 170 ps, so
+  hold at the fast corner is pessimistic on outputs and optimistic on inputs.
+  Seven units repair hold to 40 or 45 ps instead of 20 ps to pass, and
+  `arn_app`, `arn_smx` and `arn_pv` keep under 7 ps of hold slack there.
+- The router's final database still holds the via blockages over the macros,
+  and the router leaves the supply vias that meet them out of its violation
+  count. A separate check of the final layouts of `arn_app` and `arn_fch` with
+  the blockages deleted found no violation. The other units with macros were
+  not checked that way.
 - Mutant 19 (the length of the table cache's line fills) survives the
   top-level smoke tests: a fill of six beats where four are due passes
   `test_long_history` and the smoke set, and only the interleaved-beat tests
@@ -778,10 +681,10 @@ Weaknesses found by reasoning or probes, with no failing test:
   `arn_fp_mul`, `arn_smx_exp2`, `arn_smx_head` and `arn_mrg_sum` were proved
   equal to their earlier RTL by eqy; `arn_smx`, `arn_qk_dot` and the other
   merge submodules were not, and rest on the tests.
-- No module has more than about 600 lines of logic, counted without the port
-  list, the assertion block, blank lines and comments. The largest are `arn_bt`
-  (600) and the control-command sequencer `arn_cmd_ctl` (589, or 687 with blank
-  lines and comments).
+- Counted without the port list, the assertion block, blank lines and
+  comments, two modules are past 600 lines of logic: the control-command
+  sequencer `arn_cmd_ctl` (617) and `arn_bt` (606). `arn_top` holds 653 such
+  lines, almost all of them unit instances with one port a line.
 - The protocol models are small (one local table per sequence, one token a page,
   resizes of one page). The interface specification's section "Protocol
   models" lists what they leave out.
