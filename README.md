@@ -295,8 +295,8 @@ to 45 ps instead of 20 ps (`syn/arn_<unit>.mk`).
 | `arn_hz` | default | 15,265 | 17,166, none, 2,147 um^2 | 285.42 ps, 793.44 ps | 75.59 ps, 14.39 ps | 0 | proved | `make pnr PNR_UNIT=hz SYN_THREADS=3`, `make eqcheck PNR_UNIT=hz SYN_THREADS=3` |
 | `arn_alloc` | default | 10,588 | 44,925, 48, 165,628 um^2 | 330.92 ps, 862.51 ps | 69.13 ps, 29.68 ps | 0 | proved | `make pnr PNR_UNIT=alloc SYN_THREADS=3`, `make eqcheck PNR_UNIT=alloc SYN_THREADS=2` |
 | `arn_csr` | `CFG_LAYOUT_CSR` | 22,226 | 33,193, 2, 4,745 um^2 | 820.75 ps, 1,053.58 ps | 61.70 ps, 7.95 ps | 0 | proved | `make pnr PNR_UNIT=csr SYN_THREADS=2`, `make eqcheck PNR_UNIT=csr SYN_THREADS=2` |
-| `arn_cmd` | `CFG_LAYOUT` | 37,474 | 66,884, 13, 11,668 um^2 | 513.65 ps, 946.46 ps | 70.04 ps, 12.86 ps | 0 | proved | `make pnr PNR_UNIT=cmd SYN_THREADS=3`, `make eqcheck PNR_UNIT=cmd SYN_THREADS=2` |
-| `arn_bt` | `CFG_LAYOUT` | 64,664 | 77,521, 3, 14,462 um^2 | 41.59 ps, 279.54 ps | 66.78 ps, 6.13 ps | 0 | BT_EQ_CELL | `make pnr PNR_UNIT=bt SYN_THREADS=3`, `make eqcheck PNR_UNIT=bt SYN_THREADS=3 EQ_WALL=1200` |
+| `arn_cmd` | `CFG_LAYOUT` | 37,474 | 66,884, 13, 11,668 um^2 | 513.65 ps, 946.46 ps | 70.04 ps, 12.86 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=cmd SYN_THREADS=3`, `make eqcheck PNR_UNIT=cmd SYN_THREADS=2` |
+| `arn_bt` | `CFG_LAYOUT` | 64,664 | 77,521, 3, 14,462 um^2 | 41.59 ps, 279.54 ps | 66.78 ps, 6.13 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=bt SYN_THREADS=3`, `make eqcheck PNR_UNIT=bt SYN_THREADS=3 EQ_WALL=1200` |
 | `arn_app` | `CFG_LAYOUT` | 45,491 | 64,051, 32, 17,062 um^2 | 153.44 ps, 340.11 ps | 69.18 ps, 3.69 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=app SYN_THREADS=3`, `make eqcheck PNR_UNIT=app SYN_THREADS=3` |
 | `arn_fch` | `CFG_LAYOUT_FCH` | 157,939 | 236,383, 80, 131,257 um^2 | 278.50 ps, 792.86 ps | 86.31 ps, 24.37 ps | 0 | proved | `make pnr PNR_UNIT=fch SYN_THREADS=3`, `make eqcheck PNR_UNIT=fch SYN_THREADS=3` |
 | `arn_qk` | `CFG_LAYOUT` | 36,271 | 43,088, none, 5,730 um^2 | 185.05 ps, 346.40 ps | 68.60 ps, 18.92 ps | 0 | proved | `make pnr PNR_UNIT=qk SYN_THREADS=3`, `make eqcheck PNR_UNIT=qk SYN_THREADS=3` |
@@ -305,7 +305,12 @@ to 45 ps instead of 20 ps (`syn/arn_<unit>.mk`).
 | `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | no answer (missed) | `make pnr PNR_UNIT=mrg SYN_THREADS=3`, `make eqcheck PNR_UNIT=mrg SYN_THREADS=3` |
 
 Every run above has no unrouted net, no antenna violation and no macro pin off
-the grid, and every check of `tools/pnr_check.py` passes. `arn_fch`, `arn_mrg`,
+the grid, and every check of `tools/pnr_check.py` passes. Where the reference
+model of the RTL holds an x (a read past the end of an array whose index is
+wider than the configuration needs), the equivalence job lets the netlist give
+any value there, which is a weaker claim than a proof with every reference bit
+defined, and its log says so. That applies to `arn_cmd`, `arn_bt` and `arn_app`
+at their reduced configurations. `arn_fch`, `arn_mrg`,
 `arn_bt` and `arn_smx` stay past 40,000 cells: the fetch unit's two store write
 queues (32,768 of its 42,320 registers) and the merge unit's eight output lanes
 and job tables do not scale with the configuration struct, no layout
@@ -651,7 +656,7 @@ Weaknesses found by reasoning or probes, with no failing test:
 - The routed netlists of `arn_pv` and `arn_mrg` have no equivalence proof:
   `make eqcheck` ends without an answer (1,510 registers of `arn_mrg` and 573
   of `arn_pv` found no partner, and a run of `arn_pv` with the reset named ran
-  out of its time budget). BT_EQ
+  out of its time budget).
 - `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout
   rule's 40,000 cells (157,939, 65,757, 64,664 and 161,234 cells), because
   the fetch unit's store write queues and the merge unit's output lanes and job
