@@ -301,16 +301,17 @@ to 45 ps instead of 20 ps (`syn/arn_<unit>.mk`).
 | `arn_fch` | `CFG_LAYOUT_FCH` | 157,939 | 236,383, 80, 131,257 um^2 | 278.50 ps, 792.86 ps | 86.31 ps, 24.37 ps | 0 | proved | `make pnr PNR_UNIT=fch SYN_THREADS=3`, `make eqcheck PNR_UNIT=fch SYN_THREADS=3` |
 | `arn_qk` | `CFG_LAYOUT` | 36,271 | 43,088, none, 5,730 um^2 | 185.05 ps, 346.40 ps | 68.60 ps, 18.92 ps | 0 | proved | `make pnr PNR_UNIT=qk SYN_THREADS=3`, `make eqcheck PNR_UNIT=qk SYN_THREADS=3` |
 | `arn_smx` | default | 161,234 | 193,464, none, 25,259 um^2 | 667.59 ps, 1,032.26 ps | 85.10 ps, 6.88 ps | 0 | proved | `make pnr PNR_UNIT=smx SYN_THREADS=3`, `make eqcheck PNR_UNIT=smx SYN_THREADS=3` |
-| `arn_pv` | `CFG_LAYOUT` | 35,198 | 42,359, none, 5,275 um^2 | 198.91 ps, 352.29 ps | 51.92 ps, 4.92 ps | 0 | no answer (missed) | `make pnr PNR_UNIT=pv SYN_THREADS=3`, `make eqcheck PNR_UNIT=pv SYN_THREADS=3` |
-| `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | no answer (missed) | `make pnr PNR_UNIT=mrg SYN_THREADS=3`, `make eqcheck PNR_UNIT=mrg SYN_THREADS=3` |
+| `arn_pv` | `CFG_LAYOUT` | 35,198 | 42,359, none, 5,275 um^2 | 198.91 ps, 352.29 ps | 51.92 ps, 4.92 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=pv SYN_THREADS=3`, `make eqcheck PNR_UNIT=pv SYN_THREADS=2 EQ_WALL=900` |
+| `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=mrg SYN_THREADS=3`, `make eqcheck PNR_UNIT=mrg SYN_THREADS=2 EQ_WALL=900` |
 
 Every run above has no unrouted net, no antenna violation and no macro pin off
 the grid, and every check of `tools/pnr_check.py` passes. Where the reference
 model of the RTL holds an x (a read past the end of an array whose index is
 wider than the configuration needs), the equivalence job lets the netlist give
 any value there, which is a weaker claim than a proof with every reference bit
-defined, and its log says so. That applies to `arn_cmd`, `arn_bt` and `arn_app`
-at their reduced configurations. `arn_fch`, `arn_mrg`,
+defined, and its log says so. That applies to `arn_cmd`, `arn_bt`, `arn_app`,
+`arn_pv` and `arn_mrg` at their reduced configurations. Without it, the proofs
+of `arn_pv`, `arn_mrg` and `arn_bt` ended without an answer. `arn_fch`, `arn_mrg`,
 `arn_bt` and `arn_smx` stay past 40,000 cells: the fetch unit's two store write
 queues (32,768 of its 42,320 registers) and the merge unit's eight output lanes
 and job tables do not scale with the configuration struct, no layout
@@ -653,10 +654,10 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A job's hold of the sys reads also applies to warm jobs, which need no table
   read, so the warm FP8 cases take up to about 20 cycles longer than before
   (1,291 and 1,302 cycles).
-- The routed netlists of `arn_pv` and `arn_mrg` have no equivalence proof:
-  `make eqcheck` ends without an answer (1,510 registers of `arn_mrg` and 573
-  of `arn_pv` found no partner, and a run of `arn_pv` with the reset named ran
-  out of its time budget).
+- The proofs of `arn_cmd`, `arn_bt`, `arn_app`, `arn_pv` and `arn_mrg` let the
+  netlist give any value where the reference holds an x from a read past the
+  end of an array, at their reduced configurations. They do not show what those
+  reads give.
 - `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout
   rule's 40,000 cells (157,939, 65,757, 64,664 and 161,234 cells), because
   the fetch unit's store write queues and the merge unit's output lanes and job
