@@ -328,7 +328,24 @@ constraints. The unit runs took 4 to 16 minutes each on a machine loaded by
 other runs (`arn_fch` 15 min 22 s, `arn_smx` 12 min 8 s), and the proofs 20 s
 to 2 min 22 s.
 
-GATE_TEXT
+`make gate` checks the synthesized netlist of the whole top at the simulation
+configuration on the simulator, without timing, with the platform's cell models
+and the project's macro models. On this release's final RTL the netlist has
+3,111,394 cells (436,887 registers) and meets the clock with 107 ps to spare by
+the synthesis estimate. A global and a local job, with an OPEN, a CLOSE and the
+end checks, run under cocotb on the RTL with every record, output, table and
+pool counter checked against the reference model (2,468 cycles, every output
+within 1 ulp), and a recorder writes every port each cycle. The netlist is then
+driven with the recorded inputs, and every output bit that the RTL held at 0 or
+1 is compared: 2,070,574 bits over 2,469 cycles, none different (90 s, 6.0 GB).
+The cocotb test itself does not run on the netlist here, because the build with
+the simulator's VPI grew past 17 GB without finishing, so the check against the
+model is through the RTL's recording. The reset test starts the netlist with
+every register unknown, holds reset over 10 rising edges, and checks the 25
+control outputs (every VALID and READY, `irq_ring` and `irq_error`) at 1,016
+samples through reset, 1,000 idle cycles and two register reads: none was
+unknown or out of its idle value (23 s). The run took 21 min 26 s, most of it
+the synthesis.
 
 ## Running
 
