@@ -505,6 +505,19 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
   design, so a job whose reads are late holds back the records of later jobs
   (here about 3,300 and 3,700 cycles).
 
+Missed targets, and checks not met or not run on this release:
+
+- No negative path before the synthesis estimate's repair: missed after two
+  attempts each. `make synth` shows -163.6 ps at worst (the accumulators of
+  `arn_pv`), and the unit runs `arn_pv` -213 ps, `arn_alloc` -171 ps and
+  `arn_mrg` -73 ps. The estimate meets 400 MHz in every run.
+- The layout rule's 40,000 cells a block: `arn_fch`, `arn_mrg`, `arn_bt` and
+  `arn_smx` are laid out past it (see Synthesis and layout). Every unit passes
+  every layout check at both corners and has an equivalence proof.
+- `make regress`, the four long suites and a two-core rehearsal of `.ci/run`
+  were not run on this release's RTL. The allocator's `reserve` cover task was
+  stopped unfinished (see the weaknesses below).
+
 Verification gaps:
 
 - The page monitor starts a copied page's use at the first write into its copy
