@@ -256,8 +256,9 @@ the default one, which is the one the table gives.
 | `arn_pv` | Every accumulator lane has its own copies of the bank select, first flag, shift and modes, and magnitudes leave the shift stage complemented | -224.2 ps (in the full synthesis of the earlier RTL), -213 ps | 44 ps | 1,708,092 | `make synth-pv SYN_CFG=CFG_DEFAULT` |
 | `arn_mrg` | Each output lane keeps its own scale registers, the scale and reciprocal products end in carry-save rows added a stage later, and record addresses come from registered ring settings | -107 ps, -73 ps | 27 ps | 78,370 | `make synth-mrg SYN_CFG=CFG_DEFAULT` |
 
-The target of no negative path before repair is missed in `arn_pv`, `arn_mrg`
-and `arn_alloc` after two attempts each (see Known issues).
+The target of no negative path before repair is missed in `arn_pv` and
+`arn_mrg` after two attempts each, and in `arn_alloc` after one, whose
+remaining path needs the free stack to defer its pushes (see Known issues).
 
 Each unit is laid out on its own by `make pnr PNR_UNIT=<unit>` from
 `syn/config.mk` and `syn/constraints.sdc`, and `make eqcheck PNR_UNIT=<unit>`
@@ -508,7 +509,7 @@ Failing tests (also in `dv/known_issues.txt`, where they do not fail CI):
 Missed targets, and checks not met or not run on this release:
 
 - No negative path before the synthesis estimate's repair: missed after two
-  attempts each. `make synth` shows -163.6 ps at worst (the accumulators of
+  attempts in `arn_pv` and `arn_mrg` and one in `arn_alloc`. `make synth` shows -163.6 ps at worst (the accumulators of
   `arn_pv`), and the unit runs `arn_pv` -213 ps, `arn_alloc` -171 ps and
   `arn_mrg` -73 ps. The estimate meets 400 MHz in every run.
 - The layout rule's 40,000 cells a block: `arn_fch`, `arn_mrg`, `arn_bt` and
@@ -675,8 +676,8 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Before the synthesis estimate's repair, `make synth` still shows negative
   paths, -163.6 ps at worst, almost all of them in the accumulators and
   products of `arn_pv`, and the unit runs show `arn_pv` -213 ps, `arn_alloc`
-  -171 ps and `arn_mrg` -73 ps. Each was reworked twice, so these stay listed
-  misses of the timing target (see Synthesis and layout). The read hold from
+  -171 ps and `arn_mrg` -73 ps. These stay listed misses of the timing target
+  (see Synthesis and layout). The read hold from
   the block-table stage into the sys read arbiter is combinational, and
   registering it let a new K or V read pass a cold job's table reads (the cold
   local case went from 1,600 to 1,602 cycles and `test_cold_table_reads_lead`
