@@ -364,14 +364,15 @@ and `make elab` comes last. Every stage runs even when another one fails, and
 the run ends with the time of each stage and fails if any stage failed.
 `CI_JOBS=<n>` and `CI_MUTANT_JOBS=<n>` in the environment set the job counts.
 
-A rehearsal of `.ci/run` on a clean clone of this release's final RTL with an
-empty HOME, held to 6 of this machine's 8 cores by `taskset` (`CI_JOBS=6`) while
-unit layouts and a full synthesis ran on the machine, took 37 min 21 s: lint
-30 s, `make test` 2,200 s with `make formal` (373 s) and `make mutants`
-(1,193 s, seven proofs counted from their records) beside it, `make coverage`
-4 s and `make elab` 3 s. It passed every stage: 213 Verilator tests passed and
-the three listed known issues failed as listed, 77 simulator tests passed, and
-all 30 mutants were killed, proved equivalent or waived. No two-core rehearsal
+A rehearsal of `.ci/run` on a clean clone of this release's final tree with an
+empty HOME, on all 8 cores of this machine with nothing else running, took
+26 min 32 s: lint 25 s, `make test` 1,558 s with `make formal` (377 s) and
+`make mutants` (949 s, four jobs, seven proofs counted from their records)
+beside it, `make coverage` 3 s and `make elab` 2 s. It passed every stage: 213
+Verilator tests passed and the three listed known issues failed as listed, 77
+simulator tests passed, and all 30 mutants were killed, proved equivalent or
+waived. An earlier rehearsal of the same RTL, held to 6 cores while unit
+layouts and a full synthesis ran, took 37 min 21 s and gave the same results. No two-core rehearsal
 was run on this release. The previous release's, on a tree with fewer unit
 testbenches, took 71 min 4 s, and this release adds three unit testbench models
 for Verilator to build and runs its full random seeds 10 to 15% longer.
