@@ -372,10 +372,12 @@ beside it, `make coverage` 3 s and `make elab` 2 s. It passed every stage: 213
 Verilator tests passed and the three listed known issues failed as listed, 77
 simulator tests passed, and all 30 mutants were killed, proved equivalent or
 waived. An earlier rehearsal of the same RTL, held to 6 cores while unit
-layouts and a full synthesis ran, took 37 min 21 s and gave the same results. No two-core rehearsal
-was run on this release. The previous release's, on a tree with fewer unit
-testbenches, took 71 min 4 s, and this release adds three unit testbench models
-for Verilator to build and runs its full random seeds 10 to 15% longer.
+layouts and a full synthesis ran, took 37 min 21 s and gave the same results.
+The 8-core run used 201 minutes of processor time, so on two cores the same run
+needs at least about 100 minutes, close to the 120-minute limit of CI. No
+two-core rehearsal was run on this release. The previous release's took
+71 min 4 s, and this release adds three unit testbench models for Verilator to
+build and runs its full random seeds 10 to 15% longer.
 
 `make test` runs every CI suite on Verilator, from a random start with
 assertions and line, branch and cover-point coverage on. The simulator runs its
@@ -517,7 +519,9 @@ Missed targets, and checks not met or not run on this release:
   `arn_smx` are laid out past it (see Synthesis and layout). Every unit passes
   every layout check at both corners and has an equivalence proof.
 - `make regress`, the four long suites and a two-core rehearsal of `.ci/run`
-  were not run on this release's RTL. The allocator's `reserve` cover task was
+  were not run on this release's RTL. By the processor time of the 8-core
+  rehearsal (201 minutes), CI on two cores needs at least about 100 minutes,
+  which leaves little of the 120-minute limit. The allocator's `reserve` cover task was
   stopped unfinished (see the weaknesses below).
 
 Verification gaps:
