@@ -75,6 +75,22 @@ def holds(value, rule, limit):
     return float(value) <= limit
 
 
+def report(label, value):
+    """Print a figure kept for the record; return 1 when it is missing."""
+    if value is None:
+        print(f"FAIL {label} missing")
+        return 1
+    print(f"     {label} = {value}")
+    return 0
+
+
+def judge(label, value, rule, limit):
+    """Print a figure against its rule; return 1 when it fails or is missing."""
+    verdict = holds(value, rule, limit)
+    print(f"{'PASS' if verdict else 'FAIL'} {label} = {value} ({rule} {limit})")
+    return int(not verdict)
+
+
 def main() -> int:
     if len(sys.argv) != 3:
         print("usage: pnr_check.py LOG_FOLDER CORNER_SLACK_FILE")
@@ -95,19 +111,11 @@ def main() -> int:
     # Report the plain figures, a missing one counting as a failure
     failed = 0
     for stage, metric in FIGURES:
-        value = stages[stage].get(metric)
-        if value is None:
-            print(f"FAIL {metric} missing")
-            failed += 1
-        else:
-            print(f"     {metric} = {value}")
+        failed += report(metric, stages[stage].get(metric))
 
     # Judge the rules, a missing figure counting as a failure
     for stage, metric, rule, limit in RULES:
-        value = stages[stage].get(metric)
-        verdict = holds(value, rule, limit)
-        print(f"{'PASS' if verdict else 'FAIL'} {metric} = {value} ({rule} {limit})")
-        failed += not verdict
+        failed += judge(metric, stages[stage].get(metric), rule, limit)
 
     # Judge the corner report
     if not corner_file.is_file():
@@ -119,17 +127,9 @@ def main() -> int:
         print(f"FAIL {error}")
         return 1
     for name, key in CORNER_FIGURES:
-        value = slacks.get((name, key))
-        if value is None:
-            print(f"FAIL {name} {key} missing")
-            failed += 1
-        else:
-            print(f"     {name} {key} = {value}")
+        failed += report(f"{name} {key}", slacks.get((name, key)))
     for name, key, rule, limit in CORNER_CHECKS:
-        value = slacks.get((name, key))
-        verdict = holds(value, rule, limit)
-        print(f"{'PASS' if verdict else 'FAIL'} {name} {key} = {value} ({rule} {limit})")
-        failed += not verdict
+        failed += judge(f"{name} {key}", slacks.get((name, key)), rule, limit)
     total = len(FIGURES) + len(RULES) + len(CORNER_FIGURES) + len(CORNER_CHECKS)
     print(f"pnr check: {failed} of {total} figures and rules failed")
     return 1 if failed else 0
