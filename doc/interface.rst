@@ -13,7 +13,7 @@ read and appended on two 512-bit AXI4 managers (``m_axi_kv0`` and ``m_axi_kv1``)
 
 This document specifies what you see at the ports and registers. It is written so
 that a testbench and a reference model can be built from it without the RTL.
-`Implementation status`_ lists what this release builds.
+`Implementation status`_ lists what the RTL builds.
 
 
 Sizes and conventions
@@ -79,12 +79,12 @@ Clock and reset
 ===============
 
 The engine runs on ``clk_i`` at 400 MHz, and every port is synchronous to it.
-There is one clock and one reset domain, so a reset always applies to the whole
+There is one clock and one reset domain, and a reset applies to the whole
 engine. ``rst_ni`` is active low and asserted asynchronously.
 Its release is synchronized, so the engine leaves reset on the second rising edge
 of ``clk_i`` after ``rst_ni`` rises.
 
-While the engine is in reset, every VALID and READY that it drives is low, so no
+While the engine is in reset, every VALID and READY that it drives is low, and no
 port accepts or starts a transfer. ``irq_ring`` and ``irq_error`` are low. A
 request that you present during reset or in the first cycle after it simply waits
 until the engine raises READY.
@@ -167,11 +167,12 @@ Ports
      - 1
      - Level, high while an enabled error status bit is set
 
-The AXI signals carry the standard names with the port as prefix. The following
-table lists them per channel. Signals marked in are inputs of the engine. On the
-managers ``awid``, ``bid``, ``arid`` and ``rid`` are 4 bits wide on ``m_axi_sys``
-and 6 bits on the KV ports, and ``wdata``, ``wstrb`` and ``rdata`` are 128, 16 and
-128 bits on ``m_axi_sys`` and 512, 64 and 512 bits on the KV ports.
+The AXI signals carry the standard names with the port as prefix, and the
+following table lists them per channel. Signals marked in are inputs of the
+engine. On the managers ``awid``, ``bid``, ``arid`` and ``rid`` are as wide as the
+ID of the port in the table above, ``wdata`` and ``rdata`` are as wide as its
+data, and ``wstrb`` has one bit per data byte (16 on ``m_axi_sys``, 64 on the KV
+ports).
 
 .. list-table::
    :header-rows: 1
@@ -219,11 +220,11 @@ Every burst is INCR, never crosses a 4 KB boundary, and carries ``AxLOCK`` 0,
 in any order, and read beats of different IDs may interleave on every manager. The
 engine keeps the data of each burst apart by its ID.
 
-The engine holds room for all the data of a read before it issues the address, so
-it never needs another transfer to complete before it takes R. On the KV ports
+The engine holds room for all the data of a read before it issues the address, and
+it takes R without waiting for another transfer to complete. On the KV ports
 ``RREADY`` rises on the rising edge after the engine leaves reset, before it can
-issue a read, and then stays high until the next reset. ``BREADY``, and ``RREADY`` on
-``m_axi_sys``, may be low for a few cycles, but they never wait for another
+issue a read, and then stays high until the next reset. ``BREADY``, and ``RREADY``
+on ``m_axi_sys``, may be low for a few cycles, but they never wait for another
 transfer to complete.
 
 .. list-table:: Use of ``m_axi_sys``
@@ -584,8 +585,8 @@ Layer table and scale table
 
 The layer table and the scale table are shadow registers. Layer ``L`` (0 to 63)
 has its entry at 0x1000 + 0x10 × ``L``. Layer ``L`` and KV head ``h`` have scale
-entry ``n`` = 16 × ``L`` + ``h`` at 0x2000 + 8 × ``n``. The scale table is not reset, so you
-must write every scale entry that a committed FP8 layer uses.
+entry ``n`` = 16 × ``L`` + ``h`` at 0x2000 + 8 × ``n``. You must write every scale
+entry that a committed FP8 layer uses, because the scale table is not reset.
 
 At a configuration with fewer layers or KV heads (``MAX_LAYERS`` and
 ``MAX_KV_HEADS`` must be powers of two), the layer entries of layers at or
@@ -658,10 +659,10 @@ Rules for the global registers
 ------------------------------
 
 ``KV_BASE``, ``PAGE_CFG`` and the pool sizes may be written only while no
-sequence is open and the engine is idle. A POOL_RESIZE changes both size registers
-at its flip, and a later ``POOL_INIT`` uses the values they then hold. The engine does not check this, and the
-result of a change at another time is not defined. ``KV_BASE`` must be a multiple
-of 16 KB.
+sequence is open and the engine is idle. The engine does not check this, and the
+result of a change at another time is not defined. A POOL_RESIZE changes both
+size registers at its flip, and a later ``POOL_INIT`` uses the values they then
+hold.
 
 Writing 1 to ``CTRL.POOL_INIT`` sets ``INIT_BUSY`` and clears ``POOL_READY``. The
 global pool is then filled with page IDs 0 to ``POOL_GLOBAL_SIZE`` - 1 and the
@@ -669,10 +670,9 @@ local pool with IDs ``POOL_GLOBAL_SIZE`` to ``POOL_GLOBAL_SIZE`` +
 ``POOL_LOCAL_SIZE`` - 1. The committed count becomes 0. When it is done,
 ``INIT_BUSY`` clears and ``POOL_READY`` is set. Each pool then hands out its IDs in
 increasing order until a page returns to it, and in an order that is not specified
-after that. A write of
-``POOL_INIT`` while ``INIT_BUSY`` is set is ignored. You may start it only while no
-sequence is open and the engine is idle. No descriptor is dispatched while
-``POOL_READY`` is clear.
+after that. No descriptor is dispatched while ``POOL_READY`` is clear. You may
+start ``POOL_INIT`` only while no sequence is open and the engine is idle. A write
+of ``POOL_INIT`` while ``INIT_BUSY`` is set is ignored.
 
 ``ERR_STATUS`` bits are set by the engine and cleared by writing 1. The log in
 ``ERR_LOG0`` and ``ERR_LOG1`` captures the first error after it was last cleared
@@ -692,13 +692,13 @@ paired completion ring is an array of the same number of 32 B records at
 (``i`` mod size) and record ``i`` at ``CQ_BASE`` + 32 × (``i`` mod size).
 
 To submit, you write descriptors into the slots from ``SQ_TAIL`` on and then write
-the new ``SQ_TAIL``. Entries pending must never exceed the ring size. The engine
+the new ``SQ_TAIL``. Entries pending must not exceed the ring size. The engine
 reads pending descriptors, advances ``SQ_HEAD``, and dispatches them in ring order.
 To consume records, you read the records from ``CQ_HEAD`` up to ``CQ_TAIL`` and
 then write the new ``CQ_HEAD``.
 
-Every descriptor produces exactly one record in the paired completion ring. Records
-are written in completion order, which can differ from the submission order, so you
+Every descriptor produces one record in the paired completion ring. Records are
+written in completion order, which can differ from the submission order, and you
 match a record to its descriptor by its tag. The engine dispatches a descriptor
 only while the records it still owes to that ring, plus ``CQ_TAIL`` - ``CQ_HEAD``,
 stay below the ring size, so a record never overwrites one that you have not
@@ -846,19 +846,21 @@ Completion record
 For a job that completes with ``ST_OK``, ``pages_read`` is the number of pages the
 job attends times its passes, ``pages_new`` is 1 when it mapped a new tail or sink
 page, or a copy-on-write page, and ``pages_freed`` counts a ring page released by
-the slide and a shared page released by a copy. A job that fails in its
-block-table stage (``ST_BT_INVALID``, ``ST_SEQ_STATE``, or a read error on a
-block-table entry) maps and releases nothing, and its admission pages return to
-the pool. A job that fails later, on a read of its queries, new K or V, pages or
-copy source, or on a write of its append, its copy, its new block-table entry or
-its output, has already mapped and released its pages, so its ``pages_new`` and ``pages_freed`` count as
-for ``ST_OK``. Its sequence is faulted, and the CLOSE or ABORT of the sequence
-removes the new page with the others. A block-table entry whose write failed is
-the exception: the engine removes the reference of the page it named when the
-write fails, so the CLOSE does not count it. The ``pages_read`` of a job that
-completes with an error is any value from 0 to the full count. OPEN reports in ``pages_new`` the pages it mapped, FORK the references it
-added, and CLOSE and ABORT report in ``pages_freed`` the references they removed.
-Every other record carries 0 in the three counts.
+the slide and a shared page released by a copy. OPEN reports in ``pages_new`` the
+pages it mapped, FORK the references it added, and CLOSE and ABORT report in
+``pages_freed`` the references they removed.
+
+A job that fails in its block-table stage (``ST_BT_INVALID``, ``ST_SEQ_STATE``, or
+a read error on a block-table entry) maps and releases nothing, and its admission
+pages return to the pool. A job that fails later, on a read of its queries, new K
+or V, pages or copy source, or on a write of its append, its copy, its new
+block-table entry or its output, has already mapped and released its pages, and
+its ``pages_new`` and ``pages_freed`` count as for ``ST_OK``. Its sequence is
+faulted, and the CLOSE or ABORT of the sequence removes the new page with the
+others. A block-table entry whose write failed is the exception. The engine
+removes the reference of the page it named when the write fails, and the CLOSE
+does not count it. The ``pages_read`` of a job that completes with an error is any
+value from 0 to the full count. Every other record carries 0 in the three counts.
 
 Opcodes and status codes
 ------------------------
@@ -938,7 +940,7 @@ Opcodes and status codes
      - The sequence or the table entry is not in the state the command needs
    * - 0x0B
      - ``ST_BAD_OPCODE``
-     - Unknown opcode, or an opcode that this release does not run
+     - Unknown opcode, or an opcode that the engine does not run
 
 KV pages
 --------
@@ -1024,9 +1026,9 @@ bits of ``p`` does not map ``p``.
 Sink entry ``k`` (1 or 2) maps the page that holds sink tokens 32 × (``k`` - 1) to
 32 × (``k`` - 1) + 31, with ``LPAGE`` = ``k`` - 1. Only tokens below ``S`` are
 stored there. Sink pages and global-layer pages come from the global pool, and
-ring pages from the local pool. Each token is stored once: a token below ``S`` in
-its sink page, and any other token of a local layer in its ring page, at row
-``t`` mod 32 in both cases.
+ring pages from the local pool. Each token is stored once. A token below ``S`` is
+stored in its sink page and any other token of a local layer in its ring page, at
+row ``t`` mod 32 in both cases.
 
 While a sequence is open only the engine writes its block tables, and you must not
 write them. You may read them, for example to find the pages that OPEN mapped so
@@ -1092,9 +1094,9 @@ local layers is given in `Keys a job attends`_.
 
 Jobs on one ring are dispatched in ring order, and jobs of one table run through
 the engine in dispatch order. A job therefore sees the token appended by every
-earlier job of its table on the same ring. The order between rings is free, so
-you must put the jobs of one table on one ring, or wait for a job's record before
-you submit the next job of its table on another ring.
+earlier job of its table on the same ring. The order between rings is free. You
+must therefore put the jobs of one table on one ring, or wait for a job's record
+before you submit the next job of its table on another ring.
 
 Keys a job attends
 ------------------
@@ -1225,12 +1227,12 @@ Control commands
 ================
 
 Every control command (OPEN, FORK, CLOSE, ABORT, POOL_RESIZE, COMMIT) blocks its
-own ring from the moment it reaches the head until its record has been written, so
-nothing behind it on that ring is dispatched before it completes. The other rings
-keep running. A command is dispatched when it leaves the head of its ring and
+ring from the moment it reaches the head until its record has been written.
+Nothing behind it on that ring is dispatched before it completes, and the other
+rings keep running. A command is dispatched when it leaves the head of its ring and
 starts. Its record is written when it has finished.
 
-Two control commands never run at the same time for one sequence. A command whose
+Two control commands of one sequence do not run at the same time. A command whose
 sequence (parent or child for FORK) has another control command in progress is
 held at the head of its ring without setting any flag. When the other command
 completes, the held command checks its sequence's state again before it starts.
@@ -1239,18 +1241,23 @@ OPEN
 ----
 
 OPEN opens sequence ``seq`` with block-table base ``addr0`` and initial length
-``n`` = ``arg``. It fails with ``ST_SEQ_STATE`` if the sequence is open, and with
-``ST_BAD_PARAM`` if ``seq`` is at or above ``NUM_SEQ`` or a global table is too small for ``n``.
-
-For local layers OPEN reserves ``RES`` = sum over local layers of ``KV_HEADS`` × ``R``
-local pages (see `Reservations`_) and writes the header of every local table.
-With ``n`` > 0 it maps, in every table (``layer`` < ``NUM_LAYERS``, ``kv_head`` <
-``KV_HEADS``), the pages that positions 0 to ``n`` - 1 need, with fresh pages that
-only this entry references:
+``n`` = ``arg``. For local layers it reserves ``RES`` = sum over local layers of
+``KV_HEADS`` × ``R`` local pages (see `Reservations`_) and writes the header of
+every local table. With ``n`` > 0 it maps, in every table
+(``layer`` < ``NUM_LAYERS``, ``kv_head`` < ``KV_HEADS``), the pages that positions
+0 to ``n`` - 1 need, with fresh pages that only this entry references:
 
 * in a global table, logical pages 0 to ceil(``n``/32) - 1,
 * in a local table, the sink pages of positions below min(``S``, ``n``), and the ring
   pages of positions max(``S``, ``n`` - ``W`` + 1) to ``n`` - 1.
+
+``pages_new`` is the number of pages mapped. The first job of the sequence is then
+at ``t`` = ``n``.
+
+OPEN fails with ``ST_SEQ_STATE`` if the sequence is open, and with
+``ST_BAD_PARAM`` if ``seq`` is at or above ``NUM_SEQ`` or a global table is too
+small for ``n``. A global table too small for ``n`` is found before the check of
+pages and reservation below, and such an OPEN changes nothing.
 
 If the pools cannot supply every page, or the reservation does not fit, OPEN
 completes with ``ST_RETRY`` and leaves no page mapped, no reservation taken and the
@@ -1258,28 +1265,23 @@ sequence closed. The check is made once, before any page is taken, against the
 global pages the OPEN maps (every global-table page and every sink page) and its
 ``RES``. From the check until the OPEN maps them, its global pages are held. They
 stay on the free list and in ``POOL_GLOBAL_FREE``, but no admission and no
-POOL_RESIZE can take them. A global table too small for ``n`` is found before that
-check, so such an OPEN completes with ``ST_BAD_PARAM`` and changes nothing.
-An OPEN that is refused a page after it has mapped others gives back every
-page that it mapped, past entries whose write failed too, clears their
-entries and completes with ``ST_RETRY``.
-``pages_new`` is the
-number of pages mapped. The first job of the
-sequence is then at ``t`` = ``n``.
+POOL_RESIZE can take them. An OPEN that is refused a page after it has mapped
+others gives back every page that it mapped, past entries whose write failed too,
+clears their entries and completes with ``ST_RETRY``.
 
 CLOSE
 -----
 
-CLOSE of a sequence that is not open fails with ``ST_SEQ_STATE``. Otherwise it sets
-the closing flag at dispatch. From then on a job of the sequence from any ring
-completes at admission with ``ST_ABORTED`` and changes nothing. CLOSE waits until
-the sequence's jobs in flight have all written their records, then removes one
-reference from the page of every valid entry of every table, writes every entry 0,
-and releases the sequence's reservation. A page whose last reference goes returns
-to its pool once no read of it is in flight. ``pages_freed`` is the number of
-references removed. The header of a local table maps no page, so it is cleared but
-not counted. The sequence is closed when the record is written, and its
-faulted and shared flags are cleared.
+CLOSE of a sequence that is not open fails with ``ST_SEQ_STATE``. Otherwise it
+sets the closing flag at dispatch. From then on a job of the sequence from any
+ring completes at admission with ``ST_ABORTED`` and changes nothing. CLOSE waits
+until the sequence's jobs in flight have all written their records, then removes
+one reference from the page of every valid entry of every table, writes every
+entry 0, and releases the sequence's reservation. A page whose last reference goes
+returns to its pool once no read of it is in flight. ``pages_freed`` is the number
+of references removed. The header of a local table maps no page. It is cleared but
+not counted. The sequence is closed when the record is written, and its faulted
+and shared flags are cleared.
 
 For a local table, CLOSE releases as many pages of reservation as the largest of
 the following:
@@ -1293,35 +1295,35 @@ This is the reservation that the table holds, so a table gives its reservation
 back once, also when its header is invalid.
 
 CLOSE reads a local table from the header on, and clears every valid entry of
-entries 0 to 2 + the largest ring length that the table can have had. That is the largest ``R``
-that any table of its layer has been laid out with since reset, by an OPEN, a FORK
-or a remap, or ``RING_LEN`` when a valid header holds more. It covers every ``R``
-that the table was laid out with since its sequence was opened, also when the
-header is invalid. CLOSE reads a global table up to entry ``E`` - 1, where ``E``
-is the largest page count that any global table of the sequence has had:
-ceil(``n``/32) of its OPEN, the ``E`` of the parent at the FORK that opened it, and
-``p`` + 1 for every page ``p`` that a job of the sequence wrote into a global
-table, capped at the table size. An invalid entry does not end the walk of either
-kind of table, so CLOSE removes the reference of every page that the table maps,
-whatever entries below it are invalid. A read
-error on an entry does not stop the walk. The entry that could not be read is left
-as it is, the page it maps keeps its reference until the next ``POOL_INIT``, and the
-walk goes on with the next entry. The record then carries ``ST_READ_ERR`` and
-``pages_freed`` counts the references that were removed. You must clear the entries
-that could not be read before you open the sequence again.
+entries 0 to 2 + the largest ring length that the table can have had. That is the
+largest ``R`` that any table of its layer has been laid out with since reset, by
+an OPEN, a FORK or a remap, or ``RING_LEN`` when a valid header holds more. It
+covers every ``R`` that the table was laid out with since its sequence was opened,
+also when the header is invalid. CLOSE reads a global table up to entry ``E`` - 1,
+where ``E`` is the largest page count that any global table of the sequence has
+had: ceil(``n``/32) of its OPEN, the ``E`` of the parent at the FORK that opened
+it, and ``p`` + 1 for every page ``p`` that a job of the sequence wrote into a
+global table, capped at the table size. An invalid entry does not end the walk of
+either kind of table, and CLOSE removes the reference of every page that the table
+maps, whatever entries below it are invalid. A read error on an entry does not
+stop the walk. The entry that could not be read is left as it is, the page it maps
+keeps its reference until the next ``POOL_INIT``, and the walk goes on with the
+next entry. The record then carries ``ST_READ_ERR`` and ``pages_freed`` counts the
+references that were removed. You must clear the entries that could not be read
+before you open the sequence again.
 
 ABORT
 -----
 
 ABORT is CLOSE that also cancels. Jobs of the sequence that are in flight when it
 is dispatched skip their output writes where they can and complete with
-``ST_ABORTED``. A job that was already writing its output may complete with its own
-status, and its output buffer may be partly written, so you must treat the output of
-every job in flight at the ABORT as undefined. ABORT then closes the sequence as
-CLOSE does.
+``ST_ABORTED``. A job that was already writing its output may complete with its
+own status, and its output buffer may be partly written. You must therefore treat
+the output of every job in flight at the ABORT as undefined. ABORT then closes the
+sequence as CLOSE does.
 
 A cancelled job still appends its token, and maps and releases pages as it would
-have, so its record's ``pages_new`` and ``pages_freed`` count as for ``ST_OK``. Its
+have. Its record's ``pages_new`` and ``pages_freed`` count as for ``ST_OK``. Its
 ``pages_read`` is any value from 0 to the full count. ``ST_ABORTED`` replaces any
 error that the job met before its output was skipped, and such a job does not
 fault the sequence.
@@ -1331,8 +1333,9 @@ FORK
 
 FORK opens child ``seq2`` as a copy of the open parent ``seq``, with block-table
 base ``addr0``. It fails, checked in this order, with ``ST_BAD_PARAM`` if either
-number is at or above ``NUM_SEQ`` or they are equal, with ``ST_SEQ_STATE`` if the parent is not
-open or the child is open, and with ``ST_SEQ_FAULTED`` if the parent is faulted.
+number is at or above ``NUM_SEQ`` or they are equal, with ``ST_SEQ_STATE`` if the
+parent is not open or the child is open, and with ``ST_SEQ_FAULTED`` if the parent
+is faulted.
 
 At dispatch FORK sets the forking flag on the parent. From then on a job of the
 parent from any ring completes at admission with ``ST_RETRY``. FORK waits until the
@@ -1344,14 +1347,14 @@ shared too. Both sequences are then marked shared until each is closed.
 
 The copy is made entry for entry, with the header of a local table copied as it
 is, and a global table is copied up to its first invalid entry. A page is
-referenced by at most one table of each sequence, so it never has more than 256
-references and FORK can always add one. A read error on an entry of the parent
+referenced by at most one table of each sequence. It therefore has at most 256
+references, and FORK can always add one. A read error on an entry of the parent
 does not stop the copy of the other tables. In a local table the entry that could
 not be read is left 0 in the child. In a global table it ends the copy of that
-table, so the entry and every entry after it stay 0 in the child and gain no
-reference, and the child's CLOSE meets every reference the FORK added. FORK then completes with ``ST_READ_ERR``, which
-leaves the child open and faulted. ``pages_new`` of the FORK record is the number
-of references added.
+table, and the entry and every entry after it stay 0 in the child and gain no
+reference. The CLOSE of the child meets every reference that the FORK added. FORK
+then completes with ``ST_READ_ERR``, which leaves the child open and faulted.
+``pages_new`` of the FORK record is the number of references added.
 
 A job of a shared sequence whose token goes into a partly filled page (``t`` mod 32
 not 0, and for a local layer ``t`` not equal to ``S``) copies the page first if it
@@ -1371,23 +1374,22 @@ The sharer that removes the last other reference appends in place, so a page is
 copied at most once per extra sharer. Which sharer copies is decided by the order
 in which their jobs reach the block-table stage.
 
-The copy runs beside the job and does not hold up the block-table stage. It
-issues every read of its source within one read latency of its first, with K
-and V rows in separate buffers, and spreads them over both KV ports as page
-reads are. The old
-page is registered as a page with reads in flight before its reference is
-removed, and stays out of its pool until the copy's last read has landed. The
-new page is mapped and handed to the read side at once, and from then on reads
-of its rows 0 to ``t`` mod 32 wait in the read gate until both the copy's writes
-and the append's writes have their B responses. The copy reads the K rows of the
-old page on ``m_axi_kv0`` and its V rows on ``m_axi_kv1``, in bursts of at most
-1 KB, and holds a buffer slot for every burst, so all of its reads are issued
-without waiting for its writes. The copy's writes and the
-append's carry the same ``AWID`` (the job slot), so the engine never has writes of
-both in flight at once. The append waits for at most one copy burst, and the copy
-starts no burst while the append's writes are in flight. A copy always finishes,
-because its reads wait only for appends to the old page, which never wait for a
-copy of another job, and they pass page reads that wait in the read gate.
+The copy runs beside the job and does not hold up the block-table stage. It issues
+every read of its source within one read latency of its first, with K and V rows
+in separate buffers. The old page is registered as a page with reads in flight
+before its reference is removed, and stays out of its pool until the copy's last
+read has landed. The new page is mapped and handed to the read side at once, and
+from then on reads of its rows 0 to ``t`` mod 32 wait in the read gate until both
+the copy's writes and the append's writes have their B responses. The copy reads
+the K rows of the old page on ``m_axi_kv0`` and its V rows on ``m_axi_kv1``, in
+bursts of at most 1 KB, and holds a buffer slot for every burst, so all of its
+reads are issued without waiting for its writes. The copy's writes and the
+append's carry the same ``AWID`` (the job slot), and the engine never has writes
+of both in flight at once. The append waits for at most one copy burst, and the
+copy starts no burst while the append's writes are in flight. A copy always
+finishes, because its reads wait only for appends to the old page, which never
+wait for a copy of another job, and they pass page reads that wait in the read
+gate.
 
 POOL_RESIZE
 -----------
@@ -1407,9 +1409,9 @@ change when
 Global pages held for an OPEN in progress (see `Ordering and shared resources`_)
 are not free for these checks.
 
-``N`` may be any value of the field. A count above ``POOL_PAGES`` can never find
-enough free pages, so it completes with ``ST_RETRY`` too. A POOL_RESIZE with ``N``
-= 0 that passes these checks is an epoch change that moves nothing.
+``N`` may be any value of the field. A count above ``POOL_PAGES`` cannot find
+enough free pages and completes with ``ST_RETRY`` too. A POOL_RESIZE with
+``N`` = 0 that passes these checks is an epoch change that moves nothing.
 
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
 acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
@@ -1417,9 +1419,8 @@ job of the old epoch has completed. It does not change the active configuration.
 At the flip, both free counts, both size registers, the limit on
 ``POOL_LOCAL_COMMITTED`` and ``EPOCH`` change at once. A register read returns
 either the values of all of them before the flip or the values of all of them
-after it. The record's ``pages_new`` and
-``pages_freed`` are 0. The page IDs
-move in the background and keep their addresses. Until they have moved, the
+after it. The record's ``pages_new`` and ``pages_freed`` are 0. The page IDs move
+in the background and keep their addresses. Until they have moved, the
 receiving pool takes its pages from the giving pool's stack, and a page taken there
 belongs to the receiving pool and returns to it when it is freed. A resize that
 flips while IDs of an earlier resize in the other direction are still owed cancels
@@ -1471,7 +1472,7 @@ as follows.
 
 The acknowledgement record is written within 256 cycles after the B response of
 the record of the last old-epoch job. When you see it, every job of the old epoch,
-on every ring, has completed. A COMMIT is a barrier on its own ring only. The
+on every ring, has completed. A COMMIT is a barrier on its ring only. The
 other rings keep dispatching throughout, and their jobs near the flip can run
 under either epoch. The record's ``epoch`` field tells you which.
 
@@ -1507,13 +1508,13 @@ Window resize
 -------------
 
 A window resize is a COMMIT whose shadow changes ``WINDOW`` of a local layer.
-Sequences stay open through it. Only a change of the ring length ``R`` =
-ceil(``W``/32) + 1 of a layer below ``NUM_LAYERS`` that is local in both banks
-is held and remapped as below. A change of ``W`` that keeps ``R`` takes effect at
-the flip like a softmax scale. The engine follows the discipline of the
-"Reconfigurable cache architecture study", section 5: it keeps resident data across
-the change and reorders it rather than invalidating it, and it tells the host when
-it is done.
+Sequences stay open through it. Only a change of the ring length ``R`` (see
+`Block tables`_) of a layer below ``NUM_LAYERS`` that is local in both banks is
+held and remapped as below. A change of ``W`` that keeps ``R`` takes effect at the
+flip like a softmax scale. The engine follows the discipline of the
+"Reconfigurable cache architecture study", section 5. It keeps resident data
+across the change and reorders it rather than invalidating it, and it tells the
+host when it is done.
 
 * A grow adds (``R_new`` - ``R_old``) × ``KV_HEADS`` pages per open sequence to the
   committed count at the flip. If that does not fit, the COMMIT completes with
@@ -1542,8 +1543,8 @@ are not touched.
   pauses after every 32 entries that it reads or writes, so that up to four jobs
   of other tables in layers that are not being remapped run inside it. Jobs of
   layers that are being remapped and control commands wait for the whole step.
-  The walker starts on a layer only after every
-  job of the old epoch has completed. The committed count of a ring drops by
+  The walker starts on a layer only after every job of the old epoch has
+  completed. The committed count of a ring drops by
   ``R_old`` - ``R_new`` when the ring is remapped. The walker does not lay out a
   table whose header is invalid, but when it reaches such a table of a sequence
   that was open at the flip, it still lowers the committed count by ``R_old`` -
@@ -1599,11 +1600,11 @@ remap that meets an error stops, and its sequence becomes faulted:
 
 In both cases no page is released twice or lost, ``POOL_LOCAL_COMMITTED`` keeps
 the reservation of the table until its sequence is closed (CLOSE releases it as
-`CLOSE`_ gives it), and
-``REMAP_BUSY`` clears when every other table has been remapped. A remap by the
-walker reports its error by setting ``ERR_STATUS`` bit 18 (see `Errors`_). A job that
-remaps its own table reports the error in its record, with ``ST_READ_ERR`` or
-``ST_WRITE_ERR``, like any other block-table error of the job.
+`CLOSE`_ gives it), and ``REMAP_BUSY`` clears when every other table has been
+remapped. A remap by the walker reports its error by setting ``ERR_STATUS`` bit 18
+(see `Errors`_). A job that remaps its own table reports the error in its record,
+with ``ST_READ_ERR`` or ``ST_WRITE_ERR``, like any other block-table error of the
+job.
 
 
 Admission and reservations
@@ -1646,8 +1647,8 @@ decides the record, which is written at once without any change of state.
 The pages of check 6 are a new page for position ``t`` (``t`` mod 32 = 0 on a
 global layer, or a new sink page on a local layer), and a spare for a copy when the
 sequence is shared. Global pages held for an OPEN do not count as free for this
-check. A job that passes takes a job slot and a completion credit and
-is dispatched. A job waits, and is not failed, while no job slot or credit is free.
+check. A job that passes takes a job slot and a completion credit and is
+dispatched. A job waits, and is not failed, while no job slot or credit is free.
 
 A job that passes admission can still fail in the block-table stage. It completes
 with ``ST_BT_INVALID`` if an entry that it needs is invalid (on a global layer, any
@@ -1661,13 +1662,13 @@ Reservations
 ------------
 
 Local pages are promised at OPEN and FORK, not at admission. A sequence reserves
-``R`` = ceil(``W``/32) + 1 pages for every local table, and the pool's committed
-count (``POOL_LOCAL_COMMITTED``) must stay at or below ``POOL_LOCAL_SIZE`` -
-``HZ_ENTRIES``. A request that would pass it completes with ``ST_RETRY``. A ring
-never maps more than ``R`` pages, and a copy releases the old page before it takes
-the new one. A slide takes its new page first and releases the displaced page once
-the new entry is written (see `Keys a job attends`_), so for that moment the ring
-holds one page more.
+``R`` pages (see `Block tables`_) for every local table, and the committed count
+of the local pool (``POOL_LOCAL_COMMITTED``) must stay at or below
+``POOL_LOCAL_SIZE`` - ``HZ_ENTRIES``. A request that would pass it completes with
+``ST_RETRY``. A ring never maps more than ``R`` pages, and a copy releases the old
+page before it takes the new one. A slide takes its new page first and releases
+the displaced page once the new entry is written (see `Keys a job attends`_), so
+for that moment the ring holds one page more.
 
 The margin of ``HZ_ENTRIES`` pages covers the frees that the tracker defers, but
 not freed pages that are still on their way back to the pool, nor the extra pages
@@ -1832,14 +1833,14 @@ header when it maps a ring page) is reported in that job's record as
 ``ST_WRITE_ERR``, unless the job has already failed otherwise.
 
 A sequence becomes faulted on any read or write error of one of its jobs. The
-record does not say which access failed, and a failed new K or V read or a failed
-append leaves the token unwritten, so later jobs of the sequence would read a
-stale row. A faulted sequence completes every job with ``ST_SEQ_FAULTED`` until you
-close or abort it.
+record does not say which access failed. A failed new K or V read or a failed
+append leaves the token unwritten, and later jobs of the sequence would read a
+stale row. A faulted sequence completes every job with ``ST_SEQ_FAULTED`` until
+you close or abort it.
 
-A record with a status other than ``ST_OK``, ``ST_RETRY`` and ``ST_ABORTED`` sets
-``ERR_STATUS`` bit ``status``. A ring halt sets bit 16, a dropped shadow write
-bit 17, and a remap error of the background walker bit 18. The log holds the first
+A record with a status other than ``ST_OK``, ``ST_RETRY`` and ``ST_ABORTED``, a
+ring halt, a dropped shadow write and a remap error of the background walker each
+set their bit of ``ERR_STATUS`` (see `Global registers`_). The log holds the first
 of these events.
 
 .. list-table::
@@ -1866,28 +1867,32 @@ of these events.
 A control command that meets a read or write error completes with that status. A
 command or job reports only the errors of the accesses that it needs. A failed
 read of a beat that holds none of the entries it reads or writes does not change
-its status, and the engine never writes back bytes of a block that were not read
+its status, and the engine does not write back bytes of a block that were not read
 successfully. The engine can read the 64 B block that holds an entry before it
-writes the entry, but the write carries the entry's own 4 bytes alone and needs no
-read, so a failed read of a block that an OPEN or FORK only writes leaves its
-status as it is. An OPEN or FORK that meets an error on the tables of its new
-sequence leaves that sequence open and faulted, so you must close it. When the write of an entry that maps a page fails, the engine removes
-the reference that the OPEN or FORK gave that page, and ``pages_new`` does not
-count it. When the write of a local table's header fails, the header stays invalid
-and the sink and ring entries that were written keep their pages. CLOSE reaches
-them, because it reads a table whose header is invalid up to the largest ring
-length that the table has had.
+writes the entry, but the write carries only the 4 bytes of the entry and needs no
+read. A failed read of a block that an OPEN or FORK only writes therefore leaves
+its status as it is.
+
+An OPEN or FORK that meets an error on the tables of its new sequence leaves that
+sequence open and faulted, and you must close it. When the write of an entry that
+maps a page fails, the engine removes the reference that the OPEN or FORK gave
+that page, and ``pages_new`` does not count it. When the write of a local table's
+header fails, the header stays invalid and the sink and ring entries that were
+written keep their pages. CLOSE reaches them, because it reads a table whose
+header is invalid up to the largest ring length that the table has had.
+
 Every global page that admission held for an OPEN and that its walk did not map is
 returned to the global pool when the OPEN completes, whatever its status, so
 ``POOL_GLOBAL_FREE`` after the record counts every page that no table references.
 The same holds for the pages a FORK holds.
 
 A block-table write that fails leaves the entry in memory unknown to the engine,
-so the engine never answers a later read of that entry from a copy it kept. It
+and the engine does not answer a later read of that entry from a copy it kept. It
 reads the entry from memory again. This holds too for the lookups that were
 already waiting on the line when the write failed. Each is answered from the
-line as read again from memory, or its job completes with ``ST_WRITE_ERR``. A CLOSE or ABORT that fails this way still closes the sequence, and
-pages that it could not release stay allocated until the next ``POOL_INIT``.
+line as read again from memory, or its job completes with ``ST_WRITE_ERR``. A
+CLOSE or ABORT that fails this way still closes the sequence, and pages that it
+could not release stay allocated until the next ``POOL_INIT``.
 
 A descriptor whose read failed is not counted in ``SQ_HEAD``. A record whose write
 failed is counted in ``CQ_TAIL`` like any other, and ``irq_ring`` rises for it, but
@@ -1895,19 +1900,19 @@ its slot holds undefined data. The command or job it reports has completed, and 
 failed record write does not fault its sequence. A halted ring reads no more
 descriptors. Every descriptor that ``SQ_HEAD`` counts, dispatched or still waiting
 in the engine, is dispatched and completes, and its record is written and counted
-in ``CQ_TAIL``. To restart a
-halted ring, clear ``RING_CTRL.ENABLE``, wait until the ring owes no record, write
-``RING_CTRL.RESET``, program the ring again and set ``ENABLE``.
+in ``CQ_TAIL``. To restart a halted ring, clear ``RING_CTRL.ENABLE``, wait until
+the ring owes no record, write ``RING_CTRL.RESET``, program the ring again and set
+``ENABLE``.
 
 
 Interrupts
 ==========
 
 ``irq_ring[i]`` is the registered value of ``CQ_TAIL`` != ``CQ_HEAD`` for ring
-``i``, so it follows a change of either index one cycle later. ``CQ_TAIL`` advances
-only after the record's B response, so the interrupt never rises before it. It falls
-when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. ``irq_error`` is the registered
-value of ``(ERR_STATUS & ERR_ENABLE)`` != 0. Both are level signals.
+``i``, so it follows a change of either index one cycle later. Because ``CQ_TAIL``
+advances only after the record's B response, the interrupt does not rise before
+it. It falls when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. ``irq_error`` is the
+registered value of ``(ERR_STATUS & ERR_ENABLE)`` != 0. Both are level signals.
 
 
 Ring control
@@ -1993,8 +1998,7 @@ write-response latency, with a tail page of 31 rows, by ``make sim-top_cow``:
 
 Every copy read is issued within one read latency of the first. The rest of the
 added time is the copy's writes, which go one 1 KB burst at a time and wait for
-the B responses of the job's own append, and the B responses of the last burst.
-
+the B responses of the job's append, and the B responses of the last burst.
 
 A cold job's latency is set by a chain of round trips, each of which needs the
 data of the one before. In the cold local BF16 case of the latency target, the
@@ -2010,14 +2014,6 @@ and transfers alone add up to about 1,480 cycles, so the cold BF16 case misses
 the 1,500-cycle target (``test_local_latency_cold``, ``make sim-top_local``). A
 warm job has no table round trip, and an FP8 job reads half the page bytes, so
 both meet the target.
-
-The FORK suite measures the same on a BF16 job of 8 heads at ``t`` = 62 that
-copies the 30 live rows of each half of its shared page
-(``test_copy_reads_in_one_latency``, ``make sim-top_fork``). With the copy's V
-reads issued only after its K writes, the job took 2,076 cycles against 1,302
-without the FORK, on the simulator. With a slot per chunk and the reads on both
-ports it takes 1,933 cycles against 1,307, on Verilator in ``make test``.
-
 
 Protocol models
 ===============
@@ -2080,7 +2076,8 @@ checks the following.
 * No page is taken while a read of it is in flight or listed by a job, and every
   pending read is registered with the tracker.
 
-The models found two faults in the plan, and their writer settled seven points.
+The models found two faults and settled seven open points. The following table
+gives the rule that this specification states for each.
 
 .. list-table::
    :header-rows: 1
@@ -2092,7 +2089,7 @@ The models found two faults in the plan, and their writer settled seven points.
        ring before the fork walker runs. The walker overwrites the child's
        tables, and the pages the OPEN mapped are never freed
      - The FORK reserves the child at dispatch, and a command naming the child
-       waits for the FORK (see the table above). Top-level test:
+       waits for the FORK (see `Ordering and shared resources`_). Top-level test:
        ``test_m1_open_of_child_during_fork``
    * - A line fill of the translation cache can reach memory before a
        block-table write of ``arn_bt`` that was issued earlier
@@ -2153,13 +2150,13 @@ three or more jobs of one table in flight.
 Implementation status
 =====================
 
-This release builds global and local layers in BF16 and FP8, sinks, reservations
-and the committed count, OPEN with and without an initial length, JOB, CLOSE,
-ABORT with the cancelling of jobs in flight, FORK with copy-on-write, COMMIT with
-its acknowledgement, POOL_RESIZE, window resize with the ring remap and the
-background walker, the ring halt on an error, and the handoff of pages to the compute pipeline in the
-order their data lands. Page reads use both KV ports, K rows on ``m_axi_kv0`` and
-V rows on ``m_axi_kv1``, and so do the appends.
+The RTL builds global and local layers in BF16 and FP8, sinks, reservations and
+the committed count, OPEN with and without an initial length, JOB, CLOSE, ABORT
+with the cancelling of jobs in flight, FORK with copy-on-write, COMMIT with its
+acknowledgement, POOL_RESIZE, window resize with the ring remap and the background
+walker, the ring halt on an error, and the handoff of pages to the compute
+pipeline in the order their data lands. Page reads use both KV ports, K rows on
+``m_axi_kv0`` and V rows on ``m_axi_kv1``, and so do the appends.
 
-Where the RTL of this release differs from this specification in a feature that it
-builds, the difference is listed in the known-issues list of the repository.
+Where the RTL differs from this specification in a feature that it builds, the
+difference is listed in the known-issues list of the repository.
