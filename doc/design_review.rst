@@ -2,24 +2,17 @@
 Design review
 =============
 
-The architecture was reviewed against the customer's requirements by reviewers
-who had no part in it. They worked concrete cases through
-the plan, recomputed its budgets, and reported only faults that they could show
-with a failing case. Every fix below is part of the architecture and of the
-interface specification. A second review of the plan settled five more cases
-(S1 to S5), which the interface specification states as rules. S6 was found in
-the RTL by the test of R2.
+An independent review checked the architecture against the requirements. It worked
+concrete cases through the architecture, recomputed its budgets, and reported only
+faults that it could show with a failing case. Every fix below is part of the
+architecture and of the interface specification. A second review of the
+architecture settled five more cases (S1 to S5), which the interface specification
+states as rules. S6 was found in the RTL by the test of R2.
 
-The last column names the test or run that covers each finding. Tests named there
-are in the modules of ``dv/top`` (``test_main.py``, ``test_review.py``,
-``test_local.py``, ``test_fp8.py``, ``test_fork.py``, ``test_epochs.py``,
-``test_resize.py``, ``test_pool_resize.py``, ``test_throughput.py``,
-``test_errors.py``, ``test_gaps.py``, ``test_holds.py``, ``test_accounting.py``,
-``test_cow_timing.py`` and their long variants) and, except the long variants,
-run with ``make test``. Their current results are
-in the README and in ``dv/known_issues.txt``. A finding marked "not written yet"
-has no covering test in this release, and the entry says which feature it waits
-for.
+The last column names the test or run that covers each finding. Unless the entry
+says otherwise, a named test belongs to the top-level testbench and, except the
+long variants, runs with ``make test``. Current results are in the README and in
+the known-issues list.
 
 First review
 ============
@@ -134,9 +127,9 @@ First review
        ``test_latency_warm`` and ``test_latency_cold`` (BF16),
        ``test_fp8_latency_warm`` and ``test_fp8_latency_cold`` (FP8)
    * - R10
-     - The plan flushed subnormals. With V drawn from N(0, 1), about 1% of E4M3
-       values are subnormal, and zeroing them misses the accuracy target about 12
-       times over.
+     - The architecture flushed subnormals. With V drawn from N(0, 1), about 1%
+       of E4M3 values are subnormal, and zeroing them misses the accuracy target
+       about 12 times over.
      - Data error
      - FP8 subnormals are decoded exactly and BF16 subnormals are kept.
      - BF16 subnormal V and a late page whose scores exceed the running maximum
@@ -158,8 +151,9 @@ First review
        measures a softmax-scale COMMIT, POOL_RESIZE both ways, a window grow
        and a window shrink, each behind old-epoch jobs on three rings
    * - R12
-     - The accumulator loop as planned is a shift of 0 to 45 bits and a 46-bit add
-       in one cycle, about 2.45 to 2.6 ns against 2.5 ns at the slow corner.
+     - The accumulator loop as first designed is a shift of 0 to 45 bits and a
+       46-bit add in one cycle, about 2.45 to 2.6 ns against 2.5 ns at the slow
+       corner.
      - Timing closure fails
      - The loop either shifts or adds in a cycle, never both, and the value array
        stalls one token per shift.
@@ -183,8 +177,8 @@ Second review
      - Covering test or run
    * - S1
      - An FP8 sequence holds 100 keys stored as ``k`` / 0.5. A commit changes
-       ``K_SCALE`` to 0.25, which the plan allowed at any time, and every later
-       job dequantizes the old keys with the new scale.
+       ``K_SCALE`` to 0.25, which the architecture allowed at any time, and every
+       later job dequantizes the old keys with the new scale.
      - Data error
      - ``K_SCALE`` and ``V_SCALE`` may change only while no sequence is open, else
        the commit completes with ``ST_CONFIG_INVALID``. The softmax scale may
@@ -265,7 +259,7 @@ Block-table errors
 
 These faults were found by reasoning after the second review and listed as
 weaknesses. The interface specification now states the rules that fix them, and
-the tests named in the last column are in ``test_errors.py`` (``make
+the tests named in the last column belong to the errors suite (``make
 sim-top_errors``).
 
 .. list-table::
@@ -314,15 +308,15 @@ sim-top_errors``).
        14-bit ``LPAGE`` of the newest entry, so it keeps the wrong pages.
      - Data corruption
      - The header holds bits [15:14] of ``N`` in ``NEWEST_HI``, which OPEN, every
-       job that moves ``NEWEST`` and the remap write.
+       job that moves ``NEWEST`` and the remap all write.
      - ``test_window_change_high_pages``
 
 Protocol models
 ===============
 
-The page-lifecycle models (``make model``) found these cases in the plan and in
-rules that it left open. M2 to M5 come from the pool model, which was added with
-window resize and POOL_RESIZE.
+The page-lifecycle models (``make model``) found these cases in the architecture
+and in rules that it left open. M2 to M5 come from the pool model, which was added
+with window resize and POOL_RESIZE.
 
 .. list-table::
    :header-rows: 1
@@ -437,8 +431,8 @@ Failed table accesses, copies and the table read
 ================================================
 
 These faults were found by reading the walker, the translation cache, the copy
-and the order of the sys reads, and A4's walk case by the memory model's
-per-beat read responses. Each test below was written before its fix and failed
+and the order of the sys reads, and the walk case of A4 by the per-beat read
+responses of the memory model. Each test below was written before its fix and failed
 on the RTL before it, except ``test_close_ring_after_header_write_error_and_grow``,
 which came with the fix of A2 and was not run on the RTL before it. A3 has no
 test. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
@@ -481,7 +475,8 @@ page-conservation check of the pools and the tables.
        mapped.
      - No top-level test. The refusal needs more than ``HZ_ENTRIES`` local
        pages outside every reservation, which the reservation rule does not
-       leave (see the README's weaknesses). The fix was read, not run.
+       leave (see the section "Known issues" of the README). The fix was read,
+       not run.
    * - A4
      - A table read fails in one 16 B beat that holds none of the entries an
        OPEN, FORK, CLOSE or ABORT needs. The command completes with
@@ -533,3 +528,10 @@ page-conservation check of the pools and the tables.
        reads the job's own new entry back wrong without a read error.
      - ``test_own_lookup_after_failed_write``, which failed on the RTL with
        only the cache hold of A5
+
+The FORK suite measures A6 on a BF16 job of 8 heads at ``t`` = 62 that copies the
+30 live rows of each half of its shared page (``test_copy_reads_in_one_latency``,
+``make sim-top_fork``). With the copy's V reads issued only after its K writes,
+the job took 2,076 cycles against 1,302 without the FORK, on the simulator. With
+a slot per chunk and the reads on both ports it takes 1,933 cycles against 1,307,
+on Verilator in ``make test``.
