@@ -588,11 +588,6 @@ has its entry at 0x1000 + 0x10 × ``L``. Layer ``L`` and KV head ``h`` have scal
 entry ``n`` = 16 × ``L`` + ``h`` at 0x2000 + 8 × ``n``. You must write every scale
 entry that a committed FP8 layer uses, because the scale table is not reset.
 
-At a configuration with fewer layers or KV heads (``MAX_LAYERS`` and
-``MAX_KV_HEADS`` must be powers of two), the layer entries of layers at or
-above ``MAX_LAYERS``, and the scale entries of such layers or of heads at or
-above ``MAX_KV_HEADS``, are no registers. They read 0 and ignore writes.
-
 .. list-table::
    :header-rows: 1
    :widths: 9 24 10 8 8 41
@@ -654,6 +649,11 @@ above ``MAX_KV_HEADS``, are no registers. They read 0 and ignore writes.
 
 The scales apply to FP8 layers only. A BF16 layer uses 1.0 for both, whatever the
 table holds. ``WINDOW`` and ``SINKS`` are ignored for a global layer.
+
+At a configuration with fewer layers or KV heads (``MAX_LAYERS`` and
+``MAX_KV_HEADS`` must be powers of two), the layer entries of layers at or
+above ``MAX_LAYERS``, and the scale entries of such layers or of heads at or
+above ``MAX_KV_HEADS``, are no registers. They read 0 and ignore writes.
 
 Rules for the global registers
 ------------------------------
@@ -1272,16 +1272,17 @@ clears their entries and completes with ``ST_RETRY``.
 CLOSE
 -----
 
-CLOSE of a sequence that is not open fails with ``ST_SEQ_STATE``. Otherwise it
-sets the closing flag at dispatch. From then on a job of the sequence from any
-ring completes at admission with ``ST_ABORTED`` and changes nothing. CLOSE waits
-until the sequence's jobs in flight have all written their records, then removes
-one reference from the page of every valid entry of every table, writes every
-entry 0, and releases the sequence's reservation. A page whose last reference goes
-returns to its pool once no read of it is in flight. ``pages_freed`` is the number
-of references removed. The header of a local table maps no page. It is cleared but
-not counted. The sequence is closed when the record is written, and its faulted
-and shared flags are cleared.
+CLOSE of an open sequence sets the closing flag at dispatch. From then on a job of
+the sequence from any ring completes at admission with ``ST_ABORTED`` and changes
+nothing. CLOSE waits until the sequence's jobs in flight have all written their
+records, then removes one reference from the page of every valid entry of every
+table, writes every entry 0, and releases the sequence's reservation. A page whose
+last reference goes returns to its pool once no read of it is in flight.
+``pages_freed`` is the number of references removed. The header of a local table
+maps no page. It is cleared but not counted. The sequence is closed when the
+record is written, and its faulted and shared flags are cleared.
+
+CLOSE of a sequence that is not open fails with ``ST_SEQ_STATE``.
 
 For a local table, CLOSE releases as many pages of reservation as the largest of
 the following:
@@ -1332,10 +1333,7 @@ FORK
 ----
 
 FORK opens child ``seq2`` as a copy of the open parent ``seq``, with block-table
-base ``addr0``. It fails, checked in this order, with ``ST_BAD_PARAM`` if either
-number is at or above ``NUM_SEQ`` or they are equal, with ``ST_SEQ_STATE`` if the
-parent is not open or the child is open, and with ``ST_SEQ_FAULTED`` if the parent
-is faulted.
+base ``addr0``.
 
 At dispatch FORK sets the forking flag on the parent. From then on a job of the
 parent from any ring completes at admission with ``ST_RETRY``. FORK waits until the
@@ -1348,13 +1346,18 @@ shared too. Both sequences are then marked shared until each is closed.
 The copy is made entry for entry, with the header of a local table copied as it
 is, and a global table is copied up to its first invalid entry. A page is
 referenced by at most one table of each sequence. It therefore has at most 256
-references, and FORK can always add one. A read error on an entry of the parent
-does not stop the copy of the other tables. In a local table the entry that could
-not be read is left 0 in the child. In a global table it ends the copy of that
-table, and the entry and every entry after it stay 0 in the child and gain no
-reference. The CLOSE of the child meets every reference that the FORK added. FORK
-then completes with ``ST_READ_ERR``, which leaves the child open and faulted.
-``pages_new`` of the FORK record is the number of references added.
+references, and FORK can always add one. ``pages_new`` of the FORK record is the
+number of references added.
+
+FORK fails, checked in this order, with ``ST_BAD_PARAM`` if either number is at or
+above ``NUM_SEQ`` or they are equal, with ``ST_SEQ_STATE`` if the parent is not
+open or the child is open, and with ``ST_SEQ_FAULTED`` if the parent is faulted.
+A read error on an entry of the parent does not stop the copy of the other tables.
+In a local table the entry that could not be read is left 0 in the child. In a
+global table it ends the copy of that table, and the entry and every entry after
+it stay 0 in the child and gain no reference. The CLOSE of the child meets every
+reference that the FORK added. FORK then completes with ``ST_READ_ERR``, which
+leaves the child open and faulted.
 
 A job of a shared sequence whose token goes into a partly filled page (``t`` mod 32
 not 0, and for a local layer ``t`` not equal to ``S``) copies the page first if it
@@ -1396,22 +1399,7 @@ POOL_RESIZE
 
 POOL_RESIZE moves ``N`` = ``arg`` [30:0] free pages from the local pool to the
 global pool when ``arg`` [31] is 0, and the other way when it is 1. It is an epoch
-change (see `Configuration and epochs`_) and completes with ``ST_RETRY`` and no
-change when
-
-* local to global: fewer than ``N`` local pages are free,
-  ``POOL_LOCAL_SIZE`` - ``N`` < ``POOL_LOCAL_COMMITTED`` + ``HZ_ENTRIES``, or
-  ``POOL_GLOBAL_SIZE`` + ``N`` > ``POOL_PAGES``,
-* global to local: fewer than ``N`` global pages are free and not held for an
-  OPEN, or
-  ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
-
-Global pages held for an OPEN in progress (see `Ordering and shared resources`_)
-are not free for these checks.
-
-``N`` may be any value of the field. A count above ``POOL_PAGES`` cannot find
-enough free pages and completes with ``ST_RETRY`` too. A POOL_RESIZE with
-``N`` = 0 that passes these checks is an epoch change that moves nothing.
+change (see `Configuration and epochs`_).
 
 Like COMMIT, it blocks its ring, waits until an earlier epoch change has been
 acknowledged, increments ``EPOCH`` at its flip, and writes its record after every
@@ -1432,6 +1420,22 @@ The free counts include the pages whose IDs are still moving, and the receiving
 pool can hand them out at once. A later POOL_RESIZE may follow before the IDs of
 an earlier one have moved. A freed page returns to the pool that it was allocated
 from, whatever its ID.
+
+A POOL_RESIZE completes with ``ST_RETRY`` and no change when
+
+* local to global: fewer than ``N`` local pages are free,
+  ``POOL_LOCAL_SIZE`` - ``N`` < ``POOL_LOCAL_COMMITTED`` + ``HZ_ENTRIES``, or
+  ``POOL_GLOBAL_SIZE`` + ``N`` > ``POOL_PAGES``,
+* global to local: fewer than ``N`` global pages are free and not held for an
+  OPEN, or
+  ``POOL_LOCAL_SIZE`` + ``N`` > ``POOL_PAGES``.
+
+Global pages held for an OPEN in progress (see `Ordering and shared resources`_)
+are not free for these checks.
+
+``N`` may be any value of the field. A count above ``POOL_PAGES`` cannot find
+enough free pages and completes with ``ST_RETRY`` too. A POOL_RESIZE with
+``N`` = 0 that passes these checks is an epoch change that moves nothing.
 
 NOP
 ---
