@@ -215,8 +215,11 @@ Second review
        per table at its close. The committed count falls below the pages promised,
        and a ring can find the pool empty.
      - Hang, data corruption
-     - The flip of a window-changing commit is held while any OPEN, FORK, CLOSE or
-       ABORT is between its first reservation change and its completion.
+     - A window-changing commit that passes its check holds its flip until no
+       OPEN, FORK, CLOSE or ABORT is in progress (from its dispatch to its
+       record) and ``REMAP_BUSY`` is clear, and none is dispatched in between.
+       The interface specification states the rule in its section "Window
+       resize".
      - ``test_s4_commit_during_open`` (a grow on ring 0 rung 0, 40 and 200
        cycles after an OPEN of 1,500 tokens in eight tables on ring 1; the
        committed count, tables and pool counters checked against the order that

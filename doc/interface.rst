@@ -1520,15 +1520,19 @@ flip like a softmax scale. The engine follows the discipline of the
 across the change and reorders it rather than invalidating it, and it tells the
 host when it is done.
 
-* A grow adds (``R_new`` - ``R_old``) × ``KV_HEADS`` pages per open sequence to the
-  committed count at the flip. If that does not fit, the COMMIT completes with
-  ``ST_RETRY`` and changes nothing.
-* The flip of a window-changing COMMIT is held while any OPEN, FORK, CLOSE or ABORT
-  is between its first reservation change and its completion, so the grow is
-  counted against a stable set of sequences. While the flip is held, no further
-  OPEN, FORK, CLOSE or ABORT starts, so the wait ends.
-* The flip of a window change of a layer is also held until every ring of that
-  layer has been laid out with the current length.
+* A COMMIT that changes ``R`` and passes the check holds its flip until no OPEN,
+  FORK, CLOSE or ABORT is in progress and ``STATUS.REMAP_BUSY`` is clear. A
+  command is in progress from its dispatch until its record has been written.
+  From the check until the flip, or until the grow is refused, no further OPEN,
+  FORK, CLOSE or ABORT is dispatched on any ring, which lets the wait end, and
+  ``COMMIT_BUSY`` is set and shadow writes are dropped. The grow is therefore
+  counted against a stable set of sequences, and every ring that an earlier
+  window change remaps has its new length before the next change flips.
+* Once the wait is over, a grow adds (``R_new`` - ``R_old``) × ``KV_HEADS`` pages
+  per open sequence, faulted ones included, to the committed count, and the
+  COMMIT flips. If that does not fit, the COMMIT completes with ``ST_RETRY`` and
+  changes nothing. ``COMMIT_BUSY`` clears and the shadow keeps its values, so you
+  can submit the COMMIT again.
 
 After the flip, each ring is remapped to its new length ``R_new``. A ring is only
 ever remapped forward to the current length. The header's ``RING_LEN`` tells you
@@ -1567,16 +1571,9 @@ have released, so the ``pages_freed`` of such a job can differ by one from the
 same job after the remap. Once ``REMAP_BUSY`` is clear, the tables, the free
 counts and ``POOL_LOCAL_COMMITTED`` do not depend on that timing.
 
-The following rules keep the committed count exact across a change.
+Besides the hold of the flip, two rules keep the committed count exact across a
+change.
 
-* A window-changing COMMIT that passes the check waits for its flip until no OPEN,
-  FORK, CLOSE or ABORT is in progress and ``REMAP_BUSY`` is clear. From the check
-  on, no further OPEN, FORK, CLOSE or ABORT starts, and ``COMMIT_BUSY`` is set,
-  so shadow writes are dropped.
-* The grow is counted for every open sequence, faulted ones included, once the
-  wait is over. If it does not fit, the COMMIT completes with ``ST_RETRY``,
-  ``COMMIT_BUSY`` clears and the shadow keeps its values, so you can submit the
-  COMMIT again.
 * A FORK waits until ``REMAP_BUSY`` is clear before it reserves for the child, so
   that it copies tables laid out with the current length.
 * A CLOSE or ABORT lowers ``POOL_LOCAL_COMMITTED`` by the reservation of every
@@ -1746,7 +1743,10 @@ resource, or states that the order is free.
        ``COMMIT_BUSY`` is dropped and sets ``ERR_STATUS`` bit 17. A later write
        goes to the next commit
    * - Window COMMIT and OPEN, FORK, CLOSE or ABORT
-     - The flip waits until the command has completed
+     - The flip waits until every such command in progress has written its
+       record. One that has not been dispatched by the COMMIT's check waits at
+       its ring head until the flip, or until the grow is refused (see
+       `Window resize`_)
    * - Window shrink and jobs of a table being remapped
      - The job uses ``RING_LEN`` from the header. A job and a walker step on one
        table do not overlap. Both layouts give the same keys
