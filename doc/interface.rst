@@ -1341,7 +1341,8 @@ parent's jobs in flight have written their records, reserves ``RES`` local pages
 for the child (``ST_RETRY`` if they do not fit), brings every ring of the parent to
 the current ring length, copies every table of the parent to the child, and adds
 one reference to every page that the copy maps. The partly filled tail page is
-shared too. Both sequences are then marked shared until each is closed.
+shared too. Both sequences are then marked shared until each is closed. A FORK
+takes no page from either pool and holds no global page.
 
 The copy is made entry for entry, with the header of a local table copied as it
 is, and a global table is copied up to its first invalid entry. A page is
@@ -1885,10 +1886,10 @@ header fails, the header stays invalid and the sink and ring entries that were
 written keep their pages. CLOSE reaches them, because it reads a table whose
 header is invalid up to the largest ring length that the table has had.
 
-Every global page that admission held for an OPEN and that its walk did not map is
+Every global page that an OPEN held (see `OPEN`_) and that its walk did not map is
 returned to the global pool when the OPEN completes, whatever its status, so
 ``POOL_GLOBAL_FREE`` after the record counts every page that no table references.
-The same holds for the pages a FORK holds.
+A FORK holds no global page (see `FORK`_).
 
 A block-table write that fails leaves the entry in memory unknown to the engine,
 and the engine does not answer a later read of that entry from a copy it kept. It
