@@ -1667,10 +1667,14 @@ Local pages are promised at OPEN and FORK, not at admission. A sequence reserves
 ``R`` pages (see `Block tables`_) for every local table, and the committed count
 of the local pool (``POOL_LOCAL_COMMITTED``) must stay at or below
 ``POOL_LOCAL_SIZE`` - ``HZ_ENTRIES``. A request that would pass it completes with
-``ST_RETRY``. A ring never maps more than ``R`` pages, and a copy releases the old
-page before it takes the new one. A slide takes its new page first and releases
-the displaced page once the new entry is written (see `Keys a job attends`_), so
-for that moment the ring holds one page more.
+``ST_RETRY``.
+
+A ring maps at most one page in each of its ``RING_LEN`` entries, and the
+reservation of its table is never below ``RING_LEN`` (see `CLOSE`_). A ring page
+copy removes the job's reference from the old page before it takes the new one. A
+slide takes its new page first and removes the reference of the displaced page
+once the new entry is written (see `Keys a job attends`_), so for that moment the
+ring holds one page more than it maps.
 
 The margin of ``HZ_ENTRIES`` pages covers the frees that the tracker defers, but
 not freed pages that are still on their way back to the pool, nor the extra pages
