@@ -1941,8 +1941,9 @@ write ``RESET`` is dropped, and it is not counted in ``SQ_HEAD``.
 Performance targets
 ===================
 
-The figures below are the targets that the tests measure. Measured values are in
-the README with the make target that produced them.
+The figures below are the targets that the tests measure. The measured values are
+in the section "Results" of the README, each with the make target that produced
+it.
 
 .. list-table::
    :header-rows: 1
@@ -1983,46 +1984,30 @@ the README with the make target that produced them.
        a window change, for jobs of the layers that the change leaves alone,
        against the same jobs before the COMMIT
 
-A copy-on-write adds to the copying job's time from acceptance of the doorbell
-write to acceptance of the record's last W beat. It is measured against the same
-job (8 heads, ``t`` = 63) of a sequence that was not forked, at 200-cycle read and
-write-response latency, with a tail page of 31 rows, by ``make sim-top_cow``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Copy
-     - Without the FORK
-     - Copying job, K and V chunks sharing slots, copy reads on ``m_axi_kv0``
-     - Copying job, a slot per chunk, copy reads on both ports
-   * - BF16, 16 reads of 1 KB
-     - 1,306 cycles
-     - 2,087 cycles (+781), last read 637 cycles after the first
-     - 1,938 cycles (+632), last read 14 cycles after the first
-   * - FP8, 8 reads of 1 KB
-     - 1,325 cycles
-     - 1,791 cycles (+466), last read 14 cycles after the first
-     - 1,737 cycles (+412), last read 6 cycles after the first
-
-Every copy read is issued within one read latency of the first. The rest of the
-added time is the copy's writes, which go one 1 KB burst at a time and wait for
-the B responses of the job's append, and the B responses of the last burst.
+A copy-on-write has no target of its own. The time that it adds to the copying
+job, from acceptance of the doorbell write to acceptance of the record's last W
+beat, is measured against the same job (8 heads, ``t`` = 63) of a sequence that
+was not forked, at 200-cycle read and write-response latency, with a tail page of
+31 rows (``test_cow_timing_bf16`` and ``test_cow_timing_fp8``, suite ``top_cow``).
+The copy is 16 reads of 1 KB in BF16 and 8 in FP8, issued as `FORK`_ gives. The
+rest of the added time is the copy's writes, which go one 1 KB burst at a time and
+wait for the B responses of the job's append, and the B responses of the last
+burst.
 
 A cold job's latency is set by a chain of round trips, each of which needs the
-data of the one before. In the cold local BF16 case of the latency target, the
-descriptor read takes about 215 cycles from the doorbell to the job's dispatch.
-The job's block-table read, one 64 B line that holds the header and the entries,
-is issued about 14 cycles after dispatch, ahead of the job's query and new K and
-V reads, and its data returns about 205 cycles later. The page list then starts
-the KV reads, whose first data arrives one read latency (200 cycles) later, and
-the six pages carry about 66 KB, which take about 520 cycles at 128 B per cycle.
-Behind the last page come the compute tail, the 128 output beats and the
-200-cycle B response of the output, which the record waits for. The round trips
-and transfers alone add up to about 1,480 cycles, so the cold BF16 case misses
-the 1,500-cycle target (``test_local_latency_cold``, ``make sim-top_local``). A
-warm job has no table round trip, and an FP8 job reads half the page bytes, so
-both meet the target.
+data of the one before. In the cold local BF16 case of the latency target
+(``test_local_latency_cold``, suite ``top_local``), the chain is as follows.
+
+#. The descriptor read, from the doorbell to the job's dispatch.
+#. The job's block-table read, one 64 B line that holds the header and the
+   entries, which is issued ahead of the job's query and new K and V reads.
+#. The KV reads of the page list, whose first data arrives one read latency
+   (200 cycles) after the list is built. The six pages carry about 66 KB of live
+   rows, which take about 520 cycles at 128 B per cycle.
+#. The compute tail, the 128 output beats and the 200-cycle B response of the
+   output, which the record waits for.
+
+A warm job has no table round trip, and an FP8 job reads half the page bytes.
 
 Protocol models
 ===============
