@@ -531,10 +531,3 @@ page-conservation check of the pools and the tables.
        reads the job's own new entry back wrong without a read error.
      - ``test_own_lookup_after_failed_write``, which failed on the RTL with
        only the cache hold of A5
-
-The FORK suite measures A6 on a BF16 job of 8 heads at ``t`` = 62 that copies the
-30 live rows of each half of its shared page (``test_copy_reads_in_one_latency``,
-``make sim-top_fork``). With the copy's V reads issued only after its K writes,
-the job took 2,076 cycles against 1,302 without the FORK, on the simulator. With
-a slot per chunk and the reads on both ports it takes 1,933 cycles against 1,307,
-on Verilator in ``make test``.
