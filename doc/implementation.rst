@@ -187,11 +187,14 @@ tables do not scale with the configuration struct. No layout configuration of
 ``arn_bt`` below ``CFG_LAYOUT`` was tried, and ``arn_smx`` passes whole at the
 default.
 
-The router's final database still holds the via blockages over the macros, and
-the router leaves the supply vias that meet them out of its violation count. A
-separate check of the final layouts of ``arn_app`` and ``arn_fch`` with the
-blockages deleted found no violation. The other units with macros were not
-checked that way.
+The via blockages over the macros stay in the routed database that the
+layout check reads, and the router leaves the supply vias that meet them out of
+its violation count. The flow deletes the blockages before it writes the final
+DEF, from which the GDS is merged. A separate check of the final layouts of
+``arn_app`` and ``arn_fch`` with the blockages deleted found no violation. The
+other units with macros (``arn_alloc``, ``arn_csr``, ``arn_cmd`` and ``arn_bt``)
+were not checked that way, because the open router's check of ``arn_bt`` ran out
+of the machine's memory.
 
 
 Timing work per unit

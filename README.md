@@ -241,7 +241,7 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A job's hold of the sys reads also applies to warm jobs, which need no table read, so the warm FP8 cases take up to about 20 cycles longer than without it.
 - The equivalence proofs of `arn_cmd`, `arn_bt`, `arn_app`, `arn_pv` and `arn_mrg` let the netlist give any value where the reference holds an x from a read past the end of an array, so they do not show what those reads give.
 - The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Seven units repair hold to 40 or 45 ps to pass, and `arn_app`, `arn_smx` and `arn_pv` keep under 7 ps of hold slack there.
-- The router's final database keeps the via blockages over the macros, and the router leaves the supply vias that meet them out of its violation count. Only `arn_app` and `arn_fch` were checked with the blockages deleted.
+- The via blockages over the macros stay in the routed database that the layout check reads, so the router's violation count leaves out the supply vias that meet them. Only `arn_app` and `arn_fch` were checked with the blockages deleted, because the same check of `arn_bt` ran out of memory.
 - Mutant 19 (the length of the table cache's line fills) survives the top-level smoke tests, because only the interleaved-beat tests see the wrong table entries that follow.
 - Some arithmetic concatenates literal zeros for a shift or a zero extension (`arn_app_copy`, `arn_app_cvt`, `arn_cmd_heads`), and the register images in `arn_csr` and `arn_fch_port` are built by concatenation.
 - Of the compute and merge modules whose widths were renamed, `arn_smx`, `arn_qk_dot` and the merge submodules other than `arn_mrg_sum` were not proved equal to their earlier RTL, so they rest on the tests.
