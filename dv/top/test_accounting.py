@@ -3,14 +3,28 @@
 import struct
 
 import cocotb
+from cocotb.triggers import Event
 
 import host as host_module
 import local_host
 from host import finish
 from model import engine, local
 from model.engine import Expected
-from test_errors import GLOBAL_LAYER, local_layer, make_env, open_seq, post_predicted_job, run, start
-from test_local import EVICTING_SEQS
+from test_errors import (
+    GLOBAL_LAYER,
+    ErrorHost,
+    check_pool_empty,
+    clear_errors,
+    failed_write,
+    local_layer,
+    make_env,
+    open_seq,
+    post_predicted_job,
+    reconcile_local,
+    run,
+    start,
+)
+from test_local import EVICTING_SEQS, abort_outcome, check_closed, wait_for_kv_read
 from test_resize import post_window_commit, wait_remap, write_window
 from tb_env import Latency, cycle, evict_tables, job_entries
 
@@ -213,6 +227,232 @@ async def close_ring_after_header_write_error(dut, seed, grow):
         await host.expect_reg(host_module.REG_POOL_LOCAL_COMMITTED, 0, "committed count with no sequence open")
 
     await env.run(body(), 400_000, name)
+
+
+# OPEN undo after a refused local page
+
+
+# Read latency of the pinning job's page reads, held until the refused OPEN has its record
+PIN_READ_LATENCY = 5_000
+# The job's 1,282 bursts take 10,256 cycles of R beats on the two KV ports
+DRAIN_CYCLES = 16_000
+PIN_WINDOW = 2560
+PIN_LENGTH = 2600
+PROGRESS_CYCLES = 2_500
+
+
+def kv_due(env):
+    """Due cycles of the KV read bursts that the memory has taken and not yet started to answer."""
+    return [entry[0] for port in ("kv0", "kv1") for entry in env.ports[port][0].pending]
+
+
+async def watch_valid(host, address, entries, seen, stop):
+    """Collect the entries of a table that memory shows valid at any sample, every 16 cycles."""
+    while not stop.is_set():
+        words = struct.unpack(f"<{entries}I", host.memory.read(address, entries * ENTRY_BYTES))
+        seen.update(index for index, word in enumerate(words) if valid(word))
+        await host.env.cycles(16)
+
+
+async def log_progress(host, stop):
+    """Log, every few thousand cycles, what a stall would show: record tails, STATUS, pools and KV reads due."""
+    env = host.env
+    while not stop.is_set():
+        await env.cycles(PROGRESS_CYCLES)
+        tails = [await host.read_reg(host_module.ring_reg(0, host_module.RING_CQ_TAIL))]
+        status = await host.read_reg(host_module.REG_STATUS)
+        local_free = await host.read_reg(host_module.REG_POOL_LOCAL_FREE)
+        committed = await host.read_reg(host_module.REG_POOL_LOCAL_COMMITTED)
+        due = kv_due(env)
+        kv_reads = [entry for entry in env.memory.ar_log if entry[1].startswith("kv")]
+        env.log.info(
+            "progress at cycle %d: CQ_TAIL %s, STATUS 0x%x, local free %d, committed %d, %d KV bursts due (last at %s), "
+            "%d KV bursts taken, the last at cycle %s",
+            cycle(), tails, status, local_free, committed, len(due), max(due, default=None),
+            len(kv_reads), kv_reads[-1][0] if kv_reads else None,
+        )
+
+
+@cocotb.test()
+async def test_open_entry_error_after_abort_under_slow_reads(dut):
+    """An OPEN that is refused a local page after an entry write failed gives back every page it mapped.
+
+    One local layer with S = 0 and W = 2,560 (R = 81) and a local pool of
+    HZ_ENTRIES + R = 145 pages. Sequence 60 is opened at n = 2,600, which maps
+    ring pages 1 to 81, and one job at t = 2,600 lists all 81 pages while its
+    page reads take 5,000 cycles. An ABORT of sequence 60 cancels the job and
+    returns the reservation. Once its record is in and the pool registers are
+    read, an OPEN of sequence 61 at n = 2,600 follows on the same ring, and the
+    16 B beat of its ring entry 4 (logical page 1) answers SLVERR to writes.
+
+    The specification lets a cancelled job write its record before its page
+    reads land, and only then does the ABORT leave pages pinned outside every
+    reservation. When the free count after the ABORT is short of the pages the
+    OPEN maps, and no page read lands before the OPEN's record, the OPEN must
+    be refused part way and complete with ST_RETRY, no page counted, its table
+    cleared, nothing committed, ERR_STATUS 0 and the free count where it was
+    before the OPEN. When the ABORT leaves the pool whole, the refusal is not
+    reached, the test logs so, and the OPEN must complete with ST_WRITE_ERR and
+    pages_new equal to the entries that its table maps. Either way the pools,
+    the committed count and the tables must be whole once every read has
+    landed.
+    """
+    env = make_env(dut, 405)
+    layers = [local_layer(0, PIN_WINDOW)]
+    hold = {"slow": False}
+    env.kv_settings.read_delay = lambda port, low, high: PIN_READ_LATENCY if hold["slow"] else None
+    stop = Event()
+
+    async def body():
+        await env.reset()
+        ring_len = local.ring_length(PIN_WINDOW)
+        local_size = local.HZ_ENTRIES + ring_len
+        host = ErrorHost(env, global_size=16, local_size=local_size, seed=405, ring_log2=7, bt_log2=9)
+        env.host = host
+        await host.configure(layers)
+        cocotb.start_soon(log_progress(host, stop))
+        pinning, opening_seq, key = 60, 61, (0, 0)
+        env.log.info("R = %d, local pool %d pages, slow page reads of %d cycles", ring_len, local_size, PIN_READ_LATENCY)
+
+        # Open the pinning sequence with every ring page mapped
+        await open_seq(host, pinning, PIN_LENGTH)
+        await host.check_pools("after the OPEN of the pinning sequence")
+
+        # One job lists every ring page, and the ABORT follows it once its first page read is out
+        hold["slow"] = True
+        job = host.post_job(pinning, PIN_LENGTH, heads=1)
+        assert job.expected.status == engine.ST_OK and job.expected.pages_read == ring_len
+        job_bell = await host.doorbell(0)
+        await wait_for_kv_read(env, job_bell)
+        first_read = min(entry[0] for entry in env.memory.ar_log if entry[1].startswith("kv") and entry[0] >= job_bell)
+        abort = local_host.post_abort(host, pinning)
+        assert abort.expected.pages_freed == ring_len
+        await host.doorbell(0)
+
+        # End the slow reads at the OPEN's record, or before the first of them is due
+        async def release():
+            while hold["slow"] and cycle() < first_read + PIN_READ_LATENCY - 500:
+                await env.cycles(50)
+            if hold["slow"]:
+                hold["released"] = cycle()
+                env.log.info("slow reads released at cycle %d, before the OPEN's record", cycle())
+            hold["slow"] = False
+
+        releaser = cocotb.start_soon(release())
+        taken = await host.collect(0, 2, check=False)
+        assert [s.tag for s in taken] == [job.tag, abort.tag], "the job and the ABORT did not complete in ring order"
+        abort_free = await host.read_reg(host_module.REG_POOL_LOCAL_FREE)
+        abort_committed = await host.read_reg(host_module.REG_POOL_LOCAL_COMMITTED)
+        abort_due = kv_due(env)
+        env.log.info(
+            "job t=%d: %s at cycle %d, pages_read %d (first KV read at cycle %d); ABORT record at cycle %d, "
+            "then local free %d, committed %d, %d KV bursts due, the earliest at %s",
+            PIN_LENGTH, engine.status_name(job.record.status), job.record_cycle, job.record.pages_read, first_read,
+            abort.record_cycle, abort_free, abort_committed, len(abort_due), min(abort_due, default=None),
+        )
+
+        # Judge the cancelled job and the ABORT as test_abort_in_flight does
+        references = abort_outcome(env.log, [job], abort, ring_len)
+        await check_closed(host, pinning, abort, references)
+        assert abort_committed == 0, f"committed count {abort_committed} after the ABORT"
+
+        # Keep the pages that reads still pin out of the model's pool, so that it predicts the OPEN
+        pinned = host.model.local_free - abort_free
+        aside = [host.model.local_pool.stack.pop(0) for _ in range(pinned)]
+        refused = abort_free + BEAT_BYTES // ENTRY_BYTES < ring_len
+        env.log.info(
+            "%d local pages pinned after the ABORT; the OPEN maps %d and its failed beat returns at most four",
+            pinned, ring_len,
+        )
+
+        # The OPEN, whose 16 B beat of ring entry 4 fails
+        table = host.table_address(opening_seq, *key)
+        failed_entry = local.ring_entry(1, ring_len)
+        entry = table + failed_entry * ENTRY_BYTES
+        host.memory.write_errors.append((entry, entry + ENTRY_BYTES))
+        opening = host.post_open(opening_seq, PIN_LENGTH)
+        seen, table_done = set(), Event()
+        cocotb.start_soon(watch_valid(host, table, local.RING_ENTRY + ring_len, seen, table_done))
+        opening_bell = await host.doorbell(0)
+        await host.collect(0, 1, check=False)
+        hold["slow"] = False
+        releaser.cancel()
+        table_done.set()
+        host.memory.write_errors.clear()
+        opening_free = await host.read_reg(host_module.REG_POOL_LOCAL_FREE)
+        opening_committed = await host.read_reg(host_module.REG_POOL_LOCAL_COMMITTED)
+        error_status = await host.read_reg(host_module.REG_ERR_STATUS)
+        record = opening.record
+        failed_b = failed_write(host, entry, opening_bell)
+        ring_seen = sorted(index for index in seen if index >= local.RING_ENTRY)
+        above = [index for index in ring_seen if index > failed_entry]
+        env.log.info(
+            "OPEN of seq %d: %s at cycle %d, pages_new %d, then local free %d, committed %d, ERR_STATUS 0x%x; "
+            "entry %d failed (B at cycle %d), %d ring entries seen valid, %d of them above it",
+            opening_seq, engine.status_name(record.status), opening.record_cycle, record.pages_new, opening_free,
+            opening_committed, error_status, failed_entry, failed_b, len(ring_seen), len(above),
+        )
+        assert failed_entry not in seen, f"entry {failed_entry} reads valid although its write failed"
+
+        if refused:
+            # No page may have come back before the OPEN's record, or the pool decides nothing
+            earliest = min(abort_due, default=None)
+            released = hold.get("released", cycle())
+            assert earliest is not None and earliest > opening.record_cycle and released > opening.record_cycle, (
+                f"a page read was due at cycle {earliest} or the slow reads ended at cycle {released}, before the "
+                f"OPEN's record at {opening.record_cycle}, so the stimulus does not decide the refusal"
+            )
+            assert opening.expected.status == engine.ST_RETRY, "the model takes an OPEN that the pool cannot supply"
+            await host.check(opening)
+            counts = (record.pages_read, record.pages_new, record.pages_freed)
+            assert counts == (0, 0, 0), f"the refused OPEN reports page counts {counts}"
+            assert above, "no entry above the failed one was mapped, so the undo had nothing past it to release"
+            assert host.memory.read(table, 1 << host.bt_log2) == bytes(1 << host.bt_log2), (
+                "the refused OPEN left entries in its table"
+            )
+            assert opening_free == abort_free, (
+                f"local free count {opening_free} after the refused OPEN, {abort_free} before it: "
+                f"{abort_free - opening_free} pages leaked"
+            )
+            assert opening_committed == 0, f"committed count {opening_committed} after the refused OPEN"
+            assert error_status == 0, f"ERR_STATUS 0x{error_status:x} after records of ST_ABORTED or ST_OK and ST_RETRY only"
+        else:
+            env.log.warning(
+                "refusal not reached: %d pages free after the ABORT for an OPEN of %d pages", abort_free, ring_len,
+            )
+            assert record.status == engine.ST_WRITE_ERR, (
+                f"OPEN with a failed entry write and pages to spare: {engine.status_name(record.status)}"
+            )
+            host.model.sequences[opening_seq].faulted = True
+            mapped = reconcile_local(host, opening_seq, key)
+            expect_record(opening, engine.ST_WRITE_ERR, pages_new=mapped)
+            if not abort_due:
+                assert opening_free == abort_free - mapped, (
+                    f"local free count {opening_free} after the OPEN that maps {mapped} pages, {abort_free} before it"
+                )
+            await run(host, 0, [host.post_close(opening_seq)])
+
+        # Wait for every page read, then the pools must be whole
+        drained = cycle()
+        while kv_due(env) or await host.read_reg(host_module.REG_POOL_LOCAL_FREE) != local_size:
+            assert cycle() - drained < PIN_READ_LATENCY + DRAIN_CYCLES, (
+                f"local pages still pinned {cycle() - drained} cycles after the OPEN, {len(kv_due(env))} KV bursts due"
+            )
+            await env.cycles(200)
+        env.log.info("every read landed and the local pool is whole at cycle %d", cycle())
+        host.model.local_pool.stack[:0] = aside
+        await host.check_pools("after every read of the cancelled job landed")
+
+        # The refused sequence opens and closes as any other
+        if refused:
+            await open_seq(host, opening_seq, PIN_LENGTH)
+            await run(host, 0, [host.post_close(opening_seq)])
+        await clear_errors(host)
+        stop.set()
+        await finish(env, host)
+        await check_pool_empty(host, "with every sequence closed")
+
+    await env.run(body(), 100_000, "test_open_entry_error_after_abort_under_slow_reads")
 
 
 # Read errors on beats that a command does not need
