@@ -437,8 +437,8 @@ These faults were found by reading the walker, the translation cache, the copy
 and the order of the sys reads, and the walk case of A4 by the per-beat read
 responses of the memory model. Each test below was written before its fix and failed
 on the RTL before it, except ``test_close_ring_after_header_write_error_and_grow``,
-which came with the fix of A2 and was not run on the RTL before it. A3 has no
-test. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
+which came with the fix of A2 and was not run on the RTL before it. The test of
+A3 does not reach its refusal. The tests are in ``make test`` (suites ``top_accounting``, ``top_fork``
 and ``top_cow``), and those of ``top_accounting`` end with the
 page-conservation check of the pools and the tables.
 
@@ -476,10 +476,12 @@ page-conservation check of the pools and the tables.
      - Leak
      - The undo reads past invalid entries and releases every page the OPEN
        mapped.
-     - No top-level test. The refusal needs more than ``HZ_ENTRIES`` local
-       pages outside every reservation, which the reservation rule does not
-       leave (see the section "Known issues" of the README). The fix was read,
-       not run.
+     - ``test_open_entry_error_after_abort_under_slow_reads`` runs the
+       stimulus (an ABORT of a job that reads an 81-page ring under slow page
+       reads, then an OPEN of 81 ring pages whose entry write fails). The
+       cancelled job reads every page before its record, so the ABORT leaves no
+       page pinned, the OPEN completes with ``ST_WRITE_ERR``, and the refusal
+       and the undo after it are not reached. The fix was read, not run.
    * - A4
      - A table read fails in one 16 B beat that holds none of the entries an
        OPEN, FORK, CLOSE or ABORT needs. The command completes with

@@ -421,10 +421,16 @@ together. After each control command, once every command has its record and no
 remap is pending, the mix compares ``POOL_LOCAL_COMMITTED`` with the model.
 
 The OPEN undo after a refused page (the design review's finding A3) needs more
-than ``HZ_ENTRIES`` local pages outside every reservation, which the reservation
-rule leaves only if a job writes its record before its page reads land. A probe
-of that case, an ABORT of a sequence with 65 ring pages under 20,000-cycle page
-reads, stalled and its cause was not found.
+than ``HZ_ENTRIES`` local pages outside every reservation and not free. The
+reservation rule leaves that only if a job writes its record before its page
+reads land, and a job cancelled by ABORT still reads every page before its
+record. ``test_open_entry_error_after_abort_under_slow_reads`` (``top_accounting``)
+runs the case with an 81-page ring. The ABORT leaves the pool whole, so the
+OPEN completes with ``ST_WRITE_ERR``, and the test logs that the refusal was not
+reached. The engine keeps 64 page reads in flight, so a cancelled job of 1,026
+page bursts under 20,000-cycle reads drains for about 340,000 cycles before its
+record. That drain is the stall that an earlier probe with a shorter watchdog
+reported.
 
 The window of 32,768 tokens is opened and closed in ``top_local``. With the
 simulation pools of 2,048 pages only one sequence of that window can be open, so

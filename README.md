@@ -216,7 +216,7 @@ Verification gaps:
 - No directed test runs a later job of the table during a copy-on-write, an ABORT of a copying job, a copy whose source has a sharer's appends in flight, or a copy that meets a full tracker, and copied pages are checked through later outputs and the tables, not byte for byte.
 - The random mix requires each of its cases of its full seeds together, not of each seed, because the design's timing decides which seed reaches which case. The cases that it posts on purpose at the end of a seed are reached by some seeds only.
 - The random mix predicts an OPEN's or FORK's reservation outcome when it posts the command, while the engine decides at dispatch, so it posts no CLOSE or ABORT while a command that it predicts refused is in flight.
-- The OPEN undo after a refused page (the design review's finding A3) has no test, because the refusal needs a job to write its record before its page reads land, and the probe of that case stalled for a cause that was not found.
+- The OPEN undo after a refused page (the design review's finding A3) is not reached: its test, `test_open_entry_error_after_abort_under_slow_reads`, cannot get the OPEN refused, because a cancelled job reads every page before its record.
 - A CLOSE after a window shrink's flip but before the walker reaches a table with an invalid header returns the old ring length, and no test reaches that order, which depends on timing.
 - The host's check that no row is read before its append starts at the append that began the page's current use, so an early read of a job's own row before that append shows only as a wrong output.
 - `top_errors` checks the register view of a POOL_RESIZE through register reads, which are too slow to see the gap, so only the `top_local` test of the same name, which samples every cycle, can fail on it.
