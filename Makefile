@@ -160,10 +160,11 @@ LONG_SUITES += top_resize_long
 $(eval $(call suite_like,top_gaps_long,top,test_gaps_long))
 LONG_SUITES += top_gaps_long
 
-# The simulator's share of make test: the unit testbenches, the smoke set of
-# the mutant runs (TOP_SMOKE in dv/scripts/mutants.py) and a short test of every
-# top-level suite, each in a suite named after the suite it comes from. The
-# read-rate suite has one test only, so it runs whole
+# The simulator's share of make test: the smoke set of the mutant runs
+# (TOP_SMOKE in dv/scripts/mutants.py) and a short test of each top-level suite,
+# in a suite named after the suite it comes from. The unit suites, the read-rate
+# suite and the pool-resize suite have no test short enough on the simulator
+# for CI, so they run there in make regress only
 EVENT_top = test_s3_two_opens
 EVENT_top_local = test_close_read_error
 EVENT_top_fp8 = test_fp8_append_corners
@@ -174,15 +175,13 @@ EVENT_top_fork = test_s3_fork_and_close
 EVENT_top_cow = test_cow_timing_fp8
 EVENT_top_accounting = test_cold_table_reads_lead
 EVENT_top_gaps = test_gap_fork_bad_param
-EVENT_top_perf = test_kv_read_paths
 EVENT_top_resize = test_s4_commit_during_open
-EVENT_top_resize_pool = test_r11_ack_every_change
 EVENT_top_errors = test_slide_entry_write_error
 EVENT_LISTS = $(patsubst EVENT_%,%,$(filter EVENT_top%,$(.VARIABLES)))
 SHORT_SUITES = $(addsuffix _short,$(EVENT_LISTS))
 # The longest first, as for SUITES: make test starts them before the Verilator suites
-EVENT_SUITES = top_perf_short top_smoke top_random_short top_resize_short unit_qk_smx unit_qk_smx_small unit_alloc_hz unit_csr unit_cmd \
-  $(filter-out top_perf_short top_random_short top_resize_short,$(SHORT_SUITES))
+EVENT_SUITES = top_smoke top_random_short top_resize_short \
+  $(filter-out top_random_short top_resize_short,$(SHORT_SUITES))
 
 $(eval $(call suite_like,top_random_short,top,test_random))
 $(foreach b,$(filter-out top_random,$(EVENT_LISTS)),$(eval $(call suite_like,$(b)_short,$(b))))

@@ -9,8 +9,9 @@ killed when that test fails, including by its cycle watchdog or an assertion;
 a build error is no kill. A surviving mutant with a proof in dv/mutant_proofs
 counts as equivalent only by that proof. Its record (m<ID>.record) holds the
 SHA-256 of every file that the proof reads and the proof's result, and a run
-counts the recorded result only when every hash matches, and reruns the proof
-otherwise.
+counts the recorded result only when every hash matches, and reruns the test
+and then the proof otherwise. A row whose record proves it equivalent runs no
+test.
 record: runs the proofs of the rows given and writes their records.
 measure: times each row's test on the simulator and on Verilator (the model
 build included, as a mutated copy builds its own) on the unmutated tree, and
@@ -221,6 +222,15 @@ def run_row(row, build):
     (work / row["file"]).write_text(text)
     if not builds(work):
         return "build error", ""
+
+    # Skip the test of a mutant whose matching record proves it equivalent,
+    # because no test can kill it
+    recorded = proved_record(row)
+    if recorded:
+        print(f"mutant {row['id']}: used the proof record {record_path(row).name}, every hash matches: {recorded}; "
+              "its test was not run", flush=True)
+        return recorded, "from its proof record"
+
     result = run_test(row, work)
     if result != "survived" or proof_file(row) is None:
         return result, ""
@@ -239,6 +249,14 @@ def run_row(row, build):
 RECORDED_RESULTS = ("equivalent (proved)", "equivalent (proved by the reset miter)",
                     "survived (proof failed)", "survived (miter proof failed)")
 PROVED = RECORDED_RESULTS[:2]
+
+
+def proved_record(row):
+    """The recorded proof of equivalence of a row whose record matches every current hash, else None."""
+    if proof_file(row) is None or mutated_text(row) is None:
+        return None
+    recorded, _ = read_record(row, proof_hashes(row))
+    return recorded if recorded in PROVED else None
 
 
 def proof_file(row):
@@ -469,7 +487,8 @@ def run(args):
         return 1
     # The unmutated tree must pass every test that the mutants run against, on
     # the simulator they run it on, in one run a suite with the union of the rows' test filters
-    tests = baseline_tests(todo)
+    # The baselines leave out the tests of rows that their proof records settle
+    tests = baseline_tests([r for r in todo if not proved_record(r)])
     baselines = [{"id": "baseline", "unit": "-", "file": "-", "line": "0", "operator": "none",
                   "test": test, "simulator": simulator, "old": "", "new": ""} for test, simulator in tests]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
