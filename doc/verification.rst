@@ -111,11 +111,12 @@ make test, make regress and CI
 
 ``make test`` runs every CI suite on Verilator from a random start, with
 assertions and line, branch and cover-point coverage on. The simulator runs its
-own share beside them: the unit testbenches, the smoke set of the mutant runs
-(``top_smoke``) and one short test of every top-level suite (the
-``<suite>_short`` suites, whose tests the Makefile's ``EVENT_<suite>`` lists
-name). ``make regress`` runs every CI suite on the simulator and is run before
-each release, outside CI.
+own share beside them: the smoke set of the mutant runs (``top_smoke``) and one
+short test of most top-level suites (the ``<suite>_short`` suites, whose tests
+the Makefile's ``EVENT_<suite>`` lists name). The unit suites, ``top_perf`` and
+``top_resize_pool`` have no test that is short enough on the simulator, so they
+run there only in ``make regress``, which runs every CI suite on the simulator
+before each release, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +128,7 @@ each release, outside CI.
      - ``make regress``
    * - The unit suites
      - every test
-     - every test
+     - none
      - every test
    * - ``top`` and its parts
      - every test
@@ -135,23 +136,26 @@ each release, outside CI.
      - every test
    * - ``top_local``, ``top_fp8``, ``top_fork``, ``top_cow``,
        ``top_accounting``, ``top_epochs``, ``top_rings``, ``top_resize``,
-       ``top_resize_pool``, ``top_gaps``, ``top_errors`` and their parts
+       ``top_gaps``, ``top_errors`` and their parts
      - every test
      - one short test each (``<suite>_short``)
+     - every test
+   * - ``top_resize_pool``, ``top_perf`` and their parts
+     - every test
+     - none
      - every test
    * - The random suites
      - every test
      - one seed of the global mix (``top_random_short``)
      - every test
-   * - ``top_perf``
-     - every test
-     - ``test_kv_read_paths``, a load of two sequences whose rate is logged and
-       not judged (``top_perf_short``)
-     - every test
    * - The four long suites
      - none
      - none
      - none
+
+The mutant runs of CI also run the tests that their rows name on the
+simulator, among them some tests of ``unit_alloc_hz`` and ``unit_qk_smx``
+(see Mutants).
 
 CI runs ``make lint``, then ``make test`` with ``make formal`` and ``make
 mutants`` beside it, then ``make coverage`` and ``make elab``, as the README's
@@ -263,9 +267,10 @@ The table follows these rules.
   dv/scripts/mutants.py draw`` draws a row in its place. Five rows have been
   replaced so.
 * A mutant that survives its test must be proved equivalent or waived with its
-  reason in ``dv/mutant_waivers.txt``.
+  reason in ``dv/mutant_waivers.txt``. A row whose proof record matches runs no
+  test, because no test can kill an equivalent mutant.
 
-Seven rows survive their tests and are proved equivalent. Four are proved by the
+Seven rows survived their tests when they were drawn and are proved equivalent. Four are proved by the
 open equivalence checker, and three that change only a reset value by the
 sequential miter of ``dv/scripts/reset_miter.py``, because the equivalence
 checker's proof treats two reset values as equal. The proof files are in
@@ -274,20 +279,19 @@ proof, ``m<id>.record`` holds the SHA-256 of every file that the proof reads
 (the RTL files it names, the mutated copy, the proof file, the stubs and, for the
 reset miters, ``dv/scripts/reset_miter.py``), the versions of the proof tools and
 the result. A run counts the recorded result, and says so, only when every hash
-matches, and reruns the proof on a mismatch or a missing record. ``python3
+matches, and reruns the test and then the proof on a mismatch or a missing
+record. ``python3
 dv/scripts/mutants.py record --ids <id>,...`` runs proofs and writes their
 records. The proofs run their partitions side by side, one job a core. The proof
-of mutant 32 has 6,427 partitions and took 16.6 minutes with eight jobs on a
-machine loaded by other work (37 minutes of process time).
+of mutant 32 has 6,427 partitions, and it is the longest.
 
 One mutant survives and is waived. Mutant 34 of ``arn_csr`` only changes the
 order in which changed scale entries are copied into the new shadow, which the
 specification leaves free.
 
-To run single rows, use ``python3 dv/scripts/mutants.py run --ids <id>``. Mutant
-35 is killed that way in 92 s. Mutant 19 (the fill length of the table cache's
-line reads) survives the smoke set, and its row names
-``test_s2_interleaved_sys_beats``, which kills it in 112 s.
+To run single rows, use ``python3 dv/scripts/mutants.py run --ids <id>``.
+Mutant 19 (the fill length of the table cache's line reads) survives the smoke
+set, so its row names ``test_s2_interleaved_sys_beats``, which kills it.
 
 
 Formal proofs

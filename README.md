@@ -125,7 +125,7 @@ and equivalence tools that `tools/README.rst` lists with the steps they run.
 |---|---|
 | `make lint` | Verilator with all warnings and slang on the whole design, waivers in `lint/verilator.vlt` |
 | `make elab` | Elaborates the whole design in synthesis and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Every CI suite on Verilator from a random start with assertions and coverage on, and the simulator's share (unit testbenches, smoke set, one short test of every top-level suite), then the result check of both against `dv/known_issues.txt` |
+| `make test` | Every CI suite on Verilator from a random start with assertions and coverage on, and the simulator's share (the smoke set and one short test of most top-level suites), then the result check of both against `dv/known_issues.txt` |
 | `make coverage` | Judges the line, branch and cover-point coverage of the Verilator runs that `make test` left in the build folder, and runs no test |
 | `make regress` | Every CI suite on the simulator, then the result check (outside CI, before each release) |
 | `make mutants` | Applies each drawn mutant of `dv/mutants.tsv` to a copy of the tree and runs the test of its row. Every mutant must be killed, proved equivalent or waived |
