@@ -125,7 +125,9 @@ First review
        ``test_local_latency_cold`` (BF16), ``test_fp8_latency_local_warm`` and
        ``test_fp8_latency_local_cold`` (FP8). A global job of the same size:
        ``test_latency_warm`` and ``test_latency_cold`` (BF16),
-       ``test_fp8_latency_warm`` and ``test_fp8_latency_cold`` (FP8)
+       ``test_fp8_latency_warm`` and ``test_fp8_latency_cold`` (FP8). The two
+       cold BF16 tests fail against the 1,500-cycle target and are listed as
+       known issues
    * - R10
      - The architecture flushed subnormals. With V drawn from N(0, 1), about 1%
        of E4M3 values are subnormal, and zeroing them misses the accuracy target
@@ -224,8 +226,10 @@ Second review
        cycles after an OPEN of 1,500 tokens in eight tables on ring 1; the
        committed count, tables and pool counters checked against the order that
        the OPEN's epoch shows, and the test fails unless the COMMIT reached the
-       engine while the OPEN was in progress at least once). A FORK, CLOSE or
-       ABORT in progress at the flip is not tested
+       engine while the OPEN was in progress at least once), and
+       ``test_gap_s4_fork_close_abort`` (the same for a FORK, a CLOSE and an
+       ABORT, each rung 0 and 60 cycles ahead of a grow on another ring, which
+       fails unless the COMMIT reached the engine while each was in progress)
    * - S5
      - After a shrink, the first job of each ring remaps the ring itself, which
        takes several block-table round trips. Because the block-table stage works
