@@ -294,7 +294,11 @@ sim-top_errors``).
      - Data corruption
      - Every failed entry write marks its line, and the next access to the line
        reads it from memory again once the line's pins and writes have drained.
-     - ``test_table_write_error_reread``
+     - ``test_table_write_error_reread`` (a job's failed write into a line
+       that is already cached, then a CLOSE and an ABORT that must read the
+       entry from memory). A failed write of the walker runs in
+       ``test_remap_entry_write_error`` (row E3). A failed write while its line
+       is still filling is not tested
    * - E3
      - The walker cannot read a header or an old ring entry, or a remap write
        fails. Pages are released during the scan, so the table and the pool
