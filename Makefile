@@ -145,7 +145,8 @@ split_bases = $(sort $(foreach p,$(SPLITS),$(call split_base,$(p))))
 parts_of = $(foreach p,$(SPLITS),$(if $(filter $(1),$(call split_base,$(p))),$(p)))
 $(foreach b,$(split_bases),$(eval sim-$(b) sim-verilator-$(b): export COCOTB_TEST_FILTER ?= ^(?!.*$$(call names_regex,$$(foreach p,$$(call parts_of,$(b)),$$(SPLIT_$$(p)))))))
 
-# Suites outside CI: each job of a 32,768-token window reads 1,026 pages
+# Suites outside CI, on the simulator or on Verilator: each job of a
+# 32,768-token window reads 1,026 pages
 LONG_SUITES = top_local_long
 
 $(eval $(call suite_like,top_local_long,top,test_local_long))
@@ -191,7 +192,7 @@ SMOKE_FILTER = $(shell $(PYTHON) -c 'import sys; sys.path[:0] = ["dv/scripts"]; 
 $(eval $(call suite_like,top_smoke,top))
 sim-top_smoke: export COCOTB_TEST_FILTER = $(or $(SMOKE_FILTER),$(error no smoke set read from dv/scripts/mutants.py))
 
-.PHONY: sim-top_random all lint lint-verilator lint-slang test regress elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES) $(EVENT_SUITES)) $(addprefix sim-verilator-,$(SUITES))
+.PHONY: sim-top_random all lint lint-verilator lint-slang test regress elab mutants model formal clean sim-top-verilator sim-verilator coverage-verilator coverage $(addprefix sim-,$(SUITES) $(LONG_SUITES) $(EVENT_SUITES)) $(addprefix sim-verilator-,$(SUITES)) $(addprefix sim-verilator-,$(LONG_SUITES))
 
 all: lint test elab
 
@@ -224,7 +225,7 @@ $(addprefix verilator-model-,$(VERILATOR_TOPS)): verilator-model-%:
 	$(PYTHON) dv/top/run_verilator.py build $(CURDIR)/$(BUILD)/verilator $* -- $(SUITE_$(call first_suite_of,$*)_SRC)
 
 .SECONDEXPANSION:
-$(addprefix sim-verilator-,$(SUITES)): sim-verilator-%: verilator-model-$$(SUITE_$$*_TOP)
+$(addprefix sim-verilator-,$(SUITES) $(LONG_SUITES)): sim-verilator-%: verilator-model-$$(SUITE_$$*_TOP)
 	$(PYTHON) dv/top/run_verilator.py run $(CURDIR)/$(BUILD)/verilator $* $(SUITE_$*_TOP) \
 	  $(SUITE_$*_MODULES) $(SUITE_$*_PYPATH) $(SEED) -- $(SUITE_$*_SRC)
 
