@@ -157,21 +157,24 @@ Each unit is laid out on its own at the configuration of its row (see the
 implementation guide, section "Configurations"), and its routed netlist is
 proved equal to its RTL at that configuration. Slack is given at the slow (WC)
 and fast (BC) corners. Every run has no unrouted net, no antenna violation and
-no macro pin off the grid, and passes every check of the layout flow.
+no macro pin off the grid, and passes every check of the layout flow. Every
+row was run on the final RTL, `make pnr` with `SYN_THREADS=3` and `make eqcheck`
+with `SYN_THREADS=2`, and with `EQ_WALL=1200` for `arn_bt` and `EQ_WALL=900` for
+`arn_pv` and `arn_mrg`.
 
 | Unit | Configuration | Cells (synthesis) | Cells placed, macros, area | Setup WC, BC | Hold WC, BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `arn_hz` | default | 15,265 | 17,166, none, 2,147 um^2 | 285.42 ps, 793.44 ps | 75.59 ps, 14.39 ps | 0 | proved | `make pnr PNR_UNIT=hz SYN_THREADS=3`, `make eqcheck PNR_UNIT=hz SYN_THREADS=3` |
-| `arn_alloc` | default | 10,588 | 44,925, 48, 165,628 um^2 | 330.92 ps, 862.51 ps | 69.13 ps, 29.68 ps | 0 | proved | `make pnr PNR_UNIT=alloc SYN_THREADS=3`, `make eqcheck PNR_UNIT=alloc SYN_THREADS=2` |
-| `arn_csr` | `CFG_LAYOUT_CSR` | 22,226 | 33,193, 2, 4,745 um^2 | 820.75 ps, 1,053.58 ps | 61.70 ps, 7.95 ps | 0 | proved | `make pnr PNR_UNIT=csr SYN_THREADS=2`, `make eqcheck PNR_UNIT=csr SYN_THREADS=2` |
-| `arn_cmd` | `CFG_LAYOUT` | 37,474 | 66,884, 13, 11,668 um^2 | 513.65 ps, 946.46 ps | 70.04 ps, 12.86 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=cmd SYN_THREADS=3`, `make eqcheck PNR_UNIT=cmd SYN_THREADS=2` |
-| `arn_bt` | `CFG_LAYOUT` | 64,664 | 77,521, 3, 14,462 um^2 | 41.59 ps, 279.54 ps | 66.78 ps, 6.13 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=bt SYN_THREADS=3`, `make eqcheck PNR_UNIT=bt SYN_THREADS=3 EQ_WALL=1200` |
-| `arn_app` | `CFG_LAYOUT` | 45,491 | 64,051, 32, 17,062 um^2 | 153.44 ps, 340.11 ps | 69.18 ps, 3.69 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=app SYN_THREADS=3`, `make eqcheck PNR_UNIT=app SYN_THREADS=3` |
-| `arn_fch` | `CFG_LAYOUT_FCH` | 157,939 | 236,383, 80, 131,257 um^2 | 278.50 ps, 792.86 ps | 86.31 ps, 24.37 ps | 0 | proved | `make pnr PNR_UNIT=fch SYN_THREADS=3`, `make eqcheck PNR_UNIT=fch SYN_THREADS=3` |
-| `arn_qk` | `CFG_LAYOUT` | 36,271 | 43,088, none, 5,730 um^2 | 185.05 ps, 346.40 ps | 68.60 ps, 18.92 ps | 0 | proved | `make pnr PNR_UNIT=qk SYN_THREADS=3`, `make eqcheck PNR_UNIT=qk SYN_THREADS=3` |
-| `arn_smx` | default | 161,234 | 193,464, none, 25,259 um^2 | 667.59 ps, 1,032.26 ps | 85.10 ps, 6.88 ps | 0 | proved | `make pnr PNR_UNIT=smx SYN_THREADS=3`, `make eqcheck PNR_UNIT=smx SYN_THREADS=3` |
-| `arn_pv` | `CFG_LAYOUT` | 35,198 | 42,359, none, 5,275 um^2 | 198.91 ps, 352.29 ps | 51.92 ps, 4.92 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=pv SYN_THREADS=3`, `make eqcheck PNR_UNIT=pv SYN_THREADS=2 EQ_WALL=900` |
-| `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=mrg SYN_THREADS=3`, `make eqcheck PNR_UNIT=mrg SYN_THREADS=2 EQ_WALL=900` |
+| `arn_hz` | default | 15,265 | 17,166, none, 2,147 um^2 | 285.42 ps, 793.44 ps | 75.59 ps, 14.39 ps | 0 | proved | `make pnr PNR_UNIT=hz`, `make eqcheck PNR_UNIT=hz` |
+| `arn_alloc` | default | 10,588 | 44,925, 48, 165,628 um^2 | 330.92 ps, 862.51 ps | 69.13 ps, 29.68 ps | 0 | proved | `make pnr PNR_UNIT=alloc`, `make eqcheck PNR_UNIT=alloc` |
+| `arn_csr` | `CFG_LAYOUT_CSR` | 22,226 | 33,193, 2, 4,745 um^2 | 820.75 ps, 1,053.58 ps | 61.70 ps, 7.95 ps | 0 | proved | `make pnr PNR_UNIT=csr`, `make eqcheck PNR_UNIT=csr` |
+| `arn_cmd` | `CFG_LAYOUT` | 37,474 | 66,884, 13, 11,668 um^2 | 513.65 ps, 946.46 ps | 70.04 ps, 12.86 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=cmd`, `make eqcheck PNR_UNIT=cmd` |
+| `arn_bt` | `CFG_LAYOUT` | 64,664 | 77,521, 3, 14,462 um^2 | 41.59 ps, 279.54 ps | 66.78 ps, 6.13 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=bt`, `make eqcheck PNR_UNIT=bt` |
+| `arn_app` | `CFG_LAYOUT` | 45,491 | 64,051, 32, 17,062 um^2 | 153.44 ps, 340.11 ps | 69.18 ps, 3.69 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=app`, `make eqcheck PNR_UNIT=app` |
+| `arn_fch` | `CFG_LAYOUT_FCH` | 157,939 | 236,383, 80, 131,257 um^2 | 278.50 ps, 792.86 ps | 86.31 ps, 24.37 ps | 0 | proved | `make pnr PNR_UNIT=fch`, `make eqcheck PNR_UNIT=fch` |
+| `arn_qk` | `CFG_LAYOUT` | 36,271 | 43,088, none, 5,730 um^2 | 185.05 ps, 346.40 ps | 68.60 ps, 18.92 ps | 0 | proved | `make pnr PNR_UNIT=qk`, `make eqcheck PNR_UNIT=qk` |
+| `arn_smx` | default | 161,234 | 193,464, none, 25,259 um^2 | 667.59 ps, 1,032.26 ps | 85.10 ps, 6.88 ps | 0 | proved | `make pnr PNR_UNIT=smx`, `make eqcheck PNR_UNIT=smx` |
+| `arn_pv` | `CFG_LAYOUT` | 35,198 | 42,359, none, 5,275 um^2 | 198.91 ps, 352.29 ps | 51.92 ps, 4.92 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=pv`, `make eqcheck PNR_UNIT=pv` |
+| `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=mrg`, `make eqcheck PNR_UNIT=mrg` |
 
 The implementation guide gives the synthesis of the whole top, the timing work
 of each unit and the constraints, and `tools/README.rst` describes the tools.
