@@ -272,7 +272,7 @@ into the value array's products. Before the estimate's repair its worst slack is
 -163.6 ps and its total negative slack -83,491 ps. Of the 1,000 worst endpoints
 that ``near_paths.txt`` lists, 996 are accumulator and product registers of
 ``arn_pv``, and the others are in ``arn_mrg`` (-72.8 ps) and ``arn_bt``
-(-37.2 ps). The run took 29 min 27 s with three threads on a loaded machine.
+(-37.2 ps). The run took 11 min 33 s with two threads.
 
 The netlist is written to ``<build>/syn/arn_top``. A run that misses the clock
 fails unless you give ``SYN_ALLOW_MISS=1``, and ``SYN_CFG=<name>`` synthesizes
@@ -304,14 +304,14 @@ The results of its run on this release's final RTL are these.
        reference model over 2,468 cycles, with every output within 1 ulp. On the
        netlist, driven with the recorded inputs, 2,070,574 output bits that the
        RTL held at 0 or 1 were compared over 2,469 cycles and none differed
-       (90 s, 6.0 GB)
+       (28 s, 4.6 GB)
    * - Reset test
      - With every register unknown and reset held over 10 rising edges, none of
        the 25 control outputs (every VALID and READY, ``irq_ring`` and
        ``irq_error``) was unknown or out of its idle value at 1,016 samples
-       through reset, 1,000 idle cycles and two register reads (23 s)
+       through reset, 1,000 idle cycles and two register reads (12 s)
 
-The run took 21 min 26 s, most of it the synthesis. The cocotb test does not run
+The run took 11 min 37 s, most of it the synthesis. The cocotb test does not run
 on the netlist itself, because the simulator's build of the netlist with its VPI
 grew past 17 GB without finishing, so the check against the model goes through
 the RTL's recording. Note that the netlist carries none of the RTL's assertions.

@@ -160,8 +160,9 @@ simulator, among them some tests of ``unit_alloc_hz`` and ``unit_qk_smx``
 CI runs ``make lint``, then ``make test`` with ``make formal`` and ``make
 mutants`` beside it, then ``make coverage`` and ``make elab``, as the README's
 section "Building and running" describes. A rehearsal of CI on a clean clone of
-this release's final tree with an empty home folder, on all 8 cores of the
-machine with nothing else running, took 26 min 32 s.
+this release's final tree with an empty home folder, held to two cores of the
+machine, took 41 min 28 s and used 80 minutes of processor time. No rehearsal
+on all 8 cores was run on the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -171,19 +172,19 @@ machine with nothing else running, took 26 min 32 s.
      - Time
      - Result
    * - ``make lint``
-     - 25 s
+     - 17 s
      - passed
    * - ``make test``
-     - 1,558 s
-     - 213 Verilator tests passed and the three listed known issues failed as
-       listed, and 77 simulator tests passed
+     - 2,454 s
+     - 214 Verilator tests passed and the three listed known issues failed as
+       listed, and 19 simulator tests passed
    * - ``make formal``
-     - 377 s
+     - 321 s
      - every proof and cover check passed
    * - ``make mutants``
-     - 949 s, four jobs
-     - every mutant was killed, proved equivalent or waived, seven proofs
-       counted from their records
+     - 670 s, one job
+     - all 30 rows passed: 22 mutants killed, seven proved equivalent and
+       counted from their proof records, and one waived
    * - ``make coverage``
      - 3 s
      - passed (see Coverage)
@@ -191,17 +192,14 @@ machine with nothing else running, took 26 min 32 s.
      - 2 s
      - passed
 
-The run used 201 minutes of processor time, which sets the least time that CI
-can take on two cores. No two-core rehearsal was run on this release.
-
-``make regress`` was not run on this release's RTL. On the previous release's
-final RTL it took 54 min 45 s on six cores (``-j6``), with 192 tests passed and
-one failure, seed 404 of the random mix, through a fault of the mix's generator
-that has been mended. ``make sim-top_random_404`` passed after the mend, on this
-release's RTL before the changes of the datapath units and the allocator. None
-of the four long suites was run on this release's RTL. ``test_gap_epoch_wrap``
-of ``top_gaps_long`` has passed once, over 4.78 ms of simulated time, and the
-testbench's section "Gap tests" gives its rate and wall time.
+``make regress`` on the final tree passed: 214 tests passed and the three
+listed known issues failed as listed. It ran as two invocations, because a
+first one at ``-j4`` lost 35 suites to a start-up error of the simulator ("cannot
+read this file"), whose cause was not found; the second reran those suites at
+``-j5`` in 37 min 7 s. ``top_resize_long`` (722 s) and ``top_gaps_long`` passed
+on the simulator; ``test_gap_epoch_wrap`` made 65,538 epoch changes in 2,039,500
+cycles (5.10 ms simulated, 1,045 s wall). ``top_local_long`` (471 s) and
+``top_perf_long`` (383 s) passed on Verilator.
 
 
 Random suites
@@ -300,8 +298,7 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs and cover checks of ``formal/`` at
 small sizes, three at a time, and prints each result as it finishes. Each must
 end in a pass, so a failed or undecided proof, or a missing tool, fails the
-target. It took 3 min 53 s to 5 min 52 s in three runs on a machine loaded by
-other jobs, and 4 min 14 s in the last. The proofs are unbounded unless the
+target. It took 5 min 21 s in the two-core rehearsal of CI above. The proofs are unbounded unless the
 table says otherwise.
 
 .. list-table::

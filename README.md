@@ -88,8 +88,8 @@ from the specification, the difference is listed under Known issues.
 Each figure below was measured by the make target named beside it, on the
 simulation configuration (pools of 2,048 pages, every other size at its
 default). The `make test` figures come from its Verilator runs in a rehearsal of
-`.ci/run` on this release's final tree. The `make sim-top_perf_long` figure was
-measured on an earlier release and was not rerun. The requirement's latency case
+`.ci/run` on this release's final tree. The `make sim-verilator-top_perf_long` figure was
+measured on Verilator on the final tree. The requirement's latency case
 is a local job with one sink page and 128 window tokens (S = 4, W = 128, t = 160
 or 161, 8 heads) at 200-cycle read and write-response latency. A global job of
 the same size (161 keys) is measured beside it.
@@ -102,13 +102,13 @@ the same size (161 keys) is measured beside it.
 | The same in FP8 | at most 1,500 cycles | 1,291 warm, 1,407 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
 | Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units), and every accuracy summary of the run gives 100% | `make test` |
 | Worst output error | at most 4 ulps | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
-| KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-top_perf_long` (`test_kv_rate_full`) |
+| KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-verilator-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
-| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 54 cycles behind old-epoch jobs and under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
-| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 10, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 10 cycles (45 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
+| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 59 cycles behind old-epoch jobs and under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
+| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 10, POOL_RESIZE to global 22 and to local 21, window grow 10, window shrink 10 cycles (57 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
 | Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,966 cycles | `make test` (`test_resize_no_bubble`) |
-| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 79 cycles during the remap against 99 before the COMMIT, doorbell to record at most 696 cycles against 506 | `make test` (`test_s5_shrink_bubble`) |
+| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 93 cycles during the remap against 96 before the COMMIT, doorbell to record at most 669 cycles against 481 | `make test` (`test_s5_shrink_bubble`) |
 | Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,945 against 1,311 cycles without the FORK (+634), FP8 1,743 against 1,330 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
 The interface specification's section "Performance targets" says how each
@@ -204,9 +204,8 @@ Missed targets, and checks not met or not run:
 
 - The target of no negative path before the synthesis estimate's repair is missed in `arn_pv` and `arn_mrg` after two attempts each, and in `arn_alloc` after one, whose remaining path needs the free stack to defer its pushes. The estimate meets 400 MHz in every run.
 - `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout rule's 40,000 cells a block, because the fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, no smaller layout configuration of `arn_bt` was tried, and `arn_smx` passes whole. Every unit passes every layout check at both corners and has an equivalence proof.
-- `make regress` was not run on this release's RTL, so the simulator ran only its share of `make test` on it.
-- The four long suites were not run on this release's RTL, because they run outside CI.
-- No two-core rehearsal of CI was run. By the processor time of the 8-core rehearsal, CI on two cores needs at least about 100 minutes, which leaves little of its 120-minute limit.
+- `top_local_long` and `top_perf_long` ran on Verilator (`make sim-verilator-<suite>`), not on the simulator, whose run of a 130,000-cycle job took about 85 minutes. Both passed, as did `make regress` (214 passed, the three known issues failed as listed) and `top_resize_long` and `top_gaps_long` on the simulator.
+- No rehearsal of CI on all 8 cores was run on the final tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
 Verification gaps:
@@ -219,7 +218,8 @@ Verification gaps:
 - No directed test runs a later job of the table during a copy-on-write, an ABORT of a copying job, a copy whose source has a sharer's appends in flight, or a copy that meets a full tracker, and copied pages are checked through later outputs and the tables, not byte for byte.
 - The random mix requires each of its cases of its full seeds together, not of each seed, because the design's timing decides which seed reaches which case. The cases that it posts on purpose at the end of a seed are reached by some seeds only.
 - The random mix predicts an OPEN's or FORK's reservation outcome when it posts the command, while the engine decides at dispatch, so it posts no CLOSE or ABORT while a command that it predicts refused is in flight.
-- The OPEN undo after a refused page (the design review's finding A3) is not reached: its test, `test_open_entry_error_after_abort_under_slow_reads`, cannot get the OPEN refused, because a cancelled job reads every page before its record.
+- The OPEN undo after a refused page (the design review's finding A3) is not reached. Its test, `test_open_entry_error_after_abort_under_slow_reads`, cannot get the OPEN refused, because a cancelled job reads every page before its record.
+- No test fails an entry write while its translation-cache line is still filling (the design review's finding E2), so the read error that such a line then gives (see the weaknesses below) is not shown.
 - A CLOSE after a window shrink's flip but before the walker reaches a table with an invalid header returns the old ring length, and no test reaches that order, which depends on timing.
 - The host's check that no row is read before its append starts at the append that began the page's current use, so an early read of a job's own row before that append shows only as a wrong output.
 - `top_errors` checks the register view of a POOL_RESIZE through register reads, which are too slow to see the gap, so only the `top_local` test of the same name, which samples every cycle, can fail on it.
