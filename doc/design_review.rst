@@ -160,8 +160,8 @@ First review
      - The loop either shifts or adds in a cycle, never both, and the value array
        stalls one token per shift.
      - ``make synth`` of the whole top at the slow corner met 400 MHz by the
-       synthesis estimate, with 42 ps to spare and a path into the value array's
-       accumulators as the latest one. No layout of the value array has been run.
+       synthesis estimate, with 129 ps to spare, and ``make pnr`` of ``arn_pv``
+       passes at its layout configuration (see the README's layout table).
        ``test_many_rescales`` forces up to 149 rises of the running maximum per
        head
 

@@ -83,6 +83,10 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
 Every feature of the interface specification is built. Where the RTL differs
 from the specification, the difference is listed under Known issues.
 
+## Release
+
+This is release 1.0: every feature of the requirements is built and runs at the top level, no data corruption or hang is known, and `make pnr` passes for every unit. Its misses are listed under Known issues.
+
 ## Results
 
 Each figure below was measured by the make target named beside it, on the
