@@ -298,8 +298,8 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs and cover checks of ``formal/`` at
 small sizes, three at a time, and prints each result as it finishes. Each must
 end in a pass, so a failed or undecided proof, or a missing tool, fails the
-target. It took 5 min 21 s in the two-core rehearsal of CI above. The proofs are unbounded unless the
-table says otherwise.
+target. It took 5 min 21 s in the two-core rehearsal of CI above. The proofs
+are unbounded unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1

@@ -93,7 +93,7 @@ Each figure below was measured by the make target named beside it, on the
 simulation configuration (pools of 2,048 pages, every other size at its
 default). The `make test` figures come from its Verilator runs in a rehearsal of
 `.ci/run` on this release's final tree. The `make sim-verilator-top_perf_long` figure was
-measured on Verilator on the final tree. The requirement's latency case
+measured on the final tree. The requirement's latency case
 is a local job with one sink page and 128 window tokens (S = 4, W = 128, t = 160
 or 161, 8 heads) at 200-cycle read and write-response latency. A global job of
 the same size (161 keys) is measured beside it.
@@ -208,7 +208,7 @@ Missed targets, and checks not met or not run:
 
 - The target of no negative path before the synthesis estimate's repair is missed in `arn_pv` and `arn_mrg` after two attempts each, and in `arn_alloc` after one, whose remaining path needs the free stack to defer its pushes. The estimate meets 400 MHz in every run.
 - `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout rule's 40,000 cells a block, because the fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, no smaller layout configuration of `arn_bt` was tried, and `arn_smx` passes whole. Every unit passes every layout check at both corners and has an equivalence proof.
-- `top_local_long` and `top_perf_long` ran on Verilator (`make sim-verilator-<suite>`), not on the simulator, whose run of a 130,000-cycle job took about 85 minutes. Both passed, as did `make regress` (214 passed, the three known issues failed as listed) and `top_resize_long` and `top_gaps_long` on the simulator.
+- `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - No rehearsal of CI on all 8 cores was run on the final tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
