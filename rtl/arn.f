@@ -6,6 +6,7 @@ common/arn_reset_sync.sv
 common/arn_ram_sp.sv
 common/arn_ram_1r1w.sv
 common/arn_sys_mux.sv
+common/arn_pass_gen.sv
 units/arn_csr_grow.sv
 units/arn_csr_need.sv
 units/arn_csr_epoch.sv

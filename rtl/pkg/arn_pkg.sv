@@ -16,6 +16,7 @@ package arn_pkg;
     int unsigned HZ_ENTRIES;
     int unsigned KV_OUTSTANDING;
     int unsigned JOB_SLOTS;
+    int unsigned MAX_CHUNK;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -30,7 +31,8 @@ package arn_pkg;
       TC_ENTRIES: 512,
       HZ_ENTRIES: 64,
       KV_OUTSTANDING: 32,
-      JOB_SLOTS: 32
+      JOB_SLOTS: 32,
+      MAX_CHUNK: 256
   };
 
   // Reduced pools for fast simulation; every other size at its default
@@ -46,7 +48,8 @@ package arn_pkg;
       TC_ENTRIES: 512,
       HZ_ENTRIES: 64,
       KV_OUTSTANDING: 32,
-      JOB_SLOTS: 32
+      JOB_SLOTS: 32,
+      MAX_CHUNK: 256
   };
 
   // Reduced sizes for the layout of units past the layout rule's cell count
@@ -64,7 +67,8 @@ package arn_pkg;
       TC_ENTRIES: 64,
       HZ_ENTRIES: 16,
       KV_OUTSTANDING: 8,
-      JOB_SLOTS: 8
+      JOB_SLOTS: 8,
+      MAX_CHUNK: 256
   };
 
   // Layout of the register unit: CFG_LAYOUT with a scale table of 128 entries, so that
@@ -81,7 +85,8 @@ package arn_pkg;
       TC_ENTRIES: 64,
       HZ_ENTRIES: 16,
       KV_OUTSTANDING: 8,
-      JOB_SLOTS: 8
+      JOB_SLOTS: 8,
+      MAX_CHUNK: 256
   };
 
   // Layout of the fetch unit: CFG_LAYOUT with 16 reads in flight a port, so that the
@@ -98,7 +103,8 @@ package arn_pkg;
       TC_ENTRIES: 64,
       HZ_ENTRIES: 16,
       KV_OUTSTANDING: 16,
-      JOB_SLOTS: 8
+      JOB_SLOTS: 8,
+      MAX_CHUNK: 256
   };
 
   // Field widths, fixed at the largest configuration
@@ -135,6 +141,20 @@ package arn_pkg;
   localparam int unsigned STG_WORD_W = 2048;
   localparam int unsigned STG_WORDS_PER_SLOT = 16;
   localparam int unsigned MAX_POS = (1 << POS_W) - 1;
+
+  // Chunks: C tokens a job, C x H query rows, passes of up to 8 consecutive rows
+  localparam int unsigned CHUNK_LEN_W = 9;
+  localparam int unsigned CHUNK_LIMIT = 256;
+  localparam int unsigned QROW_W = 12;
+  localparam int unsigned PASS_W = 10;
+  localparam int unsigned LANE_DTOK_W = 3;
+  localparam int unsigned LANE_ROWS_W = 4;
+  localparam int unsigned SEG_ROWS_W = ROW_W + 1;
+
+  // Global-pool pages a job takes at admission: the pages it starts and a copy spare
+  localparam int unsigned ADM_NEW_MAX = (CHUNK_LIMIT + TOKENS_PER_PAGE - 1) / TOKENS_PER_PAGE;
+  localparam int unsigned ADM_PAGES_MAX = ADM_NEW_MAX + 1;
+  localparam int unsigned ADM_CNT_W = 4;
 
   // Sys ID assignment, one per client
   localparam int unsigned SYS_RD_CLIENTS = 4;
@@ -215,6 +235,7 @@ package arn_pkg;
   localparam logic [15:0] REG_POOL_LOCAL_FREE = 16'h002C;
   localparam logic [15:0] REG_POOL_GLOBAL_FREE = 16'h0030;
   localparam logic [15:0] REG_POOL_LOCAL_COMMITTED = 16'h0034;
+  localparam logic [15:0] REG_MAX_CHUNK = 16'h0038;
   localparam logic [15:0] REG_ERR_STATUS = 16'h0040;
   localparam logic [15:0] REG_ERR_ENABLE = 16'h0044;
   localparam logic [15:0] REG_ERR_LOG0 = 16'h0048;
@@ -260,6 +281,36 @@ package arn_pkg;
     logic [BT_RING_LEN_W-1:0] newest;
   } bt_header_t;
 
+  // Pass of a job as the streams carry it: its number in the job and the last-pass flag
+  typedef struct packed {
+    logic [PASS_W-1:0] num;
+    logic last;
+  } pass_id_t;
+
+  // Pass of a job from the pass generator. Row j = i*H + h is token i and query head h.
+  // Lane k holds row row0 + k, at token offset tok0 + dtok[k] and query head head[k].
+  typedef struct packed {
+    logic [PASS_W-1:0] num;
+    logic last;
+    logic page_first;
+    logic [QROW_W-1:0] row0;
+    logic [LANE_ROWS_W-1:0] rows;
+    logic [CHUNK_LEN_W-1:0] tok0;
+    logic [POS_W-1:0] qa;
+    logic [POS_W-1:0] qb;
+    logic [PASS_HEADS-1:0][LANE_DTOK_W-1:0] dtok;
+    logic [PASS_HEADS-1:0][KVH_W-1:0] head;
+  } pass_t;
+
+  // Lane positions and the layer's mask settings, carried to the softmax with each pass
+  typedef struct packed {
+    layer_kind_e kind;
+    logic [6:0] sinks;
+    logic [15:0] window;
+    logic [POS_W-1:0] qa;
+    logic [PASS_HEADS-1:0][LANE_DTOK_W-1:0] dtok;
+  } lane_mask_t;
+
   // Tag of a job's table lookup, returned with its result
   typedef struct packed {
     logic pass;
@@ -272,7 +323,8 @@ package arn_pkg;
 
   // Descriptor, 64 B little endian, so the last field is byte 0
   typedef struct packed {
-    logic [127:0] reserved;
+    logic [111:0] reserved;
+    logic [15:0]  chunk;
     logic [63:0]  addr3;
     logic [63:0]  addr2;
     logic [63:0]  addr1;
@@ -418,11 +470,11 @@ package arn_pkg;
   typedef struct packed {logic flip;} commit_go_t;
 
   // Admission pages
+  // Admission pages: the global-pool pages the job starts, in position order (new pages of a
+  // global table, or sink pages of a local one), and the copy spare of a shared sequence
   typedef struct packed {
-    logic tail_valid;
-    logic [PAGE_ID_W-1:0] tail;
-    logic sink_valid;
-    logic [PAGE_ID_W-1:0] sink;
+    logic [ADM_CNT_W-1:0] count;
+    logic [ADM_NEW_MAX-1:0][PAGE_ID_W-1:0] pages;
     logic spare_valid;
     logic [PAGE_ID_W-1:0] spare;
   } adm_pages_t;
@@ -437,6 +489,7 @@ package arn_pkg;
     logic [KVH_W-1:0] kv_head;
     logic [POS_W-1:0] pos;
     logic [HEADS_W-1:0] num_heads;
+    logic [CHUNK_LEN_W-1:0] chunk;
     logic [EPOCH_W-1:0] epoch;
     snap_t snap;
     logic [ADDR_W-1:0] q_addr;
@@ -519,7 +572,7 @@ package arn_pkg;
   typedef struct packed {
     alloc_op_e op;
     pool_e pool;
-    logic [1:0] count;
+    logic [ADM_CNT_W-1:0] count;
     logic [PAGE_ID_W-1:0] page;
     logic [RES_W-1:0] amount;
     logic from_hold;
@@ -529,7 +582,7 @@ package arn_pkg;
   typedef struct packed {
     logic ok;
     logic released;
-    logic [2:0][PAGE_ID_W-1:0] pages;
+    logic [ADM_PAGES_MAX-1:0][PAGE_ID_W-1:0] pages;
   } alloc_rsp_t;
 
   // In-flight tracker
@@ -542,10 +595,14 @@ package arn_pkg;
   } hz_free_t;
 
   // Append request and gate entry
+  // An append writes rows row to row + rows - 1 of page from chunk tokens tok onwards
   typedef struct packed {
     logic [JOB_W-1:0] job;
     logic [PAGE_ID_W-1:0] page;
     logic [ROW_W-1:0] row;
+    logic [SEG_ROWS_W-1:0] rows;
+    logic [CHUNK_LEN_W-1:0] tok;
+    logic last;
     kv_fmt_e fmt;
     logic copy;
     logic [PAGE_ID_W-1:0] copy_src;
@@ -605,7 +662,7 @@ package arn_pkg;
   // Page reference from bt to fch; a job's pass ends with an end marker
   typedef struct packed {
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic end_mark;
     logic [STATUS_W-1:0] status;
     logic [PAGE_ID_W-1:0] page;
@@ -618,7 +675,7 @@ package arn_pkg;
   // Landed staging slot from fch to compute
   typedef struct packed {
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic end_mark;
     logic [STATUS_W-1:0] status;
     logic [STG_W-1:0] stg;
@@ -644,7 +701,7 @@ package arn_pkg;
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     logic [STG_W-1:0] stg;
     kv_fmt_e fmt;
@@ -654,6 +711,7 @@ package arn_pkg;
     logic [3:0] heads;
     logic [31:0] sm_scale;
     logic [31:0] k_scale;
+    lane_mask_t mask;
     logic [PASS_HEADS-1:0][31:0] score;
   } score_t;
 
@@ -661,12 +719,13 @@ package arn_pkg;
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     logic [STG_W-1:0] stg;
     kv_fmt_e fmt;
     logic [ROW_W-1:0] row;
     logic skip;
+    logic [PASS_HEADS-1:0] lane_skip;
     logic slot_last;
     logic [3:0] heads;
     logic [PASS_HEADS-1:0][7:0] rescale;
@@ -677,8 +736,9 @@ package arn_pkg;
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
+    logic [PASS_HEADS-1:0] lane_empty;
     logic [PASS_HEADS-1:0][15:0] max;
     logic [PASS_HEADS-1:0][31:0] sum;
   } part_t;
@@ -689,7 +749,7 @@ package arn_pkg;
 
   typedef struct packed {
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic bank;
     logic [STATUS_W-1:0] status;
   } pv_bank_t;

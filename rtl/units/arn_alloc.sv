@@ -292,6 +292,8 @@ module arn_alloc #(
   logic [FREE_CNT_W-1:0] free_count;
 
   logic sel_pool;
+  logic [1:0] sel_count;
+  assign sel_count = sel.count[1:0];
   logic [1:0][TOTAL_W-1:0] pool_free;
   logic [1:0][1:0][3:0] free_short;
   logic alloc_ok;
@@ -303,7 +305,7 @@ module arn_alloc #(
       (sel.op == AL_INCREF);
   assign in_range = (32'(sel.page) < 32'(space_q));
   assign sel_word = word_t'(sel.page >> 2);
-  assign alloc_fail = (sel.count == '0) || free_short[sel_pool][sel.from_hold][sel.count];
+  assign alloc_fail = (sel.count == '0) || (sel.count > ADM_CNT_W'(3)) || free_short[sel_pool][sel.from_hold][sel_count];
   assign count_go = ready_q && is_count_op && in_range;
   assign read_want = fix_pending || (pick_valid_q && ready_q && is_count_op);
   assign free_room = (32'(free_count) + 2) <= FREE_DEPTH;
@@ -340,9 +342,9 @@ module arn_alloc #(
     end
   end
 
-  assign borrow = borrow_at[sel_pool][sel.count];
-  assign pop_src = src_at[sel_pool][sel.count];
-  assign alloc_wait = wait_at[sel_pool][sel.from_hold][sel.count];
+  assign borrow = borrow_at[sel_pool][sel_count];
+  assign pop_src = src_at[sel_pool][sel_count];
+  assign alloc_wait = wait_at[sel_pool][sel.from_hold][sel_count];
 
   // Keep the pool sizes, free counts, reservations and holds
   logic [TOTAL_W-1:0] committed;
@@ -390,7 +392,7 @@ module arn_alloc #(
   assign alloc_pop = s1_fire && alloc_ok;
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
-    assign pop_count[p] = (alloc_pop && pop_src == 1'(p)) ? sel.count : 2'(single_pop[p]);
+    assign pop_count[p] = (alloc_pop && pop_src == 1'(p)) ? sel_count : 2'(single_pop[p]);
   end
 
   always_comb begin
@@ -422,7 +424,7 @@ module arn_alloc #(
       .move_pool_i     (pool_e'(sel_pool)),
       .move_amount_i   (TOTAL_W'(sel.amount)),
       .borrow_valid_i  (alloc_pop && borrow),
-      .borrow_count_i  (sel.count),
+      .borrow_count_i  (sel_count),
       .alloc_pop_i     (alloc_pop),
       .free_push_i     (free_in),
       .stack_at_least_i(stack_at_least),
@@ -737,9 +739,9 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_pop |-> pop_not_free == '0);
   a_pop_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_pop && sel.count >= 2'd2 |->
+      alloc_pop && sel_count >= 2'd2 |->
       pop_entries[pop_src][0][PAGE_ID_W-1:0] != pop_entries[pop_src][1][PAGE_ID_W-1:0] &&
-      (sel.count == 2'd2 ||
+      (sel_count == 2'd2 ||
        (pop_entries[pop_src][2][PAGE_ID_W-1:0] != pop_entries[pop_src][0][PAGE_ID_W-1:0] &&
         pop_entries[pop_src][2][PAGE_ID_W-1:0] != pop_entries[pop_src][1][PAGE_ID_W-1:0])));
   a_push_held :

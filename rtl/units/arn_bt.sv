@@ -252,13 +252,13 @@ module arn_bt #(
   // A local token opens a page at a page start, and its first window token at S opens a ring page
   always_comb begin
     req_job.append = (req.job.pos[4:0] == '0);
-    req_job.tail_valid = req.job.adm.tail_valid;
-    req_job.tail = req.job.adm.tail;
+    req_job.tail_valid = (req.job.adm.count != '0);
+    req_job.tail = req.job.adm.pages[0];
     if (req_local) begin
       req_job.append = (req.job.pos[4:0] == '0) ||
           (!req_sink && (req.job.pos == POS_W'(req.job.snap.sinks)));
-      req_job.tail_valid = req_sink ? req.job.adm.sink_valid : 1'b1;
-      req_job.tail = req_sink ? req.job.adm.sink : '0;
+      req_job.tail_valid = req_sink ? (req.job.adm.count != '0) : 1'b1;
+      req_job.tail = req_sink ? req.job.adm.pages[0] : '0;
     end
   end
 

@@ -462,7 +462,8 @@ module arn_bt_emit #(
   always_comb begin
     ref_in = '0;
     ref_in.job = job_slot_i;
-    ref_in.pass = epass_q;
+    ref_in.pass.num = PASS_W'(epass_q);
+    ref_in.pass.last = epass_q || !job_two_pass_i;
     ref_in.fmt = job_fmt_i;
     if (emit_q == B_END) begin
       ref_in.end_mark = 1'b1;
@@ -558,7 +559,7 @@ module arn_bt_emit #(
     end else if (emit_q == B_NEW) begin
       alloc_req_o.op = AL_ALLOC;
       alloc_req_o.pool = POOL_LOCAL;
-      alloc_req_o.count = 2'd1;
+      alloc_req_o.count = ADM_CNT_W'(1);
       alloc_req_o.page = '0;
     end
     if (drop_req_q) begin
@@ -682,7 +683,7 @@ module arn_bt_emit #(
   a_new_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (emit_q == B_NEW) && alloc_req_valid_o && !drop_req_q |->
-      (alloc_req_o.op == AL_ALLOC) && (alloc_req_o.pool == POOL_LOCAL) && (alloc_req_o.count == 2'd1));
+      (alloc_req_o.op == AL_ALLOC) && (alloc_req_o.pool == POOL_LOCAL) && (alloc_req_o.count == ADM_CNT_W'(1)));
   a_new_only_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (emit_q == B_NEW) |-> job_local_i && !job_sink_i && (job_append_i || (copy_q && released_q)));

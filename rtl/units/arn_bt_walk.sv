@@ -398,7 +398,7 @@ module arn_bt_walk #(
     end else if (state_q == W_ALLOC) begin
       alloc_req_valid_o = walk_alloc_valid;
       alloc_req_o.op = AL_ALLOC;
-      alloc_req_o.count = count_q;
+      alloc_req_o.count = ADM_CNT_W'(count_q);
       alloc_req_o.pool = (local_q && ring_segment) ? POOL_LOCAL : POOL_GLOBAL;
       // Global pages of an OPEN come out of the pages that admission held for it
       alloc_req_o.from_hold = !(local_q && ring_segment);
@@ -567,7 +567,7 @@ module arn_bt_walk #(
 
         W_ALLOC_RSP: begin
           if (alloc_rsp_fire) begin
-            chunk_q <= alloc_rsp_i.pages;
+            chunk_q <= alloc_rsp_i.pages[2:0];
             chunk_pos_q <= '0;
             if (alloc_rsp_i.ok) begin
               state_q <= W_MAP;

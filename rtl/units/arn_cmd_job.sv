@@ -195,12 +195,9 @@ module arn_cmd_job #(
               if (need_spare) begin
                 adm_q.spare_valid <= 1'b1;
                 adm_q.spare <= alloc_rsp_i.pages[0];
-              end else if (snap_q.snap.kind == KIND_LOCAL) begin
-                adm_q.sink_valid <= 1'b1;
-                adm_q.sink <= alloc_rsp_i.pages[0];
               end else begin
-                adm_q.tail_valid <= 1'b1;
-                adm_q.tail <= alloc_rsp_i.pages[0];
+                adm_q.count <= ADM_CNT_W'(1);
+                adm_q.pages[0] <= alloc_rsp_i.pages[0];
               end
               state_q <= S_DISPATCH;
             end else begin
@@ -277,7 +274,7 @@ module arn_cmd_job #(
     alloc_req_o = '0;
     alloc_req_o.op = AL_ALLOC;
     alloc_req_o.pool = POOL_GLOBAL;
-    alloc_req_o.count = 2'd1;
+    alloc_req_o.count = ADM_CNT_W'(1);
   end
 
   assign busy_o = (state_q != S_IDLE);

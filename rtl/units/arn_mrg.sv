@@ -629,7 +629,7 @@ module arn_mrg #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pv_rd_valid_o |-> out_busy_q);
   a_bank_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank_take |-> (bank_i.job == out_job.slot) && (bank_i.pass == out_pass_q));
+      bank_take |-> (bank_i.job == out_job.slot) && (bank_i.pass.num == PASS_W'(out_pass_q)));
   a_app_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_job_done |-> (app_head.job == out_job.slot));

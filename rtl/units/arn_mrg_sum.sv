@@ -35,8 +35,9 @@ module arn_mrg_sum #(
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
+    logic [PASS_HEADS-1:0] lane_empty;
     logic [PASS_HEADS-1:0][MAX_W-1:0] peak;
     fp32_t [PASS_HEADS-1:0] total;
   } part_view_t;
@@ -81,7 +82,7 @@ module arn_mrg_sum #(
     if (take) begin
       kind_q   <= view.kind;
       job_q    <= view.job;
-      pass_q   <= view.pass;
+      pass_q   <= view.pass.num[0];
       status_q <= view.status;
       max_q    <= view.peak[HEADS-1:0];
       for (int h = 0; h < HEADS; h++) begin

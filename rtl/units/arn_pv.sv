@@ -526,7 +526,7 @@ module arn_pv #(
   logic offer_in_ready;
 
   assign offer_in.job = s4_ctl_q.job;
-  assign offer_in.pass = s4_ctl_q.pass;
+  assign offer_in.pass = '{num: PASS_W'(s4_ctl_q.pass), last: 1'b0};
   assign offer_in.bank = s4_ctl_q.bank;
   assign offer_in.status = s4_ctl_q.status;
 

@@ -110,7 +110,7 @@ module arn_pv_in #(
   always_comb begin
     issue_tok.kind = in_q.kind;
     issue_tok.job = in_q.job;
-    issue_tok.pass = in_q.pass;
+    issue_tok.pass = in_q.pass.num[0];
     issue_tok.status = in_q.status;
     issue_tok.fmt = in_q.fmt;
     issue_tok.odd_row = in_q.row[0];

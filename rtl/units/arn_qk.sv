@@ -561,7 +561,7 @@ module arn_qk #(
     score_o = '0;
     score_o.kind = out_meta.kind;
     score_o.job = out_meta.job;
-    score_o.pass = out_meta.pass;
+    score_o.pass = '{num: PASS_W'(out_meta.pass), last: 1'b0};
     score_o.status = out_meta.status;
     score_o.stg = out_meta.stg;
     score_o.fmt = out_meta.fmt;
@@ -599,7 +599,7 @@ module arn_qk #(
       dot_valid == {HEADS{chain_valid_q[CHAIN-1] && chain_meta_q[CHAIN-1].kind == TK_TOKEN}});
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_pop |-> slot_head.job == cur.job && slot_head.pass == pass_q);
+      slot_pop |-> slot_head.job == cur.job && slot_head.pass.num == PASS_W'(pass_q));
   a_slot_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_head_valid && !slot_head.end_mark |-> slot_head.word_lo <= slot_head.word_hi);

@@ -192,7 +192,7 @@ module arn_smx #(
   always_comb begin
     pop_meta.kind = head.kind;
     pop_meta.job = head.job;
-    pop_meta.pass = head.pass;
+    pop_meta.pass = head.pass.num[0];
     pop_meta.status = head.status;
     pop_meta.stg = head.stg;
     pop_meta.fmt = head.fmt;
@@ -382,7 +382,7 @@ module arn_smx #(
     prob_o = '0;
     prob_o.kind = prob_side_sel.kind;
     prob_o.job = prob_side_sel.job;
-    prob_o.pass = prob_side_sel.pass;
+    prob_o.pass = '{num: PASS_W'(prob_side_sel.pass), last: 1'b0};
     prob_o.status = prob_side_sel.status;
     prob_o.stg = prob_side_sel.stg;
     prob_o.fmt = prob_side_sel.fmt;
@@ -482,7 +482,7 @@ module arn_smx #(
     part_o = '0;
     part_o.kind = part_side_sel.kind;
     part_o.job = part_side_sel.job;
-    part_o.pass = part_side_sel.pass;
+    part_o.pass = '{num: PASS_W'(part_side_sel.pass), last: 1'b0};
     part_o.status = part_side_sel.status;
     part_o.max = part_side_sel.max;
     part_o.sum = part_sum_sel;
