@@ -3,9 +3,10 @@ Arneb-ATTN interface specification
 ==================================
 
 Arneb-ATTN computes decode attention over a paged key-value cache. A job is one
-decode step of one sequence, layer and KV head. It appends the new token's K and V
-to the sequence's cache, attends the keys that its layer allows, and writes BF16
-output for up to 16 query heads that share the KV head. You control the engine
+decode step of one sequence, layer and KV head, or a chunk of consecutive tokens
+of it with a causal mask between them. It appends the new tokens' K and V to the
+sequence's cache, attends the keys that its layer allows, and writes BF16 output
+for up to 16 query heads that share the KV head. You control the engine
 through registers on an AXI4-Lite port and through submission and completion rings
 in device memory. Descriptors, block tables, queries, new K and V, outputs and
 completion records travel on one 128-bit AXI4 manager (``m_axi_sys``). KV pages are
@@ -59,7 +60,10 @@ simulation configuration ``CFG_SIM`` differs only in ``POOL_PAGES`` (2,048).
      - Elements in every query, key, value and output row
    * - ``HEADS_PER_PASS``
      - 8
-     - Query heads computed in one pass over the pages
+     - Query rows computed in one pass over the pages
+   * - ``MAX_CHUNK``
+     - 256
+     - Largest chunk length ``C`` of a JOB, at most 256
    * - ``STAGING_SLOTS``, ``TC_ENTRIES``
      - 32, 512
      - Not visible except through performance
@@ -242,10 +246,10 @@ transfer to complete.
      - 16 B beats
    * - New K and V reads
      - AR 2
-     - 256 B each
+     - 256 B per token
    * - Query reads
      - AR 3
-     - 256 B per query head, only heads below ``num_heads``
+     - 256 B per query row, only the job's rows
    * - Block-table writes
      - AW 0
      - 16 B beats, partial strobes allowed
@@ -254,8 +258,8 @@ transfer to complete.
      - Full strobes, bursts of at most 64 beats
 
 Beats on ``m_axi_sys`` are 16 B (``AxSIZE`` 4). Query reads have the lowest
-priority among the reads. A job issues the block-table reads that it needs
-ahead of its query reads and its new K and V reads. The header line and the
+priority among the reads. A one-token job issues the block-table reads that it
+needs ahead of its query reads and its new K and V reads. The header line and the
 entry lines of a local table are issued together, and none waits for the data
 of another.
 
@@ -272,11 +276,12 @@ of another.
        boundary. K rows and V rows are never in one burst. Either port may be used
    * - K append
      - AW job slot
-     - One row on ``m_axi_kv0``, 256 B (BF16, ``AWLEN`` 3) or 128 B (FP8,
-       ``AWLEN`` 1), full strobes
+     - The K rows of one append on ``m_axi_kv0``, whole rows in bursts of at most
+       1 KB that never cross a 1 KB boundary, full strobes. A one-token job
+       writes one row, 256 B (BF16, ``AWLEN`` 3) or 128 B (FP8, ``AWLEN`` 1)
    * - V append
      - AW job slot
-     - The same row of the V half, on ``m_axi_kv1``
+     - The same rows of the V half, on ``m_axi_kv1``
    * - Copy-on-write
      - AW job slot
      - Whole rows of the new page, at most 1 KB per burst, never crossing 1 KB,
@@ -428,6 +433,13 @@ Global registers
      - RO
      - 0
      - Local pages promised to open sequences
+   * - 0x038
+     - ``MAX_CHUNK``
+     - [8:0]
+     - RO
+     - ``MAX_CHUNK``
+     - The configuration's ``MAX_CHUNK``, the largest chunk length that a JOB
+       may carry
    * - 0x040
      - ``ERR_STATUS``
      - [18:0]
@@ -750,8 +762,8 @@ Descriptor
    * - 12
      - 4
      - ``arg``
-     - JOB: position ``t``. OPEN: initial length ``n``. POOL_RESIZE: page count
-       in [30:0] and direction in [31]
+     - JOB: position ``t`` of the first token. OPEN: initial length ``n``.
+       POOL_RESIZE: page count in [30:0] and direction in [31]
    * - 16
      - 8
      - ``addr0``
@@ -769,17 +781,28 @@ Descriptor
      - ``addr3``
      - JOB: output
    * - 48
-     - 16
+     - 2
+     - ``chunk``
+     - JOB: chunk length ``C``, 1 to ``MAX_CHUNK``. 0 reads as 1
+   * - 50
+     - 14
      - reserved
      - Ignored
 
 Fields that an opcode does not use are ignored. In a JOB, ``addr0`` to ``addr3``
-must be multiples of 16. The queries are ``num_heads`` rows of 128 BF16 at
-``addr0`` + 256 × ``h``. New K and new V are one row of 128 BF16 each. The output
-is ``num_heads`` rows of 128 BF16 at ``addr3`` + 256 × ``h``, with element ``d`` of
-head ``h`` at byte 256 × ``h`` + 2 × ``d``. The engine writes exactly these
-256 × ``num_heads`` bytes and nothing around them. A block-table base must be a
-multiple of 64.
+must be multiples of 16. With ``H`` = ``num_heads``, a JOB has ``C`` × ``H`` query
+rows of 128 BF16. Row ``j`` = ``i`` × ``H`` + ``h`` belongs to token ``i`` (0 to
+``C`` - 1, at position ``t`` + ``i``) and query head ``h``.
+
+* Query row ``j`` is at ``addr0`` + 256 × ``j``.
+* New K and new V are ``C`` rows of 128 BF16 each, row ``i`` at ``addr1`` + 256 ×
+  ``i`` and at ``addr2`` + 256 × ``i``.
+* Output row ``j`` is at ``addr3`` + 256 × ``j``, with element ``d`` at byte 256 ×
+  ``j`` + 2 × ``d``. The engine writes exactly these ``C`` × ``H`` × 256 bytes and
+  nothing around them.
+
+For ``C`` = 1 the rows are the job's query heads, and the layout is that of a
+one-token job. A block-table base must be a multiple of 64.
 
 Completion record
 -----------------
@@ -843,10 +866,11 @@ Completion record
      - reserved
      - Written as 0
 
-For a job that completes with ``ST_OK``, ``pages_read`` is the number of pages the
-job attends times its passes, ``pages_new`` is 1 when it mapped a new tail or sink
-page, or a copy-on-write page, and ``pages_freed`` counts a ring page released by
-the slide and a shared page released by a copy. OPEN reports in ``pages_new`` the
+For a one-token job that completes with ``ST_OK``, ``pages_read`` is the number of
+pages the job attends times its passes, ``pages_new`` is 1 when it mapped a new
+tail or sink page, or a copy-on-write page, and ``pages_freed`` counts a ring page
+released by the slide and a shared page released by a copy. `Chunks`_ gives the
+counts of a chunk. OPEN reports in ``pages_new`` the
 pages it mapped, FORK the references it added, and CLOSE and ABORT report in
 ``pages_freed`` the references they removed.
 
@@ -877,7 +901,7 @@ Opcodes and status codes
      - Completes with ``ST_OK`` and changes nothing
    * - 0x01
      - ``OP_JOB``
-     - One decode step
+     - One decode step, or a chunk of ``C`` tokens
    * - 0x02
      - ``OP_OPEN``
      - Open a sequence
@@ -1053,7 +1077,8 @@ The usual flow is as follows.
 #. Submit OPEN for each sequence, with an initial length ``n`` if its prompt was
    processed elsewhere. Fill the pages that OPEN mapped with the prompt's K and V.
 #. Submit one JOB per decode step, layer and KV head. Read the output when its
-   record arrives.
+   record arrives. A prompt that you did not give to OPEN can be submitted in
+   chunks (see `Chunks`_).
 #. Submit CLOSE when the sequence ends.
 
 A ring dispatches its descriptors in ring order. The rings share the engine by
@@ -1072,7 +1097,8 @@ descriptors dispatched by at most that many.
 Jobs
 ----
 
-A JOB of position ``t`` does the following, in effect in this order.
+A JOB of one token (``C`` = 1) at position ``t`` does the following, in effect in
+this order.
 
 #. It appends the new K and V at row ``t`` mod 32 of the page that holds position
    ``t``. The K row is written on ``m_axi_kv0`` and the V row on ``m_axi_kv1``.
@@ -1082,9 +1108,9 @@ A JOB of position ``t`` does the following, in effect in this order.
 #. It computes attention for heads 0 to ``num_heads`` - 1 and writes the output.
    A job of 9 to 16 heads reads its pages twice, heads 0 to 7 in the first pass and
    the others in the second. Only the first pass appends.
-#. After the B responses of the output writes, it writes its completion record.
-   ``CQ_TAIL`` advances and ``irq_ring`` rises only after the B response of the
-   record.
+#. After the B responses of the output writes and of every append write of the
+   job, whatever its status, it writes its completion record. ``CQ_TAIL``
+   advances and ``irq_ring`` rises only after the B response of the record.
 
 The engine keeps no position per table. The keys below ``t`` must have been
 written earlier, by earlier jobs or by you after OPEN. On a global layer, a job
@@ -1179,6 +1205,91 @@ A sink or window page whose entry is invalid, or whose ``LPAGE`` differs from th
 low 14 bits of its logical page, is left out of the job's page list and its keys
 are not attended. Only the page of position ``t``, when it is not new, must be
 mapped, and a job whose page of ``t`` is missing completes with ``ST_BT_INVALID``.
+
+Chunks
+------
+
+A JOB with a chunk length ``C`` above 1 carries ``C`` consecutive tokens at
+positions ``t`` to ``t`` + ``C`` - 1, for example a slice of a prompt. It stands for
+``C`` one-token jobs at ``t``, ``t`` + 1, and so on up to ``t`` + ``C`` - 1,
+submitted in that order on the same ring. The chunk leaves the block tables, the
+page contents, the reference counts, the committed count and the free counts
+exactly as those jobs would, up to which free page IDs it is given. Row (``i``,
+``h``) of its output is the output of head ``h`` of the one-token job at ``t`` +
+``i``, within the limits of `Accuracy`_. The rules below follow from this one and
+say how the chunk reads, writes and counts.
+
+Each row attends the keys that a one-token job at its own position attends. For
+the row of token ``i``, at position ``q`` = ``t`` + ``i``, the closed form of
+`Keys a job attends`_ with ``q`` in place of ``t`` gives
+
+* global layer: [0, ``q``],
+* local layer, sinks: [0, min(``S``, ``q`` + 1)),
+* local layer, window: (max(``q`` - ``W``, ``S`` - 1), ``q``].
+
+A row therefore attends no position after its own, so none of the chunk's later
+tokens. K and V of a key that a row does not attend have no effect on that row's
+output, NaN and infinity included, also when other rows of the same pass attend
+the key.
+
+Passes
+~~~~~~
+
+The engine computes the ``C`` × ``H`` rows in passes, taken in row order. A pass
+starts at the first row that no earlier pass holds and takes the rows after it,
+up to 8 in all, but stops before the first row whose position lies in another
+logical page than the first row's. A chunk therefore has at most
+ceil(``C`` × ``H`` / 8) + ceil(``C``/32) passes. For ``C`` = 1 this gives the passes
+of a one-token job, so a job of 9 to 16 heads keeps its two passes.
+
+Let ``qa`` and ``qb`` be the positions of the first and the last row of a pass.
+The pass reads the union of its rows' keys, which is [0, ``qb``] on a global layer,
+and on a local layer the sinks [0, min(``S``, ``qb`` + 1)) and the window
+(max(``qa`` - ``W``, ``S`` - 1), ``qb``]. Its page list holds every page of that
+union that the table maps, under the rules of `Keys a job attends`_, and only the
+live rows of the union are read from each page.
+
+Appends
+~~~~~~~
+
+Token ``i`` is stored where the one-token job at ``t`` + ``i`` would store it. The
+chunk appends in segments. A segment is a run of the chunk's positions that is
+stored in one page, that is the positions of one logical page, split once more at
+``S`` on a local layer, because positions below ``S`` go to a sink page and the
+others to a ring page. A local logical page ``p`` with 32 × ``p`` < ``S`` < 32 ×
+``p`` + 32 therefore has two segments.
+
+A segment's page is mapped as the one-token job at the segment's first position
+would map it: on a global layer a page taken at admission, for a sink a sink page
+taken at admission, and for a new ring page the window slide of `Keys a job
+attends`_. The new K and V rows of a segment are read from ``addr1`` and ``addr2``
+when its append starts, and written as one append on each KV port (see `Manager
+ports`_). Only the first segment can go into a partly filled page, because every
+later segment starts a page. A chunk of a shared sequence therefore copies at most
+the page of position ``t``, under the rule of `FORK`_ applied at ``t``.
+
+Appends and passes are ordered by logical page. Before the first pass with rows in
+logical page ``p`` reads, the chunk maps the pages of every segment of ``p`` and
+starts their appends. A read of a row that the chunk writes is issued only after
+the B responses of both writes of that row, as for a one-token append.
+
+A slide can displace a ring page that an earlier pass of the chunk, or an earlier
+job, still reads, because rows in page ``p`` - 1 can attend page ``p`` - ``R``,
+which the slide to page ``p`` displaces. The engine releases the displaced page
+only after it has registered with its tracker every page that it listed for the
+table in earlier passes and earlier jobs. The page then returns to its pool only
+after those reads have landed. A chunk may be longer than ``W``, and its slides
+then displace pages that it appended itself. The ring still maps at most ``R``
+pages, plus one during a slide.
+
+Record
+~~~~~~
+
+A chunk is one job. It takes one job slot and one completion credit, runs under
+one configuration snapshot, and writes one record. A ring that a window grow left
+at a smaller length is remapped before the chunk's first pass. The record's
+``pages_new`` and ``pages_freed`` are the sums of those of the ``C`` one-token
+jobs, and ``pages_read`` is the sum of the page-list lengths of its passes.
 
 Accuracy
 --------
@@ -1626,9 +1737,11 @@ decides the record, which is written at once without any change of state.
      - Check
      - Status if it fails
    * - 1
-     - ``num_heads`` 1 to 16, ``seq`` below ``NUM_SEQ``, ``layer`` below the active
-       ``NUM_LAYERS``, ``kv_head`` below the layer's ``KV_HEADS``, ``t`` at most
-       2^21 - 1, and for a global layer ``t``/32 below the table's entry count
+     - ``num_heads`` 1 to 16, ``C`` at most ``MAX_CHUNK`` (0 reads as 1), ``seq``
+       below ``NUM_SEQ``, ``layer`` below the active ``NUM_LAYERS``, ``kv_head``
+       below the layer's ``KV_HEADS``, the last position ``t`` + ``C`` - 1 at most
+       2^21 - 1, and for a global layer its page (``t`` + ``C`` - 1)/32 below the
+       table's entry count
      - ``ST_BAD_PARAM``
    * - 2
      - The sequence is open
@@ -1646,19 +1759,34 @@ decides the record, which is written at once without any change of state.
      - The global pool supplies every page the job may need
      - ``ST_RETRY``
 
-The pages of check 6 are a new page for position ``t`` (``t`` mod 32 = 0 on a
-global layer, or a new sink page on a local layer), and a spare for a copy when the
-sequence is shared. Global pages held for an OPEN do not count as free for this
-check. A job that passes takes a job slot and a completion credit and is
-dispatched. A job waits, and is not failed, while no job slot or credit is free.
+The pages of check 6 are every global-pool page that the job starts, and a spare
+for a copy.
+
+* On a global layer, one page for each position in [``t``, ``t`` + ``C`` - 1] that
+  is a multiple of 32.
+* On a local layer, one sink page for each position in [``t``, ``t`` + ``C`` - 1]
+  that is a multiple of 32 and below ``S``.
+* The spare, when the sequence is shared and position ``t`` goes into a partly
+  filled global-pool page, that is ``t`` mod 32 is not 0 and the layer is global
+  or ``t`` < ``S``.
+
+A job takes at most ceil(``C``/32) + 1 pages, and for ``C`` = 1 at most one. It
+takes all of them in one step or none. If the global pool cannot supply every one,
+the job completes with ``ST_RETRY`` and changes nothing, so other admissions and
+POOL_RESIZE see only the pages that remain. Global pages held for an OPEN do not
+count as free for this check. A job that passes takes a job slot and a completion
+credit and is dispatched. A job waits, and is not failed, while no job slot or
+credit is free.
 
 A job that passes admission can still fail in the block-table stage. It completes
 with ``ST_BT_INVALID`` if an entry that it needs is invalid (on a global layer, any
-of pages 0 to ``t``/32 other than a new tail, and on a local layer, the page of
-position ``t`` when it is not new). It completes with ``ST_SEQ_STATE`` if the table
-already maps the logical page of its new page. In both cases it writes no output
-and maps no page, and its admission pages return to the pool. The engine checks
-every entry that the job needs before it writes the table.
+of pages 0 to (``t`` + ``C`` - 1)/32 other than the new ones, and on a local layer,
+the page of position ``t`` when it is not new). It completes with ``ST_SEQ_STATE``
+if the table already maps the logical page of any page that it would map new. In
+both cases it writes no output and maps no page, and its admission pages return to
+the pool. The engine checks every entry that the job needs before it writes the
+table, so a chunk that fails these checks changes no entry, where ``C`` one-token
+jobs would have run up to the failing one.
 
 Reservations
 ------------
@@ -1773,6 +1901,10 @@ resource, or states that the order is free.
    * - Records and output writes on ``m_axi_sys``
      - A record may pass queued output bursts of other jobs at a burst boundary. A
        job's record is written only after its own output B responses
+   * - A chunk and the jobs dispatched after it
+     - Compute follows dispatch order, so a long chunk delays the records of the
+       jobs dispatched after it, on every ring, by about the time of its passes.
+       You bound that delay by your choice of ``C``
    * - Records and ``CQ_HEAD``
      - A record never overwrites a slot you have not consumed
    * - ``SQ_TAIL`` write while the engine reads the ring
@@ -1817,7 +1949,8 @@ Errors
      - Record, no ``ERR_STATUS`` bit
    * - Read error on a page, query, new K or V, or block table
      - ``ST_READ_ERR``
-     - No output. The sequence becomes faulted
+     - No output, except the rows of a chunk's earlier passes. The sequence
+       becomes faulted
    * - Write error on an append, a copy, an output or a block table
      - ``ST_WRITE_ERR``
      - The output may be partly written. The sequence becomes faulted
@@ -1846,6 +1979,21 @@ record does not say which access failed. A failed new K or V read or a failed
 append leaves the token unwritten, and later jobs of the sequence would read a
 stale row. A faulted sequence completes every job with ``ST_SEQ_FAULTED`` until
 you close or abort it.
+
+A chunk that passes its block-table checks and then meets a read error, on a page,
+a query row or a block-table entry in any pass, completes with ``ST_READ_ERR``.
+Every pass still makes every read of its page list, and every append and table
+update of the chunk is still made, so the table and the pages are as after a
+chunk that succeeded. The engine writes no output row of the pass that met the
+error or of any later pass. Rows of earlier passes may already be written, and
+they stay, so the output of a failed chunk is unspecified. A one-token job of two
+passes that fails in either pass writes no output at all. A read error on the new
+K or V of a chunk of more than one token leaves those rows missing from pages that
+are otherwise written, and the sequence is faulted as after any other read error.
+An ABORT withholds the output of the passes that have not yet written, and their
+reads still run. Like a one-token job, a chunk writes its record only after the B
+responses of every append write of the job, whatever its status, so no write of a
+failed chunk lands in a page that a CLOSE behind it has freed.
 
 A record with a status other than ``ST_OK``, ``ST_RETRY`` and ``ST_ABORTED``, a
 ring halt, a dropped shadow write and a remap error of the background walker each
@@ -1962,6 +2110,11 @@ it.
        the R beats of rows that a job attends, so the dead row of an FP8 pair is
        left out. Steady state is the window from the cycle by which 5% of the
        run's live bytes have landed to the cycle by which 95% have
+   * - Chunk KV read utilization at least 85% of 128 B per cycle
+     - 8 sequences that each run chunks of 64 tokens at 4 query heads, half local
+       (``W`` = 1,024, ``S`` = 4) and half global (``t`` up to 4,096), FP8, with
+       the read latency, backpressure, live bytes and steady state of the decode
+       target above
    * - Job latency within 1,500 cycles
      - One sink page and 128 window tokens, 200-cycle read and write-response
        latency, BF16 and FP8, warm and cold. From acceptance of the doorbell write to
@@ -1983,6 +2136,12 @@ it.
        arbitration turn. The same bound holds while ``REMAP_BUSY`` is set after
        a window change, for jobs of the layers that the change leaves alone,
        against the same jobs before the COMMIT
+
+The chunk read rate is measured by ``test_chunk_kv_rate_short`` (suite
+``top_chunk_perf``, part of ``make test``) and on a longer run by
+``test_chunk_kv_rate_full`` (suite ``top_chunk_perf_long``, outside CI). Each pass
+of a chunk reads its own keys, so a chunk of 64 tokens at 4 heads, which has 32
+passes when ``t`` is even, reads its pages about 32 times.
 
 A copy-on-write has no target of its own. The time that it adds to the copying
 job, from acceptance of the doorbell write to acceptance of the record's last W
@@ -2151,6 +2310,11 @@ acknowledgement, POOL_RESIZE, window resize with the ring remap and the backgrou
 walker, the ring halt on an error, and the handoff of pages to the compute
 pipeline in the order their data lands. Page reads use both KV ports, K rows on
 ``m_axi_kv0`` and V rows on ``m_axi_kv1``, and so do the appends.
+
+Chunked prefill (a JOB with ``C`` above 1, the ``chunk`` field of the descriptor
+and the ``MAX_CHUNK`` register) is specified here. The README's list of features
+says how much of it the RTL builds, and its known issues list where the RTL
+differs.
 
 Where the RTL differs from this specification in a feature that it builds, the
 difference is listed in the known-issues list of the repository.
