@@ -541,3 +541,101 @@ page-conservation check of the pools and the tables.
        reads the job's own new entry back wrong without a read error.
      - ``test_own_lookup_after_failed_write``, which failed on the RTL with
        only the cache hold of A5
+
+Chunked prefill
+===============
+
+An independent review of chunked prefill read the requirements and the
+architecture with its chunk rules, and worked concrete cases through them:
+ordinary chunks on both layer kinds, chunks across page boundaries, chunks longer
+than ``W``, and window changes with a chunk queued. It found five faults, and each
+fix below is part of the architecture and of the interface specification. The
+tests in the last column were named before the RTL of the feature was written.
+They belong to the suites ``top_chunk`` and ``top_chunk_errors``, and the README
+and its known issues give their current state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 11 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - P1
+     - A chunk of 64 tokens at ``t`` = 0 on a local layer with ``S`` = 4.
+       Logical page 0 keeps tokens 0 to 3 in its sink page and tokens 4 to 31 in
+       ring page 0. An append per logical page can name only one of the two, so
+       either the sinks are never written or the window tokens land in the sink
+       page. With ``S`` = 40 logical page 1 fails the same way.
+     - Data corruption
+     - A chunk appends by segment, a run of positions stored in one page, so a
+       logical page is split at ``S`` as well as at its bounds. Every append of
+       a logical page is taken before the page lists of its passes are built.
+       Only the first segment can go into a shared page, so one copy spare is
+       enough.
+     - ``test_chunk_crosses_sinks`` (local chunks from ``t`` = 0 across ``S`` =
+       4 and ``S`` = 40, then a one-token job at ``t`` + ``C``, against the
+       model) and ``test_chunk_after_fork`` (a FORK, then a chunk into the
+       shared partial tail, local at ``n`` = 2 and ``n`` = 35 with ``S`` = 40,
+       global at ``n`` = 41)
+   * - P2
+     - A global chunk of 64 tokens at 4 heads has a read error in its first
+       pass. If the later passes drop their reads after registering their pages
+       with the tracker, those entries never retire, and a few such jobs hang
+       the engine. If they drop them before registering, the record can be
+       written while page 1 is still being appended. A CLOSE behind the chunk
+       frees page 1, another sequence takes it, and the late append lands in
+       that sequence's page.
+     - Hang, or data corruption across sequences
+     - A failed pass still makes every read of its page list and only withholds
+       its output. The merge unit writes a job's record only after the append
+       unit reports the B responses of the job's last append, whatever the
+       job's status.
+     - ``test_p2_read_error_first_pass`` (``top_chunk_errors``, the read error
+       with 400-cycle KV write latency, a CLOSE queued behind the chunk and a
+       job of another sequence on another ring, with the outputs, page
+       conservation and tracker occupancy checked)
+   * - P3
+     - A global chunk of 64 tokens gets a read error on new K rows 40 to 47.
+       Every append is still made and the sequence is not faulted, so page 1
+       lacks those rows and later jobs complete with ``ST_OK`` and wrong
+       attention. A resubmission of the chunk at ``t`` = 0 would map fresh
+       pages over the old ones and leak them.
+     - Data corruption, leak
+     - In a chunk of more than one token, a read error on new K or V faults the
+       sequence. The interface specification faults a sequence on every read
+       error of its jobs, which covers this case.
+     - ``test_p3_new_k_read_error`` (``top_chunk_errors``, the read error, then
+       a job at ``t`` + ``C`` that must complete with ``ST_SEQ_FAULTED``, then a
+       CLOSE with the free counts checked)
+   * - P4
+     - The global stack holds 9 pages. A chunk of 256 tokens sets 8 of them
+       aside for later instead of taking them, and a POOL_RESIZE of 9 pages to
+       the local pool then passes its check. The chunk finds the global stack
+       empty at its third page and stalls the block-table stage, which also
+       runs the close walks.
+     - Hang
+     - Admission takes every global page that the chunk starts, with the copy
+       spare, in one request or not at all. Other admissions and resizes see
+       only what remains on the stack.
+     - ``test_p4_admission_retry`` (``top_chunk_errors``, a chunk refused for
+       want of global pages completes with ``ST_RETRY`` and changes nothing)
+       and ``test_p4_resize_race`` (the case above with a completion time-out
+       and the page totals checked)
+   * - P5
+     - A chunk of 128 tokens at ``t`` = 0 with 8 heads on a local layer with
+       ``W`` = 64 (``R`` = 3) and ``S`` = 0, while the tracker is full. The pass
+       of position 94 has looked up ring page 0 but not yet registered it. The
+       slide to logical page 3 frees page 0, the same ID is taken again as page
+       3, the append writes position 127 into its row 31, and the pass reads
+       that row as key 31.
+     - Data corruption
+     - A slide releases its displaced page only after every page reference
+       looked up for the table, in earlier passes and earlier jobs, has been
+       registered with the tracker.
+     - ``test_p5_slides_tracker_full`` (``top_chunk_errors``, the case above
+       with slow reads keeping the tracker full, against the model). The formal
+       property that no page is freed while it is looked up and not yet
+       registered belongs to the closure of the feature and has not been run
