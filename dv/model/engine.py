@@ -144,6 +144,7 @@ class EngineModel:
         self.scales = {}
         self.shadow_scales = {}
         self.sequences = {}
+        self.max_chunk = 256
 
     # Configuration
     def write_layer(self, layer, config):
@@ -341,6 +342,12 @@ class EngineModel:
         table.keys[pos] = stored.store(key_row, "k")[1]
         table.values[pos] = stored.store(value_row, "v")[1]
         return expected
+
+    def chunk(self, seq, layer, kv_head, pos, chunk, heads, tag, keys, values, queries, shared=False):
+        """A chunk of C tokens at pos, predicted and applied; returns a chunk.ChunkResult."""
+        from model import chunk as chunks
+
+        return chunks.run(self, seq, layer, kv_head, pos, chunk, heads, tag, keys, values, queries, shared)
 
     def fail_job(self, seq, layer, kv_head, pos, status):
         """A job that passed its block-table stage ended with a read or write error.

@@ -134,6 +134,24 @@ def sample_shared_append(rec, job):
     """Every job of a shared sequence into a partly filled page that completed with ST_OK."""
 
 
+def chunk_class(length):
+    if length in (1, 2, 31, 32, 33, 64, 256):
+        return str(length)
+    return "other"
+
+
+CHUNK_BINS = ["1", "2", "31", "32", "33", "64", "256", "other"]
+
+
+@CoverPoint("top.chunk.length", xf=lambda rec, job: chunk_class(job["chunk"]), bins=CHUNK_BINS)
+@CoverPoint("top.chunk.heads", xf=lambda rec, job: job["heads"], bins=[1, 3, 4, 8, 9, 16])
+@CoverPoint("top.chunk.layer", xf=lambda rec, job: layer_class(job["layer_config"]), bins=LAYER_CLASSES)
+@CoverPoint("top.chunk.start", xf=lambda rec, job: position_class(job["pos"]) if job["pos"] else "t = 0",
+            bins=["t = 0", "page start", "page end", "mid page"])
+def sample_chunk(rec, job):
+    """Every chunk record with ST_OK."""
+
+
 @CoverPoint("top.late_page", xf=lambda fmt, above: ("FP8" if fmt else "BF16", "above" if above else "below"),
             bins=[(fmt, side) for fmt in ("BF16", "FP8") for side in ("above", "below")])
 def sample_late_page(fmt, above):
@@ -189,6 +207,8 @@ def sample(record, job):
         sample_layer(record, job)
         if job["layer_config"].kind == 1:
             sample_window(record, job)
+    if ok and job.get("kind") == "chunk":
+        sample_chunk(record, job)
     if ok and "shared_append" in job:
         sample_shared_append(record, job)
     if ok and record.opcode == engine.OP_COMMIT and job.get("epoch_change") not in (None, "none"):

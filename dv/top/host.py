@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import cover
 import local_host
+from model import chunk as chunk_model
 from model import engine, fp8, local, numerics
 from model.engine import Expected, Sequence, Table
 from tb_env import cycle, ROW_BYTES
@@ -28,6 +29,7 @@ REG_POOL_GLOBAL_SIZE = 0x0028
 REG_POOL_LOCAL_FREE = 0x002C
 REG_POOL_GLOBAL_FREE = 0x0030
 REG_POOL_LOCAL_COMMITTED = 0x0034
+REG_MAX_CHUNK = 0x0038
 REG_ERR_STATUS = 0x0040
 REG_ERR_ENABLE = 0x0044
 REG_ERR_LOG0 = 0x0048
@@ -80,9 +82,9 @@ def ring_reg(ring, offset):
     return REG_RING_BASE + REG_RING_STRIDE * ring + offset
 
 
-def descriptor(opcode, tag=0, seq=0, seq2=0, arg=0, heads=0, layer=0, kv_head=0, addrs=(0, 0, 0, 0)):
+def descriptor(opcode, tag=0, seq=0, seq2=0, arg=0, heads=0, layer=0, kv_head=0, addrs=(0, 0, 0, 0), chunk=0):
     head = struct.pack("<BBBBIHHI", opcode, heads, layer, kv_head, tag, seq, seq2, arg)
-    return head + struct.pack("<QQQQ", *addrs) + bytes(16)
+    return head + struct.pack("<QQQQ", *addrs) + struct.pack("<H", chunk) + bytes(14)
 
 
 @dataclass
@@ -436,6 +438,181 @@ class Host:
         )
         return self.post(ring, desc, expected, job)
 
+    def post_chunk(self, seq, pos, chunk, heads=1, layer=0, kv_head=0, ring=0, queries=None, keys=None, values=None,
+                   shared=None, chunk_field=None, check_stored=True):
+        """Post a job of C tokens at pos and predict it on the model.
+
+        queries are C*H rows (row j = i*H + h), keys and values C rows, each
+        drawn at random when not given and rounded to BF16. chunk_field is
+        what descriptor bytes 48 and 49 hold (C when not given). With
+        check_stored the record check also compares the whole table and
+        every stored row of it with the model, so a test that posts several
+        chunks of one table before collecting them turns it off.
+        """
+        tag = self.tag()
+        length = chunk_model.chunk_length(chunk)
+        rows = length * max(heads, 1)
+        if queries is None:
+            queries = self.rng.standard_normal((rows, numerics.HEAD_DIM))
+        if keys is None:
+            keys = self.rng.standard_normal((length, numerics.HEAD_DIM))
+        if values is None:
+            values = self.rng.standard_normal((length, numerics.HEAD_DIM))
+        queries = numerics.to_bf16(queries).astype(np.float64).reshape(rows, numerics.HEAD_DIM)
+        keys = numerics.to_bf16(keys).astype(np.float64).reshape(length, numerics.HEAD_DIM)
+        values = numerics.to_bf16(values).astype(np.float64).reshape(length, numerics.HEAD_DIM)
+
+        # Queries, new K and V, and the output between its guards
+        q_address = self.buffer(rows * ROW_BYTES)
+        k_address = self.buffer(length * ROW_BYTES)
+        v_address = self.buffer(length * ROW_BYTES)
+        out_bytes = rows * ROW_BYTES
+        out = self.buffer(out_bytes + 2 * GUARD_BYTES) + GUARD_BYTES
+        self.memory.write(out - GUARD_BYTES, bytes([GUARD_FILL]) * GUARD_BYTES)
+        self.memory.write(out + out_bytes, bytes([GUARD_FILL]) * GUARD_BYTES)
+        self.memory.write(q_address, numerics.bf16_bytes(queries))
+        self.memory.write(k_address, numerics.bf16_bytes(keys))
+        self.memory.write(v_address, numerics.bf16_bytes(values))
+        self.memory.write(out, bytes([OUTPUT_FILL]) * out_bytes)
+        self.memory.allow_writes("sys", out, out + out_bytes)
+        self.memory.allow_id("sys", "write", 1, out, out + out_bytes)
+        self.memory.allow_id("sys", "read", 3, q_address, q_address + rows * ROW_BYTES)
+        self.memory.allow_id("sys", "read", 2, k_address, k_address + length * ROW_BYTES)
+        self.memory.allow_id("sys", "read", 2, v_address, v_address + length * ROW_BYTES)
+
+        if shared is None:
+            shared = seq in self.shared
+        result = self.model.chunk(seq, layer, kv_head, pos, chunk, heads, tag, keys, values, queries, shared)
+        expected = result.expected
+        job = {
+            "kind": "chunk",
+            "seq": seq,
+            "layer": layer,
+            "kv_head": kv_head,
+            "pos": pos,
+            "chunk": length,
+            "heads": heads,
+            "queries": queries,
+            "keys": keys,
+            "values": values,
+            "out": out,
+            "out_bytes": out_bytes,
+            "q_address": q_address,
+            "k_address": k_address,
+            "v_address": v_address,
+            "layer_config": self.model.layers.get(layer),
+            "result": result,
+            "check_stored": check_stored and expected.status == engine.ST_OK,
+        }
+        if expected.status == engine.ST_OK:
+            job["reference"] = result.reference
+            job["max_v"] = result.max_v
+        if result.copy is not None:
+            job["copy_source"] = result.copy[0]
+        field_value = length if chunk_field is None else chunk_field
+        desc = descriptor(
+            engine.OP_JOB,
+            tag=tag,
+            seq=seq,
+            arg=pos,
+            heads=heads,
+            layer=layer,
+            kv_head=kv_head,
+            addrs=(q_address, k_address, v_address, out),
+            chunk=field_value,
+        )
+        self.log.info(
+            "post chunk tag %d: seq %d table (%d, %d) t=%d C=%d H=%d, %d passes, expected %s read %s new %s freed %s",
+            tag, seq, layer, kv_head, pos, length, heads, len(result.passes), engine.status_name(expected.status),
+            expected.pages_read, expected.pages_new, expected.pages_freed,
+        )
+        return self.post(ring, desc, expected, job)
+
+    def expect_chunk_failure(self, submission, status, lost=(), fault=True):
+        """Turn a posted chunk into one that fails after its block-table stage (see chunk.fail)."""
+        job = submission.job
+        chunk_model.fail(self.model, job["result"], job["seq"], job["layer"], job["kv_head"], job["pos"], job["chunk"],
+                         status, lost, fault)
+        job.pop("reference", None)
+        job["check_stored"] = False
+        submission.expected = job["result"].expected
+
+    def check_chunk(self, submission):
+        """Output rows of a chunk against the model, its guards, and its table and rows when asked."""
+        job = submission.job
+        expected = submission.expected
+        out, out_bytes, heads = job["out"], job["out_bytes"], job["heads"]
+        name = f"chunk tag {submission.tag} seq {job['seq']} t {job['pos']} C {job['chunk']} H {heads}"
+        guard = bytes([GUARD_FILL]) * GUARD_BYTES
+        data = self.memory.read(out - GUARD_BYTES, out_bytes + 2 * GUARD_BYTES)
+        assert data[:GUARD_BYTES] == guard, f"{name}: guard bytes before the output changed"
+        assert data[-GUARD_BYTES:] == guard, f"{name}: guard bytes after the output changed"
+        # A failed job's output is unspecified, but stays inside its rows
+        if expected.status in (engine.ST_READ_ERR, engine.ST_WRITE_ERR, engine.ST_ABORTED):
+            self.check_output_writes(name, out, out_bytes, None)
+            return
+        self.check_output_writes(name, out, out_bytes, expected.status == engine.ST_OK)
+        if expected.status != engine.ST_OK:
+            assert data[GUARD_BYTES:-GUARD_BYTES] == bytes([OUTPUT_FILL]) * out_bytes, f"{name}: output written on error"
+            return
+        got = numerics.bf16_from_bytes(data[GUARD_BYTES:-GUARD_BYTES]).reshape(-1, numerics.HEAD_DIM)
+        worst = 0.0
+        for offset in range(job["chunk"]):
+            rows = slice(offset * heads, (offset + 1) * heads)
+            error = self.accuracy.add(f"{name} token {offset}", got[rows], job["reference"][rows], job["max_v"][offset])
+            worst = max(worst, error)
+        assert worst <= numerics.Accuracy.WORST_LIMIT, f"{name}: output off by {worst:.1f} ulp, worst {self.accuracy.worst_where}"
+        self.log.info("%s: %d output rows within %.2f ulp", name, job["chunk"] * heads, worst)
+        sequence = self.model.sequences.get(job["seq"])
+        if job.get("check_stored") and sequence is not None and sequence.open:
+            self.check_stored(job["seq"], (job["layer"], job["kv_head"]), name)
+
+    def check_stored(self, seq, key, when=""):
+        """The table in memory and every row the model holds in its mapped pages, value for value.
+
+        Page IDs are learnt from the table. Rows are compared as stored:
+        BF16 or E4M3 bytes decoded, NaN matching NaN and the sign of zero kept.
+        Returns the number of rows compared.
+        """
+        table = self.model.sequences[seq].tables[key]
+        where = f"{when + ': ' if when else ''}seq {seq} table {key}"
+        if hasattr(table, "sinks"):
+            local_host.check_table(self, seq, key, when)
+        else:
+            for lpage in sorted(table.pages):
+                self.bind_entry(seq, key, lpage)
+            for lpage in range(self.model.table_entries):
+                if lpage not in table.pages:
+                    entry = self.read_entry(seq, key, lpage)
+                    assert not entry >> 31, f"{where}: entry {lpage} is valid (0x{entry:08x}) but maps no page in the model"
+        rows = fp8.row_format(self.model, *key)
+        compared = 0
+        for pos in sorted(table.keys):
+            lpage = pos // engine.TOKENS_PER_PAGE
+            if hasattr(table, "sinks") and pos < table.sink_count:
+                page = table.sinks.get(lpage)
+            else:
+                page = table.pages.get(lpage)
+            if page is None:
+                continue
+            base = self.page_address(page)
+            row = pos % engine.TOKENS_PER_PAGE
+            for address, want, what in (
+                (rows.k_address(base, row), table.keys[pos], "K"),
+                (rows.v_address(base, row), table.values[pos], "V"),
+            ):
+                raw = self.memory.read(address, rows.row_bytes)
+                seen = fp8.decode(np.frombuffer(raw, dtype=np.uint8)) if rows.fmt else numerics.bf16_from_bytes(raw)
+                same = np.array_equal(seen, want, equal_nan=True) and np.array_equal(np.signbit(seen), np.signbit(want))
+                if not same:
+                    bad = int(np.argmax(~((seen == want) | (np.isnan(seen) & np.isnan(want)))))
+                    raise AssertionError(
+                        f"{where}: {what} row of t={pos} in page {page} row {row} differs at element {bad}: "
+                        f"{seen[bad]!r} against {want[bad]!r}"
+                    )
+            compared += 1
+        return compared
+
     def expect_failure(self, submission, status):
         """Turn a posted job into one that ends with a read or write error."""
         job = submission.job
@@ -671,6 +848,9 @@ class Host:
                 if want is not None:
                     seen = getattr(record, field_name)
                     assert seen == want, f"{name}: {field_name} {seen}, expected {want}"
+        # A chunk's output and pages say more about a fault than its page counts do
+        if submission.job.get("kind") == "chunk":
+            self.check_chunk(submission)
         if expected.status == engine.ST_OK:
             for field_name in ("pages_read", "pages_new", "pages_freed"):
                 want = getattr(expected, field_name)
