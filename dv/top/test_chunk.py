@@ -1,5 +1,6 @@
 """Top-level tests of chunk jobs against the reference model."""
 
+import copy
 import random
 
 import numpy as np
@@ -203,13 +204,13 @@ async def test_chunk_vs_tokens_local_fp8(dut):
 
 @cocotb.test()
 async def test_chunk_positions(dut):
-    """Global and local chunks from t = 0, from mid-page and from a page boundary."""
+    """Global and local chunks from t = 0, from mid-page, from a page boundary and from the last row of a page."""
     env = make_env(dut, 305)
 
     async def body():
         host = await start(env, 305, [global_layer(), local_layer(4, 64)])
         seq = 1
-        for pos, chunk, heads in ((0, 20, 3), (17, 40, 2), (64, 32, 4), (45, 19, 5)):
+        for pos, chunk, heads in ((0, 20, 3), (17, 40, 2), (64, 32, 4), (95, 9, 2), (45, 19, 5)):
             for layer in (0, 1):
                 await open_sequence(host, seq, pos)
                 await run_chunk(host, seq, pos, chunk, heads, layer)
@@ -486,8 +487,18 @@ async def test_chunk_onnx_masks(dut):
             queries = numerics.to_bf16(rng.standard_normal((rows, numerics.HEAD_DIM))).astype(np.float64)
             keys = numerics.to_bf16(rng.standard_normal((chunk, numerics.HEAD_DIM))).astype(np.float64)
             values = numerics.to_bf16(rng.standard_normal((chunk, numerics.HEAD_DIM))).astype(np.float64)
+            stepped = copy.deepcopy(model)
             result = model.chunk(1, 0, 0, pos, chunk, heads, 1, keys, values, queries)
             assert result.expected.status == engine.ST_OK
+
+            # Each row against the one-token step at its position, run on a copy of the model
+            for offset in range(chunk):
+                rows_of = slice(offset * heads, (offset + 1) * heads)
+                stepped.job(1, 0, 0, pos + offset, heads, 1, keys[offset], values[offset])
+                alone, _ = stepped.job_output(1, 0, 0, pos + offset, queries[rows_of])
+                assert np.array_equal(alone, result.reference[rows_of]), f"case {number}: row of t={pos + offset} differs from its step"
+            assert stepped.sequences[1].tables[(0, 0)].pages == table.pages, f"case {number}: tables differ from the steps"
+            assert stepped.global_free == model.global_free and stepped.local_free == model.local_free
 
             # Every key up to the last position, with a -inf bias where a row's mask hides it
             tokens = pos + chunk
