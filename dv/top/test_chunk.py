@@ -8,6 +8,7 @@ import cocotb
 
 import host as host_module
 from host import Host, finish
+from landing import LandingMonitor
 from model import chunk as chunk_model
 from model import engine, fp8, local, numerics
 from model.engine import LayerConfig
@@ -246,7 +247,7 @@ async def test_chunk_crosses_sinks(dut):
 
 @cocotb.test()
 async def test_chunk_longer_than_window(dut):
-    """W = 32, C = 256: the ring slides inside the chunk, and never maps more than R + 1 pages."""
+    """W = 32, C = 256: the ring slides inside the chunk, then a one-token job and a chunk of another sequence."""
     env = make_env(dut, 307)
 
     async def body():
@@ -335,14 +336,13 @@ def steep_history(late, big):
     return history
 
 
-@cocotb.test()
-async def test_chunk_late_page_one_lane(dut):
-    """A late page whose scores exceed the running maximum by 2^7 in one lane only."""
-    env = make_env(dut, 310)
+async def late_page_one_lane(dut, seed, heads, chunk):
+    """Lane 3 of one pass of H*C = 8 rows scores a late-landing page far above the rest."""
+    env = make_env(dut, seed)
     late, big, sm_scale = 2, 60.0, 0.125
 
     async def body():
-        host = await start(env, 310, [global_layer(sm_scale=sm_scale)])
+        host = await start(env, seed, [global_layer(sm_scale=sm_scale)])
         await open_sequence(host, 1, 190, steep_history(late, big))
         table = host.model.sequences[1].tables[(0, 0)]
         late_low = host.page_address(table.pages[late])
@@ -350,7 +350,6 @@ async def test_chunk_late_page_one_lane(dut):
         env.kv_settings.read_delay = lambda port, low, high: 1500 if low < late_high and late_low < high else None
 
         # One pass of eight rows: lane 3 points at the raised page, the others away from it
-        heads, chunk = 4, 2
         queries = host.rng.standard_normal((heads * chunk, numerics.HEAD_DIM))
         queries[:, :8] = -2.0
         queries[3, :8] = 2.0
@@ -362,13 +361,29 @@ async def test_chunk_late_page_one_lane(dut):
         env.log.info("late page scores above the other pages, by lane, in log2 units: %s", np.round(gap, 1).tolist())
         assert gap[3] >= 128, f"lane 3 gap only {gap[3]:.1f}"
         assert (np.delete(gap, 3) < 0).all(), "another lane scores the late page highest"
+        monitor = LandingMonitor(dut)
         submission = await run_chunk(host, 1, 190, chunk, heads, queries=queries)
         assert len(submission.job["result"].passes) == 1, "the chunk does not fit one pass"
+
+        # The raised page must land after every other page of the pass
+        pages = [(lpage, host.page_address(table.pages[lpage]), host.page_address(table.pages[lpage]) + host.page_bytes) for lpage in range(6)]
+        landed = monitor.pages(pages, submission.doorbell_cycle, submission.record_cycle)
+        monitor.stop()
+        env.log.info("pages (page, first, last landing cycle): %s", landed)
+        assert len(landed) == 6, f"only {len(landed)} of 6 pages were read"
+        late_first = [first for lpage, first, _ in landed if lpage == late][0]
+        assert late_first > max(last for lpage, _, last in landed if lpage != late), "the raised page did not land last"
         env.kv_settings.read_delay = None
         await close_sequence(host, 1)
         await finish(env, host)
 
-    await env.run(body(), 200_000, "test_chunk_late_page_one_lane")
+    await env.run(body(), 200_000, f"late page, C={chunk} H={heads}")
+
+
+@cocotb.test()
+async def test_chunk_late_page_one_lane(dut):
+    """A late page whose scores exceed the running maximum by 2^7 in one lane only."""
+    await late_page_one_lane(dut, 310, 4, 2)
 
 
 @cocotb.test()
