@@ -133,9 +133,9 @@ SPLIT_top_2 = test_latency_cold test_interleaved_sequences test_s2_interleaved_s
 SPLIT_top_epochs_1 = test_commit_ack_output_traffic
 SPLIT_top_resize_pool_1 = test_m2_resize_back_and_forth
 SPLIT_top_resize_pool_2 = test_r11_ack_every_change
-SPLIT_top_chunk_1 = test_chunk_vs_tokens_global_bf16 test_chunk_vs_tokens_global_fp8
-SPLIT_top_chunk_2 = test_chunk_vs_tokens_local_bf16 test_chunk_vs_tokens_local_fp8
-SPLIT_top_chunk_3 = test_chunk_positions test_chunk_crosses_sinks test_chunk_after_fork
+SPLIT_top_chunk_1 = test_chunk_vs_tokens_global_fp8
+SPLIT_top_chunk_2 = test_chunk_vs_tokens_global_bf16 test_chunk_vs_tokens_local_fp8
+SPLIT_top_chunk_3 = test_chunk_vs_tokens_local_bf16 test_chunk_positions test_chunk_crosses_sinks test_chunk_after_fork
 SPLITS = $(patsubst SPLIT_%,%,$(filter SPLIT_%,$(.VARIABLES)))
 
 # A filter that matches a test's full name (module.test) for the names given
