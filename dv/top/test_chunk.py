@@ -220,6 +220,19 @@ async def test_chunk_positions(dut):
                 host.check_stored(seq, (layer, 0), "after the chunk and the next token")
                 await close_sequence(host, seq)
                 seq += 1
+
+        # Two chunks and a token of one table behind one doorbell, so the second chunk's appends meet the first's passes
+        for layer in (0, 1):
+            await open_sequence(host, seq, 0)
+            batch = [
+                host.post_chunk(seq, 0, 40, heads=2, layer=layer, check_stored=False),
+                host.post_chunk(seq, 40, 30, heads=3, layer=layer, check_stored=False),
+                host.post_job(seq, 70, heads=4, layer=layer),
+            ]
+            await run(host, batch)
+            host.check_stored(seq, (layer, 0), "after two chunks and a token in flight together")
+            await close_sequence(host, seq)
+            seq += 1
         await finish(env, host)
 
     await env.run(body(), 400_000, "test_chunk_positions")
