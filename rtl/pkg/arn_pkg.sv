@@ -712,6 +712,7 @@ package arn_pkg;
     logic [31:0] sm_scale;
     logic [31:0] k_scale;
     lane_mask_t mask;
+    logic [POS_W-1:0] key_pos;
     logic [PASS_HEADS-1:0][31:0] score;
   } score_t;
 
