@@ -30,6 +30,7 @@
 #define ARN_TOKENS_PER_PAGE 32u
 #define ARN_MAX_WINDOW 32768u
 #define ARN_MAX_SINKS 64u
+#define ARN_CHUNK_LIMIT 256u
 
 /* Global registers */
 #define ARN_REG_ID 0x0000u
@@ -46,6 +47,7 @@
 #define ARN_REG_POOL_LOCAL_FREE 0x002Cu
 #define ARN_REG_POOL_GLOBAL_FREE 0x0030u
 #define ARN_REG_POOL_LOCAL_COMMITTED 0x0034u
+#define ARN_REG_MAX_CHUNK 0x0038u
 #define ARN_REG_ERR_STATUS 0x0040u
 #define ARN_REG_ERR_ENABLE 0x0044u
 #define ARN_REG_ERR_LOG0 0x0048u
@@ -238,7 +240,8 @@ struct arn_desc {
   uint64_t addr1;
   uint64_t addr2;
   uint64_t addr3;
-  uint8_t reserved[16];
+  uint16_t chunk;
+  uint8_t reserved[14];
 } __attribute__((packed));
 
 /* Completion record, 32 B */
@@ -274,7 +277,8 @@ ARN_STATIC_ASSERT(offsetof(struct arn_desc, seq) == 8, "descriptor seq");
 ARN_STATIC_ASSERT(offsetof(struct arn_desc, arg) == 12, "descriptor arg");
 ARN_STATIC_ASSERT(offsetof(struct arn_desc, addr0) == 16, "descriptor addr0");
 ARN_STATIC_ASSERT(offsetof(struct arn_desc, addr3) == 40, "descriptor addr3");
-ARN_STATIC_ASSERT(offsetof(struct arn_desc, reserved) == 48, "descriptor end");
+ARN_STATIC_ASSERT(offsetof(struct arn_desc, chunk) == 48, "descriptor chunk");
+ARN_STATIC_ASSERT(offsetof(struct arn_desc, reserved) == 50, "descriptor end");
 ARN_STATIC_ASSERT(sizeof(struct arn_cpl_rec) == ARN_CPL_REC_BYTES, "record size");
 ARN_STATIC_ASSERT(offsetof(struct arn_cpl_rec, tag) == 4, "record tag");
 ARN_STATIC_ASSERT(offsetof(struct arn_cpl_rec, epoch) == 10, "record epoch");

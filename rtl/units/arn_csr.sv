@@ -535,6 +535,7 @@ module arn_csr #(
           REG_POOL_LOCAL_FREE[7:0]: rd_value = 32'(local_free_view);
           REG_POOL_GLOBAL_FREE[7:0]: rd_value = 32'(global_free_view);
           REG_POOL_LOCAL_COMMITTED[7:0]: rd_value = 32'(pool_sts_i.local_committed);
+          REG_MAX_CHUNK[7:0]: rd_value = 32'(CFG.MAX_CHUNK);
           REG_ERR_STATUS[7:0]: rd_value = 32'(err_status_q);
           REG_ERR_ENABLE[7:0]: rd_value = 32'(err_enable_q);
           REG_ERR_LOG0[7:0]: rd_value = err_log0_q;

@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 # CFG_LAYOUT_CSR of the package
 LAYERS = 16
 HEADS = 8
+MAX_CHUNK = 256
 
 CLOCK_NS = 10
 WAIT_CYCLES = 500
@@ -14,6 +15,7 @@ WAIT_CYCLES = 500
 REG_NUM_LAYERS = 0x020
 REG_EPOCH = 0x010
 REG_ID = 0x000
+REG_MAX_CHUNK = 0x038
 ID_VALUE = 0x41524E42
 
 OP_COMMIT = 0x07
@@ -278,3 +280,18 @@ async def test_num_layers_limit(dut):
     kv_heads, sm_scale = await csr.layer_lookup(LAYERS + 3)
     expect(kv_heads == 0 and sm_scale == 0, f"look-up past the table: {kv_heads}, {sm_scale:x}")
     dut._log.info("layer look-ups inside and past the table checked")
+
+
+@cocotb.test()
+async def test_max_chunk(dut):
+    """MAX_CHUNK reads the configured chunk limit and ignores writes."""
+    csr = await setup(dut)
+    value = await csr.read(REG_MAX_CHUNK)
+    expect(value == MAX_CHUNK, f"MAX_CHUNK reads {value}, not {MAX_CHUNK}")
+    dut._log.info("MAX_CHUNK reads %d", value)
+    await csr.write(REG_MAX_CHUNK, 0x0000_0011)
+    value = await csr.read(REG_MAX_CHUNK)
+    expect(value == MAX_CHUNK, f"MAX_CHUNK reads {value} after a write of 17")
+    value = await csr.read(REG_EPOCH)
+    expect(value == 0, f"EPOCH reads {value} after a write to MAX_CHUNK")
+    dut._log.info("MAX_CHUNK kept its value through a write")
