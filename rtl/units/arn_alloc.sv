@@ -48,6 +48,10 @@ module arn_alloc #(
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned ENTRY_W = PAGE_ID_W + 1;
+  localparam int unsigned STEP_MAX = 3;
+  localparam int unsigned PARTS = (ADM_PAGES_MAX + STEP_MAX - 1) / STEP_MAX;
+  localparam int unsigned PART_W = $clog2(PARTS);
+  localparam int unsigned NEEDS = 1 << ADM_CNT_W;
 
   typedef logic [PAGE_ID_W-1:0] id_t;
   typedef logic [ENTRY_W-1:0] entry_t;
@@ -242,9 +246,12 @@ module arn_alloc #(
   logic pick_to_spare;
   logic pick_to_head;
 
+  logic pick_from_spare;
+
   assign pick_load = (eligible != '0) && !spare_valid_q;
   assign pick_to_spare = pick_load && pick_valid_q && !s1_fire;
   assign pick_to_head = pick_load && !pick_to_spare;
+  assign pick_from_spare = s1_fire && spare_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,7 +266,7 @@ module arn_alloc #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_fire && spare_valid_q) begin
+    if (pick_from_spare) begin
       pick_q <= spare_q;
       pick_client_q <= spare_client_q;
     end else if (pick_to_head) begin
@@ -292,11 +299,16 @@ module arn_alloc #(
   logic [FREE_CNT_W-1:0] free_count;
 
   logic sel_pool;
-  logic [1:0] sel_count;
-  assign sel_count = sel.count[1:0];
   logic [1:0][TOTAL_W-1:0] pool_free;
-  logic [1:0][1:0][3:0] free_short;
+  logic [1:0][1:0][NEEDS-1:0] free_short;
   logic alloc_ok;
+  logic count_bad;
+  logic [ADM_CNT_W-1:0] left_q;
+  logic [PART_W-1:0] part_q;
+  logic [1:0] step;
+  logic step_last;
+  logic gather;
+  logic part_pop;
 
   assign sel = pick_q;
   assign sel_pool = sel.pool;
@@ -305,13 +317,25 @@ module arn_alloc #(
       (sel.op == AL_INCREF);
   assign in_range = (32'(sel.page) < 32'(space_q));
   assign sel_word = word_t'(sel.page >> 2);
-  assign alloc_fail = (sel.count == '0) || (sel.count > ADM_CNT_W'(3)) || free_short[sel_pool][sel.from_hold][sel_count];
   assign count_go = ready_q && is_count_op && in_range;
   assign read_want = fix_pending || (pick_valid_q && ready_q && is_count_op);
   assign free_room = (32'(free_count) + 2) <= FREE_DEPTH;
-  assign stall = (ready_q && is_alloc && alloc_wait) || (count_go && !hit && flush_forced) ||
-      check_wait;
+  assign stall = (ready_q && is_alloc && (alloc_wait || gather)) ||
+      (count_go && !hit && flush_forced) || check_wait;
   assign s1_fire = pick_valid_q && !init_active && free_room && !stall && !fix_pending;
+
+  // Take an allocation in steps of up to three pages
+  // The free count is checked for the whole allocation in its first step only, and no other
+  // request fires until its last step, so every later step finds its pages. The steps before
+  // the last keep their pages here and leave the request in the request stage.
+  assign count_bad = (sel.count == '0) || (sel.count > ADM_CNT_W'(ADM_PAGES_MAX));
+  assign alloc_fail = (part_q == '0) &&
+      (count_bad || free_short[sel_pool][sel.from_hold][sel.count]);
+  assign step_last = (left_q <= ADM_CNT_W'(STEP_MAX));
+  assign step = step_last ? left_q[1:0] : 2'(STEP_MAX);
+  assign gather = !alloc_fail && !step_last;
+  assign part_pop = pick_valid_q && !init_active && !fix_pending && ready_q && is_alloc &&
+      gather && !alloc_wait;
 
   // Borrow from the giving stack while this pool is owed pages it does not hold yet
   // Borrows and waits are flagged for every pool, hold flag and count from registers alone, and
@@ -323,7 +347,6 @@ module arn_alloc #(
   logic [3:0] owed_enough;
   logic [1:0][3:0] borrow_at;
   logic [1:0][3:0] src_at;
-  logic [1:0][1:0][3:0] wait_at;
   logic borrow;
   logic pop_src;
 
@@ -331,20 +354,12 @@ module arn_alloc #(
     for (genvar p = 0; p < 2; p++) begin : g_pool
       assign borrow_at[p][k] = (owed_pool == pool_e'(p)) && stack_short[p][k] && owed_enough[k];
       assign src_at[p][k] = borrow_at[p][k] ? 1'(1 - p) : 1'(p);
-
-      for (genvar h = 0; h < 2; h++) begin : g_hold
-        if (k == 0) begin : g_none
-          assign wait_at[p][h][k] = 1'b0;
-        end else begin : g_some
-          assign wait_at[p][h][k] = !free_short[p][h][k] && !stack_at_least[src_at[p][k]][k];
-        end
-      end
     end
   end
 
-  assign borrow = borrow_at[sel_pool][sel_count];
-  assign pop_src = src_at[sel_pool][sel_count];
-  assign alloc_wait = wait_at[sel_pool][sel.from_hold][sel_count];
+  assign borrow = borrow_at[sel_pool][step];
+  assign pop_src = src_at[sel_pool][step];
+  assign alloc_wait = !alloc_fail && !stack_at_least[pop_src][step];
 
   // Keep the pool sizes, free counts, reservations and holds
   logic [TOTAL_W-1:0] committed;
@@ -356,6 +371,13 @@ module arn_alloc #(
   logic move_ok;
   logic move_fire;
   logic alloc_pop;
+  alloc_req_t step_req;
+
+  // The pool accounts each step as an allocation of its own pages
+  always_comb begin
+    step_req = sel;
+    if (is_alloc) step_req.count = ADM_CNT_W'(step);
+  end
 
   arn_alloc_pool #(
       .CFG(CFG)
@@ -366,7 +388,7 @@ module arn_alloc #(
       .global_size_i (global_size_cfg_q),
       .local_size_i  (local_size_cfg_q),
       .ready_i       (ready_q),
-      .req_i         (sel),
+      .req_i         (step_req),
       .fire_i        (s1_fire),
       .alloc_pop_i   (alloc_pop),
       .free_in_i     (free_in),
@@ -389,10 +411,56 @@ module arn_alloc #(
   logic [1:0] single_push;
 
   assign alloc_ok  = ready_q && is_alloc && !alloc_fail;
-  assign alloc_pop = s1_fire && alloc_ok;
+  assign alloc_pop = (s1_fire && alloc_ok) || part_pop;
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
-    assign pop_count[p] = (alloc_pop && pop_src == 1'(p)) ? sel_count : 2'(single_pop[p]);
+    assign pop_count[p] = (alloc_pop && pop_src == 1'(p)) ? step : 2'(single_pop[p]);
+  end
+
+  // Keep the pages of the steps before the last
+  id_t [PARTS-2:0][STEP_MAX-1:0] part_pages_q;
+  id_t [ADM_PAGES_MAX-1:0] alloc_pages;
+
+  for (genvar g = 0; g < PARTS - 1; g++) begin : g_part
+    always_ff @(posedge clk_i) begin
+      if (part_pop && (part_q == PART_W'(g))) begin
+        for (int unsigned i = 0; i < STEP_MAX; i++) begin
+          part_pages_q[g][i] <= pop_entries[pop_src][i][PAGE_ID_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Place the kept pages ahead of those of the last step
+  for (genvar i = 0; i < ADM_PAGES_MAX; i++) begin : g_page
+    localparam int unsigned PART = i / STEP_MAX;
+    localparam int unsigned SLOT = i % STEP_MAX;
+    if (PART < PARTS - 1) begin : g_kept
+      assign alloc_pages[i] = (PART_W'(PART) < part_q) ? part_pages_q[PART][SLOT] :
+          pop_entries[pop_src][SLOT][PAGE_ID_W-1:0];
+    end else begin : g_last
+      assign alloc_pages[i] = pop_entries[pop_src][SLOT][PAGE_ID_W-1:0];
+    end
+  end
+
+  // Count the steps and the pages left, and start over after an initialization
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+      part_q <= '0;
+    end else if (pick_from_spare) begin
+      left_q <= spare_q.count;
+      part_q <= '0;
+    end else if (pick_to_head) begin
+      left_q <= req[grant_idx].count;
+      part_q <= '0;
+    end else if (init_start) begin
+      left_q <= sel.count;
+      part_q <= '0;
+    end else if (part_pop) begin
+      left_q <= left_q - ADM_CNT_W'(STEP_MAX);
+      part_q <= part_q + 1'b1;
+    end
   end
 
   always_comb begin
@@ -400,10 +468,8 @@ module arn_alloc #(
     unique case (sel.op)
       AL_ALLOC: begin
         s1_rsp.ok = alloc_ok;
-        for (int unsigned i = 0; i < 3; i++) begin
-          if (alloc_ok && i < 32'(sel.count)) begin
-            s1_rsp.pages[i] = pop_entries[pop_src][i][PAGE_ID_W-1:0];
-          end
+        for (int unsigned i = 0; i < ADM_PAGES_MAX; i++) begin
+          if (alloc_ok && i < 32'(sel.count)) s1_rsp.pages[i] = alloc_pages[i];
         end
       end
       AL_RESERVE: s1_rsp.ok = reserve_ok;
@@ -424,7 +490,7 @@ module arn_alloc #(
       .move_pool_i     (pool_e'(sel_pool)),
       .move_amount_i   (TOTAL_W'(sel.amount)),
       .borrow_valid_i  (alloc_pop && borrow),
-      .borrow_count_i  (sel_count),
+      .borrow_count_i  (step),
       .alloc_pop_i     (alloc_pop),
       .free_push_i     (free_in),
       .stack_at_least_i(stack_at_least),
@@ -466,7 +532,7 @@ module arn_alloc #(
       fix_valid_q <= '0;
     end else if (alloc_pop) begin
       for (int unsigned i = 0; i < 3; i++) begin
-        fix_valid_q[i] <= (i < 32'(sel.count)) && (pop_entries[pop_src][i][PAGE_ID_W] != sel_pool);
+        fix_valid_q[i] <= (i < 32'(step)) && (pop_entries[pop_src][i][PAGE_ID_W] != sel_pool);
       end
     end else if (fix_go) begin
       fix_valid_q <= fix_valid_q & ~fix_first;
@@ -692,7 +758,23 @@ module arn_alloc #(
   a_spare_behind_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> pick_valid_q);
   a_fix_before_clients :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_pending |-> !s1_fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_pending |-> !s1_fire && !part_pop);
+  a_part_only_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_q != '0 |-> pick_valid_q && is_alloc && ready_q && !alloc_fail);
+  a_part_holds_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_pop |=> pick_valid_q && $stable(
+      pick_q
+  ) && $stable(
+      pick_client_q
+  ));
+  a_part_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q && is_alloc && !count_bad |->
+      32'(left_q) + STEP_MAX * 32'(part_q) == 32'(sel.count));
+  a_part_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_q != '0 |-> 32'(pool_free[sel_pool]) >= 32'(left_q));
   a_move_no_pop_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (single_pop != '0) |-> !alloc_pop && (single_push & free_in) == '0);
@@ -721,7 +803,7 @@ module arn_alloc #(
     end else begin
       if (alloc_pop) begin
         for (int unsigned i = 0; i < 3; i++) begin
-          if (i < 32'(sel.count)) page_free_q[pop_entries[pop_src][i][PAGE_ID_W-1:0]] <= 1'b0;
+          if (i < 32'(step)) page_free_q[pop_entries[pop_src][i][PAGE_ID_W-1:0]] <= 1'b0;
         end
       end
       if (free_accept) page_free_q[free_push_i.page] <= 1'b1;
@@ -731,7 +813,7 @@ module arn_alloc #(
   logic [2:0] pop_not_free;
 
   for (genvar i = 0; i < 3; i++) begin : g_pop_check
-    assign pop_not_free[i] = (i < 32'(sel.count)) &&
+    assign pop_not_free[i] = (i < 32'(step)) &&
         !page_free_q[pop_entries[pop_src][i][PAGE_ID_W-1:0]];
   end
 
@@ -739,9 +821,9 @@ module arn_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_pop |-> pop_not_free == '0);
   a_pop_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_pop && sel_count >= 2'd2 |->
+      alloc_pop && step >= 2'd2 |->
       pop_entries[pop_src][0][PAGE_ID_W-1:0] != pop_entries[pop_src][1][PAGE_ID_W-1:0] &&
-      (sel_count == 2'd2 ||
+      (step == 2'd2 ||
        (pop_entries[pop_src][2][PAGE_ID_W-1:0] != pop_entries[pop_src][0][PAGE_ID_W-1:0] &&
         pop_entries[pop_src][2][PAGE_ID_W-1:0] != pop_entries[pop_src][1][PAGE_ID_W-1:0])));
   a_push_held :

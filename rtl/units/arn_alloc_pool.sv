@@ -2,31 +2,32 @@
 
 module arn_alloc_pool #(
     parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_DEFAULT,
-    localparam int unsigned TOTAL_W = $clog2(CFG.POOL_PAGES + 1)
+    localparam int unsigned TOTAL_W = $clog2(CFG.POOL_PAGES + 1),
+    localparam int unsigned NEEDS = 1 << arn_pkg::ADM_CNT_W
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                init_start_i,
-    input  logic                [TOTAL_W-1:0]                   global_size_i,
-    input  logic                [TOTAL_W-1:0]                   local_size_i,
-    input  logic                                                ready_i,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      init_start_i,
+    input  logic                [TOTAL_W-1:0]                         global_size_i,
+    input  logic                [TOTAL_W-1:0]                         local_size_i,
+    input  logic                                                      ready_i,
     // The request in the request stage and what it does this cycle
-    input  arn_pkg::alloc_req_t                                 req_i,
-    input  logic                                                fire_i,
-    input  logic                                                alloc_pop_i,
-    input  logic                [        1:0]                   free_in_i,
+    input  arn_pkg::alloc_req_t                                       req_i,
+    input  logic                                                      fire_i,
+    input  logic                                                      alloc_pop_i,
+    input  logic                [        1:0]                         free_in_i,
     // Checks of the request
-    output logic                [        1:0][        1:0][3:0] free_short_o,
-    output logic                                                reserve_ok_o,
-    output logic                                                unreserve_ok_o,
-    output logic                                                move_ok_o,
-    output logic                                                move_fire_o,
-    output logic                                                check_wait_o,
+    output logic                [        1:0][        1:0][NEEDS-1:0] free_short_o,
+    output logic                                                      reserve_ok_o,
+    output logic                                                      unreserve_ok_o,
+    output logic                                                      move_ok_o,
+    output logic                                                      move_fire_o,
+    output logic                                                      check_wait_o,
     // Live state
-    output logic                [        1:0][TOTAL_W-1:0]      free_o,
-    output logic                [TOTAL_W-1:0]                   committed_o,
-    output logic                [TOTAL_W-1:0]                   local_size_o,
-    output logic                [TOTAL_W-1:0]                   global_size_o
+    output logic                [        1:0][TOTAL_W-1:0]            free_o,
+    output logic                [TOTAL_W-1:0]                         committed_o,
+    output logic                [TOTAL_W-1:0]                         local_size_o,
+    output logic                [TOTAL_W-1:0]                         global_size_o
 );
 
   import arn_pkg::*;
@@ -70,7 +71,7 @@ module arn_alloc_pool #(
       logic [TOTAL_W-1:0] avail;
       assign avail = ((p == POOL_GLOBAL) && (h == 0)) ? global_unheld : free_q[p];
       assign free_short_o[p][h][0] = 1'b0;
-      for (genvar k = 1; k < 4; k++) begin : g_need
+      for (genvar k = 1; k < NEEDS; k++) begin : g_need
         assign free_short_o[p][h][k] = (avail < TOTAL_W'(k));
       end
     end

@@ -454,7 +454,8 @@ module arn_cmd #(
   logic job_epoch_bank;
 
   arn_cmd_job #(
-      .SEQS(SEQS)
+      .SEQS     (SEQS),
+      .MAX_CHUNK(CFG.MAX_CHUNK)
   ) u_job (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -1,7 +1,8 @@
 // Job admission
 
 module arn_cmd_job #(
-    parameter int unsigned SEQS = 1 << arn_pkg::SEQ_W
+    parameter int unsigned SEQS      = 1 << arn_pkg::SEQ_W,
+    parameter int unsigned MAX_CHUNK = arn_pkg::CHUNK_LIMIT
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -53,6 +54,8 @@ module arn_cmd_job #(
   import arn_pkg::*;
 
   localparam int unsigned MAX_HEADS = 16;
+  localparam int unsigned LAST_W = 33;
+  localparam int unsigned PAGE_W = POS_W - 4;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -82,26 +85,67 @@ module arn_cmd_job #(
   logic bad_param;
   logic beyond_table;
   logic [4:0] entries_log2;
-  logic need_page;
   logic need_spare;
   logic rec_send;
+  logic [CHUNK_LEN_W-1:0] chunk_q;
+  logic chunk_bad_q;
+  logic [LAST_W-1:0] last_q;
+  logic [PAGE_W-1:0] first_page_q;
+  logic [PAGE_W-1:0] span_q;
+  logic [ADM_CNT_W-1:0] new_pages;
+  logic [ADM_CNT_W-1:0] new_q;
+  logic spare_q;
 
   assign cur_seq = cur_q.seq[SEQ_W-1:0];
   assign seq_in_range = (cur_q.seq < 16'(SEQS));
 
-  // A global job's page must fall inside its block table
+  // Find the chunk's last position and the pages that it starts
+  // Both follow the descriptor by one and two cycles, well before the checks read them, so that
+  // the adders stay apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q <= CHUNK_LEN_W'(1);
+      chunk_bad_q <= 1'b0;
+      last_q <= '0;
+      first_page_q <= '0;
+      span_q <= '0;
+    end else begin
+      chunk_q <= (cur_q.chunk == '0) ? CHUNK_LEN_W'(1) : CHUNK_LEN_W'(cur_q.chunk);
+      chunk_bad_q <= (32'(cur_q.chunk) > MAX_CHUNK);
+      last_q <= LAST_W'(cur_q.arg) + ((cur_q.chunk == '0) ? '0 : LAST_W'(cur_q.chunk) - 1'b1);
+      first_page_q <= PAGE_W'(cur_q.arg[31:5]) + PAGE_W'(cur_q.arg[4:0] != '0);
+      span_q <= PAGE_W'(last_q[LAST_W-1:5]) + 1'b1 - first_page_q;
+    end
+  end
+
+  // Count the global-pool pages that the chunk starts
+  // A global layer starts a page at every multiple of 32 in the chunk. A local layer takes only
+  // the sink pages, those below ceil(S/32), at most four.
+  logic [2:0] sink_pages;
+  logic [2:0] sink_room;
+
+  assign sink_pages = 3'((8'(snap_q.snap.sinks) + 8'd31) >> 5);
+  assign sink_room  = (first_page_q >= PAGE_W'(sink_pages)) ? 3'd0 : sink_pages - 3'(first_page_q);
+
+  always_comb begin
+    if (snap_q.snap.kind == KIND_GLOBAL) begin
+      new_pages = ADM_CNT_W'(span_q);
+    end else if (span_q < PAGE_W'(sink_room)) begin
+      new_pages = ADM_CNT_W'(span_q);
+    end else begin
+      new_pages = ADM_CNT_W'(sink_room);
+    end
+  end
+
+  // The chunk's last page must fall inside a global block table
   assign entries_log2 = (table_log2_i < 5'd2) ? 5'd0 : table_log2_i - 5'd2;
   assign beyond_table = (snap_q.snap.kind == KIND_GLOBAL) &&
-      ((32'(cur_q.arg[POS_W-1:5]) >> entries_log2) != 32'd0);
+      ((32'(last_q[POS_W-1:5]) >> entries_log2) != 32'd0);
 
   assign bad_param = !seq_in_range || (cur_q.layer >= 8'(1 << LAYER_W)) ||
       (cur_q.kv_head >= 8'(1 << KVH_W)) || !snap_q.layer_ok || !snap_q.head_ok ||
-      (cur_q.num_heads == 8'd0) || (cur_q.num_heads > 8'(MAX_HEADS)) ||
-      (cur_q.arg > 32'(MAX_POS)) || beyond_table;
-
-  // A global job takes its tail page at the first token of a page, a local job only its sink page
-  assign need_page = (cur_q.arg[4:0] == 5'd0) &&
-      ((snap_q.snap.kind == KIND_GLOBAL) || (cur_q.arg < 32'(snap_q.snap.sinks)));
+      (cur_q.num_heads == 8'd0) || (cur_q.num_heads > 8'(MAX_HEADS)) || chunk_bad_q ||
+      (last_q > LAST_W'(MAX_POS)) || beyond_table;
 
   // A shared sequence's token that goes into a partly filled global-pool page may copy it, so
   // the job takes a spare. A ring page copy draws on the reservation instead.
@@ -132,6 +176,8 @@ module arn_cmd_job #(
       epoch_q <= '0;
       status_q <= ST_OK;
       adm_q <= '0;
+      new_q <= '0;
+      spare_q <= 1'b0;
     end else begin
       unique case (state_q)
         S_IDLE: begin
@@ -175,13 +221,15 @@ module arn_cmd_job #(
 
         S_CHECK: begin
           status_q <= check_status;
-          state_q  <= (check_status == ST_OK) ? S_WAIT_SLOT : S_REC;
+          new_q <= new_pages;
+          state_q <= (check_status == ST_OK) ? S_WAIT_SLOT : S_REC;
         end
 
-        // Wait for a job slot, then ask for the tail page of a new logical page
+        // Wait for a job slot, then ask for the new pages and the spare in one request
         S_WAIT_SLOT: begin
           if (slot_free_any_i) begin
-            state_q <= (need_page || need_spare) ? S_ALLOC_REQ : S_DISPATCH;
+            spare_q <= need_spare;
+            state_q <= ((new_q != '0) || need_spare) ? S_ALLOC_REQ : S_DISPATCH;
           end
         end
 
@@ -192,13 +240,12 @@ module arn_cmd_job #(
         S_ALLOC_RSP: begin
           if (alloc_rsp_valid_i) begin
             if (alloc_rsp_i.ok) begin
-              if (need_spare) begin
-                adm_q.spare_valid <= 1'b1;
-                adm_q.spare <= alloc_rsp_i.pages[0];
-              end else begin
-                adm_q.count <= ADM_CNT_W'(1);
-                adm_q.pages[0] <= alloc_rsp_i.pages[0];
+              adm_q.count <= new_q;
+              for (int unsigned i = 0; i < ADM_NEW_MAX; i++) begin
+                adm_q.pages[i] <= (i < 32'(new_q)) ? alloc_rsp_i.pages[i] : '0;
               end
+              adm_q.spare_valid <= spare_q;
+              adm_q.spare <= spare_q ? alloc_rsp_i.pages[new_q] : '0;
               state_q <= S_DISPATCH;
             end else begin
               status_q <= ST_RETRY;
@@ -237,6 +284,7 @@ module arn_cmd_job #(
     job_o.kv_head = cur_q.kv_head[KVH_W-1:0];
     job_o.pos = cur_q.arg[POS_W-1:0];
     job_o.num_heads = cur_q.num_heads[HEADS_W-1:0];
+    job_o.chunk = chunk_q;
     job_o.epoch = epoch_q;
     job_o.snap = snap_q.snap;
     job_o.q_addr = cur_q.addr0[ADDR_W-1:0];
@@ -269,12 +317,12 @@ module arn_cmd_job #(
     rec_o.rec.arg = cur_q.arg;
   end
 
-  // Ask for one page of the global pool
+  // Ask for the new pages and the spare of the global pool
   always_comb begin
     alloc_req_o = '0;
     alloc_req_o.op = AL_ALLOC;
     alloc_req_o.pool = POOL_GLOBAL;
-    alloc_req_o.count = ADM_CNT_W'(1);
+    alloc_req_o.count = new_q + ADM_CNT_W'(spare_q);
   end
 
   assign busy_o = (state_q != S_IDLE);
@@ -286,7 +334,7 @@ module arn_cmd_job #(
 
   // Fields that other units act on
   logic unused_fields;
-  assign unused_fields = ^{cur_q.reserved, cur_q.seq2, alloc_rsp_i.released, alloc_rsp_i.pages[2:1]};
+  assign unused_fields = ^{cur_q.reserved, cur_q.seq2, alloc_rsp_i.released, last_q[LAST_W-1:POS_W]};
 
   // Assertions
 
@@ -303,6 +351,17 @@ module arn_cmd_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == S_IDLE);
   a_dispatch_with_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_o |-> slot_free_any_i);
+  a_alloc_within_admission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_valid_o |-> new_q <= ADM_CNT_W'(ADM_NEW_MAX) && alloc_req_o.count != '0);
+  a_alloc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_valid_o && !alloc_req_ready_i |=> alloc_req_valid_o && $stable(
+      alloc_req_o
+  ));
+  a_chunk_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_o |-> job_o.chunk != '0 && 32'(job_o.chunk) <= MAX_CHUNK);
 `endif
 
 endmodule
