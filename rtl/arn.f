@@ -20,6 +20,7 @@ units/arn_cmd_ring.sv
 units/arn_cmd_out.sv
 units/arn_cmd_job.sv
 units/arn_cmd_park.sv
+units/arn_cmd_size.sv
 units/arn_cmd_ctl.sv
 units/arn_cmd.sv
 units/arn_bt_slot.sv

@@ -87,14 +87,7 @@ module arn_cmd_ctl #(
 
   import arn_pkg::*;
 
-  localparam int unsigned OPEN_PAGES_W = 19;
-  localparam int unsigned OPEN_PROD_W = 30;
-  localparam int unsigned GLOBAL_HEADS_W = 11;
   localparam int unsigned GROW_PROD_W = RES_W + SEQ_W + 1;
-  localparam int unsigned OPEN_SPLIT = OPEN_PAGES_W / 2;
-  localparam int unsigned OPEN_PART_W = GLOBAL_HEADS_W + OPEN_PAGES_W - OPEN_SPLIT;
-  localparam int unsigned GROW_SPLIT = (SEQ_W + 1) / 2;
-  localparam int unsigned GROW_PART_W = RES_W + SEQ_W + 1 - GROW_SPLIT;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -201,15 +194,10 @@ module arn_cmd_ctl #(
   logic fork_send;
   logic fork_fail_send;
   logic fence_park;
-  logic [4:0] entries_log2;
-  seq_need_t need_q;
-  logic [OPEN_PAGES_W-1:0] open_pages_q;
-  logic [OPEN_PROD_W-1:0] open_prod_q;
-  logic [OPEN_PART_W-1:0] open_low_q;
-  logic [OPEN_PART_W-1:0] open_high_q;
-  logic [27:0] open_pages;
   logic open_too_long;
-  logic [OPEN_PROD_W+1:0] open_hold;
+  logic open_sized;
+  logic [RES_W-1:0] open_ring_pages;
+  logic [RES_W-1:0] open_hold;
   logic [RES_W-1:0] release_amount_q;
   logic [RES_W-1:0] release_hold_q;
   logic ctrl_release;
@@ -218,24 +206,33 @@ module arn_cmd_ctl #(
   logic [RES_W-1:0] ctrl_release_hold;
   logic [RES_W-1:0] grow_q;
   logic [LAYERS_MAX-1:0] layers_q;
-  logic [GROW_PROD_W-1:0] grow_prod_q;
-  logic [GROW_PART_W-1:0] grow_low_q;
-  logic [GROW_PART_W-1:0] grow_high_q;
-  logic fence_settled_q;
+  logic [GROW_PROD_W-1:0] grow_prod;
+  logic fence_settled;
   logic [RES_W-1:0] grow_amount;
   logic go_flip_q;
   logic move_too_big;
 
-  assign entries_log2 = (table_log2_i < 5'd2) ? 5'd0 : table_log2_i - 5'd2;
-
-  // Pages an OPEN maps: ceil(n/32) in every global table, and the sink pages of local tables.
-  // A global table too short for n is a bad parameter, found before anything is reserved.
-  assign open_pages = 28'(cur_q.arg >> 5) + 28'(cur_q.arg[4:0] != '0);
-  assign open_too_long = (seq_need_i.global_heads != '0) &&
-      (33'(open_pages) > (33'(1) << entries_log2));
-  assign open_hold = (OPEN_PROD_W + 2)'(open_prod_q) +
-      ((cur_q.arg != '0) ? (OPEN_PROD_W + 2)'(need_q.sink_heads) : '0) +
-      ((cur_q.arg > 32'd32) ? (OPEN_PROD_W + 2)'(need_q.sink2_heads) : '0);
+  // Size the reservation of an OPEN and the grow of a COMMIT
+  arn_cmd_size u_size (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .table_log2_i   (table_log2_i),
+      .arg_i          (cur_q.arg),
+      .seq_need_i     (seq_need_i),
+      .need_load_i    ((state_q == S_OPEN_NEED) && seq_need_i.valid),
+      .mul_i          (state_q == S_OPEN_MUL),
+      .add_i          (state_q == S_OPEN_ADD),
+      .too_long_o     (open_too_long),
+      .sized_o        (open_sized),
+      .ring_pages_o   (open_ring_pages),
+      .hold_o         (open_hold),
+      .fence_i        (fence_o),
+      .grow_i         (grow_q),
+      .open_count_i   (open_count_i),
+      .fence_settled_o(fence_settled),
+      .grow_prod_o    (grow_prod),
+      .grow_amount_o  (grow_amount)
+  );
 
   // Give back the reservation when CLOSE is done, or when OPEN leaves its sequence closed. A
   // CLOSE gives back what bt found in the tables, which a window change may have moved away from
@@ -252,9 +249,6 @@ module arn_cmd_ctl #(
   assign ctrl_release = (wait_close[ctrl_i.ring] || wait_open[ctrl_i.ring] ||
                          wait_fork[ctrl_i.ring]) &&
       ((ctrl_release_amount != '0) || (ctrl_release_hold != '0));
-
-  // Saturate the grow of every open sequence, so that an overflow fails the reservation
-  assign grow_amount = ((grow_prod_q >> RES_W) != '0) ? '1 : RES_W'(grow_prod_q);
 
   // A move past the amount field cannot find that many free pages
   assign move_too_big = (cur_q.arg[30:RES_W] != '0);
@@ -295,33 +289,14 @@ module arn_cmd_ctl #(
       cur_q <= '0;
       status_q <= ST_OK;
       new_epoch_q <= '0;
-      need_q <= '0;
-      open_pages_q <= '0;
-      open_prod_q <= '0;
-      open_low_q <= '0;
-      open_high_q <= '0;
       reserve_q <= '0;
       hold_q <= '0;
       release_amount_q <= '0;
       release_hold_q <= '0;
       grow_q <= '0;
       layers_q <= '0;
-      grow_prod_q <= '0;
-      grow_low_q <= '0;
-      grow_high_q <= '0;
-      fence_settled_q <= 1'b0;
       go_flip_q <= 1'b0;
     end else begin
-      // Keep the grow of every open sequence at hand while the fence settles
-      // The product takes two cycles, in halves of the open count and then their sum, so the
-      // fence is taken only from its second cycle on.
-      fence_settled_q <= fence_o;
-      if (fence_o) begin
-        grow_low_q  <= GROW_PART_W'(grow_q) * GROW_PART_W'(open_count_i[GROW_SPLIT-1:0]);
-        grow_high_q <= GROW_PART_W'(grow_q) * GROW_PART_W'(open_count_i[SEQ_W:GROW_SPLIT]);
-        grow_prod_q <= GROW_PROD_W'(grow_low_q) + (GROW_PROD_W'(grow_high_q) << GROW_SPLIT);
-      end
-
       unique case (state_q)
         S_IDLE: begin
           if (step_go && ctrl_valid_i) begin
@@ -413,8 +388,6 @@ module arn_cmd_ctl #(
         // Size the OPEN under the active bank once its sums are settled
         S_OPEN_NEED: begin
           if (seq_need_i.valid) begin
-            need_q <= seq_need_i;
-            open_pages_q <= ((open_pages >> OPEN_PAGES_W) != '0) ? '1 : OPEN_PAGES_W'(open_pages);
             if (open_too_long) begin
               status_q <= ST_BAD_PARAM;
               state_q  <= S_REC;
@@ -425,22 +398,13 @@ module arn_cmd_ctl #(
         end
 
         // Multiply in two halves of the page count
-        S_OPEN_MUL: begin
-          open_low_q <= OPEN_PART_W'(need_q.global_heads[GLOBAL_HEADS_W-1:0]) *
-              OPEN_PART_W'(open_pages_q[OPEN_SPLIT-1:0]);
-          open_high_q <= OPEN_PART_W'(need_q.global_heads[GLOBAL_HEADS_W-1:0]) *
-              OPEN_PART_W'(open_pages_q[OPEN_PAGES_W-1:OPEN_SPLIT]);
-          state_q <= S_OPEN_ADD;
-        end
+        S_OPEN_MUL: state_q <= S_OPEN_ADD;
 
-        S_OPEN_ADD: begin
-          open_prod_q <= OPEN_PROD_W'(open_low_q) + (OPEN_PROD_W'(open_high_q) << OPEN_SPLIT);
-          state_q <= S_OPEN_SUM;
-        end
+        S_OPEN_ADD: state_q <= S_OPEN_SUM;
 
         S_OPEN_SUM: begin
-          reserve_q <= need_q.ring_pages;
-          hold_q <= ((open_hold >> RES_W) != '0) ? '1 : RES_W'(open_hold);
+          reserve_q <= open_ring_pages;
+          hold_q <= open_hold;
           state_q <= S_RES_REQ;
         end
 
@@ -529,7 +493,7 @@ module arn_cmd_ctl #(
 
         // Reserve the grow of every open sequence, then tell csr whether to flip
         S_GROW_REQ: begin
-          if (grow_prod_q == '0) begin
+          if (grow_prod == '0) begin
             go_flip_q <= 1'b1;
             state_q   <= S_GO;
           end else if (alloc_req_ready_i) begin
@@ -591,7 +555,7 @@ module arn_cmd_ctl #(
   assign alloc_req_valid_o = (state_q == S_UNRES_REQ) ||
       ((state_q == S_RES_REQ) && ((reserve_q != '0) || (hold_q != '0))) ||
       ((state_q == S_FORK_RES) && (reserve_q != '0)) ||
-      ((state_q == S_GROW_REQ) && (grow_prod_q != '0)) || (state_q == S_MOVE_REQ);
+      ((state_q == S_GROW_REQ) && (grow_prod != '0)) || (state_q == S_MOVE_REQ);
   assign alloc_rsp_ready_o = (state_q == S_RES_RSP) || (state_q == S_UNRES_RSP) ||
       (state_q == S_FORK_RSP) || (state_q == S_GROW_RSP) || (state_q == S_MOVE_RSP);
   assign alloc_wait_o = (state_q == S_RES_RSP) || (state_q == S_RES_REQ) ||
@@ -783,7 +747,7 @@ module arn_cmd_ctl #(
   assign remap_pending_o = flip_queued_q;
 
   // Take a settled fence only
-  assign fence_take = fence_ready && fence_settled_q;
+  assign fence_take = fence_ready && fence_settled;
 
   // Context and state
   assign seq_o = cur_seq;
@@ -798,9 +762,8 @@ module arn_cmd_ctl #(
   // Fields that other units act on
   logic unused_fields;
   assign unused_fields = ^{alloc_rsp_i.released, alloc_rsp_i.pages, ctrl_i.seq, ctrl_i.opcode,
-                           cur_q.reserved, cur_q.addr3, cur_q.addr2, cur_q.addr1, cur_q.kv_head,
-                           cur_q.layer, cur_q.num_heads, need_q.valid,
-                           need_q.global_heads[RES_W-1:GLOBAL_HEADS_W]};
+                           cur_q.reserved, cur_q.chunk, cur_q.addr3, cur_q.addr2, cur_q.addr1,
+                           cur_q.kv_head, cur_q.layer, cur_q.num_heads};
 
   // Assertions
 
@@ -828,14 +791,7 @@ module arn_cmd_ctl #(
   a_grow_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == S_GROW_REQ) |->
-      grow_prod_q == GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count_i));
-  a_open_product :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == S_OPEN_SUM) |-> open_prod_q == OPEN_PROD_W'(
-      need_q.global_heads[GLOBAL_HEADS_W-1:0]
-  ) * OPEN_PROD_W'(
-      open_pages_q
-  ));
+      grow_prod == GROW_PROD_W'(grow_q) * GROW_PROD_W'(open_count_i));
   a_grow_with_no_seq_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == S_GROW_REQ) |-> !seq_busy && !remap_busy_i);
@@ -853,7 +809,7 @@ module arn_cmd_ctl #(
       ctrl_valid_i && step_go && wait_open[ctrl_i.ring] |->
       ctrl_i.hold_drawn <= park_info[ctrl_i.ring].held);
   a_open_sized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open_send |-> need_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_send |-> open_sized);
   a_close_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_send |-> drained_i[cur_ring_q]);
   a_fork_drained :

@@ -13,6 +13,7 @@
 ../../../rtl/units/arn_cmd_out.sv
 ../../../rtl/units/arn_cmd_job.sv
 ../../../rtl/units/arn_cmd_park.sv
+../../../rtl/units/arn_cmd_size.sv
 ../../../rtl/units/arn_cmd_ctl.sv
 ../../../rtl/units/arn_cmd.sv
 arn_cmd_tb.sv
