@@ -245,7 +245,6 @@ module arn_alloc #(
   // Hold the picked requests until they fire, the older one in the request stage
   logic pick_to_spare;
   logic pick_to_head;
-
   logic pick_from_spare;
 
   assign pick_load = (eligible != '0) && !spare_valid_q;
@@ -338,8 +337,8 @@ module arn_alloc #(
       gather && !alloc_wait;
 
   // Borrow from the giving stack while this pool is owed pages it does not hold yet
-  // Borrows and waits are flagged for every pool, hold flag and count from registers alone, and
-  // the picked request selects its own. A word taken this cycle is no longer owed.
+  // Borrows are flagged for every pool and step size from registers alone, and the picked step
+  // selects its own. A word taken this cycle is no longer owed.
   logic [TOTAL_W-1:0] owed;
   pool_e owed_pool;
   logic flight;
@@ -456,6 +455,8 @@ module arn_alloc #(
       part_q <= '0;
     end else if (init_start) begin
       left_q <= sel.count;
+      part_q <= '0;
+    end else if (s1_fire) begin
       part_q <= '0;
     end else if (part_pop) begin
       left_q <= left_q - ADM_CNT_W'(STEP_MAX);
