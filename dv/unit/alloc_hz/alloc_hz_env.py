@@ -15,6 +15,8 @@ from alloc_hz_model import (
     AL_RELEASE_SHARED,
     AL_RESERVE,
     AL_UNRESERVE,
+    ALLOC_MAX,
+    NO_PAGES,
     POOL_GLOBAL,
     POOL_LOCAL,
     ModelError,
@@ -27,6 +29,14 @@ HZ_ENTRIES = 64
 CLOCK_NS = 2.5
 
 COUNT_OPS = (AL_DECREF, AL_RELEASE_SHARED, AL_INCREF)
+PAGE_ID_W = 17
+PAGE_MASK = (1 << PAGE_ID_W) - 1
+STEP_MAX = 3
+
+
+def unpack_pages(value):
+    """The packed page list of a response, page 0 in the low bits."""
+    return [(value >> (PAGE_ID_W * i)) & PAGE_MASK for i in range(ALLOC_MAX)]
 
 
 class Request:
@@ -45,6 +55,8 @@ class Request:
         self.push_mark = None
         self.accepted = None
         self.rsp = None
+        self.sent = None
+        self.answered = None
         self.done = Event()
 
     def __repr__(self):
@@ -108,6 +120,7 @@ class Env:
         self.free_pushes = []
         self.reg_blocked_cycles = 0
         self.latency = []
+        self.steps = []
         self.generator = None
         self.error = None
         self.task = None
@@ -289,6 +302,7 @@ class Env:
             if client.current is None and client.queue:
                 if self.rng.random() < client.valid_prob:
                     client.current = client.queue.popleft()
+                    client.current.sent = self.cycle
             req = client.current
             client.sig("req_valid_i").value = 1 if req is not None else 0
             if req is not None:
@@ -403,12 +417,19 @@ class Env:
                 if client.current is not None and val(f"{client.prefix}_req_ready_o"):
                     client.buffered.append(client.current)
                     client.current = None
+            # A large allocation is accepted at its first step and answered after its last,
+            # and no other request may fire in between
             alloc = dut.u_alloc
-            if int(alloc.s1_fire.value):
+            fire = int(alloc.s1_fire.value)
+            part = int(alloc.part_pop.value)
+            first = int(alloc.part_q.value) == 0
+            if (fire or part) and first:
                 client = self.clients[int(alloc.pick_client_q.value)]
                 if not client.buffered:
                     self.fail(f"{client.prefix} request taken that was never sent")
                 self.accept(client, client.buffered.popleft())
+            if fire or part:
+                self.steps.append((self.cycle, fire, int(alloc.pick_client_q.value)))
 
             if val("free_push_valid_o") and val("free_push_ready_o"):
                 page = val("free_push_page_o")
@@ -427,7 +448,7 @@ class Env:
                     rsp = (
                         val(f"{client.prefix}_rsp_ok_o"),
                         val(f"{client.prefix}_rsp_released_o"),
-                        [val(f"{client.prefix}_rsp_page{i}_o") for i in range(3)],
+                        unpack_pages(val(f"{client.prefix}_rsp_pages_o")),
                     )
                     self.respond(client, rsp)
         except ModelError as exc:
@@ -443,17 +464,17 @@ class Env:
             req.held_at_accept = pools.held
         elif req.op in COUNT_OPS:
             ok, released, _ = pools.count_op(req.op, req.page)
-            req.expect = (ok, released, [0, 0, 0])
+            req.expect = (ok, released, NO_PAGES)
         elif req.op == AL_RESERVE:
-            req.expect = (pools.reserve(req.amount, req.hold), 0, [0, 0, 0])
+            req.expect = (pools.reserve(req.amount, req.hold), 0, NO_PAGES)
         elif req.op == AL_UNRESERVE:
-            req.expect = (pools.unreserve(req.amount, req.hold), 0, [0, 0, 0])
+            req.expect = (pools.unreserve(req.amount, req.hold), 0, NO_PAGES)
         elif req.op == AL_MOVE:
             if not pools.loose and pools.move_check(req.pool, req.amount) is None:
                 self.fail("test moves pages without the loose pool model")
-            req.expect = (pools.move(req.pool, req.amount), 0, [0, 0, 0])
+            req.expect = (pools.move(req.pool, req.amount), 0, NO_PAGES)
         else:
-            req.expect = (0, 0, [0, 0, 0])
+            req.expect = (0, 0, NO_PAGES)
         client.pending.append(req)
 
     def respond(self, client, rsp):
@@ -461,6 +482,7 @@ class Env:
             self.fail(f"{client.prefix} response without a request")
         req = client.pending.popleft()
         req.rsp = rsp
+        req.answered = self.cycle
         client.answered += 1
         self.latency.append(self.cycle - req.accepted)
         if req.op == AL_ALLOC:
@@ -479,21 +501,24 @@ class Env:
             if ok != req.claimed:
                 self.fail(f"{req}: response {rsp}, expected ok {req.claimed}")
             if not ok:
-                if pages != [0, 0, 0]:
+                if pages != NO_PAGES:
                     self.fail(f"{req}: refused allocation carries pages {pages}")
                 return
             if any(p != 0 for p in pages[req.count :]):
                 self.fail(f"{req}: pages beyond the count in {pages}")
             pools.take(req.pool, pages[: req.count])
             return
-        if not pools.ready or not 1 <= req.count <= 3:
-            if rsp != (0, 0, [0, 0, 0]):
+        if not pools.ready or not 1 <= req.count <= ALLOC_MAX:
+            if rsp != (0, 0, NO_PAGES):
                 self.fail(f"{req}: response {rsp}, expected a refusal")
             return
         recent = self.pushes[req.pool][req.push_mark:]
         stack = pools.stacks[req.pool]
         # Pages held for an OPEN are free only to allocations that draw on the hold
         held = pools.held if req.pool == POOL_GLOBAL and not req.from_hold else 0
+        if req.count > STEP_MAX:
+            self.check_steps(req, rsp, stack, recent, held)
+            return
         for late in range(len(recent) + 1):
             excluded = set(recent[len(recent) - late :])
             seen = [p for p in stack if p not in excluded]
@@ -505,10 +530,41 @@ class Env:
                         pools.draw_hold(req.count)
                     return
             if not ok and len(seen) - held < req.count:
-                if pages != [0, 0, 0]:
+                if pages != NO_PAGES:
                     self.fail(f"{req}: refused allocation carries pages {pages}")
                 return
         self.fail(f"{req}: response {rsp} does not match the stack top {stack[-4:]}")
+
+    def check_steps(self, req, rsp, stack, recent, held):
+        """A large allocation pops its pages in steps, and frees may land between the steps.
+
+        The pages must be what popping the stack as it stood at acceptance gives, with the frees
+        since then pushed in their order at some points between the pops. A page that is not on
+        top can only come from a later free, so the frees are pushed until it shows up.
+        """
+        ok, _, pages = rsp
+        pools = self.pools
+        base = stack[: len(stack) - len(recent)]
+        if not ok:
+            if len(base) - held >= req.count:
+                self.fail(f"{req}: refused with {len(base)} free and {held} held at acceptance")
+            if pages != NO_PAGES:
+                self.fail(f"{req}: refused allocation carries pages {pages}")
+            return
+        if len(base) - held < req.count:
+            self.fail(f"{req}: granted with {len(base)} free and {held} held at acceptance")
+        if any(p != 0 for p in pages[req.count :]):
+            self.fail(f"{req}: pages beyond the count in {pages}")
+        work = list(base)
+        later = list(recent)
+        for page in pages[: req.count]:
+            while (not work or work[-1] != page) and later:
+                work.append(later.pop(0))
+            if not work or work[-1] != page:
+                self.fail(f"{req}: page {page} of {pages} is not the next of the stack {base[-12:]}"
+                          f" with the frees {recent}")
+            work.pop()
+        pools.take(req.pool, pages[: req.count])
 
     async def loop(self):
         while True:

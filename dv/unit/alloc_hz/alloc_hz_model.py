@@ -13,6 +13,10 @@ POOL_LOCAL = 1
 
 COUNT_MAX = 255
 
+# Largest allocation, the pages of a chunk's admission
+ALLOC_MAX = 9
+NO_PAGES = [0] * ALLOC_MAX
+
 
 class ModelError(Exception):
     """The design did something the model does not allow."""
@@ -128,7 +132,7 @@ class PoolModel:
     def claim(self, pool, count, from_hold):
         """After a move: decide an allocation when it is accepted and claim its pages."""
         held = self.held if pool == POOL_GLOBAL and not from_hold else 0
-        if not self.ready or not 1 <= count <= 3 or self.free_n[pool] - held < count:
+        if not self.ready or not 1 <= count <= ALLOC_MAX or self.free_n[pool] - held < count:
             return 0
         self.free_n[pool] -= count
         if from_hold and pool == POOL_GLOBAL:

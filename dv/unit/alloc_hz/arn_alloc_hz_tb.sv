@@ -2,79 +2,76 @@
 
 module arn_alloc_hz_tb #(
     parameter int unsigned POOL_PAGES = 256,
-    localparam int unsigned ID_W = arn_pkg::PAGE_ID_W
+    localparam int unsigned ID_W = arn_pkg::PAGE_ID_W,
+    localparam int unsigned PAGES = arn_pkg::ADM_PAGES_MAX
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // Pool settings
-    input  logic [ID_W-1:0] local_size_i,
-    input  logic [ID_W-1:0] global_size_i,
-    input  logic            init_i,
-    output logic            pool_ready_o,
-    output logic            pool_init_busy_o,
-    output logic [ID_W-1:0] pool_local_free_o,
-    output logic [ID_W-1:0] pool_global_free_o,
-    output logic [ID_W-1:0] pool_local_committed_o,
-    output logic [ID_W-1:0] pool_local_size_o,
-    output logic [ID_W-1:0] pool_global_size_o,
+    input  logic [ ID_W-1:0]           local_size_i,
+    input  logic [ ID_W-1:0]           global_size_i,
+    input  logic                       init_i,
+    output logic                       pool_ready_o,
+    output logic                       pool_init_busy_o,
+    output logic [ ID_W-1:0]           pool_local_free_o,
+    output logic [ ID_W-1:0]           pool_global_free_o,
+    output logic [ ID_W-1:0]           pool_local_committed_o,
+    output logic [ ID_W-1:0]           pool_local_size_o,
+    output logic [ ID_W-1:0]           pool_global_size_o,
     // Admission client
-    input  logic            cmd_req_valid_i,
-    output logic            cmd_req_ready_o,
-    input  logic [     2:0] cmd_req_op_i,
-    input  logic            cmd_req_pool_i,
-    input  logic [     1:0] cmd_req_count_i,
-    input  logic [ID_W-1:0] cmd_req_page_i,
-    input  logic [    19:0] cmd_req_amount_i,
-    input  logic            cmd_req_from_hold_i,
-    input  logic [    19:0] cmd_req_hold_amount_i,
-    output logic            cmd_rsp_valid_o,
-    input  logic            cmd_rsp_ready_i,
-    output logic            cmd_rsp_ok_o,
-    output logic            cmd_rsp_released_o,
-    output logic [ID_W-1:0] cmd_rsp_page0_o,
-    output logic [ID_W-1:0] cmd_rsp_page1_o,
-    output logic [ID_W-1:0] cmd_rsp_page2_o,
+    input  logic                       cmd_req_valid_i,
+    output logic                       cmd_req_ready_o,
+    input  logic [      2:0]           cmd_req_op_i,
+    input  logic                       cmd_req_pool_i,
+    input  logic [      3:0]           cmd_req_count_i,
+    input  logic [ ID_W-1:0]           cmd_req_page_i,
+    input  logic [     19:0]           cmd_req_amount_i,
+    input  logic                       cmd_req_from_hold_i,
+    input  logic [     19:0]           cmd_req_hold_amount_i,
+    output logic                       cmd_rsp_valid_o,
+    input  logic                       cmd_rsp_ready_i,
+    output logic                       cmd_rsp_ok_o,
+    output logic                       cmd_rsp_released_o,
+    output logic [PAGES-1:0][ID_W-1:0] cmd_rsp_pages_o,
     // Translation client
-    input  logic            bt_req_valid_i,
-    output logic            bt_req_ready_o,
-    input  logic [     2:0] bt_req_op_i,
-    input  logic            bt_req_pool_i,
-    input  logic [     1:0] bt_req_count_i,
-    input  logic [ID_W-1:0] bt_req_page_i,
-    input  logic [    19:0] bt_req_amount_i,
-    input  logic            bt_req_from_hold_i,
-    input  logic [    19:0] bt_req_hold_amount_i,
-    output logic            bt_rsp_valid_o,
-    input  logic            bt_rsp_ready_i,
-    output logic            bt_rsp_ok_o,
-    output logic            bt_rsp_released_o,
-    output logic [ID_W-1:0] bt_rsp_page0_o,
-    output logic [ID_W-1:0] bt_rsp_page1_o,
-    output logic [ID_W-1:0] bt_rsp_page2_o,
+    input  logic                       bt_req_valid_i,
+    output logic                       bt_req_ready_o,
+    input  logic [      2:0]           bt_req_op_i,
+    input  logic                       bt_req_pool_i,
+    input  logic [      3:0]           bt_req_count_i,
+    input  logic [ ID_W-1:0]           bt_req_page_i,
+    input  logic [     19:0]           bt_req_amount_i,
+    input  logic                       bt_req_from_hold_i,
+    input  logic [     19:0]           bt_req_hold_amount_i,
+    output logic                       bt_rsp_valid_o,
+    input  logic                       bt_rsp_ready_i,
+    output logic                       bt_rsp_ok_o,
+    output logic                       bt_rsp_released_o,
+    output logic [PAGES-1:0][ID_W-1:0] bt_rsp_pages_o,
     // Tracker ports
-    input  logic            reg_valid_i,
-    output logic            reg_ready_o,
-    input  logic [ID_W-1:0] reg_page_i,
-    input  logic            fch_ret_valid_i,
-    output logic            fch_ret_ready_o,
-    input  logic [ID_W-1:0] fch_ret_page_i,
-    input  logic            app_ret_valid_i,
-    output logic            app_ret_ready_o,
-    input  logic [ID_W-1:0] app_ret_page_i,
-    input  logic            job_start_i,
-    input  logic            job_start_epoch_i,
-    input  logic            job_done_i,
-    input  logic            job_done_epoch_i,
-    output logic [     1:0] epoch_busy_o,
+    input  logic                       reg_valid_i,
+    output logic                       reg_ready_o,
+    input  logic [ ID_W-1:0]           reg_page_i,
+    input  logic                       fch_ret_valid_i,
+    output logic                       fch_ret_ready_o,
+    input  logic [ ID_W-1:0]           fch_ret_page_i,
+    input  logic                       app_ret_valid_i,
+    output logic                       app_ret_ready_o,
+    input  logic [ ID_W-1:0]           app_ret_page_i,
+    input  logic                       job_start_i,
+    input  logic                       job_start_epoch_i,
+    input  logic                       job_done_i,
+    input  logic                       job_done_epoch_i,
+    output logic [      1:0]           epoch_busy_o,
     // Free loop between the two, for the monitors
-    output logic            free_req_valid_o,
-    output logic            free_req_ready_o,
-    output logic [ID_W-1:0] free_req_page_o,
-    output logic            free_req_pool_o,
-    output logic            free_push_valid_o,
-    output logic            free_push_ready_o,
-    output logic [ID_W-1:0] free_push_page_o,
-    output logic            free_push_pool_o
+    output logic                       free_req_valid_o,
+    output logic                       free_req_ready_o,
+    output logic [ ID_W-1:0]           free_req_page_o,
+    output logic                       free_req_pool_o,
+    output logic                       free_push_valid_o,
+    output logic                       free_push_ready_o,
+    output logic [ ID_W-1:0]           free_push_page_o,
+    output logic                       free_push_pool_o
 );
 
   import arn_pkg::*;
@@ -91,7 +88,8 @@ module arn_alloc_hz_tb #(
       TC_ENTRIES: 512,
       HZ_ENTRIES: 64,
       KV_OUTSTANDING: 32,
-      JOB_SLOTS: 32
+      JOB_SLOTS: 32,
+      MAX_CHUNK: CHUNK_LIMIT
   };
 
   // Pack the flat ports
@@ -144,14 +142,10 @@ module arn_alloc_hz_tb #(
   assign pool_global_size_o = pool_sts.global_size;
   assign cmd_rsp_ok_o = cmd_rsp.ok;
   assign cmd_rsp_released_o = cmd_rsp.released;
-  assign cmd_rsp_page0_o = cmd_rsp.pages[0];
-  assign cmd_rsp_page1_o = cmd_rsp.pages[1];
-  assign cmd_rsp_page2_o = cmd_rsp.pages[2];
+  assign cmd_rsp_pages_o = cmd_rsp.pages;
   assign bt_rsp_ok_o = bt_rsp.ok;
   assign bt_rsp_released_o = bt_rsp.released;
-  assign bt_rsp_page0_o = bt_rsp.pages[0];
-  assign bt_rsp_page1_o = bt_rsp.pages[1];
-  assign bt_rsp_page2_o = bt_rsp.pages[2];
+  assign bt_rsp_pages_o = bt_rsp.pages;
   assign free_req_valid_o = free_req_valid;
   assign free_req_ready_o = free_req_ready;
   assign free_req_page_o = free_req.page;

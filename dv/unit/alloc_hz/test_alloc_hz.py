@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from alloc_hz_env import HZ_ENTRIES, POOL_PAGES, Env, Request
+from alloc_hz_env import HZ_ENTRIES, POOL_PAGES, STEP_MAX, Env, Request
 from alloc_hz_model import (
     AL_ALLOC,
     AL_DECREF,
@@ -14,7 +14,9 @@ from alloc_hz_model import (
     AL_RELEASE_SHARED,
     AL_RESERVE,
     AL_UNRESERVE,
+    ALLOC_MAX,
     COUNT_MAX,
+    NO_PAGES,
     POOL_GLOBAL,
     POOL_LOCAL,
 )
@@ -81,12 +83,12 @@ async def test_init_order_exhaustion(dut):
             left = size - (next_id - base)
             if left:
                 rsp = await alloc(env, pool, 3)
-                expect(rsp == (0, 0, [0, 0, 0]), f"short pool answered {rsp}")
+                expect(rsp == (0, 0, NO_PAGES), f"short pool answered {rsp}")
                 rsp = await alloc(env, pool, left)
                 expect(rsp[0] == 1, "last pages refused")
             for count in (1, 2, 3):
                 rsp = await alloc(env, pool, count)
-                expect(rsp == (0, 0, [0, 0, 0]), f"empty pool answered {rsp}")
+                expect(rsp == (0, 0, NO_PAGES), f"empty pool answered {rsp}")
             dut._log.info("pool %d of %d pages exhausted in order", pool, size)
         await env.check_quiet()
     rsp = await alloc(env, POOL_GLOBAL, 0)
@@ -103,7 +105,7 @@ async def test_free_lifo(dut):
         await alloc(env, POOL_GLOBAL, 3)
     await alloc(env, POOL_LOCAL, 3)
     rsp = await count_op(env, AL_DECREF, 5)
-    expect(rsp == (1, 1, [0, 0, 0]), f"decrement of count 0 answered {rsp}")
+    expect(rsp == (1, 1, NO_PAGES), f"decrement of count 0 answered {rsp}")
     await env.drain()
     expect(env.free_pushes == [5], f"pushes {env.free_pushes}")
     await env.check_quiet()
@@ -114,7 +116,7 @@ async def test_free_lifo(dut):
     await count_op(env, AL_DECREF, 65)
     await env.drain()
     rsp = await alloc(env, POOL_GLOBAL, 3)
-    expect(rsp[2] == [3, 7, 12], f"stack order after frees: {rsp}")
+    expect(rsp[2] == [3, 7, 12] + NO_PAGES[3:], f"stack order after frees: {rsp}")
     rsp = await alloc(env, POOL_LOCAL, 1)
     expect(rsp[2][0] == 65, f"local page not back in its pool: {rsp}")
     await env.check_quiet()
@@ -190,18 +192,18 @@ async def test_release_shared(dut):
     rsp = await alloc(env, POOL_LOCAL, 1)
     page = rsp[2][0]
     rsp = await count_op(env, AL_RELEASE_SHARED, page)
-    expect(rsp == (1, 0, [0, 0, 0]), f"release of count 0: {rsp}")
+    expect(rsp == (1, 0, NO_PAGES), f"release of count 0: {rsp}")
     await count_op(env, AL_INCREF, page)
     await count_op(env, AL_INCREF, page)
     rsp = await count_op(env, AL_RELEASE_SHARED, page)
-    expect(rsp == (1, 1, [0, 0, 0]), f"release of count 2: {rsp}")
+    expect(rsp == (1, 1, NO_PAGES), f"release of count 2: {rsp}")
     rsp = await count_op(env, AL_RELEASE_SHARED, page)
-    expect(rsp == (1, 1, [0, 0, 0]), f"release of count 1: {rsp}")
+    expect(rsp == (1, 1, NO_PAGES), f"release of count 1: {rsp}")
     rsp = await count_op(env, AL_RELEASE_SHARED, page)
-    expect(rsp == (1, 0, [0, 0, 0]), f"release of count 0 again: {rsp}")
+    expect(rsp == (1, 0, NO_PAGES), f"release of count 0 again: {rsp}")
     expect(not env.free_reqs, "release freed a page")
     rsp = await count_op(env, AL_DECREF, page)
-    expect(rsp == (1, 1, [0, 0, 0]), f"decrement of count 0: {rsp}")
+    expect(rsp == (1, 1, NO_PAGES), f"decrement of count 0: {rsp}")
     await env.drain()
     expect(env.free_pushes == [page], "page not freed by the decrement")
     rsp = await count_op(env, AL_INCREF, OUT_OF_RANGE)
@@ -221,7 +223,7 @@ async def test_incref_limit(dut):
     await env.drain()
     expect(env.pools.counts[page] == COUNT_MAX, "count not at the limit")
     rsp = await count_op(env, AL_INCREF, page)
-    expect(rsp == (0, 0, [0, 0, 0]), f"increment past the limit answered {rsp}")
+    expect(rsp == (0, 0, NO_PAGES), f"increment past the limit answered {rsp}")
     for _ in range(COUNT_MAX):
         env.submit(env.bt, Request(AL_DECREF, page=page))
     await env.drain()
@@ -446,8 +448,11 @@ async def test_back_to_back_counts(dut):
     expect(spent < 2 * ops + reserves + 50, "count pipeline slower than two cycles per operation")
 
 
-def random_traffic(rng, ops_weights, reg_prob, job_prob):
-    """Generator called every cycle to feed both clients, the tracker and the job counts."""
+def random_traffic(rng, ops_weights, reg_prob, job_prob, large=0.0):
+    """Generator called every cycle to feed both clients, the tracker and the job counts.
+
+    A share `large` of the admission client's allocations asks for 4 to 9 pages.
+    """
 
     def generate(env):
         pools, tracker = env.pools, env.tracker
@@ -455,6 +460,8 @@ def random_traffic(rng, ops_weights, reg_prob, job_prob):
             roll = rng.random()
             if roll < ops_weights["alloc"]:
                 count = 0 if rng.random() < 0.02 else rng.randint(1, 3)
+                if large and rng.random() < large:
+                    count = rng.randint(STEP_MAX + 1, ALLOC_MAX)
                 pool = rng.choice((POOL_GLOBAL, POOL_LOCAL))
                 env.submit(env.cmd, Request(AL_ALLOC, pool=pool, count=count))
             elif roll < ops_weights["alloc"] + 0.1:
@@ -516,7 +523,7 @@ async def release_everything(env):
     expect(env.tracker.occupied() == 0, "tracker entries left behind")
 
 
-async def run_random(dut, seed, cycles, sizes, probs, ret_delay, alloc_weight):
+async def run_random(dut, seed, cycles, sizes, probs, ret_delay, alloc_weight, large=0.0):
     global_size, local_size = sizes
     valid_prob, ready_prob = probs
     env = await setup(dut, seed, global_size, local_size)
@@ -525,7 +532,7 @@ async def run_random(dut, seed, cycles, sizes, probs, ret_delay, alloc_weight):
     for client in env.clients:
         client.valid_prob = valid_prob
         client.ready_prob = ready_prob
-    env.generator = random_traffic(rng, {"alloc": alloc_weight, "decref": 0.45}, 0.4, 0.05)
+    env.generator = random_traffic(rng, {"alloc": alloc_weight, "decref": 0.45}, 0.4, 0.05, large)
     for _ in range(cycles // 1000):
         await env.cycles(1000)
         dut._log.info(
@@ -679,12 +686,12 @@ async def test_move_local_to_global(dut):
     local_pages = []
     for _ in range(10):
         rsp = await alloc(env, POOL_LOCAL, 3)
-        local_pages += rsp[2]
+        local_pages += rsp[2][:3]
     rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=20))
     expect(rsp[0] == 1, "reservation refused")
     await env.check_quiet()
     rsp = await move(env, POOL_GLOBAL, 90)
-    expect(rsp == (1, 0, [0, 0, 0]), f"move of 90 local pages answered {rsp}")
+    expect(rsp == (1, 0, NO_PAGES), f"move of 90 local pages answered {rsp}")
     await env.cycles(1)
     await env.check_quiet()
     expect(env.pools.local_size == 110 and env.pools.global_size == 190, "model sizes")
@@ -703,7 +710,7 @@ async def test_move_local_to_global(dut):
     for _ in range(60):
         rsp = await alloc(env, POOL_GLOBAL, 3, env.bt)
         expect(rsp[0] == 1, f"global allocation refused after {len(taken)} pages")
-        taken += rsp[2]
+        taken += rsp[2][:3]
     expect(any(p >= 100 for p in taken), "no former local page handed out by the global pool")
 
     # Pages allocated before the move still return to the local pool, moved ones to the global
@@ -769,7 +776,7 @@ async def test_move_refused(dut):
     async def refused(to_pool, amount, reason):
         expect(env.pools.move_check(to_pool, amount) == reason, f"test setup for {reason}")
         rsp = await move(env, to_pool, amount)
-        expect(rsp == (0, 0, [0, 0, 0]), f"{reason}: move of {amount} answered {rsp}")
+        expect(rsp == (0, 0, NO_PAGES), f"{reason}: move of {amount} answered {rsp}")
         await env.check_quiet()
         dut._log.info("refused %d pages to pool %d: %s", amount, to_pool, reason)
 
@@ -895,7 +902,7 @@ async def test_move_borrow(dut):
     await env.drain()
     expect(all(r.rsp[0] == 1 for r in reqs), "a local allocation was refused during the move")
     for r in reqs[:20]:
-        for page in r.rsp[2]:
+        for page in r.rsp[2][:3]:
             env.submit(env.bt, Request(AL_DECREF, page=page))
     await env.drain()
     await env.check_quiet()
@@ -917,7 +924,7 @@ async def test_move_deferred_free(dut):
     moved = []
     while not any(100 <= p < 170 for p in moved):
         rsp = await alloc(env, POOL_GLOBAL, 3)
-        moved += rsp[2]
+        moved += rsp[2][:3]
     moved_page = [p for p in moved if 100 <= p < 170][0]
     for page in old_local + [moved_page]:
         env.register(page, "fch", -1)
@@ -963,7 +970,7 @@ def quiet_spells(busy, quiet, period, length):
     return generate
 
 
-async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay, spells=None):
+async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay, spells=None, large=0.0):
     global_size, local_size = sizes
     env = await setup_loose(dut, seed, global_size, local_size)
     mon = MoveMonitor(env)
@@ -971,7 +978,7 @@ async def run_move_random(dut, seed, cycles, sizes, probs, ret_delay, spells=Non
     rng = random.Random(seed)
     for client in env.clients:
         client.valid_prob, client.ready_prob = probs
-    busy = move_traffic(rng, random_traffic(rng, {"alloc": 0.6, "decref": 0.45}, 0.4, 0.05))
+    busy = move_traffic(rng, random_traffic(rng, {"alloc": 0.6, "decref": 0.45}, 0.4, 0.05, large))
     env.generator = busy
     # Pause the allocations for a spell now and then, so that freed pages fill the stacks
     if spells is not None:
@@ -1022,3 +1029,164 @@ async def test_move_random_refill(dut):
 async def test_move_random_backpressure(dut):
     """The same with gaps on the requests, slow responses and spells without allocations."""
     await run_move_random(dut, 132, 10000, (60, 190), (0.6, 0.5), (20, 300), spells=(2000, 500))
+
+
+# Allocations of up to nine pages, the pages of a chunk's admission
+
+
+@cocotb.test()
+async def test_large_alloc_order_and_edge(dut):
+    """Allocations of 4 to 9 pages come off the stack in order, whole or not at all."""
+    env = await setup(dut, 41, 40, 30)
+    next_id = 0
+    for count in (9, 4, 5, 6, 7, 3):
+        req = Request(AL_ALLOC, pool=POOL_GLOBAL, count=count)
+        rsp = await env.request(env.cmd, req)
+        expect(rsp[0] == 1, f"allocation of {count} pages refused: {rsp}")
+        expect(rsp[2] == list(range(next_id, next_id + count)) + NO_PAGES[count:], f"got {rsp}")
+        dut._log.info("%d pages: request valid to response valid %d cycles, %d after acceptance",
+                      count, req.answered - req.sent, req.answered - req.accepted)
+        next_id += count
+    left = 40 - next_id
+    dut._log.info("%d global pages handed out in order, %d left", next_id, left)
+
+    # One page short of the request changes nothing
+    await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, left + 1)
+    expect(rsp == (0, 0, NO_PAGES), f"allocation of {left + 1} with {left} free answered {rsp}")
+    await env.check_quiet()
+    rsp = await alloc(env, POOL_GLOBAL, left)
+    expect(rsp[0] == 1 and rsp[2][:left] == list(range(next_id, 40)), f"last {left} pages: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 1)
+    expect(rsp == (0, 0, NO_PAGES), f"empty pool answered {rsp}")
+    await env.check_quiet()
+    dut._log.info("allocation of %d refused and of %d granted at the edge", left + 1, left)
+
+    # Counts past the largest allocation are refused
+    for count in (ALLOC_MAX + 1, 15):
+        rsp = await alloc(env, POOL_LOCAL, count)
+        expect(rsp == (0, 0, NO_PAGES), f"allocation of {count} pages answered {rsp}")
+    rsp = await alloc(env, POOL_LOCAL, ALLOC_MAX)
+    expect(rsp[0] == 1 and rsp[2] == list(range(40, 49)), f"local allocation of 9: {rsp}")
+    await env.check_quiet()
+
+    # Nine pages within ten cycles of acceptance, pipeline stages included
+    latency = [lat for lat in env.latency]
+    dut._log.info("response latency up to %d cycles after acceptance", max(latency))
+    expect(max(latency) <= 10, f"an allocation took {max(latency)} cycles")
+
+
+@cocotb.test()
+async def test_large_alloc_holds(dut):
+    """Held global pages count against a large allocation that does not draw on the hold."""
+    env = await setup(dut, 42, 40, 100)
+    rsp = await env.request(env.cmd, Request(AL_RESERVE, amount=0, hold=30))
+    expect(rsp[0] == 1, "hold of 30 pages refused")
+    rsp = await alloc(env, POOL_GLOBAL, 9)
+    expect(rsp[0] == 1, f"allocation of 9 of 10 unheld pages refused: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 2)
+    expect(rsp == (0, 0, NO_PAGES), f"allocation of 2 with 1 unheld answered {rsp}")
+    await env.check_quiet()
+    rsp = await env.request(env.bt, Request(AL_ALLOC, pool=POOL_GLOBAL, count=3, from_hold=1))
+    expect(rsp[0] == 1, f"draw of 3 on the hold refused: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 1)
+    expect(rsp[0] == 1, f"the last unheld page refused: {rsp}")
+    rsp = await alloc(env, POOL_GLOBAL, 4)
+    expect(rsp == (0, 0, NO_PAGES), f"allocation past the hold answered {rsp}")
+    rsp = await env.request(env.cmd, Request(AL_UNRESERVE, amount=0, hold=27))
+    expect(rsp[0] == 1, "release of the hold refused")
+    rsp = await alloc(env, POOL_GLOBAL, 9)
+    expect(rsp[0] == 1, f"allocation of 9 after the release refused: {rsp}")
+    await env.check_quiet()
+    dut._log.info("holds counted against allocations of 9 and 2 pages")
+
+
+@cocotb.test()
+async def test_large_alloc_among_frees(dut):
+    """Frees landing between the steps of a large allocation leave it a set of free pages."""
+    env = await setup(dut, 43, 60, 30)
+    pages = []
+    for _ in range(4):
+        rsp = await alloc(env, POOL_GLOBAL, 9)
+        pages += rsp[2][:9]
+    rng = random.Random(43)
+    large = []
+    # Free one page a cycle while the admission client asks for nine pages at a time
+    for _ in range(6):
+        for page in rng.sample(pages, 6):
+            pages.remove(page)
+            env.submit(env.bt, Request(AL_DECREF, page=page))
+        large.append(env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_GLOBAL, count=9)))
+        await env.drain()
+        pages += [p for p in large[-1].rsp[2][:9]]
+    expect(all(r.rsp[0] == 1 for r in large), "a large allocation was refused")
+    granted = [p for r in large for p in r.rsp[2][:9]]
+    dut._log.info("%d pages granted in nine-page steps among %d frees", len(granted), len(env.free_pushes))
+    await env.check_quiet()
+    await release_everything(env)
+
+
+@cocotb.test()
+async def test_large_alloc_races_resize(dut):
+    """A nine-page allocation and a move out of its pool see each other whole, in either order."""
+    env = await setup_loose(dut, 44, 12, 100)
+    outcomes = []
+    for trial in range(6):
+        if trial:
+            await env.init_pools(12, 100)
+        # Swap the clients and offset the second request by up to two cycles
+        first, second = (env.cmd, env.bt) if trial % 2 else (env.bt, env.cmd)
+        big = env.submit(first, Request(AL_ALLOC, pool=POOL_GLOBAL, count=9))
+        await env.cycles(trial // 2)
+        mv = env.submit(second, Request(AL_MOVE, pool=POOL_LOCAL, amount=5))
+        await env.drain()
+        expect(big.rsp[0] + mv.rsp[0] == 1, f"allocation {big.rsp}, move {mv.rsp}: not exactly one")
+        outcomes.append("alloc" if big.rsp[0] else "move")
+        await env.wait_moved()
+        await check_conservation(env)
+    dut._log.info("race winners: %s", outcomes)
+    expect(len(set(outcomes)) == 2, f"only one order was exercised: {outcomes}")
+
+
+@cocotb.test()
+async def test_large_alloc_borrow(dut):
+    """A large allocation from a receiving pool borrows owed IDs from the giving stack."""
+    env = await setup_loose(dut, 45, 30, 40)
+    mon = MoveMonitor(env)
+    for _ in range(4):
+        await alloc(env, POOL_LOCAL, 9)
+    await alloc(env, POOL_LOCAL, 4)
+    expect(env.pools.free_count(POOL_LOCAL) == 0, "local pool not empty")
+    env.submit(env.cmd, Request(AL_MOVE, pool=POOL_LOCAL, amount=24))
+    reqs = [env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_LOCAL, count=9)) for _ in range(2)]
+    reqs.append(env.submit(env.bt, Request(AL_ALLOC, pool=POOL_LOCAL, count=3)))
+    reqs.append(env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_LOCAL, count=4)))
+    await env.drain()
+    granted = [p for r in reqs if r.rsp[0] for p in r.rsp[2][: r.count]]
+    dut._log.info("mover steps %s, %d pages granted", mon.counts, len(granted))
+    # 24 pages owed: both nine-page allocations and one of the other two fit, in arrival order
+    answers = [r.rsp[0] for r in reqs]
+    expect(answers[:2] == [1, 1] and answers[2] + answers[3] == 1, f"answers {answers}")
+    expect(all(p < 30 for p in granted), f"local pool handed out {granted}")
+    expect(mon.counts["borrow"] > 0, "no allocation borrowed from the giving stack")
+    expect(mon.counts["fix"] >= len(granted), "a borrowed page kept its global pool bit")
+    for page in granted:
+        env.submit(env.bt, Request(AL_DECREF, page=page))
+    await env.drain()
+    await env.check_quiet()
+    expect(set(granted) <= set(env.pushes[POOL_LOCAL]), "a borrowed page went back to the global pool")
+    await check_conservation(env)
+    mon.stop()
+
+
+@cocotb.test()
+async def test_random_large(dut):
+    """Random traffic with allocations of up to nine pages on small pools."""
+    await run_random(dut, 141, 8000, (60, 90), (1.0, 1.0), (4, 60), 0.6, large=0.3)
+
+
+@cocotb.test()
+async def test_move_random_large(dut):
+    """Moves both ways among allocations of up to nine pages, with spells without allocations."""
+    await run_move_random(dut, 142, 10000, (120, 130), (1.0, 1.0), (4, 60), spells=(2000, 500),
+                          large=0.3)

@@ -1,54 +1,72 @@
 // Command unit testbench wrapper
 
 module arn_cmd_tb #(
-    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_LAYOUT
+    parameter arn_pkg::cfg_t CFG = arn_pkg::CFG_LAYOUT,
+    localparam int unsigned ID_W = arn_pkg::PAGE_ID_W,
+    localparam int unsigned NEW_MAX = arn_pkg::ADM_NEW_MAX
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // Ring 0 settings
-    input  logic                           enable_i,
-    input  logic [                    4:0] table_log2_i,
-    input  logic [    arn_pkg::ADDR_W-1:0] sq_base_i,
-    input  logic [                    3:0] size_log2_i,
-    input  logic [arn_pkg::RING_IDX_W-1:0] sq_tail_i,
+    input  logic                                      enable_i,
+    input  logic [                     4:0]           table_log2_i,
+    input  logic [     arn_pkg::ADDR_W-1:0]           sq_base_i,
+    input  logic [                     3:0]           size_log2_i,
+    input  logic [ arn_pkg::RING_IDX_W-1:0]           sq_tail_i,
+    // Snapshot layer kind and sinks, and refusal of page requests
+    input  logic                                      snap_local_i,
+    input  logic [                     6:0]           snap_sinks_i,
+    input  logic                                      alloc_refuse_i,
+    // Page requests
+    output logic                                      alloc_take_o,
+    output logic [                     2:0]           alloc_op_o,
+    output logic                                      alloc_pool_o,
+    output logic [  arn_pkg::ADM_CNT_W-1:0]           alloc_count_o,
     // Descriptor reads
-    output logic                           ar_valid_o,
-    input  logic                           ar_ready_i,
-    output logic [    arn_pkg::ADDR_W-1:0] ar_addr_o,
-    output logic [                    7:0] ar_len_o,
-    input  logic                           r_valid_i,
-    output logic                           r_ready_o,
-    input  logic [arn_pkg::SYS_DATA_W-1:0] r_data_i,
-    input  logic                           r_last_i,
+    output logic                                      ar_valid_o,
+    input  logic                                      ar_ready_i,
+    output logic [     arn_pkg::ADDR_W-1:0]           ar_addr_o,
+    output logic [                     7:0]           ar_len_o,
+    input  logic                                      r_valid_i,
+    output logic                                      r_ready_o,
+    input  logic [ arn_pkg::SYS_DATA_W-1:0]           r_data_i,
+    input  logic                                      r_last_i,
     // Dispatch
-    output logic                           bt_valid_o,
-    input  logic                           bt_ready_i,
-    output logic [                    2:0] bt_op_o,
-    output logic [     arn_pkg::SEQ_W-1:0] bt_seq_o,
-    output logic [     arn_pkg::JOB_W-1:0] bt_slot_o,
-    output logic [                   31:0] bt_tag_o,
-    output logic                           app_valid_o,
-    output logic                           qk_valid_o,
-    output logic                           mrg_valid_o,
-    input  logic                           job_ready_i,
+    output logic                                      bt_valid_o,
+    input  logic                                      bt_ready_i,
+    output logic [                     2:0]           bt_op_o,
+    output logic [      arn_pkg::SEQ_W-1:0]           bt_seq_o,
+    output logic [      arn_pkg::JOB_W-1:0]           bt_slot_o,
+    output logic [                    31:0]           bt_tag_o,
+    output logic [      arn_pkg::POS_W-1:0]           bt_pos_o,
+    output logic [arn_pkg::CHUNK_LEN_W-1:0]           bt_chunk_o,
+    output logic [  arn_pkg::ADM_CNT_W-1:0]           bt_adm_count_o,
+    output logic [             NEW_MAX-1:0][ID_W-1:0] bt_adm_pages_o,
+    output logic                                      bt_adm_spare_valid_o,
+    output logic [                ID_W-1:0]           bt_adm_spare_o,
+    output logic                                      bt_shared_o,
+    output logic                                      app_valid_o,
+    output logic                                      qk_valid_o,
+    output logic                                      mrg_valid_o,
+    input  logic                                      job_ready_i,
     // Records that bypass the job path
-    output logic                           rec_valid_o,
-    input  logic                           rec_ready_i,
-    output logic [                    1:0] rec_kind_o,
-    output logic [                    7:0] rec_status_o,
-    output logic [                    7:0] rec_opcode_o,
-    output logic [                   15:0] rec_seq_o,
-    output logic [                   31:0] rec_tag_o,
+    output logic                                      rec_valid_o,
+    input  logic                                      rec_ready_i,
+    output logic [                     1:0]           rec_kind_o,
+    output logic [                     7:0]           rec_status_o,
+    output logic [                     7:0]           rec_opcode_o,
+    output logic [                    15:0]           rec_seq_o,
+    output logic [                    31:0]           rec_tag_o,
     // Completions
-    input  logic                           ctrl_done_valid_i,
-    input  logic [                    7:0] ctrl_done_status_i,
-    input  logic                           cpl_valid_i,
-    input  logic                           cpl_has_job_i,
-    input  logic [     arn_pkg::JOB_W-1:0] cpl_job_i,
-    input  logic [     arn_pkg::SEQ_W-1:0] cpl_seq_i,
-    output logic [(1<<arn_pkg::JOB_W)-1:0] cancel_o,
-    output logic                           engine_idle_o,
-    output logic                           halted_o
+    input  logic                                      ctrl_done_valid_i,
+    input  logic [                     7:0]           ctrl_done_status_i,
+    input  logic                                      cpl_valid_i,
+    input  logic                                      cpl_has_job_i,
+    input  logic [      arn_pkg::JOB_W-1:0]           cpl_job_i,
+    input  logic [      arn_pkg::SEQ_W-1:0]           cpl_seq_i,
+    output logic [ (1<<arn_pkg::JOB_W)-1:0]           cancel_o,
+    output logic                                      engine_idle_o,
+    output logic                                      halted_o
 );
 
   import arn_pkg::*;
@@ -83,7 +101,10 @@ module arn_cmd_tb #(
   alloc_req_t alloc_req;
   logic alloc_rsp_ready;
   logic alloc_rsp_valid_q;
+  logic alloc_ok_q;
+  logic [ADM_CNT_W-1:0] alloc_count_q;
   logic [PAGE_ID_W-1:0] alloc_page_q;
+  logic [PAGE_ID_W-1:0] alloc_next_q;
   alloc_rsp_t alloc_rsp;
   bt_req_t bt_req;
   rec_req_t rec;
@@ -119,17 +140,30 @@ module arn_cmd_tb #(
   assign ar_len_o   = sys_rd_req.ar.len;
   assign r_ready_o  = sys_rd_req.r_ready;
 
-  // Answer snapshots with a valid global layer, and every page request with a fresh page
+  // Answer snapshots with the layer the test sets, and page requests with fresh pages
+  // Pages are numbered from 1 in the order they are handed out, and a refused request takes none.
+  logic alloc_take;
+
+  assign alloc_take = alloc_req_valid && !alloc_rsp_valid_q;
+
   always_ff @(posedge unit_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_rsp_valid_q <= 1'b0;
       alloc_rsp_valid_q <= 1'b0;
+      alloc_ok_q <= 1'b0;
+      alloc_count_q <= '0;
       alloc_page_q <= '0;
+      alloc_next_q <= PAGE_ID_W'(1);
     end else begin
       snap_rsp_valid_q <= snap_req_valid;
-      if (alloc_req_valid && !alloc_rsp_valid_q) begin
+      if (alloc_take) begin
         alloc_rsp_valid_q <= 1'b1;
-        alloc_page_q <= alloc_page_q + 1'b1;
+        alloc_ok_q <= !(alloc_refuse_i && (alloc_req.op == AL_ALLOC));
+        alloc_count_q <= (alloc_req.op == AL_ALLOC) ? alloc_req.count : '0;
+        alloc_page_q <= alloc_next_q;
+        if (!alloc_refuse_i && (alloc_req.op == AL_ALLOC)) begin
+          alloc_next_q <= alloc_next_q + PAGE_ID_W'(alloc_req.count);
+        end
       end else if (alloc_rsp_ready) begin
         alloc_rsp_valid_q <= 1'b0;
       end
@@ -140,13 +174,21 @@ module arn_cmd_tb #(
     snap_rsp = '0;
     snap_rsp.layer_ok = 1'b1;
     snap_rsp.head_ok = 1'b1;
-    snap_rsp.snap.kind = KIND_GLOBAL;
+    snap_rsp.snap.kind = snap_local_i ? KIND_LOCAL : KIND_GLOBAL;
+    snap_rsp.snap.sinks = snap_sinks_i;
     seq_need = '0;
     seq_need.valid = 1'b1;
     alloc_rsp = '0;
-    alloc_rsp.ok = 1'b1;
-    alloc_rsp.pages[0] = alloc_page_q;
+    alloc_rsp.ok = alloc_ok_q;
+    for (int unsigned i = 0; i < ADM_PAGES_MAX; i++) begin
+      if (alloc_ok_q && (i < 32'(alloc_count_q))) alloc_rsp.pages[i] = alloc_page_q + PAGE_ID_W'(i);
+    end
   end
+
+  assign alloc_take_o  = alloc_take;
+  assign alloc_op_o    = 3'(alloc_req.op);
+  assign alloc_pool_o  = alloc_req.pool;
+  assign alloc_count_o = alloc_req.count;
 
   // Completions, on ring 0
   always_comb begin
@@ -226,6 +268,13 @@ module arn_cmd_tb #(
   assign bt_seq_o = bt_req.job.seq;
   assign bt_slot_o = bt_req.job.slot;
   assign bt_tag_o = bt_req.job.tag;
+  assign bt_pos_o = bt_req.job.pos;
+  assign bt_chunk_o = bt_req.job.chunk;
+  assign bt_adm_count_o = bt_req.job.adm.count;
+  assign bt_adm_pages_o = bt_req.job.adm.pages;
+  assign bt_adm_spare_valid_o = bt_req.job.adm.spare_valid;
+  assign bt_adm_spare_o = bt_req.job.adm.spare;
+  assign bt_shared_o = bt_req.job.shared;
   assign rec_kind_o = rec.kind;
   assign rec_status_o = rec.rec.status;
   assign rec_opcode_o = rec.rec.opcode;

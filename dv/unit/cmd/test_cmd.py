@@ -17,16 +17,42 @@ TABLE_LOG2 = 16
 OP_NOP, OP_JOB, OP_OPEN, OP_FORK, OP_CLOSE, OP_ABORT = 0, 1, 2, 3, 4, 5
 BT_JOB, BT_OPEN, BT_CLOSE, BT_FORK = 0, 1, 2, 3
 REC_IMMEDIATE, REC_CONTROL = 0, 1
-ST_OK, ST_SEQ_NOT_OPEN, ST_BAD_PARAM = 0, 3, 4
+ST_OK, ST_RETRY, ST_SEQ_NOT_OPEN, ST_BAD_PARAM = 0, 1, 3, 4
+AL_ALLOC = 0
+POOL_GLOBAL = 0
+
+# Chunks and admission pages (CFG_LAYOUT keeps MAX_CHUNK at 256)
+MAX_CHUNK = 256
+MAX_POS = (1 << 21) - 1
+TOKENS_PER_PAGE = 32
+TABLE_ENTRIES = 1 << (TABLE_LOG2 - 2)
+PAGE_ID_W = 17
+NEW_MAX = 8
 
 BEAT_BITS = 128
 BEAT_MASK = (1 << BEAT_BITS) - 1
 
 
-def descriptor(opcode, tag, seq=0, seq2=0, arg=0, num_heads=1):
+def descriptor(opcode, tag, seq=0, seq2=0, arg=0, num_heads=1, chunk=0):
     """A 64 B descriptor as an integer, byte 0 in the low bits."""
     return (opcode | num_heads << 8 | tag << 32 | seq << 64 | seq2 << 80 | arg << 96
-            | 0x2000 << 128)
+            | 0x2000 << 128 | chunk << 384)
+
+
+def admission(t, chunk, local, sinks, shared):
+    """Global-pool pages a chunk takes at admission: (new pages, spare).
+
+    Counted position by position from the rule: a page for every multiple of 32 in the chunk,
+    on a local layer only those below the sinks, and a spare when a shared sequence's chunk
+    starts inside a global-pool page.
+    """
+    length = chunk or 1
+    starts = [p for p in range(t, t + length) if p % TOKENS_PER_PAGE == 0]
+    if local:
+        starts = [p for p in starts if p < sinks]
+    in_pool = not local or t < sinks
+    spare = shared and t % TOKENS_PER_PAGE != 0 and in_pool
+    return len(starts), int(spare)
 
 
 class Env:
@@ -44,6 +70,8 @@ class Env:
         self.dispatched = []
         self.controls = []
         self.records = {}
+        self.jobs = {}
+        self.allocs = []
 
     async def start(self):
         # Give rst_ni a real falling edge first, because a two-state start with random values can
@@ -55,7 +83,8 @@ class Env:
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns", impl="gpi").start())
         for name in ("enable_i", "ar_ready_i", "r_valid_i", "r_data_i", "r_last_i", "bt_ready_i",
                      "job_ready_i", "rec_ready_i", "ctrl_done_valid_i", "ctrl_done_status_i",
-                     "cpl_valid_i", "cpl_has_job_i", "cpl_job_i", "cpl_seq_i", "sq_tail_i"):
+                     "cpl_valid_i", "cpl_has_job_i", "cpl_job_i", "cpl_seq_i", "sq_tail_i",
+                     "snap_local_i", "snap_sinks_i", "alloc_refuse_i"):
             getattr(dut, name).value = 0
         dut.table_log2_i.value = TABLE_LOG2
         dut.sq_base_i.value = SQ_BASE
@@ -112,10 +141,26 @@ class Env:
             entry = (int(dut.bt_tag_o.value), int(dut.bt_seq_o.value), int(dut.bt_slot_o.value))
             if op == BT_JOB:
                 self.dispatched.append(entry)
+                pages_value = int(dut.bt_adm_pages_o.value)
+                self.jobs[entry[0]] = {
+                    "slot": entry[2],
+                    "pos": int(dut.bt_pos_o.value),
+                    "chunk": int(dut.bt_chunk_o.value),
+                    "count": int(dut.bt_adm_count_o.value),
+                    "pages": [(pages_value >> (PAGE_ID_W * i)) & ((1 << PAGE_ID_W) - 1)
+                              for i in range(NEW_MAX)],
+                    "spare_valid": int(dut.bt_adm_spare_valid_o.value),
+                    "spare": int(dut.bt_adm_spare_o.value),
+                    "shared": int(dut.bt_shared_o.value),
+                    "cycle": self.cycle,
+                }
                 dut._log.info("cycle %d: job tag %d of sequence %d in slot %d", self.cycle, *entry)
             else:
                 self.controls.append((op,) + entry)
                 self.ctrl_due.append(self.cycle + 4)
+        if int(dut.alloc_take_o.value):
+            self.allocs.append((int(dut.alloc_op_o.value), int(dut.alloc_pool_o.value),
+                                int(dut.alloc_count_o.value), self.cycle))
         if int(dut.rec_valid_o.value) and int(dut.rec_ready_i.value):
             tag = int(dut.rec_tag_o.value)
             self.records[tag] = (int(dut.rec_kind_o.value), int(dut.rec_status_o.value),
@@ -261,3 +306,133 @@ async def test_job_slots_and_abort(dut):
     env.complete(slot, seq)
     await env.wait_for("an idle unit", lambda: int(dut.engine_idle_o.value) == 1)
     expect(int(dut.halted_o.value) == 0, "ring 0 halted")
+
+
+async def run_job(env, tag, seq, t, chunk):
+    """Post one job and wait for its dispatch or its record; a dispatched job is completed."""
+    env.post(descriptor(OP_JOB, tag, seq=seq, arg=t, chunk=chunk))
+    await env.wait_for(f"job tag {tag}", lambda: tag in env.jobs or tag in env.records)
+    if tag in env.jobs:
+        env.complete(env.jobs[tag]["slot"], seq)
+        await env.wait_for("an idle unit", lambda: int(env.dut.engine_idle_o.value) == 1)
+        return env.jobs[tag]
+    return None
+
+
+@cocotb.test()
+async def test_chunk_decode(dut):
+    """Chunk lengths 0, 1 and MAX_CHUNK are taken, MAX_CHUNK + 1 and a chunk past a limit are not."""
+    env = Env(dut)
+    await env.start()
+    await open_sequences(env, [(1, 0)])
+    cases = [
+        # tag, local, t, chunk, expected chunk or None for ST_BAD_PARAM
+        (10, 0, 64, 0, 1),
+        (11, 0, 64, 1, 1),
+        (12, 0, 64, MAX_CHUNK, MAX_CHUNK),
+        (13, 0, 64, MAX_CHUNK + 1, None),
+        (14, 0, 64, 0xFFFF, None),
+        (15, 1, MAX_POS - 9, 10, 10),
+        (16, 1, MAX_POS - 9, 11, None),
+        (17, 0, TABLE_ENTRIES * TOKENS_PER_PAGE - MAX_CHUNK, MAX_CHUNK, MAX_CHUNK),
+        (18, 0, TABLE_ENTRIES * TOKENS_PER_PAGE - MAX_CHUNK + 1, MAX_CHUNK, None),
+        (19, 1, TABLE_ENTRIES * TOKENS_PER_PAGE - MAX_CHUNK + 1, MAX_CHUNK, MAX_CHUNK),
+    ]
+    for tag, local, t, chunk, want in cases:
+        dut.snap_local_i.value = local
+        allocs_before = len(env.allocs)
+        job = await run_job(env, tag, 0, t, chunk)
+        if want is None:
+            expect(job is None, f"tag {tag}: chunk {chunk} at {t} was dispatched")
+            expect(env.records[tag][1] == ST_BAD_PARAM, f"tag {tag} gave {env.records[tag]}")
+            expect(len(env.allocs) == allocs_before, f"tag {tag}: a refused job asked for pages")
+        else:
+            expect(job is not None, f"tag {tag}: chunk {chunk} at {t} gave {env.records.get(tag)}")
+            expect(job["chunk"] == want and job["pos"] == t, f"tag {tag}: dispatched {job}")
+        dut._log.info("tag %d: chunk field %d at %d -> %s", tag, chunk, t,
+                      "BAD_PARAM" if want is None else f"chunk {want}")
+
+
+@cocotb.test()
+async def test_chunk_pages(dut):
+    """Admission takes the pages a chunk starts and the spare in one request, in position order."""
+    env = Env(dut)
+    await env.start()
+    await open_sequences(env, [(1, 0), (2, 2)])
+    # A FORK of sequence 0 leaves 0 and 1 shared
+    env.post(descriptor(OP_FORK, 3, seq=0, seq2=1))
+    await env.wait_for("the FORK record", lambda: 3 in env.records)
+    expect(env.records[3][1] == ST_OK, f"FORK gave {env.records[3]}")
+    layers = [(0, 0), (1, 4), (1, 40), (1, 0), (1, 127)]
+    starts = [0, 5, 31, 32, 36, 64, 100]
+    chunks = [1, 2, 27, 28, 32, 33, 64, 100, MAX_CHUNK]
+    tag = 100
+    checked = 0
+    largest = None
+    for local, sinks in layers:
+        dut.snap_local_i.value = local
+        dut.snap_sinks_i.value = sinks
+        for seq, shared in ((2, False), (0, True)):
+            for t in starts:
+                for chunk in chunks:
+                    new, spare = admission(t, chunk, local, sinks, shared)
+                    allocs_before = len(env.allocs)
+                    job = await run_job(env, tag, seq, t, chunk)
+                    what = f"tag {tag}: layer {'local' if local else 'global'} S={sinks}, t={t}, C={chunk}, shared={shared}"
+                    expect(job is not None, f"{what} gave {env.records.get(tag)}")
+                    asked = env.allocs[allocs_before:]
+                    if new + spare:
+                        expect(len(asked) == 1, f"{what}: page requests {asked}")
+                        op, pool, count, cycle = asked[0]
+                        expect((op, pool, count) == (AL_ALLOC, POOL_GLOBAL, new + spare),
+                               f"{what}: asked {asked[0]}, expected {new} + {spare} global pages")
+                    else:
+                        expect(not asked, f"{what}: asked for pages {asked}")
+                    expect(job["count"] == new, f"{what}: adm count {job['count']}, expected {new}")
+                    expect(job["shared"] == int(shared), f"{what}: shared {job['shared']}")
+                    expect(job["spare_valid"] == spare, f"{what}: spare {job['spare_valid']}")
+                    if new + spare:
+                        first = job["pages"][0] if new else job["spare"]
+                        expect(job["pages"] == [first + i for i in range(new)] + [0] * (NEW_MAX - new),
+                               f"{what}: pages {job['pages']}")
+                        expect(job["spare"] == (first + new if spare else 0),
+                               f"{what}: spare page {job['spare']}")
+                        if new + spare == NEW_MAX + 1:
+                            largest = (what, job["cycle"] - cycle)
+                    checked += 1
+                    tag += 1
+        dut._log.info("layer local=%d S=%d: admission pages checked", local, sinks)
+    dut._log.info("%d chunks checked against the admission rule", checked)
+    if largest is not None:
+        dut._log.info("nine-page admission: request to dispatch %d cycles (%s)", largest[1], largest[0])
+
+
+@cocotb.test()
+async def test_chunk_retry(dut):
+    """A chunk whose pages are refused completes with ST_RETRY and leaves the unit as it was."""
+    env = Env(dut)
+    await env.start()
+    await open_sequences(env, [(1, 0)])
+    job = await run_job(env, 10, 0, 0, 1)
+    expect(job is not None and job["count"] == 1, f"first job {job}")
+    slot = job["slot"]
+    dut.alloc_refuse_i.value = 1
+    allocs_before = len(env.allocs)
+    job = await run_job(env, 11, 0, 32, 100)
+    expect(job is None, "a refused chunk was dispatched")
+    expect(env.records[11][1] == ST_RETRY, f"refused chunk gave {env.records[11]}")
+    expect([a[:3] for a in env.allocs[allocs_before:]] == [(AL_ALLOC, POOL_GLOBAL, 4)],
+           f"refused chunk asked {env.allocs[allocs_before:]}")
+    await env.wait_for("an idle unit after the refusal", lambda: int(dut.engine_idle_o.value) == 1,
+                       limit=50)
+    expect(int(dut.cancel_o.value) == 0, "the refused chunk marked a slot")
+    dut._log.info("chunk of 100 at 32 refused with ST_RETRY")
+
+    # The same chunk goes through once pages are there, in the slot the unit used before
+    dut.alloc_refuse_i.value = 0
+    job = await run_job(env, 12, 0, 32, 100)
+    expect(job is not None and job["count"] == 4 and job["chunk"] == 100, f"retried chunk {job}")
+    expect(job["pages"][:4] == [2, 3, 4, 5], f"retried chunk pages {job['pages']}")
+    expect(job["slot"] == slot, f"retried chunk in slot {job['slot']}, earlier job in {slot}")
+    expect(int(dut.halted_o.value) == 0, "ring 0 halted")
+    dut._log.info("retried chunk took pages %s in slot %d", job["pages"][:4], slot)
