@@ -1037,7 +1037,7 @@ async def test_move_random_backpressure(dut):
 @cocotb.test()
 async def test_large_alloc_order_and_edge(dut):
     """Allocations of 4 to 9 pages come off the stack in order, whole or not at all."""
-    env = await setup(dut, 41, 40, 30)
+    env = await setup(dut, 41, 40, 50)
     next_id = 0
     for count in (9, 4, 5, 6, 7, 3):
         req = Request(AL_ALLOC, pool=POOL_GLOBAL, count=count)
@@ -1068,6 +1068,19 @@ async def test_large_alloc_order_and_edge(dut):
         expect(rsp == (0, 0, NO_PAGES), f"allocation of {count} pages answered {rsp}")
     rsp = await alloc(env, POOL_LOCAL, ALLOC_MAX)
     expect(rsp[0] == 1 and rsp[2] == list(range(40, 49)), f"local allocation of 9: {rsp}")
+    await env.check_quiet()
+
+    # Time nine-page allocations from a settled stack, one alone and two back to back
+    await env.cycles(20)
+    for burst in (1, 2):
+        reqs = [env.submit(env.cmd, Request(AL_ALLOC, pool=POOL_LOCAL, count=ALLOC_MAX))
+                for _ in range(burst)]
+        await env.drain()
+        for req in reqs:
+            expect(req.rsp[0] == 1, f"local allocation of 9 refused: {req.rsp}")
+            dut._log.info("9 pages, %d in a row: request valid to response valid %d cycles, "
+                          "%d after acceptance", burst, req.answered - req.sent,
+                          req.answered - req.accepted)
     await env.check_quiet()
 
     # Nine pages within ten cycles of acceptance, pipeline stages included
