@@ -397,7 +397,7 @@ module arn_cmd_ctl #(
           end
         end
 
-        // Multiply in two halves of the page count
+        // Wait out the two product steps of the sizing
         S_OPEN_MUL: state_q <= S_OPEN_ADD;
 
         S_OPEN_ADD: state_q <= S_OPEN_SUM;
