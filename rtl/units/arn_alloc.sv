@@ -645,11 +645,26 @@ module arn_alloc #(
   assign cmd_rsp_o = rsp_data[CLIENT_CMD];
   assign bt_rsp_o = rsp_data[CLIENT_BT];
 
+  // Keep three pages a response for the translation client, which asks for three at most
   for (genvar c = 0; c < CLIENTS; c++) begin : g_rsp
+    localparam int unsigned KEEP = (c == CLIENT_BT) ? STEP_MAX : ADM_PAGES_MAX;
+
+    typedef struct packed {
+      logic ok;
+      logic released;
+      id_t [KEEP-1:0] pages;
+    } kept_t;
+
+    kept_t kept_in;
+    kept_t kept_out;
+
     assign rsp_push[c] = s2_valid_q && (s2_client_q == 1'(c));
+    assign kept_in.ok = s2_rsp.ok;
+    assign kept_in.released = s2_rsp.released;
+    assign kept_in.pages = s2_rsp.pages[KEEP-1:0];
 
     arn_fifo #(
-        .T    (alloc_rsp_t),
+        .T    (kept_t),
         .DEPTH(RSP_DEPTH)
     ) u_rsp_fifo (
         .clk_i      (clk_i),
@@ -657,12 +672,19 @@ module arn_alloc #(
         .flush_i    (1'b0),
         .in_valid_i (rsp_push[c]),
         .in_ready_o (rsp_in_ready[c]),
-        .in_data_i  (s2_rsp),
+        .in_data_i  (kept_in),
         .out_valid_o(rsp_valid[c]),
         .out_ready_i(rsp_ready[c]),
-        .out_data_o (rsp_data[c]),
+        .out_data_o (kept_out),
         .count_o    (rsp_count[c])
     );
+
+    always_comb begin
+      rsp_data[c] = '0;
+      rsp_data[c].ok = kept_out.ok;
+      rsp_data[c].released = kept_out.released;
+      rsp_data[c].pages[KEEP-1:0] = kept_out.pages;
+    end
   end
 
   // Send freed pages to the tracker with the pool they were allocated from
@@ -734,6 +756,9 @@ module arn_alloc #(
       cmd_req_valid_i && !cmd_req_ready_o |=> cmd_req_valid_i && $stable(
       cmd_req_i
   ));
+  a_bt_alloc_small :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bt_req_valid_i && (bt_req_i.op == AL_ALLOC) |-> bt_req_i.count <= ADM_CNT_W'(STEP_MAX));
   a_bt_req_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bt_req_valid_i && !bt_req_ready_o |=> bt_req_valid_i && $stable(

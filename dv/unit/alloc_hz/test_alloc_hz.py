@@ -1147,11 +1147,14 @@ async def test_large_alloc_races_resize(dut):
     for trial in range(6):
         if trial:
             await env.init_pools(12, 100)
-        # Swap the clients and offset the second request by up to two cycles
-        first, second = (env.cmd, env.bt) if trial % 2 else (env.bt, env.cmd)
-        big = env.submit(first, Request(AL_ALLOC, pool=POOL_GLOBAL, count=9))
+        # The admission client asks for the pages and the other one moves them, in either order
+        # and up to two cycles apart
+        big = Request(AL_ALLOC, pool=POOL_GLOBAL, count=9)
+        mv = Request(AL_MOVE, pool=POOL_LOCAL, amount=5)
+        first, second = ((env.bt, mv), (env.cmd, big)) if trial % 2 else ((env.cmd, big), (env.bt, mv))
+        env.submit(*first)
         await env.cycles(trial // 2)
-        mv = env.submit(second, Request(AL_MOVE, pool=POOL_LOCAL, amount=5))
+        env.submit(*second)
         await env.drain()
         expect(big.rsp[0] + mv.rsp[0] == 1, f"allocation {big.rsp}, move {mv.rsp}: not exactly one")
         outcomes.append("alloc" if big.rsp[0] else "move")
