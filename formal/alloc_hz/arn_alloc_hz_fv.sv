@@ -33,7 +33,8 @@ module arn_alloc_hz_fv (
       TC_ENTRIES: 512,
       HZ_ENTRIES: 2,
       KV_OUTSTANDING: 32,
-      JOB_SLOTS: 2
+      JOB_SLOTS: 2,
+      MAX_CHUNK: 256
   };
 
   localparam int unsigned POOL = CFG.POOL_PAGES;
