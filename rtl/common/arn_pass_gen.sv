@@ -3,15 +3,15 @@
 module arn_pass_gen
   import arn_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 load_i,
-    input  logic [    POS_W-1:0] pos_i,
-    input  logic [  CHUNK_LEN_W-1:0] chunk_i,
-    input  logic [  HEADS_W-1:0] heads_i,
-    input  logic                 next_i,
-    output logic                 valid_o,
-    output pass_t                pass_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   load_i,
+    input  logic [      POS_W-1:0] pos_i,
+    input  logic [CHUNK_LEN_W-1:0] chunk_i,
+    input  logic [    HEADS_W-1:0] heads_i,
+    input  logic                   next_i,
+    output logic                   valid_o,
+    output pass_t                  pass_o
 );
 
   localparam int unsigned LANES = PASS_HEADS;
@@ -19,7 +19,8 @@ module arn_pass_gen
   localparam int unsigned DTOK_W = LANE_DTOK_W + 1;
   localparam int unsigned OFF_W = ROW_W + 1;
 
-  logic valid_q;
+  // First row of the pass being built, and the job
+  logic run_q;
   logic [PASS_W-1:0] num_q;
   logic [TOK_W-1:0] tok_q;
   logic [KVH_W-1:0] head_q;
@@ -33,66 +34,119 @@ module arn_pass_gen
   logic [LANES:0][KVH_W-1:0] lane_head;
   logic [LANES:0][DTOK_W-1:0] lane_dtok;
   logic [LANES-1:0] lane_ok;
-  logic [LANE_ROWS_W-1:0] rows;
 
-  always_comb begin
-    lane_tok[0] = tok_q;
-    lane_head[0] = head_q;
-    lane_dtok[0] = '0;
-    for (int unsigned k = 0; k < LANES; k++) begin
-      if (HEADS_W'(lane_head[k]) + HEADS_W'(1) == heads_q) begin
-        lane_head[k+1] = '0;
-        lane_tok[k+1]  = lane_tok[k] + TOK_W'(1);
-        lane_dtok[k+1] = lane_dtok[k] + DTOK_W'(1);
-      end else begin
-        lane_head[k+1] = lane_head[k] + KVH_W'(1);
-        lane_tok[k+1]  = lane_tok[k];
-        lane_dtok[k+1] = lane_dtok[k];
-      end
-    end
+  assign lane_tok[0]  = tok_q;
+  assign lane_head[0] = head_q;
+  assign lane_dtok[0] = '0;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    logic wrap;
+
+    assign wrap = (HEADS_W'(lane_head[k]) + HEADS_W'(1) == heads_q);
+    assign lane_head[k+1] = wrap ? '0 : lane_head[k] + KVH_W'(1);
+    assign lane_tok[k+1]  = lane_tok[k] + TOK_W'(wrap);
+    assign lane_dtok[k+1] = lane_dtok[k] + DTOK_W'(wrap);
   end
 
   // Keep lanes while rows remain and their tokens stay in the first row's position page
-  always_comb begin
-    lane_ok[0] = 1'b1;
-    for (int unsigned k = 1; k < LANES; k++) begin
-      lane_ok[k] = lane_ok[k-1] && (lane_tok[k] < chunk_q) &&
-          ((OFF_W'(qa_q[ROW_W-1:0]) + OFF_W'(lane_dtok[k])) < OFF_W'(TOKENS_PER_PAGE));
+  assign lane_ok[0] = 1'b1;
+
+  for (genvar k = 1; k < LANES; k++) begin : g_keep
+    assign lane_ok[k] = lane_ok[k-1] && (lane_tok[k] < chunk_q) &&
+        ((OFF_W'(qa_q[ROW_W-1:0]) + OFF_W'(lane_dtok[k])) < OFF_W'(TOKENS_PER_PAGE));
+  end
+
+  // Stage the lane walk, so the pass is built from registers one cycle later
+  logic walk_q;
+  logic [LANES:0][TOK_W-1:0] walk_tok_q;
+  logic [LANES:0][KVH_W-1:0] walk_head_q;
+  logic [LANES:0][DTOK_W-1:0] walk_dtok_q;
+  logic [LANES-1:0] walk_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= 1'b0;
+    end else begin
+      walk_q <= run_q && !load_i && !next_i;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    walk_tok_q  <= lane_tok;
+    walk_head_q <= lane_head;
+    walk_dtok_q <= lane_dtok;
+    walk_ok_q   <= lane_ok;
+  end
+
+  // Count the pass's rows and pick the first row of the next pass
+  logic [LANE_ROWS_W-1:0] rows;
+  logic [TOK_W-1:0] next_tok;
+  logic [KVH_W-1:0] next_head;
+  logic [DTOK_W-1:0] next_dtok;
+  logic [DTOK_W-1:0] last_dtok;
 
   always_comb begin
     rows = '0;
     for (int unsigned k = 0; k < LANES; k++) begin
-      rows = rows + LANE_ROWS_W'(lane_ok[k]);
+      rows = rows + LANE_ROWS_W'(walk_ok_q[k]);
     end
   end
 
-  // Describe the current pass
   always_comb begin
-    pass_o = '0;
-    pass_o.num = num_q;
-    pass_o.last = (lane_tok[rows] >= chunk_q);
-    pass_o.page_first = (num_q == '0) || ((head_q == '0) && (qa_q[ROW_W-1:0] == '0));
-    pass_o.row0 = row0_q;
-    pass_o.rows = rows;
-    pass_o.tok0 = tok_q[CHUNK_LEN_W-1:0];
-    pass_o.qa = qa_q;
-    pass_o.qb = qa_q + POS_W'(lane_dtok[rows-LANE_ROWS_W'(1)]);
-    for (int unsigned k = 0; k < LANES; k++) begin
-      if (lane_ok[k]) begin
-        pass_o.dtok[k] = lane_dtok[k][LANE_DTOK_W-1:0];
-        pass_o.head[k] = lane_head[k];
+    next_tok  = walk_tok_q[LANES];
+    next_head = walk_head_q[LANES];
+    next_dtok = walk_dtok_q[LANES];
+    last_dtok = walk_dtok_q[LANES-1];
+    for (int unsigned k = 1; k < LANES; k++) begin
+      if (!walk_ok_q[k] && walk_ok_q[k-1]) begin
+        next_tok  = walk_tok_q[k];
+        next_head = walk_head_q[k];
+        next_dtok = walk_dtok_q[k];
+        last_dtok = walk_dtok_q[k-1];
       end
     end
   end
 
-  assign valid_o = valid_q;
+  // Register the pass and the start of the one after it
+  logic pass_valid_q;
+  pass_t pass_q;
+  logic [TOK_W-1:0] next_tok_q;
+  logic [KVH_W-1:0] next_head_q;
+  logic [DTOK_W-1:0] next_dtok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_valid_q <= 1'b0;
+    end else begin
+      pass_valid_q <= walk_q && run_q && !load_i && !next_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pass_q.num <= num_q;
+    pass_q.last <= (next_tok >= chunk_q);
+    pass_q.page_first <= (num_q == '0) || ((head_q == '0) && (qa_q[ROW_W-1:0] == '0));
+    pass_q.row0 <= row0_q;
+    pass_q.rows <= rows;
+    pass_q.tok0 <= tok_q[CHUNK_LEN_W-1:0];
+    pass_q.qa <= qa_q;
+    pass_q.qb <= qa_q + POS_W'(last_dtok);
+    for (int unsigned k = 0; k < LANES; k++) begin
+      pass_q.dtok[k] <= walk_ok_q[k] ? walk_dtok_q[k][LANE_DTOK_W-1:0] : '0;
+      pass_q.head[k] <= walk_ok_q[k] ? walk_head_q[k] : '0;
+    end
+    next_tok_q  <= next_tok;
+    next_head_q <= next_head;
+    next_dtok_q <= next_dtok;
+  end
+
+  assign valid_o = pass_valid_q && run_q;
+  assign pass_o  = pass_q;
 
   // Load a job or step to the pass after the current one
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
+      run_q <= 1'b0;
       num_q <= '0;
       tok_q <= '0;
       head_q <= '0;
@@ -101,7 +155,7 @@ module arn_pass_gen
       chunk_q <= TOK_W'(1);
       heads_q <= HEADS_W'(1);
     end else if (load_i) begin
-      valid_q <= 1'b1;
+      run_q <= 1'b1;
       num_q <= '0;
       tok_q <= '0;
       head_q <= '0;
@@ -109,13 +163,13 @@ module arn_pass_gen
       qa_q <= pos_i;
       chunk_q <= (chunk_i == '0) ? TOK_W'(1) : TOK_W'(chunk_i);
       heads_q <= (heads_i == '0) ? HEADS_W'(1) : heads_i;
-    end else if (next_i && valid_q) begin
-      valid_q <= !pass_o.last;
+    end else if (next_i && valid_o) begin
+      run_q <= !pass_q.last;
       num_q <= num_q + PASS_W'(1);
-      tok_q <= lane_tok[rows];
-      head_q <= lane_head[rows];
-      row0_q <= row0_q + QROW_W'(rows);
-      qa_q <= qa_q + POS_W'(lane_dtok[rows]);
+      tok_q <= next_tok_q;
+      head_q <= next_head_q;
+      row0_q <= row0_q + QROW_W'(pass_q.rows);
+      qa_q <= qa_q + POS_W'(next_dtok_q);
     end
   end
 
@@ -128,7 +182,10 @@ module arn_pass_gen
       valid_o |-> (pass_o.qa[POS_W-1:ROW_W] == pass_o.qb[POS_W-1:ROW_W]));
   a_head_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o |-> (HEADS_W'(head_q) < heads_q));
+      run_q |-> (HEADS_W'(head_q) < heads_q));
+  a_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !next_i && !load_i |=> valid_o && $stable(pass_o));
 `endif
 
 endmodule
