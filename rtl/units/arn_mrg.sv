@@ -5,48 +5,48 @@ module arn_mrg #(
     parameter type sys_wr_req_t = arn_pkg::sys_wr_req_t,
     parameter type sys_wr_rsp_t = arn_pkg::sys_wr_rsp_t
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  arn_pkg::ring_cfg_t  [CFG.NUM_RINGS-1:0] ring_cfg_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  arn_pkg::ring_cfg_t  [      CFG.NUM_RINGS-1:0] ring_cfg_i,
     // Jobs at dispatch
-    input  logic                      job_valid_i,
-    output logic                      job_ready_o,
-    input  arn_pkg::job_t             job_i,
+    input  logic                                          job_valid_i,
+    output logic                                          job_ready_o,
+    input  arn_pkg::job_t                                 job_i,
     // Records from cmd
-    input  logic                      rec_valid_i,
-    output logic                      rec_ready_o,
-    input  arn_pkg::rec_req_t         rec_i,
+    input  logic                                          rec_valid_i,
+    output logic                                          rec_ready_o,
+    input  arn_pkg::rec_req_t                             rec_i,
     // Slot partials
-    input  logic                      part_valid_i,
-    output logic                      part_ready_o,
-    input  arn_pkg::part_t            part_i,
+    input  logic                                          part_valid_i,
+    output logic                                          part_ready_o,
+    input  arn_pkg::part_t                                part_i,
     // Accumulator banks
-    input  logic                      bank_valid_i,
-    output logic                      bank_ready_o,
-    input  arn_pkg::pv_bank_t         bank_i,
-    output logic                      pv_rd_valid_o,
-    output arn_pkg::pv_rd_req_t       pv_rd_req_o,
-    input  arn_pkg::pv_rd_rsp_t       pv_rd_rsp_i,
-    output logic                      bank_release_o,
+    input  logic                                          bank_valid_i,
+    output logic                                          bank_ready_o,
+    input  arn_pkg::pv_bank_t                             bank_i,
+    output logic                                          pv_rd_valid_o,
+    output arn_pkg::pv_rd_req_t                           pv_rd_req_o,
+    input  arn_pkg::pv_rd_rsp_t                           pv_rd_rsp_i,
+    output logic                                          bank_release_o,
     // Append outcome
-    input  logic                      app_sts_valid_i,
+    input  logic                                          app_sts_valid_i,
     // Job slots cancelled by ABORT
-    input  logic [(1<<arn_pkg::JOB_W)-1:0] cancel_i,
-    output logic                      app_sts_ready_o,
-    input  arn_pkg::app_sts_t         app_sts_i,
-    input  logic                      bt_sts_valid_i,
-    output logic                      bt_sts_ready_o,
-    input  arn_pkg::bt_sts_t          bt_sts_i,
+    input  logic                [(1<<arn_pkg::JOB_W)-1:0] cancel_i,
+    output logic                                          app_sts_ready_o,
+    input  arn_pkg::app_sts_t                             app_sts_i,
+    input  logic                                          bt_sts_valid_i,
+    output logic                                          bt_sts_ready_o,
+    input  arn_pkg::bt_sts_t                              bt_sts_i,
     // Output and record writes
-    output sys_wr_req_t               sys_wr_req_o,
-    input  sys_wr_rsp_t               sys_wr_rsp_i,
+    output sys_wr_req_t                                   sys_wr_req_o,
+    input  sys_wr_rsp_t                                   sys_wr_rsp_i,
     // Reports after the record's write response
-    output logic                      cpl_done_valid_o,
-    output arn_pkg::cpl_done_t        cpl_done_o,
-    output logic                      hz_job_done_o,
-    output logic                      hz_job_epoch_o,
-    output logic                      err_evt_valid_o,
-    output arn_pkg::err_evt_t         err_evt_o
+    output logic                                          cpl_done_valid_o,
+    output arn_pkg::cpl_done_t                            cpl_done_o,
+    output logic                                          hz_job_done_o,
+    output logic                                          hz_job_epoch_o,
+    output logic                                          err_evt_valid_o,
+    output arn_pkg::err_evt_t                             err_evt_o
 );
 
   import arn_pkg::*;
@@ -69,7 +69,6 @@ module arn_mrg #(
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned MAX_BURST = 64;
   localparam int unsigned HEAD_BYTES = CFG.HEAD_DIM * 2;
-  localparam int unsigned PASS_BYTES = HEAD_BYTES * HEADS;
   localparam int unsigned FP32_W = 32;
   localparam int unsigned TAG_W = 32;
   localparam int unsigned PAGES_W = 32;
@@ -98,6 +97,7 @@ module arn_mrg #(
     logic [POS_W-1:0] pos;
     logic [EPOCH_W-1:0] epoch;
     logic [HEADS_W-1:0] num_heads;
+    logic [CHUNK_LEN_W-1:0] chunk;
     logic [ADDR_W-1:0] out_addr;
     logic [FP32_W-1:0] v_scale;
   } job_info_t;
@@ -167,19 +167,15 @@ module arn_mrg #(
   logic job_take;
   logic fac_job_done;
   logic out_job_done;
-  logic [JOB_W-1:0] fac_slot;
-  logic [HEADS_W-1:0] fac_heads;
-  logic [FP32_W-1:0] fac_scale;
-  // The scale field of the output-side copy is read by the scale side only
+  // The scale side reads its own fields of the job
   /* verilator lint_off UNUSEDSIGNAL */
+  job_info_t fac_job;
   job_info_t out_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign job_ready_o = run_q && (job_count_q < (JOB_PTR_W + 1)'(JOB_DEPTH));
   assign job_take = job_valid_i && job_ready_o;
-  assign fac_slot = jobs_q[fac_ptr_q].slot;
-  assign fac_heads = jobs_q[fac_ptr_q].num_heads;
-  assign fac_scale = jobs_q[fac_ptr_q].v_scale;
+  assign fac_job = jobs_q[fac_ptr_q];
   assign out_job = jobs_q[out_ptr_q];
 
   always_ff @(posedge clk_i) begin
@@ -191,6 +187,7 @@ module arn_mrg #(
       jobs_q[wr_ptr_q].pos <= job_i.pos;
       jobs_q[wr_ptr_q].epoch <= job_i.epoch;
       jobs_q[wr_ptr_q].num_heads <= job_i.num_heads;
+      jobs_q[wr_ptr_q].chunk <= job_i.chunk;
       jobs_q[wr_ptr_q].out_addr <= job_i.out_addr;
       // Only FP8 values carry a scale
       jobs_q[wr_ptr_q].v_scale <= (job_i.snap.fmt == FMT_FP8) ? job_i.snap.v_scale : FP32_ONE;
@@ -212,6 +209,33 @@ module arn_mrg #(
       fac_count_q <= fac_count_q + (JOB_PTR_W + 1)'(job_take) - (JOB_PTR_W + 1)'(fac_job_done);
     end
   end
+
+  // Walk the passes of the oldest job without scales
+  logic fac_gen_load;
+  logic fac_pass_valid;
+  // The scale side needs only the pass number and the last-pass flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_t fac_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fac_pass_done;
+  pass_id_t fac_pass_id;
+
+  assign fac_gen_load = run_q && (fac_count_q != '0) && !fac_pass_valid;
+  assign fac_job_done = fac_pass_done && fac_pass.last;
+  assign fac_pass_id.num = fac_pass.num;
+  assign fac_pass_id.last = fac_pass.last;
+
+  arn_pass_gen u_fac_pass (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (fac_gen_load),
+      .pos_i  (fac_job.pos),
+      .chunk_i(fac_job.chunk),
+      .heads_i(fac_job.num_heads),
+      .next_i (fac_pass_done),
+      .valid_o(fac_pass_valid),
+      .pass_o (fac_pass)
+  );
 
   // Merge denominators and compute output scales
   factor_t [SETS-1:0][HEADS-1:0] factors;
@@ -235,11 +259,11 @@ module arn_mrg #(
       .part_valid_i(part_valid_i),
       .part_ready_o(part_ready_o),
       .part_i      (part_i),
-      .job_valid_i (fac_count_q != '0),
-      .job_slot_i  (fac_slot),
-      .job_heads_i (fac_heads),
-      .job_scale_i (fac_scale),
-      .job_done_o  (fac_job_done),
+      .pass_valid_i(fac_pass_valid),
+      .pass_slot_i (fac_job.slot),
+      .pass_i      (fac_pass_id),
+      .pass_scale_i(fac_job.v_scale),
+      .pass_done_o (fac_pass_done),
       .set_rd_i    (set_rd_q),
       .set_free_i  (set_free),
       .set_ready_o (set_ready_q),
@@ -296,7 +320,6 @@ module arn_mrg #(
   );
 
   out_state_e out_state_q;
-  logic out_pass_q;
   logic out_bank_q;
   logic pass_ok_q;
   logic [STATUS_W-1:0] job_status_q;
@@ -315,6 +338,7 @@ module arn_mrg #(
   logic last_pass;
   logic [HEAD_W:0] heads_now;
   logic [STATUS_W-1:0] pass_status;
+  logic one_token;
   logic two_pass_first;
   logic pass_go;
   logic cpl_in_ready;
@@ -330,21 +354,44 @@ module arn_mrg #(
   logic beat_push;
   logic [PV_RD_DIMS-1:0][BF16_W-1:0] beat_data;
 
-  assign last_pass = out_pass_q || (out_job.num_heads <= HEADS_W'(HEADS));
-  assign heads_now = out_pass_q ? (HEAD_W + 1)'(out_job.num_heads - HEADS_W'(HEADS)) :
-      ((out_job.num_heads > HEADS_W'(HEADS)) ? (HEAD_W + 1)'(HEADS) :
-      (HEAD_W + 1)'(out_job.num_heads));
+  // Walk the passes of the oldest job without a record
+  logic out_gen_load;
+  logic out_pass_valid;
+  // The output side needs only the rows of the pass
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_t out_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_gen_load = run_q && (job_count_q != '0) && !out_pass_valid;
+
+  arn_pass_gen u_out_pass (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (out_gen_load),
+      .pos_i  (out_job.pos),
+      .chunk_i(out_job.chunk),
+      .heads_i(out_job.num_heads),
+      .next_i (finish_go),
+      .valid_o(out_pass_valid),
+      .pass_o (out_pass)
+  );
+
+  assign last_pass = out_pass.last;
+  assign heads_now = (HEAD_W + 1)'(out_pass.rows);
   assign pass_status = first_error(set_status_q[set_rd_q], bank_i.status);
 
-  // Take a bank once its scales and the job's append outcome are known
-  // The first of two passes also waits for the second pass's status, so a job that
-  // fails in its second pass writes nothing at all
-  assign two_pass_first = !out_pass_q && (out_job.num_heads > HEADS_W'(HEADS));
-  assign bank_ready_o = run_q && (out_state_q == OUT_WAIT) && (job_count_q != '0) &&
-      set_ready_q[set_rd_q] && (!two_pass_first || set_ready_q[!set_rd_q]) && app_valid;
+  // Take a bank once its scales are known
+  // A one-token job also waits for its append outcome, and its first of two passes for the
+  // second pass's status, so a job that fails in its second pass writes nothing at all. A
+  // chunk cannot wait for either, because app's later appends wait on the chunk's passes.
+  assign one_token = (out_job.chunk <= CHUNK_LEN_W'(1));
+  assign two_pass_first = one_token && !out_pass.last;
+  assign bank_ready_o = run_q && (out_state_q == OUT_WAIT) && out_pass_valid &&
+      set_ready_q[set_rd_q] && (!two_pass_first || set_ready_q[!set_rd_q]) &&
+      (!one_token || app_valid);
   assign pass_go = (job_status_q == ST_OK) && (pass_status == ST_OK) &&
-      (app_head.status == ST_OK) && (!two_pass_first || (set_status_q[!set_rd_q] == ST_OK)) &&
-      !cancel_i[out_job.slot];
+      (!one_token || (app_head.status == ST_OK)) &&
+      (!two_pass_first || (set_status_q[!set_rd_q] == ST_OK)) && !cancel_i[out_job.slot];
   assign bank_take = bank_valid_i && bank_ready_o;
 
   // Read while the beat FIFO has room for everything in flight
@@ -367,7 +414,6 @@ module arn_mrg #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_state_q <= OUT_WAIT;
-      out_pass_q <= 1'b0;
       out_bank_q <= 1'b0;
       pass_ok_q <= 1'b0;
       job_status_q <= ST_OK;
@@ -392,9 +438,9 @@ module arn_mrg #(
             rd_head_q <= '0;
             rd_group_q <= '0;
             job_status_q <= first_error(job_status_q, pass_status);
-            // Abort: write nothing more for a cancelled job and report it aborted
+            // Write nothing more for a cancelled job and report it aborted
             if (cancel_i[out_job.slot]) job_status_q <= ST_ABORTED;
-            // Write nothing for a pass whose job has failed so far
+            // Drain a pass whose job has failed so far without writing it
             pass_ok_q <= pass_go;
             if (pass_go) begin
               out_state_q <= OUT_READ;
@@ -421,12 +467,7 @@ module arn_mrg #(
           if (finish_go) begin
             set_rd_q <= !set_rd_q;
             out_state_q <= OUT_WAIT;
-            if (last_pass) begin
-              out_pass_q   <= 1'b0;
-              job_status_q <= ST_OK;
-            end else begin
-              out_pass_q <= 1'b1;
-            end
+            if (last_pass) job_status_q <= ST_OK;
           end
         end
       endcase
@@ -463,7 +504,7 @@ module arn_mrg #(
     );
   end
 
-  // Split the pass into bursts of at most 64 beats that stay inside 4 KB
+  // Split the pass's rows into bursts of at most 64 beats that stay inside 4 KB
   logic [BEATS_W-1:0] to_boundary;
   logic [BEATS_W-1:0] gen_beats;
   logic gen_push;
@@ -490,7 +531,7 @@ module arn_mrg #(
       gen_left_q   <= '0;
     end else if ((out_state_q == OUT_WAIT) && bank_take && pass_go) begin
       gen_active_q <= 1'b1;
-      gen_addr_q   <= out_job.out_addr + (out_pass_q ? ADDR_W'(PASS_BYTES) : '0);
+      gen_addr_q   <= out_job.out_addr + ADDR_W'(out_pass.row0) * ADDR_W'(HEAD_BYTES);
       gen_left_q   <= BEATS_W'(heads_now) * BEATS_W'(GROUPS);
     end else if (gen_push) begin
       gen_addr_q <= gen_addr_q + (ADDR_W'(gen_beats) << 4);
@@ -627,9 +668,13 @@ module arn_mrg #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_release_o |-> out_busy_q);
   a_read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pv_rd_valid_o |-> out_busy_q);
-  a_bank_matches_job :
+  a_bank_matches_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bank_take |-> (bank_i.job == out_job.slot) && (bank_i.pass.num == PASS_W'(out_pass_q)));
+      bank_take |-> (bank_i.job == out_job.slot) && (bank_i.pass.num == out_pass.num) &&
+      (!bank_i.pass.last || out_pass.last));
+  a_pass_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_pass_valid |-> (out_pass.rows <= LANE_ROWS_W'(HEADS)));
   a_app_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_job_done |-> (app_head.job == out_job.slot));
@@ -642,6 +687,73 @@ module arn_mrg #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_job_done |-> last_pass);
   a_fence_pushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_push |-> burst_ready);
+
+  // Rows of a pass go to out_addr + HEAD_BYTES*row0 onwards, contiguous and exactly
+  // rows*HEAD_BYTES long, and never past the job's C*H rows
+  logic [ADDR_W-1:0] chk_next_q;
+  logic [ADDR_W-1:0] chk_end_q;
+  logic [ADDR_W-1:0] chk_job_end;
+  logic [ADDR_W-1:0] chk_burst_end;
+  logic [CHUNK_LEN_W:0] chk_chunk;
+  logic chk_written_q;
+
+  assign chk_chunk = (out_job.chunk == '0) ? (CHUNK_LEN_W + 1)'(1) :
+      (CHUNK_LEN_W + 1)'(out_job.chunk);
+  assign chk_job_end = out_job.out_addr +
+      ADDR_W'(chk_chunk) * ADDR_W'(out_job.num_heads) * ADDR_W'(HEAD_BYTES);
+  assign chk_burst_end = burst_addr + (ADDR_W'(gen_beats) << BEAT_BYTE_W);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_next_q <= '0;
+      chk_end_q <= '0;
+      chk_written_q <= 1'b0;
+    end else if (bank_take) begin
+      chk_next_q <= out_job.out_addr + ADDR_W'(out_pass.row0) * ADDR_W'(HEAD_BYTES);
+      chk_end_q <= out_job.out_addr +
+          (ADDR_W'(out_pass.row0) + ADDR_W'(out_pass.rows)) * ADDR_W'(HEAD_BYTES);
+      chk_written_q <= pass_go;
+    end else if (gen_push) begin
+      chk_next_q <= chk_burst_end;
+    end
+  end
+
+  a_pass_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_take |-> (out_job.out_addr + (ADDR_W'(out_pass.row0) + ADDR_W'(out_pass.rows)) *
+      ADDR_W'(HEAD_BYTES)) <= chk_job_end);
+  a_burst_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gen_push |-> (burst_addr == chk_next_q) && (chk_burst_end <= chk_end_q));
+  a_pass_written_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_q && chk_written_q |-> (chk_next_q == chk_end_q));
+  a_failed_pass_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_q && !chk_written_q |-> !gen_active_q);
+
+  // One record per job: a slot is dispatched again only after its record is queued
+  logic [(1<<JOB_W)-1:0] chk_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_open_q <= '0;
+    end else begin
+      if (out_job_done) chk_open_q[out_job.slot] <= 1'b0;
+      if (job_take) chk_open_q[job_i.slot] <= 1'b1;
+    end
+  end
+
+  a_slot_not_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_take |-> !chk_open_q[job_i.slot] || (out_job_done && (out_job.slot == job_i.slot)));
+  a_one_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_job_done |-> chk_open_q[out_job.slot]);
+  a_scale_side_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_pass_valid && fac_pass_valid && (fac_count_q == job_count_q) |->
+      (fac_pass.num >= out_pass.num));
   a_job_hold :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i && !job_ready_o |=> job_valid_i && $stable(

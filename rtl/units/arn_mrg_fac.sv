@@ -10,24 +10,24 @@ module arn_mrg_fac #(
     parameter int unsigned SCALE_W = arn_pkg::FP32_BITS,
     parameter type factor_t = logic
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
     // Slot partials
-    input  logic                                                         part_valid_i,
-    output logic                                                         part_ready_o,
-    input  arn_pkg::part_t                                               part_i,
-    // The oldest job without scales
-    input  logic                                                         job_valid_i,
-    input  logic           [  arn_pkg::JOB_W-1:0]                        job_slot_i,
-    input  logic           [arn_pkg::HEADS_W-1:0]                        job_heads_i,
-    input  logic           [         SCALE_W-1:0]                        job_scale_i,
-    output logic                                                         job_done_o,
+    input  logic                                                          part_valid_i,
+    output logic                                                          part_ready_o,
+    input  arn_pkg::part_t                                                part_i,
+    // The oldest pass without scales
+    input  logic                                                          pass_valid_i,
+    input  logic              [arn_pkg::JOB_W-1:0]                        pass_slot_i,
+    input  arn_pkg::pass_id_t                                             pass_i,
+    input  logic              [       SCALE_W-1:0]                        pass_scale_i,
+    output logic                                                          pass_done_o,
     // Factor sets, read and freed by the output side
-    input  logic                                                         set_rd_i,
-    input  logic                                                         set_free_i,
-    output logic           [            SETS-1:0]                        set_ready_o,
-    output logic           [            SETS-1:0][arn_pkg::STATUS_W-1:0] set_status_o,
-    output factor_t        [            SETS-1:0][            HEADS-1:0] factors_o
+    input  logic                                                          set_rd_i,
+    input  logic                                                          set_free_i,
+    output logic              [          SETS-1:0]                        set_ready_o,
+    output logic              [          SETS-1:0][arn_pkg::STATUS_W-1:0] set_status_o,
+    output factor_t           [          SETS-1:0][            HEADS-1:0] factors_o
 );
 
   import arn_pkg::*;
@@ -47,7 +47,7 @@ module arn_mrg_fac #(
   logic [HEADS-1:0][SUM_W-1:0] fin_sum;
   logic [HEADS-1:0] fin_nan;
   logic [JOB_W-1:0] fin_job;
-  logic fin_pass;
+  pass_id_t fin_pass;
   logic [STATUS_W-1:0] fin_status;
 
   // Take partials through a skid buffer, so that their conversion to fixed
@@ -94,7 +94,6 @@ module arn_mrg_fac #(
   logic [SETS-1:0] set_ready_q;
   logic [SETS-1:0][STATUS_W-1:0] set_status_q;
   logic set_wr_q;
-  logic fac_pass_q;
   logic stream_q;
   logic [HEAD_W-1:0] stream_head_q;
   logic stream_start;
@@ -109,10 +108,10 @@ module arn_mrg_fac #(
   logic recip_zero;
   logic recip_nan;
 
-  assign stream_start = !stream_q && fin_valid && job_valid_i && !set_busy_q[set_wr_q];
+  assign stream_start = !stream_q && fin_valid && pass_valid_i && !set_busy_q[set_wr_q];
   assign stream_last = stream_q && (stream_head_q == HEAD_W'(HEADS - 1));
   assign fin_ready = stream_last;
-  assign job_done_o = stream_last && (fac_pass_q || (job_heads_i <= HEADS_W'(HEADS)));
+  assign pass_done_o = stream_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +121,6 @@ module arn_mrg_fac #(
       set_busy_q <= '0;
       set_ready_q <= '0;
       set_status_q <= '0;
-      fac_pass_q <= 1'b0;
     end else begin
       if (stream_start) begin
         stream_q <= 1'b1;
@@ -130,9 +128,8 @@ module arn_mrg_fac #(
         set_busy_q[set_wr_q] <= 1'b1;
         set_status_q[set_wr_q] <= fin_status;
       end else if (stream_last) begin
-        stream_q   <= 1'b0;
-        set_wr_q   <= !set_wr_q;
-        fac_pass_q <= job_done_o ? 1'b0 : 1'b1;
+        stream_q <= 1'b0;
+        set_wr_q <= !set_wr_q;
       end else if (stream_q) begin
         stream_head_q <= stream_head_q + 1'b1;
       end
@@ -168,7 +165,7 @@ module arn_mrg_fac #(
       .in_tag_i   (stream_tag),
       .in_sum_i   (fin_sum[stream_head_q]),
       .in_nan_i   (fin_nan[stream_head_q]),
-      .in_scale_i (job_scale_i),
+      .in_scale_i (pass_scale_i),
       .out_valid_o(recip_valid),
       .out_tag_o  (recip_tag),
       .out_mant_o (recip_mant),
@@ -191,9 +188,10 @@ module arn_mrg_fac #(
   assign factors_o = factors_q;
 
 `ifndef SYNTHESIS
-  a_partial_matches_job :
+  a_partial_matches_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stream_start |-> (fin_job == job_slot_i) && (fin_pass == fac_pass_q));
+      stream_start |-> (fin_job == pass_slot_i) && (fin_pass.num == pass_i.num) &&
+      (!fin_pass.last || pass_i.last));
 `endif
 
 endmodule

@@ -5,20 +5,20 @@ module arn_mrg_sum #(
     parameter int unsigned SUM_W  = 64,
     parameter int unsigned FRAC_W = 42
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
     // Slot partials
-    input  logic                                              part_valid_i,
-    output logic                                              part_ready_o,
-    input  arn_pkg::part_t                                    part_i,
+    input  logic                                                 part_valid_i,
+    output logic                                                 part_ready_o,
+    input  arn_pkg::part_t                                       part_i,
     // Final sums of a pass, held until taken
-    output logic                                              fin_valid_o,
-    input  logic                                              fin_ready_i,
-    output logic           [            HEADS-1:0][SUM_W-1:0] fin_sum_o,
-    output logic           [            HEADS-1:0]            fin_nan_o,
-    output logic           [   arn_pkg::JOB_W-1:0]            fin_job_o,
-    output logic                                              fin_pass_o,
-    output logic           [arn_pkg::STATUS_W-1:0]            fin_status_o
+    output logic                                                 fin_valid_o,
+    input  logic                                                 fin_ready_i,
+    output logic              [            HEADS-1:0][SUM_W-1:0] fin_sum_o,
+    output logic              [            HEADS-1:0]            fin_nan_o,
+    output logic              [   arn_pkg::JOB_W-1:0]            fin_job_o,
+    output arn_pkg::pass_id_t                                    fin_pass_o,
+    output logic              [arn_pkg::STATUS_W-1:0]            fin_status_o
 );
 
   import arn_pkg::*;
@@ -49,8 +49,9 @@ module arn_mrg_sum #(
   logic held_q;
   tok_kind_e kind_q;
   logic [JOB_W-1:0] job_q;
-  logic pass_q;
+  pass_id_t pass_q;
   logic [STATUS_W-1:0] status_q;
+  logic [HEADS-1:0] empty_q;
   logic [HEADS-1:0][MAX_W-1:0] max_q;
   logic [HEADS-1:0][SUM_W-1:0] addend_q;
   logic [HEADS-1:0] part_nan_q;
@@ -82,8 +83,9 @@ module arn_mrg_sum #(
     if (take) begin
       kind_q   <= view.kind;
       job_q    <= view.job;
-      pass_q   <= view.pass.num[0];
+      pass_q   <= view.pass;
       status_q <= view.status;
+      empty_q  <= view.lane_empty[HEADS-1:0];
       max_q    <= view.peak[HEADS-1:0];
       for (int h = 0; h < HEADS; h++) begin
         logic [FP32_EXP_W-1:0] field;
@@ -102,12 +104,13 @@ module arn_mrg_sum #(
   end
 
   // Step down the running sum when the maximum rises
+  // A lane that saw no key in the slot carries no maximum, so it never steps the sum down
   always_comb begin
     for (int h = 0; h < HEADS; h++) begin
       logic signed [MAX_W:0] diff;
       diff = $signed({max_q[h][MAX_W-1], max_q[h]}) -
           $signed({run_max_q[h][MAX_W-1], run_max_q[h]});
-      need_shift[h] = seen_q[h] && (diff > 0);
+      need_shift[h] = seen_q[h] && !empty_q[h] && (diff > 0);
       shift_by[h] = (diff > $signed((MAX_W + 1)'(SUM_W - 1))) ? SH_W'(SUM_W - 1) : SH_W'(diff);
     end
   end
@@ -130,9 +133,9 @@ module arn_mrg_sum #(
       // A head counts as started once a slot adds to it
       if (consume && (kind_q == TK_TOKEN)) begin
         for (int h = 0; h < HEADS; h++) begin
-          if (addend_q[h] != '0) seen_q[h] <= 1'b1;
+          if (!empty_q[h] && (addend_q[h] != '0)) seen_q[h] <= 1'b1;
         end
-        nan_q <= nan_q | part_nan_q;
+        nan_q <= nan_q | (part_nan_q & ~empty_q);
       end else if (consume && (kind_q == TK_END)) begin
         seen_q <= '0;
         nan_q  <= '0;
@@ -151,8 +154,12 @@ module arn_mrg_sum #(
       end
     end else if (consume && (kind_q == TK_TOKEN)) begin
       for (int h = 0; h < HEADS; h++) begin
-        sum_q[h] <= sum_q[h] + addend_q[h];
-        if (!seen_q[h] || ($signed(max_q[h]) > $signed(run_max_q[h]))) run_max_q[h] <= max_q[h];
+        if (!empty_q[h]) begin
+          sum_q[h] <= sum_q[h] + addend_q[h];
+          if (!seen_q[h] || ($signed(max_q[h]) > $signed(run_max_q[h]))) begin
+            run_max_q[h] <= max_q[h];
+          end
+        end
       end
     end else if (consume && (kind_q == TK_END)) begin
       sum_q <= '0;
@@ -181,7 +188,7 @@ module arn_mrg_sum #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !seen_q[0] |-> (sum_q[0] == '0));
   a_max_rises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_q && (kind_q == TK_TOKEN) && seen_q[0] |->
+      held_q && (kind_q == TK_TOKEN) && seen_q[0] && !empty_q[0] |->
       (($signed(
       max_q[0]
   ) >= $signed(
