@@ -218,10 +218,11 @@ module arn_mrg #(
   pass_t fac_pass;
   /* verilator lint_on UNUSEDSIGNAL */
   logic fac_pass_done;
+  logic fac_last_q;
   pass_id_t fac_pass_id;
 
   assign fac_gen_load = run_q && (fac_count_q != '0) && !fac_pass_valid;
-  assign fac_job_done = fac_pass_done && fac_pass.last;
+  assign fac_job_done = fac_pass_done && fac_last_q;
   assign fac_pass_id.num = fac_pass.num;
   assign fac_pass_id.last = fac_pass.last;
 
@@ -236,6 +237,13 @@ module arn_mrg #(
       .valid_o(fac_pass_valid),
       .pass_o (fac_pass)
   );
+
+  // Keep the last-pass flag off the generator's lane chain. A pass ends at least two
+  // cycles after its load or step, so the copy is current by then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fac_last_q <= 1'b0;
+    else fac_last_q <= fac_pass.last;
+  end
 
   // Merge denominators and compute output scales
   factor_t [SETS-1:0][HEADS-1:0] factors;
@@ -357,6 +365,9 @@ module arn_mrg #(
   // Walk the passes of the oldest job without a record
   logic out_gen_load;
   logic out_pass_valid;
+  logic out_pass_ok_q;
+  logic out_last_q;
+  logic [LANE_ROWS_W-1:0] out_rows_q;
   // The output side needs only the rows of the pass
   /* verilator lint_off UNUSEDSIGNAL */
   pass_t out_pass;
@@ -376,8 +387,22 @@ module arn_mrg #(
       .pass_o (out_pass)
   );
 
-  assign last_pass = out_pass.last;
-  assign heads_now = (HEAD_W + 1)'(out_pass.rows);
+  // Register the rows and last-pass flag of the pass a cycle after each load or step, to
+  // keep the generator's lane chain out of the bank handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pass_ok_q <= 1'b0;
+      out_last_q <= 1'b0;
+      out_rows_q <= '0;
+    end else begin
+      out_pass_ok_q <= out_pass_valid && !finish_go;
+      out_last_q <= out_pass.last;
+      out_rows_q <= out_pass.rows;
+    end
+  end
+
+  assign last_pass = out_last_q;
+  assign heads_now = (HEAD_W + 1)'(out_rows_q);
   assign pass_status = first_error(set_status_q[set_rd_q], bank_i.status);
 
   // Take a bank once its scales are known
@@ -385,8 +410,8 @@ module arn_mrg #(
   // second pass's status, so a job that fails in its second pass writes nothing at all. A
   // chunk cannot wait for either, because app's later appends wait on the chunk's passes.
   assign one_token = (out_job.chunk <= CHUNK_LEN_W'(1));
-  assign two_pass_first = one_token && !out_pass.last;
-  assign bank_ready_o = run_q && (out_state_q == OUT_WAIT) && out_pass_valid &&
+  assign two_pass_first = one_token && !out_last_q;
+  assign bank_ready_o = run_q && (out_state_q == OUT_WAIT) && out_pass_ok_q &&
       set_ready_q[set_rd_q] && (!two_pass_first || set_ready_q[!set_rd_q]) &&
       (!one_token || app_valid);
   assign pass_go = (job_status_q == ST_OK) && (pass_status == ST_OK) &&
@@ -675,6 +700,13 @@ module arn_mrg #(
   a_pass_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_pass_valid |-> (out_pass.rows <= LANE_ROWS_W'(HEADS)));
+  a_out_pass_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_pass_ok_q |-> out_pass_valid && (out_last_q == out_pass.last) &&
+      (out_rows_q == out_pass.rows));
+  a_fac_last_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fac_pass_done |-> fac_pass_valid && (fac_last_q == fac_pass.last));
   a_app_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_job_done |-> (app_head.job == out_job.slot));

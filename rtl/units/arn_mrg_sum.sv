@@ -79,6 +79,7 @@ module arn_mrg_sum #(
   end
 
   // Convert each partial sum to fixed point on entry
+  // An empty lane enters as a zero addend without NaN, so the adders need no lane gate
   always_ff @(posedge clk_i) begin
     if (take) begin
       kind_q   <= view.kind;
@@ -94,11 +95,12 @@ module arn_mrg_sum #(
         field = view.total[h].exp;
         sig   = {field != '0, view.total[h].man};
         shift = ((field == '0) ? 1 : int'(field)) - ALIGN;
-        if (shift > LEFT_MAX) addend_q[h] <= '1;
+        if (view.lane_empty[h]) addend_q[h] <= '0;
+        else if (shift > LEFT_MAX) addend_q[h] <= '1;
         else if (shift >= 0) addend_q[h] <= SUM_W'(sig) << shift;
         else if (shift > -int'(SIG_W)) addend_q[h] <= SUM_W'(sig >> (-shift));
         else addend_q[h] <= '0;
-        part_nan_q[h] <= (field == '1);
+        part_nan_q[h] <= !view.lane_empty[h] && (field == '1);
       end
     end
   end
@@ -133,9 +135,9 @@ module arn_mrg_sum #(
       // A head counts as started once a slot adds to it
       if (consume && (kind_q == TK_TOKEN)) begin
         for (int h = 0; h < HEADS; h++) begin
-          if (!empty_q[h] && (addend_q[h] != '0)) seen_q[h] <= 1'b1;
+          if (addend_q[h] != '0) seen_q[h] <= 1'b1;
         end
-        nan_q <= nan_q | (part_nan_q & ~empty_q);
+        nan_q <= nan_q | part_nan_q;
       end else if (consume && (kind_q == TK_END)) begin
         seen_q <= '0;
         nan_q  <= '0;
@@ -154,11 +156,9 @@ module arn_mrg_sum #(
       end
     end else if (consume && (kind_q == TK_TOKEN)) begin
       for (int h = 0; h < HEADS; h++) begin
-        if (!empty_q[h]) begin
-          sum_q[h] <= sum_q[h] + addend_q[h];
-          if (!seen_q[h] || ($signed(max_q[h]) > $signed(run_max_q[h]))) begin
-            run_max_q[h] <= max_q[h];
-          end
+        sum_q[h] <= sum_q[h] + addend_q[h];
+        if (!empty_q[h] && (!seen_q[h] || ($signed(max_q[h]) > $signed(run_max_q[h])))) begin
+          run_max_q[h] <= max_q[h];
         end
       end
     end else if (consume && (kind_q == TK_END)) begin
