@@ -368,7 +368,7 @@ module arn_mrg #(
   logic out_pass_ok_q;
   logic out_last_q;
   logic [LANE_ROWS_W-1:0] out_rows_q;
-  // The output side needs only the rows of the pass
+  // The output side reads the first row, rows and last-pass flag of the pass
   /* verilator lint_off UNUSEDSIGNAL */
   pass_t out_pass;
   /* verilator lint_on UNUSEDSIGNAL */
