@@ -13,10 +13,12 @@ from model.engine import (
     ST_BAD_PARAM,
     ST_BT_INVALID,
     ST_OK,
+    ST_READ_ERR,
     ST_RETRY,
     ST_SEQ_FAULTED,
     ST_SEQ_NOT_OPEN,
     ST_SEQ_STATE,
+    ST_WRITE_ERR,
     TOKENS_PER_PAGE,
     Expected,
 )
@@ -244,26 +246,25 @@ def run(model, seq, layer, kv_head, pos, chunk, heads, tag, keys, values, querie
     return result
 
 
-def fail(model, result, seq, layer, kv_head, pos, chunk, status, lost=(), fault=True):
+def fail(model, result, seq, layer, kv_head, pos, chunk, status, lost=()):
     """Turn a predicted ST_OK chunk into one that failed after its block-table stage.
 
     Tables, pages and counts stay as after the chunk (every append and table
-    update is made); positions in lost hold unspecified rows and leave the
-    model, and fault marks the sequence faulted, as a read error on new K or
-    V of a chunk of C > 1 does.
+    update is made), and positions in lost hold unspecified rows and leave
+    the model. A read or write error faults the sequence whatever the access
+    and whatever C, while ST_ABORTED does not.
     """
     table = model.sequences[seq].tables[(layer, kv_head)]
     for offset in lost:
         table.keys.pop(pos + offset, None)
         table.values.pop(pos + offset, None)
-    if fault:
+    if faults(status):
         model.sequences[seq].faulted = True
     result.expected.status = status
     result.reference = None
     return result.expected
 
 
-def read_error_faults(chunk):
-    """A read error on new K or V faults the sequence only in a chunk of more than one token."""
-    return chunk_length(chunk) > 1
-
+def faults(status):
+    """Any read or write error of a job faults its sequence."""
+    return status in (ST_READ_ERR, ST_WRITE_ERR)

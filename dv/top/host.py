@@ -528,11 +528,11 @@ class Host:
         )
         return self.post(ring, desc, expected, job)
 
-    def expect_chunk_failure(self, submission, status, lost=(), fault=True):
+    def expect_chunk_failure(self, submission, status, lost=()):
         """Turn a posted chunk into one that fails after its block-table stage (see chunk.fail)."""
         job = submission.job
         chunk_model.fail(self.model, job["result"], job["seq"], job["layer"], job["kv_head"], job["pos"], job["chunk"],
-                         status, lost, fault)
+                         status, lost)
         job.pop("reference", None)
         job["check_stored"] = False
         submission.expected = job["result"].expected
