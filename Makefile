@@ -16,7 +16,7 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 # that make -j starts them first. The longest test modules are split into parts
 # (see SPLITS below), so that no suite holds up the end of a run
 SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_1 top_local top_resize_pool_1 \
-  top_chunk_1 top_chunk_3 top_chunk_2 top_chunk top_fork top_accounting top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
+  top_chunk_1 top_chunk_3 top_chunk_2 top_chunk top_chunk_errors top_chunk_perf top_random_chunk_1 top_random_chunk_2 top_fork top_accounting top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
   top_fp8_1 top_random_union unit_qk_smx unit_qk_smx_small unit_alloc_hz unit_csr unit_cmd
@@ -110,6 +110,15 @@ $(eval $(call suite_like,top_errors,top,test_errors))
 
 $(eval $(call suite_like,top_chunk,top,test_chunk))
 
+$(eval $(call suite_like,top_chunk_errors,top,test_chunk_errors))
+
+$(eval $(call suite_like,top_chunk_perf,top,test_chunk_perf))
+
+# The random mix with chunk jobs, one suite a seed
+RANDOM_CHUNK_SEEDS = 1 2
+$(foreach n,$(RANDOM_CHUNK_SEEDS),$(eval $(call suite_like,top_random_chunk_$(n),top,test_random)))
+$(foreach n,$(RANDOM_CHUNK_SEEDS),$(eval sim-top_random_chunk_$(n) sim-verilator-top_random_chunk_$(n): export COCOTB_TEST_FILTER := test_random_chunk_seed_$(n)(?!\d)))
+
 # Parts of the longest suites. Part N of suite S runs the tests that SPLIT_S_N
 # names, and S itself runs every other test of its modules, so that a new test
 # always runs somewhere. A test filter given in the environment (as the mutant
@@ -165,6 +174,9 @@ LONG_SUITES += top_resize_long
 
 $(eval $(call suite_like,top_gaps_long,top,test_gaps_long))
 LONG_SUITES += top_gaps_long
+
+$(eval $(call suite_like,top_chunk_perf_long,top,test_chunk_perf_long))
+LONG_SUITES += top_chunk_perf_long
 
 # The simulator's share of make test: the smoke set of the mutant runs
 # (TOP_SMOKE in dv/scripts/mutants.py) and a short test of each top-level suite,

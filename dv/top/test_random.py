@@ -2166,3 +2166,141 @@ async def test_random_union_of_seeds(dut):
         if missed:
             failures.append(f"no seed posted {missed} (command, ring)")
     assert not failures, "; ".join(failures)
+
+
+# Chunk jobs among one-token jobs: random C, H, positions and layers on the four rings
+CHUNK_LENGTHS = [2, 3, 5, 8, 13, 31, 32, 33, 47]
+CHUNK_ROWS_MAX = 96
+CHUNK_SEQUENCES = list(range(40, 46))
+CHUNK_SHARE = 0.6
+CHUNK_ERROR_SHARE = 0.08
+CHUNK_CLOSE_SHARE = 0.1
+
+
+def chunk_layers(rng):
+    """One layer of each kind and format, the local windows drawn from the usual choices."""
+    layers = []
+    for kind, fmt in ((0, 0), (0, 1), (1, 0), (1, 1)):
+        sinks, window = rng.choice(WINDOW_CHOICES) if kind else (0, 1)
+        scale = rng.choice(SCALE_CHOICES) / np.sqrt(128.0)
+        layers.append(LayerConfig(kind=kind, fmt=fmt, kv_heads=1, sinks=sinks, window=window, sm_scale=scale))
+    return layers
+
+
+async def random_chunk_test(dut, seed, rounds):
+    env = make_env(dut, seed)
+    rng = random.Random(seed)
+    counts = {"chunk": 0, "token": 0, "zero field": 0, "read error": 0, "close": 0, "open": 0}
+    lengths = {}
+
+    async def body():
+        await env.reset()
+        host = host_module.Host(env, global_size=512, local_size=256, ring_log2=6, bt_log2=8, seed=seed)
+        env.host = host
+        layers = chunk_layers(rng)
+        await host.configure(layers)
+        for ring in (1, 2, 3):
+            await host.setup_ring(ring)
+        env.log.info("seed %d layers: %s", seed, ", ".join(
+            f"{'local' if c.kind else 'global'} {'FP8' if c.fmt else 'BF16'} S={c.sinks} W={c.window}" for c in layers))
+        ring_of = {seq: index % 4 for index, seq in enumerate(CHUNK_SEQUENCES)}
+        position = {}
+        closed = set(CHUNK_SEQUENCES)
+
+        for round_number in range(rounds):
+            posted = {ring: [] for ring in range(4)}
+            erred = []
+            # Open the closed sequences at random lengths
+            for seq in sorted(closed):
+                ring = ring_of[seq]
+                length = rng.randrange(0, HISTORY_MAX + 1)
+                posted[ring].append(host.post_open(seq, length, ring))
+                for layer in range(len(layers)):
+                    position[(seq, layer)] = length
+                counts["open"] += 1
+            closed.clear()
+
+            for seq in CHUNK_SEQUENCES:
+                ring = ring_of[seq]
+                for _ in range(rng.randint(1, 3)):
+                    layer = rng.randrange(len(layers))
+                    pos = position[(seq, layer)]
+                    if rng.random() < CHUNK_SHARE:
+                        chunk = rng.choice(CHUNK_LENGTHS)
+                        heads = rng.choice([h for h in HEAD_CHOICES if chunk * h <= CHUNK_ROWS_MAX])
+                        submission = host.post_chunk(seq, pos, chunk, heads=heads, layer=layer, ring=ring, check_stored=False)
+                        counts["chunk"] += 1
+                        lengths[chunk] = lengths.get(chunk, 0) + 1
+                    else:
+                        chunk, heads = 1, rng.choice(HEAD_CHOICES)
+                        if rng.random() < 0.3:
+                            submission = host.post_chunk(seq, pos, 1, heads=heads, layer=layer, ring=ring, chunk_field=0, check_stored=False)
+                            counts["zero field"] += 1
+                        else:
+                            submission = host.post_job(seq, pos, heads=heads, layer=layer, ring=ring)
+                            counts["token"] += 1
+                    assert submission.expected.status == engine.ST_OK, (
+                        f"model: seq {seq} layer {layer} t={pos} C={chunk} predicted {engine.status_name(submission.expected.status)}"
+                    )
+                    posted[ring].append(submission)
+                    position[(seq, layer)] = pos + chunk
+
+                    # A query read error in a random pass fails the chunk, and a CLOSE follows it
+                    if chunk > 1 and rng.random() < CHUNK_ERROR_SHARE:
+                        row = rng.randrange(chunk * heads)
+                        query = submission.job["q_address"] + 256 * row
+                        host.memory.read_errors.append((query, query + 256))
+                        host.expect_chunk_failure(submission, engine.ST_READ_ERR)
+                        erred.append(submission)
+                        counts["read error"] += 1
+                        break
+                if erred and erred[-1].job["seq"] == seq or rng.random() < CHUNK_CLOSE_SHARE:
+                    posted[ring].append(host.post_close(seq, ring))
+                    closed.add(seq)
+                    counts["close"] += 1
+
+            total = sum(len(items) for items in posted.values())
+            env.log.info("round %d: %d descriptors posted, %s", round_number, total,
+                         ", ".join(f"ring {ring} {len(items)}" for ring, items in posted.items()))
+            for ring in range(4):
+                if posted[ring]:
+                    await host.doorbell(ring)
+            await gather(*(host.collect(ring, len(items)) for ring, items in posted.items() if items))
+            host.memory.read_errors.clear()
+            for submission in erred:
+                assert submission.record.pages_read <= sum(item.pages for _, item in submission.job["result"].passes)
+
+            # Tables and stored rows of every open sequence against the model
+            compared = 0
+            for seq in CHUNK_SEQUENCES:
+                if seq in closed:
+                    continue
+                for layer in range(len(layers)):
+                    compared += host.check_stored(seq, (layer, 0), f"after round {round_number}")
+            await host.check_pools(f"after round {round_number}")
+            env.log.info("round %d: %d stored rows compared with the model", round_number, compared)
+
+        for seq in CHUNK_SEQUENCES:
+            if seq not in closed:
+                host.post_close(seq, ring_of[seq])
+        owed = {ring: sum(1 for s in host.outstanding.values() if s.ring == ring) for ring in range(4)}
+        for ring in range(4):
+            if owed[ring]:
+                await host.doorbell(ring)
+        await gather(*(host.collect(ring, count) for ring, count in owed.items() if count))
+        env.log.info("seed %d: %s; chunk lengths %s", seed, counts, dict(sorted(lengths.items())))
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 400_000 * rounds, f"random chunk mix, seed {seed}")
+
+
+@cocotb.test()
+async def test_random_chunk_seed_1(dut):
+    """Chunk jobs among one-token jobs, seed 1."""
+    await random_chunk_test(dut, 1, 4)
+
+
+@cocotb.test()
+async def test_random_chunk_seed_2(dut):
+    """Chunk jobs among one-token jobs, seed 2."""
+    await random_chunk_test(dut, 2, 4)
