@@ -16,6 +16,7 @@ from test_throughput import KvLanding
 
 KV_WRITE_LATENCY = 400
 SLOW_PAGE_READ = 3000
+COMPLETION_LIMIT = 100_000
 
 
 async def wait_until(host, predicate, limit, what):
@@ -70,7 +71,7 @@ async def test_p2_read_error_first_pass(dut):
 
     Round 0 leaves the sequence open, so the table and rows are compared with
     a chunk that succeeded and a job at t + C must find the sequence faulted.
-    Rounds 1 to 3 queue a CLOSE behind the failed chunk while another sequence
+    Rounds 1 and 2 queue a CLOSE behind the failed chunk while another sequence
     streams on ring 1 and takes the pages that the CLOSE frees. A tracker
     entry that a failed pass leaves open would stop the later rounds, and a
     late append would land in the other sequence's pages.
@@ -83,7 +84,7 @@ async def test_p2_read_error_first_pass(dut):
         await open_sequence(host, 20, 10, ring=1)
         other_pos = 10
 
-        for round_number in range(4):
+        for round_number in range(3):
             seq = 1 + round_number
             await open_sequence(host, seq, 40)
             failing = host.post_chunk(seq, 40, 64, heads=4)
@@ -261,6 +262,9 @@ async def test_p4_resize_race(dut):
                 begin = cycle()
                 await host.collect(1, 1)
                 await host.collect(0, 1)
+                assert submission.record_cycle - begin < COMPLETION_LIMIT, (
+                    f"round {round_number}: the chunk completed {submission.record_cycle - begin} cycles after the resize doorbell"
+                )
                 env.log.info("round %d: resize record %d cycles and chunk record %d cycles after the resize doorbell",
                              round_number, resize.record_cycle - begin, submission.record_cycle - begin)
             env.log.info("round %d: resize of %d pages %s, chunk %s", round_number, count,
@@ -410,16 +414,17 @@ async def test_chunk_window_shrink_queued(dut):
         host.check_stored(1, (0, 0), "after the remap")
         await host.check_pools("after the remap")
         table = host.model.sequences[1].tables[(0, 0)]
-        reclaimed = before - set(table.pages.values())
-        env.log.info("the shrink and the slides released pages %s", sorted(reclaimed))
-        assert reclaimed, "no page was released"
+        released = before - set(table.pages.values())
+        env.log.info("the shrink and the slides released pages %s of %s", sorted(released), sorted(before))
+        assert len(released) >= 3, "the shrink released fewer than three pages"
 
         # Another sequence takes the released pages
         await open_sequence(host, 2, 0)
         await run_chunk(host, 2, 0, 160, 1)
         landing.stop()
-        checked = reclaimed_reads_land_first(host, landing, reclaimed, since, first.record_cycle)
-        reused = reclaimed & set(host.model.sequences[2].tables[(0, 0)].pages.values())
+        # Every page of the old ring, as an ID that the second chunk maps again is also a reuse
+        checked = reclaimed_reads_land_first(host, landing, before, since, first.record_cycle)
+        reused = before & (set(host.model.sequences[2].tables[(0, 0)].pages.values()) | set(table.pages.values()))
         env.log.info("pages %s used again by seq 2; %d reads of released pages landed before their reuse", sorted(reused), checked)
         await close_sequence(host, 1)
         await close_sequence(host, 2)

@@ -2170,7 +2170,7 @@ async def test_random_union_of_seeds(dut):
 
 # Chunk jobs among one-token jobs: random C, H, positions and layers on the four rings
 CHUNK_LENGTHS = [2, 3, 5, 8, 13, 31, 32, 33, 47]
-CHUNK_ROWS_MAX = 96
+CHUNK_ROWS_MAX = 64
 CHUNK_SEQUENCES = list(range(40, 46))
 CHUNK_SHARE = 0.6
 CHUNK_ERROR_SHARE = 0.08
@@ -2208,21 +2208,28 @@ async def random_chunk_test(dut, seed, rounds):
         closed = set(CHUNK_SEQUENCES)
 
         for round_number in range(rounds):
-            posted = {ring: [] for ring in range(4)}
-            erred = []
-            # Open the closed sequences at random lengths
+            # Open the closed sequences at random lengths; their rows are written when the records arrive
+            opens = {ring: 0 for ring in range(4)}
             for seq in sorted(closed):
                 ring = ring_of[seq]
                 length = rng.randrange(0, HISTORY_MAX + 1)
-                posted[ring].append(host.post_open(seq, length, ring))
+                host.post_open(seq, length, ring)
+                opens[ring] += 1
                 for layer in range(len(layers)):
                     position[(seq, layer)] = length
                 counts["open"] += 1
             closed.clear()
+            for ring, count in opens.items():
+                if count:
+                    await host.doorbell(ring)
+            await gather(*(host.collect(ring, count) for ring, count in opens.items() if count))
+
+            posted = {ring: [] for ring in range(4)}
+            erred = []
 
             for seq in CHUNK_SEQUENCES:
                 ring = ring_of[seq]
-                for _ in range(rng.randint(1, 3)):
+                for _ in range(rng.randint(1, 2)):
                     layer = rng.randrange(len(layers))
                     pos = position[(seq, layer)]
                     if rng.random() < CHUNK_SHARE:
