@@ -67,14 +67,16 @@ async def setup_rings(host, rings):
 
 @cocotb.test()
 async def test_p2_read_error_first_pass(dut):
-    """Query read error in the first pass of a global chunk (64 tokens, 4 heads) with slow append responses.
+    """Read error in the first pass of a global chunk (64 tokens, 4 heads) with slow append responses.
 
     Round 0 leaves the sequence open, so the table and rows are compared with
     a chunk that succeeded and a job at t + C must find the sequence faulted.
     Rounds 1 and 2 queue a CLOSE behind the failed chunk while another sequence
     streams on ring 1 and takes the pages that the CLOSE frees. A tracker
     entry that a failed pass leaves open would stop the later rounds, and a
-    late append would land in the other sequence's pages.
+    late append would land in the other sequence's pages. At the end an OPEN
+    maps every free global page, which it cannot do while a freed page is
+    still held for reads that never closed.
     """
     env = make_env(dut, 401, kv=((20, 60), (KV_WRITE_LATENCY, KV_WRITE_LATENCY)))
 
@@ -89,8 +91,13 @@ async def test_p2_read_error_first_pass(dut):
             await open_sequence(host, seq, 40)
             failing = host.post_chunk(seq, 40, 64, heads=4)
             assert failing.expected.status == engine.ST_OK, "model: the chunk is not admitted"
-            query = failing.job["q_address"]
-            host.memory.read_errors.append((query, query + 256))
+            # Round 2 fails on a history row of page 0, which every pass reads, the others on the first pass's queries
+            if round_number == 2:
+                row = host.page_address(host.model.sequences[seq].tables[(0, 0)].pages[0]) + 256 * 5
+                host.memory.read_errors.append((row, row + 256))
+            else:
+                query = failing.job["q_address"]
+                host.memory.read_errors.append((query, query + 256))
             host.expect_chunk_failure(failing, engine.ST_READ_ERR)
             batch = [failing]
             if round_number:
@@ -123,8 +130,12 @@ async def test_p2_read_error_first_pass(dut):
                 await close_sequence(host, seq)
             await host.check_pools(f"after round {round_number}")
 
-        # The tracker drained: the engine goes idle and a later chunk runs
+        # The tracker drained: the engine goes idle, an OPEN takes every free global page, and a later chunk runs
         await host.check_idle(rings=(0, 1))
+        free = host.model.global_free
+        await open_sequence(host, 8, 32 * free)
+        await host.check_pools("with every global page mapped")
+        await close_sequence(host, 8)
         await open_sequence(host, 9, 0)
         await run_chunk(host, 9, 0, 70, 3)
         await close_sequence(host, 9)
