@@ -2175,6 +2175,8 @@ CHUNK_SEQUENCES = list(range(40, 46))
 CHUNK_SHARE = 0.6
 CHUNK_ERROR_SHARE = 0.08
 CHUNK_CLOSE_SHARE = 0.1
+CHUNK_CHILDREN = list(range(50, 53))
+CHUNK_FORK_SHARE = 0.5
 
 
 def chunk_layers(rng):
@@ -2190,7 +2192,7 @@ def chunk_layers(rng):
 async def random_chunk_test(dut, seed, rounds):
     env = make_env(dut, seed)
     rng = random.Random(seed)
-    counts = {"chunk": 0, "token": 0, "zero field": 0, "read error": 0, "close": 0, "open": 0}
+    counts = {"chunk": 0, "token": 0, "zero field": 0, "read error": 0, "close": 0, "open": 0, "fork": 0, "copy": 0}
     lengths = {}
 
     async def body():
@@ -2206,6 +2208,7 @@ async def random_chunk_test(dut, seed, rounds):
         ring_of = {seq: index % 4 for index, seq in enumerate(CHUNK_SEQUENCES)}
         position = {}
         closed = set(CHUNK_SEQUENCES)
+        children = []
 
         for round_number in range(rounds):
             # Open the closed sequences at random lengths; their rows are written when the records arrive
@@ -2224,10 +2227,25 @@ async def random_chunk_test(dut, seed, rounds):
                     await host.doorbell(ring)
             await gather(*(host.collect(ring, count) for ring, count in opens.items() if count))
 
+            # Fork an open sequence into a free child, which then runs on its parent's ring so that the sharer that copies is known
+            free_children = [child for child in CHUNK_CHILDREN if child not in children]
+            parents = [seq for seq in CHUNK_SEQUENCES if not host.model.sequences[seq].faulted]
+            if free_children and parents and rng.random() < CHUNK_FORK_SHARE:
+                parent, child = rng.choice(parents), free_children[0]
+                ring_of[child] = ring_of[parent]
+                forking = host.post_fork(parent, child, ring_of[parent])
+                assert forking.expected.status == engine.ST_OK, f"model: FORK of {parent} into {child} refused"
+                await host.doorbell(ring_of[parent])
+                await host.collect(ring_of[parent], 1)
+                for layer in range(len(layers)):
+                    position[(child, layer)] = position[(parent, layer)]
+                children.append(child)
+                counts["fork"] += 1
+
             posted = {ring: [] for ring in range(4)}
             erred = []
 
-            for seq in CHUNK_SEQUENCES:
+            for seq in CHUNK_SEQUENCES + children:
                 ring = ring_of[seq]
                 for _ in range(rng.randint(1, 2)):
                     layer = rng.randrange(len(layers))
@@ -2240,9 +2258,12 @@ async def random_chunk_test(dut, seed, rounds):
                         lengths[chunk] = lengths.get(chunk, 0) + 1
                     else:
                         chunk, heads = 1, rng.choice(HEAD_CHOICES)
-                        if rng.random() < 0.3:
-                            submission = host.post_chunk(seq, pos, 1, heads=heads, layer=layer, ring=ring, chunk_field=0, check_stored=False)
-                            counts["zero field"] += 1
+                        # A shared sequence takes its single tokens as chunks of one, whose prediction covers the copy
+                        if seq in host.shared or rng.random() < 0.3:
+                            field_value = rng.choice([0, 1])
+                            submission = host.post_chunk(seq, pos, 1, heads=heads, layer=layer, ring=ring,
+                                                         chunk_field=field_value, check_stored=False)
+                            counts["zero field"] += int(field_value == 0)
                         else:
                             submission = host.post_job(seq, pos, heads=heads, layer=layer, ring=ring)
                             counts["token"] += 1
@@ -2251,6 +2272,7 @@ async def random_chunk_test(dut, seed, rounds):
                     )
                     posted[ring].append(submission)
                     position[(seq, layer)] = pos + chunk
+                    counts["copy"] += int(submission.job.get("copy_source") is not None)
 
                     # A query read error in a random pass fails the chunk, and a CLOSE follows it
                     if chunk > 1 and rng.random() < CHUNK_ERROR_SHARE:
@@ -2263,7 +2285,10 @@ async def random_chunk_test(dut, seed, rounds):
                         break
                 if erred and erred[-1].job["seq"] == seq or rng.random() < CHUNK_CLOSE_SHARE:
                     posted[ring].append(host.post_close(seq, ring))
-                    closed.add(seq)
+                    if seq in children:
+                        children.remove(seq)
+                    else:
+                        closed.add(seq)
                     counts["close"] += 1
 
             total = sum(len(items) for items in posted.values())
@@ -2279,7 +2304,7 @@ async def random_chunk_test(dut, seed, rounds):
 
             # Tables and stored rows of every open sequence against the model
             compared = 0
-            for seq in CHUNK_SEQUENCES:
+            for seq in CHUNK_SEQUENCES + children:
                 if seq in closed:
                     continue
                 for layer in range(len(layers)):
@@ -2287,7 +2312,7 @@ async def random_chunk_test(dut, seed, rounds):
             await host.check_pools(f"after round {round_number}")
             env.log.info("round %d: %d stored rows compared with the model", round_number, compared)
 
-        for seq in CHUNK_SEQUENCES:
+        for seq in children + CHUNK_SEQUENCES:
             if seq not in closed:
                 host.post_close(seq, ring_of[seq])
         owed = {ring: sum(1 for s in host.outstanding.values() if s.ring == ring) for ring in range(4)}
