@@ -297,8 +297,10 @@ async def test_p4_resize_race(dut):
 async def test_p5_slides_tracker_full(dut):
     """Local chunk, W = 64 (R = 3), S = 0, t = 0, 128 tokens at 8 heads, slow reads and a crowded tracker.
 
-    One-token jobs of a global sequence with 60 pages on ring 1 register their
-    pages beside the chunk's, so registrations wait. A slide that released a
+    Sixteen-head jobs of a global sequence with 60 pages on ring 1 start first
+    and register their pages beside the chunk's, so registrations wait. The
+    tracker's occupancy is not visible at the ports, so a full tracker is the
+    intent of the load rather than a checked fact. A slide that released a
     page still listed by an earlier pass would let a later segment overwrite
     rows that the pass reads; the outputs, the table and every stored row are
     compared with the model.
@@ -306,17 +308,20 @@ async def test_p5_slides_tracker_full(dut):
     env = make_env(dut, 405, kv=((600, 900), (20, 60)))
 
     async def body():
-        host = await start(env, 405, [local_layer(0, 64, fmt=1), global_layer(fmt=1)], global_size=96)
+        # A local pool just above the tracker margin, so that a released ring page is taken again at once
+        host = await start(env, 405, [local_layer(0, 64, fmt=1), global_layer(fmt=1)], global_size=96,
+                           local_size=local.HZ_ENTRIES + 12)
         await setup_rings(host, (1,))
         assert local.ring_length(64) == 3
         await open_sequence(host, 2, 1900, ring=1)
         await open_sequence(host, 1, 0)
-        crowd = [host.post_job(2, 1900 + step, heads=8, layer=1, ring=1) for step in range(4)]
+        crowd = [host.post_job(2, 1900 + step, heads=16, layer=1, ring=1) for step in range(4)]
         submission = host.post_chunk(1, 0, 128, heads=8)
         assert submission.expected.status == engine.ST_OK
         env.log.info("chunk: %d passes, %d page references, %d slides", len(submission.job["result"].passes),
                      submission.expected.pages_read, submission.expected.pages_freed)
         await host.doorbell(1)
+        await ClockCycles(dut.clk_i, 200)
         await host.doorbell(0)
         await host.collect(0, 1)
         await host.collect(1, len(crowd))
