@@ -2166,3 +2166,173 @@ async def test_random_union_of_seeds(dut):
         if missed:
             failures.append(f"no seed posted {missed} (command, ring)")
     assert not failures, "; ".join(failures)
+
+
+# Chunk jobs among one-token jobs: random C, H, positions and layers on the four rings
+CHUNK_LENGTHS = [2, 3, 5, 8, 13, 31, 32, 33, 47]
+CHUNK_ROWS_MAX = 64
+CHUNK_SEQUENCES = list(range(40, 46))
+CHUNK_SHARE = 0.6
+CHUNK_ERROR_SHARE = 0.08
+CHUNK_CLOSE_SHARE = 0.1
+CHUNK_CHILDREN = list(range(50, 53))
+CHUNK_FORK_SHARE = 0.5
+
+
+def chunk_layers(rng):
+    """One layer of each kind and format, the local windows drawn from the usual choices."""
+    layers = []
+    for kind, fmt in ((0, 0), (0, 1), (1, 0), (1, 1)):
+        sinks, window = rng.choice(WINDOW_CHOICES) if kind else (0, 1)
+        scale = rng.choice(SCALE_CHOICES) / np.sqrt(128.0)
+        layers.append(LayerConfig(kind=kind, fmt=fmt, kv_heads=1, sinks=sinks, window=window, sm_scale=scale))
+    return layers
+
+
+async def random_chunk_test(dut, seed, rounds):
+    env = make_env(dut, seed)
+    rng = random.Random(seed)
+    counts = {"chunk": 0, "token": 0, "zero field": 0, "read error": 0, "close": 0, "open": 0, "fork": 0, "copy": 0}
+    lengths = {}
+
+    async def body():
+        await env.reset()
+        host = host_module.Host(env, global_size=512, local_size=256, ring_log2=6, bt_log2=8, seed=seed)
+        env.host = host
+        layers = chunk_layers(rng)
+        await host.configure(layers)
+        for ring in (1, 2, 3):
+            await host.setup_ring(ring)
+        env.log.info("seed %d layers: %s", seed, ", ".join(
+            f"{'local' if c.kind else 'global'} {'FP8' if c.fmt else 'BF16'} S={c.sinks} W={c.window}" for c in layers))
+        ring_of = {seq: index % 4 for index, seq in enumerate(CHUNK_SEQUENCES)}
+        position = {}
+        closed = set(CHUNK_SEQUENCES)
+        children = []
+
+        for round_number in range(rounds):
+            # Open the closed sequences at random lengths; their rows are written when the records arrive
+            opens = {ring: 0 for ring in range(4)}
+            for seq in sorted(closed):
+                ring = ring_of[seq]
+                length = rng.randrange(0, HISTORY_MAX + 1)
+                host.post_open(seq, length, ring)
+                opens[ring] += 1
+                for layer in range(len(layers)):
+                    position[(seq, layer)] = length
+                counts["open"] += 1
+            closed.clear()
+            for ring, count in opens.items():
+                if count:
+                    await host.doorbell(ring)
+            await gather(*(host.collect(ring, count) for ring, count in opens.items() if count))
+
+            # Fork an open sequence into a free child, which then runs on its parent's ring so that the sharer that copies is known
+            free_children = [child for child in CHUNK_CHILDREN if child not in children]
+            parents = [seq for seq in CHUNK_SEQUENCES if not host.model.sequences[seq].faulted]
+            if free_children and parents and rng.random() < CHUNK_FORK_SHARE:
+                parent, child = rng.choice(parents), free_children[0]
+                ring_of[child] = ring_of[parent]
+                forking = host.post_fork(parent, child, ring_of[parent])
+                assert forking.expected.status == engine.ST_OK, f"model: FORK of {parent} into {child} refused"
+                await host.doorbell(ring_of[parent])
+                await host.collect(ring_of[parent], 1)
+                for layer in range(len(layers)):
+                    position[(child, layer)] = position[(parent, layer)]
+                children.append(child)
+                counts["fork"] += 1
+
+            posted = {ring: [] for ring in range(4)}
+            erred = []
+
+            for seq in CHUNK_SEQUENCES + children:
+                ring = ring_of[seq]
+                for _ in range(rng.randint(1, 2)):
+                    layer = rng.randrange(len(layers))
+                    pos = position[(seq, layer)]
+                    if rng.random() < CHUNK_SHARE:
+                        chunk = rng.choice(CHUNK_LENGTHS)
+                        heads = rng.choice([h for h in HEAD_CHOICES if chunk * h <= CHUNK_ROWS_MAX])
+                        submission = host.post_chunk(seq, pos, chunk, heads=heads, layer=layer, ring=ring, check_stored=False)
+                        counts["chunk"] += 1
+                        lengths[chunk] = lengths.get(chunk, 0) + 1
+                    else:
+                        chunk, heads = 1, rng.choice(HEAD_CHOICES)
+                        # A shared sequence takes its single tokens as chunks of one, whose prediction covers the copy
+                        if seq in host.shared or rng.random() < 0.3:
+                            field_value = rng.choice([0, 1])
+                            submission = host.post_chunk(seq, pos, 1, heads=heads, layer=layer, ring=ring,
+                                                         chunk_field=field_value, check_stored=False)
+                            counts["zero field"] += int(field_value == 0)
+                        else:
+                            submission = host.post_job(seq, pos, heads=heads, layer=layer, ring=ring)
+                            counts["token"] += 1
+                    assert submission.expected.status == engine.ST_OK, (
+                        f"model: seq {seq} layer {layer} t={pos} C={chunk} predicted {engine.status_name(submission.expected.status)}"
+                    )
+                    posted[ring].append(submission)
+                    position[(seq, layer)] = pos + chunk
+                    counts["copy"] += int(submission.job.get("copy_source") is not None)
+
+                    # A query read error in a random pass fails the chunk, and a CLOSE follows it
+                    if chunk > 1 and rng.random() < CHUNK_ERROR_SHARE:
+                        row = rng.randrange(chunk * heads)
+                        query = submission.job["q_address"] + 256 * row
+                        host.memory.read_errors.append((query, query + 256))
+                        host.expect_chunk_failure(submission, engine.ST_READ_ERR)
+                        erred.append(submission)
+                        counts["read error"] += 1
+                        break
+                if erred and erred[-1].job["seq"] == seq or rng.random() < CHUNK_CLOSE_SHARE:
+                    posted[ring].append(host.post_close(seq, ring))
+                    if seq in children:
+                        children.remove(seq)
+                    else:
+                        closed.add(seq)
+                    counts["close"] += 1
+
+            total = sum(len(items) for items in posted.values())
+            env.log.info("round %d: %d descriptors posted, %s", round_number, total,
+                         ", ".join(f"ring {ring} {len(items)}" for ring, items in posted.items()))
+            for ring in range(4):
+                if posted[ring]:
+                    await host.doorbell(ring)
+            await gather(*(host.collect(ring, len(items)) for ring, items in posted.items() if items))
+            host.memory.read_errors.clear()
+            for submission in erred:
+                assert submission.record.pages_read <= sum(item.pages for _, item in submission.job["result"].passes)
+
+            # Tables and stored rows of every open sequence against the model
+            compared = 0
+            for seq in CHUNK_SEQUENCES + children:
+                if seq in closed:
+                    continue
+                for layer in range(len(layers)):
+                    compared += host.check_stored(seq, (layer, 0), f"after round {round_number}")
+            await host.check_pools(f"after round {round_number}")
+            env.log.info("round %d: %d stored rows compared with the model", round_number, compared)
+
+        for seq in children + CHUNK_SEQUENCES:
+            if seq not in closed:
+                host.post_close(seq, ring_of[seq])
+        owed = {ring: sum(1 for s in host.outstanding.values() if s.ring == ring) for ring in range(4)}
+        for ring in range(4):
+            if owed[ring]:
+                await host.doorbell(ring)
+        await gather(*(host.collect(ring, count) for ring, count in owed.items() if count))
+        env.log.info("seed %d: %s; chunk lengths %s", seed, counts, dict(sorted(lengths.items())))
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 400_000 * rounds, f"random chunk mix, seed {seed}")
+
+
+@cocotb.test()
+async def test_random_chunk_seed_1(dut):
+    """Chunk jobs among one-token jobs, seed 1."""
+    await random_chunk_test(dut, 1, 4)
+
+
+@cocotb.test()
+async def test_random_chunk_seed_2(dut):
+    """Chunk jobs among one-token jobs, seed 2."""
+    await random_chunk_test(dut, 2, 4)
