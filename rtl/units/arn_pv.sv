@@ -65,11 +65,12 @@ module arn_pv #(
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     kv_fmt_e fmt;
     logic odd_row;
     logic skip;
+    logic [HEADS-1:0] lane_skip;
     logic bank;
     logic [HEAD_CNT_W-1:0] heads;
     logic [HEADS-1:0][RESCALE_W-1:0] rescale;
@@ -90,7 +91,7 @@ module arn_pv #(
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     logic bank;
     logic skip;
@@ -119,8 +120,8 @@ module arn_pv #(
   logic take;
   entry_t s1_in;
   logic end_take;
-  logic s4_valid_q;
-  ctl_t s4_ctl_q;
+  logic s5_valid_q;
+  ctl_t s5_ctl_q;
   logic [BANKS-1:0] offered;
 
   arn_pv_in #(
@@ -147,12 +148,12 @@ module arn_pv #(
       .take_o           (take),
       .entry_o          (s1_in),
       .end_take_i       (end_take),
-      .end_bank_i       (s4_ctl_q.bank),
+      .end_bank_i       (s5_ctl_q.bank),
       .bank_release_i   (bank_release_i),
       .offered_o        (offered)
   );
 
-  assign end_take = adv && s4_valid_q && (s4_ctl_q.kind == TK_END);
+  assign end_take = adv && s5_valid_q && (s5_ctl_q.kind == TK_END);
 
   // Decode rows and reduce exponents in groups
 
@@ -168,6 +169,7 @@ module arn_pv #(
   logic [HEADS-1:0] s1_pzero_q;
   logic [HEADS-1:0] s1_pnan_q;
   logic [HEADS-1:0] s1_active_q;
+  logic [HEADS-1:0] s1_lane_skip_q;
   logic [HEADS-1:0][RESCALE_W-1:0] s1_rescale_q;
 
   logic [DIMS-1:0][VSIG_W-1:0] dec_sig;
@@ -222,6 +224,7 @@ module arn_pv #(
         s1_pzero_q[h] <= (p.exp == '0) && (p.mant == '0);
         s1_pnan_q[h] <= (p.exp == '1);
         s1_active_q[h] <= (HEAD_CNT_W'(h) < s1_in.tok.heads);
+        s1_lane_skip_q[h] <= s1_in.tok.lane_skip[h];
         s1_rescale_q[h] <= s1_in.tok.rescale[h];
       end
     end
@@ -242,11 +245,12 @@ module arn_pv #(
   logic [HEADS-1:0] s2_psgn_q;
   logic [HEADS-1:0] s2_has_q;
   logic [HEADS-1:0] s2_nan_q;
-  logic [DIMS-1:0][SPECIAL_W-1:0] s2_vspec_q;
+  logic [HEADS-1:0][DIMS-1:0][SPECIAL_W-1:0] s2_vspec_q;
   logic [HEADS-1:0][EXP_W-1:0] s2_need_q;
   logic [HEADS-1:0][RESCALE_W-1:0] s2_rescale_q;
   logic [FIELD_W-1:0] tok_max;
   logic s1_live;
+  logic [HEADS-1:0] s1_lane_live;
 
   // Reduce groups of eight exponents, each in a tree, then the groups. An
   // element with a zero significand carries exponent 0 and adds nothing.
@@ -263,6 +267,9 @@ module arn_pv #(
 
   assign s1_live = (s1_ctl_q.kind == TK_TOKEN) && !s1_ctl_q.skip;
 
+  // Drop a masked lane's product and its V specials, whatever V holds
+  assign s1_lane_live = {HEADS{s1_live}} & ~s1_lane_skip_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s2_valid_q <= 1'b0;
     else if (adv) s2_valid_q <= s1_valid_q;
@@ -278,10 +285,10 @@ module arn_pv #(
       s2_psig_q <= {PART_N{s1_psig_q}};
       s2_psgn_q <= s1_psgn_q;
       s2_rescale_q <= s1_rescale_q;
-      s2_vspec_q <= s1_live ? s1_vspec_q : '0;
       for (int h = 0; h < HEADS; h++) begin
-        s2_has_q[h]  <= s1_live && s1_active_q[h] && !s1_pzero_q[h] && !s1_pnan_q[h];
-        s2_nan_q[h]  <= s1_live && s1_pnan_q[h];
+        s2_vspec_q[h] <= s1_lane_live[h] ? s1_vspec_q : '0;
+        s2_has_q[h] <= s1_lane_live[h] && s1_active_q[h] && !s1_pzero_q[h] && !s1_pnan_q[h];
+        s2_nan_q[h] <= s1_lane_live[h] && s1_pnan_q[h];
         s2_need_q[h] <= EXP_W'(int'(s1_pexp_q[h]) + int'(tok_max) - LSB_BIAS + GUARD);
       end
     end
@@ -292,7 +299,7 @@ module arn_pv #(
   logic [BANKS-1:0][HEADS-1:0][EXP_W-1:0] exp_q;
   logic [BANKS-1:0][HEADS-1:0] empty_q;
   logic [BANKS-1:0][HEADS-1:0] nan_q;
-  logic [BANKS-1:0][DIMS-1:0][SPECIAL_W-1:0] vspec_q;
+  logic [BANKS-1:0][HEADS-1:0][DIMS-1:0][SPECIAL_W-1:0] vspec_q;
 
   logic [HEADS-1:0][EXP_W-1:0] dec_exp_new;
   logic [HEADS-1:0] dec_empty_new;
@@ -352,9 +359,18 @@ module arn_pv #(
     end
   end
 
+  // Form each product as two partial products, one per half of the
+  // probability significand, added a stage later
+
+  localparam int unsigned PSIG_LO_W = PSIG_W / 2;
+  localparam int unsigned PSIG_HI_W = PSIG_W - PSIG_LO_W;
+  localparam int unsigned PART_LO_W = PSIG_LO_W + VSIG_W;
+  localparam int unsigned PART_HI_W = PSIG_HI_W + VSIG_W;
+
   logic s3_valid_q;
   ctl_t s3_ctl_q;
-  logic [HEADS-1:0][DIMS-1:0][PROD_W-1:0] s3_prod_q;
+  logic [HEADS-1:0][DIMS-1:0][PART_LO_W-1:0] s3_prod_lo_q;
+  logic [HEADS-1:0][DIMS-1:0][PART_HI_W-1:0] s3_prod_hi_q;
   logic [DIMS-1:0][FIELD_W-1:0] s3_delta_q;
   logic [DIMS-1:0] s3_vsgn_q;
   logic [HEADS-1:0] s3_psgn_q;
@@ -384,7 +400,46 @@ module arn_pv #(
       end
       for (int h = 0; h < HEADS; h++) begin
         for (int d = 0; d < DIMS; d++) begin
-          s3_prod_q[h][d] <= PROD_W'(s2_psig_q[d/PART_SIZE][h]) * PROD_W'(s2_vsig_q[h][d]);
+          logic [PSIG_W-1:0] psig;
+          psig = s2_psig_q[d/PART_SIZE][h];
+          s3_prod_lo_q[h][d] <= PART_LO_W'(psig[PSIG_LO_W-1:0]) * PART_LO_W'(s2_vsig_q[h][d]);
+          s3_prod_hi_q[h][d] <= PART_HI_W'(psig[PSIG_W-1:PSIG_LO_W]) * PART_HI_W'(s2_vsig_q[h][d]);
+        end
+      end
+    end
+  end
+
+  // Add the partial products and take each lane's alignment shift
+
+  logic s4_valid_q;
+  ctl_t s4_ctl_q;
+  logic [HEADS-1:0][DIMS-1:0][PROD_W-1:0] s4_prod_q;
+  logic [HEADS-1:0][DIMS-1:0][SHIFT_W-1:0] s4_amount_q;
+  logic [HEADS-1:0][DIMS-1:0] s4_sgn_q;
+  logic [HEADS-1:0] s4_en_q;
+  logic [HEADS-1:0] s4_first_q;
+  logic [HEADS-1:0] s4_shift_q;
+  logic [HEADS-1:0][SHIFT_W-1:0] s4_shamt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s4_valid_q <= 1'b0;
+    else if (adv) s4_valid_q <= s3_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      s4_ctl_q <= s3_ctl_q;
+      s4_en_q <= s3_en_q;
+      s4_first_q <= s3_first_q;
+      s4_shift_q <= s3_shift_q;
+      s4_shamt_q <= s3_shamt_q;
+      for (int h = 0; h < HEADS; h++) begin
+        for (int d = 0; d < DIMS; d++) begin
+          logic [FIELD_W:0] sum;
+          sum = (FIELD_W + 1)'(s3_base_q[h]) + (FIELD_W + 1)'(s3_delta_q[d]);
+          s4_amount_q[h][d] <= (sum > (FIELD_W + 1)'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : SHIFT_W'(sum);
+          s4_prod_q[h][d] <= (PROD_W'(s3_prod_hi_q[h][d]) << PSIG_LO_W) + PROD_W'(s3_prod_lo_q[h][d]);
+          s4_sgn_q[h][d] <= s3_psgn_q[h] ^ s3_vsgn_q[d];
         end
       end
     end
@@ -394,33 +449,27 @@ module arn_pv #(
   // ones' complement for a negative product, so that the sign drives only the
   // extension and the carry of the accumulator.
 
-  logic [HEADS-1:0][DIMS-1:0][MAG_W-1:0] s4_mag_q;
-  logic [HEADS-1:0][DIMS-1:0] s4_rnd_q;
-  logic [HEADS-1:0][DIMS-1:0] s4_sgn_q;
-  logic [HEADS-1:0] s4_shift_q;
+  logic [HEADS-1:0][DIMS-1:0][MAG_W-1:0] s5_mag_q;
+  logic [HEADS-1:0][DIMS-1:0] s5_rnd_q;
+  logic [HEADS-1:0][DIMS-1:0] s5_sgn_q;
+  logic [HEADS-1:0] s5_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s4_valid_q <= 1'b0;
-    else if (adv) s4_valid_q <= s3_valid_q;
+    if (!rst_ni) s5_valid_q <= 1'b0;
+    else if (adv) s5_valid_q <= s4_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      s4_ctl_q   <= s3_ctl_q;
-      s4_shift_q <= s3_shift_q;
+      s5_ctl_q   <= s4_ctl_q;
+      s5_shift_q <= s4_shift_q;
       for (int h = 0; h < HEADS; h++) begin
         for (int d = 0; d < DIMS; d++) begin
-          logic [FIELD_W:0] sum;
-          logic [SHIFT_W-1:0] amount;
           logic [MAG_W:0] wide;
-          logic sign;
-          sum = (FIELD_W + 1)'(s3_base_q[h]) + (FIELD_W + 1)'(s3_delta_q[d]);
-          amount = (sum > (FIELD_W + 1)'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : SHIFT_W'(sum);
-          wide = (MAG_W + 1)'({s3_prod_q[h][d], 1'b0} >> amount);
-          sign = s3_psgn_q[h] ^ s3_vsgn_q[d];
-          s4_mag_q[h][d] <= wide[MAG_W:1] ^ {MAG_W{sign}};
-          s4_rnd_q[h][d] <= wide[0];
-          s4_sgn_q[h][d] <= sign;
+          wide = (MAG_W + 1)'({s4_prod_q[h][d], 1'b0} >> s4_amount_q[h][d]);
+          s5_mag_q[h][d] <= wide[MAG_W:1] ^ {MAG_W{s4_sgn_q[h][d]}};
+          s5_rnd_q[h][d] <= wide[0];
+          s5_sgn_q[h][d] <= s4_sgn_q[h][d];
         end
       end
     end
@@ -435,17 +484,17 @@ module arn_pv #(
   (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_wait_q;
   (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_add_q;
   logic [HEADS-1:0][DIMS-1:0] lane_add_we;
-  logic s3_add;
+  logic s4_add;
 
-  assign s3_add = s3_valid_q && (s3_ctl_q.kind == TK_TOKEN) && !s3_ctl_q.skip;
+  assign s4_add = s4_valid_q && (s4_ctl_q.kind == TK_TOKEN) && !s4_ctl_q.skip;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
       for (int h = 0; h < HEADS; h++) begin
         for (int d = 0; d < DIMS; d++) begin
-          lane_bank_q[h][d]  <= s3_ctl_q.bank;
-          lane_first_q[h][d] <= s3_first_q[h];
-          lane_shamt_q[h][d] <= s3_shamt_q[h];
+          lane_bank_q[h][d]  <= s4_ctl_q.bank;
+          lane_first_q[h][d] <= s4_first_q[h];
+          lane_shamt_q[h][d] <= s4_shamt_q[h];
         end
       end
     end
@@ -460,9 +509,9 @@ module arn_pv #(
     end else if (adv) begin
       for (int h = 0; h < HEADS; h++) begin
         for (int d = 0; d < DIMS; d++) begin
-          lane_shift_q[h][d] <= s3_valid_q && s3_shift_q[h];
-          lane_wait_q[h][d]  <= s3_valid_q && (|s3_shift_q);
-          lane_add_q[h][d]   <= s3_add && s3_en_q[h];
+          lane_shift_q[h][d] <= s4_valid_q && s4_shift_q[h];
+          lane_wait_q[h][d]  <= s4_valid_q && (|s4_shift_q);
+          lane_add_q[h][d]   <= s4_add && s4_en_q[h];
         end
       end
     end else begin
@@ -485,10 +534,10 @@ module arn_pv #(
   logic hold;
   logic add_now;
 
-  assign shift_phase = s4_valid_q && (|s4_shift_q) && !shift_done_q;
+  assign shift_phase = s5_valid_q && (|s5_shift_q) && !shift_done_q;
   assign hold = shift_phase;
   assign adv = !hold;
-  assign add_now = s4_valid_q && !shift_phase && (s4_ctl_q.kind == TK_TOKEN) && !s4_ctl_q.skip;
+  assign add_now = s5_valid_q && !shift_phase && (s5_ctl_q.kind == TK_TOKEN) && !s5_ctl_q.skip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) shift_done_q <= 1'b0;
@@ -512,9 +561,9 @@ module arn_pv #(
       .add_i     (lane_add_we),
       .first_i   (lane_first_q),
       .shamt_i   (lane_shamt_q),
-      .mag_i     (s4_mag_q),
-      .rnd_i     (s4_rnd_q),
-      .sgn_i     (s4_sgn_q),
+      .mag_i     (s5_mag_q),
+      .rnd_i     (s5_rnd_q),
+      .sgn_i     (s5_sgn_q),
       .rd_bank_i (rd_bank_q),
       .rd_head_i (rd_req_q.head),
       .rd_group_i(rd_group_q),
@@ -525,10 +574,10 @@ module arn_pv #(
   pv_bank_t offer_in;
   logic offer_in_ready;
 
-  assign offer_in.job = s4_ctl_q.job;
-  assign offer_in.pass = '{num: PASS_W'(s4_ctl_q.pass), last: 1'b0};
-  assign offer_in.bank = s4_ctl_q.bank;
-  assign offer_in.status = s4_ctl_q.status;
+  assign offer_in.job = s5_ctl_q.job;
+  assign offer_in.pass = s5_ctl_q.pass;
+  assign offer_in.bank = s5_ctl_q.bank;
+  assign offer_in.status = s5_ctl_q.status;
 
   arn_fifo #(
       .T    (pv_bank_t),
@@ -572,7 +621,7 @@ module arn_pv #(
       else rd_rsp_q.exp <= exp_q[rd_req_q.bank][rd_req_q.head];
       for (int k = 0; k < PV_RD_DIMS; k++) begin
         rd_rsp_q.acc[k] <= empty_q[rd_req_q.bank][rd_req_q.head] ? '0 : rd_acc[k];
-        rd_rsp_q.special[k] <= vspec_q[rd_req_q.bank][{rd_req_q.group, LANE_W'(k)}];
+        rd_rsp_q.special[k] <= vspec_q[rd_req_q.bank][rd_req_q.head][{rd_req_q.group, LANE_W'(k)}];
       end
     end
   end
@@ -593,7 +642,7 @@ module arn_pv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offered[rd_req_i.bank]);
   a_no_write_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (shift_phase || add_now) |-> !offered[s4_ctl_q.bank]);
+      (shift_phase || add_now) |-> !offered[s5_ctl_q.bank]);
   a_hold_no_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) v_rd_hold_i |-> !v_rd_en_o);
   a_one_shift :

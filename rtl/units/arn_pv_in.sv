@@ -110,11 +110,12 @@ module arn_pv_in #(
   always_comb begin
     issue_tok.kind = in_q.kind;
     issue_tok.job = in_q.job;
-    issue_tok.pass = in_q.pass.num[0];
+    issue_tok.pass = in_q.pass;
     issue_tok.status = in_q.status;
     issue_tok.fmt = in_q.fmt;
     issue_tok.odd_row = in_q.row[0];
     issue_tok.skip = in_q.skip;
+    issue_tok.lane_skip = in_q.lane_skip[HEADS-1:0];
     issue_tok.bank = (in_q.kind == TK_JOB_START) ? next_bank_q : cur_bank_q;
     issue_tok.heads = (in_q.kind != TK_JOB_START) ? heads_q :
         ((in_q.heads == '0) ? HEAD_CNT_W'(HEADS) : in_q.heads);
