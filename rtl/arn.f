@@ -64,6 +64,7 @@ units/arn_qk.sv
 units/arn_smx_exp2_rom.sv
 units/arn_smx_exp2.sv
 units/arn_smx_head.sv
+units/arn_smx_mask.sv
 units/arn_smx.sv
 units/arn_pv_in.sv
 units/arn_pv_dec.sv

@@ -30,6 +30,9 @@ module arn_smx #(
   localparam int unsigned PROB_STAGE = MUL_STAGES + HEAD_PROB_STAGES;
   localparam int unsigned PART_STAGE = MUL_STAGES + HEAD_PART_STAGES;
   localparam int unsigned CHAIN = PART_STAGE;
+  // Lane masks join the chain here, and each lane's slot tally a stage later
+  localparam int unsigned MASK_STAGE = 2;
+  localparam int unsigned TALLY_STAGE = MASK_STAGE + 1;
   // The probability queue covers its credit loop, so a beat can enter every
   // cycle. Partials are rarer and use a shallower queue.
   localparam int unsigned PROB_DEPTH = 24;
@@ -51,14 +54,14 @@ module arn_smx #(
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     logic [STG_W-1:0] stg;
     kv_fmt_e fmt;
     logic [ROW_W-1:0] row;
-    logic live;
     logic slot_last;
     logic [TOK_HEADS_W-1:0] heads;
+    logic [HEADS-1:0] lanes;
   } meta_t;
 
   typedef enum logic [CSTATE_W-1:0] {
@@ -192,14 +195,56 @@ module arn_smx #(
   always_comb begin
     pop_meta.kind = head.kind;
     pop_meta.job = head.job;
-    pop_meta.pass = head.pass.num[0];
+    pop_meta.pass = head.pass;
     pop_meta.status = head.status;
     pop_meta.stg = head.stg;
     pop_meta.fmt = head.fmt;
     pop_meta.row = head.row;
-    pop_meta.live = head.live;
     pop_meta.slot_last = head.slot_last;
     pop_meta.heads = head.heads;
+    pop_meta.lanes = '0;
+  end
+
+  // Mask each lane against the key's position
+  logic [HEADS-1:0] mask_lanes;
+
+  arn_smx_mask #(
+      .HEADS(HEADS)
+  ) u_mask (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .mask_i   (head.mask),
+      .key_i    (head.key_pos),
+      .heads_i  (head.heads),
+      .live_i   (head.kind == TK_TOKEN && head.live),
+      .visible_o(mask_lanes)
+  );
+
+  // Tally the lanes that see a key in the slot
+  logic tally_token;
+  logic tally_last;
+  logic [HEADS-1:0] seen_q;
+  logic [HEADS-1:0] seen_now;
+  logic [PART_STAGE-1:TALLY_STAGE][HEADS-1:0] empty_q;
+
+  assign tally_token = chain_meta_q[TALLY_STAGE-1].kind == TK_TOKEN;
+  assign tally_last = chain_meta_q[TALLY_STAGE-1].slot_last;
+  assign seen_now = seen_q | chain_meta_q[TALLY_STAGE-1].lanes;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else if (chain_valid_q[TALLY_STAGE-1]) begin
+      if (!tally_token || tally_last) seen_q <= '0;
+      else seen_q <= seen_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    empty_q[TALLY_STAGE] <= tally_token ? ~seen_now : '1;
+    for (int i = TALLY_STAGE + 1; i < PART_STAGE; i++) begin
+      empty_q[i] <= empty_q[i-1];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,6 +260,7 @@ module arn_smx #(
     for (int i = 1; i < CHAIN; i++) begin
       chain_meta_q[i] <= chain_meta_q[i-1];
     end
+    chain_meta_q[MASK_STAGE].lanes <= mask_lanes;
   end
 
   // Scale and normalize each head
@@ -241,7 +287,7 @@ module arn_smx #(
         .rst_ni    (rst_ni),
         .in_valid_i(x_valid[h]),
         .in_kind_i (chain_meta_q[MUL_STAGES-1].kind),
-        .in_live_i (chain_meta_q[MUL_STAGES-1].live),
+        .in_live_i (chain_meta_q[MUL_STAGES-1].lanes[h]),
         .in_last_i (chain_meta_q[MUL_STAGES-1].slot_last),
         .x_i       (x[h]),
         .prob_o    (prob[h]),
@@ -257,12 +303,13 @@ module arn_smx #(
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     logic [STG_W-1:0] stg;
     kv_fmt_e fmt;
     logic [ROW_W-1:0] row;
     logic skip;
+    logic [HEADS-1:0] lane_skip;
     logic slot_last;
     logic [TOK_HEADS_W-1:0] heads;
     logic [HEADS-1:0][PROB_RESCALE_W-1:0] rescale;
@@ -271,8 +318,9 @@ module arn_smx #(
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
+    logic [HEADS-1:0] lane_empty;
     logic [HEADS-1:0][PART_MAX_W-1:0] max;
   } part_side_t;
 
@@ -323,7 +371,8 @@ module arn_smx #(
     prob_side_in.stg = prob_meta.stg;
     prob_side_in.fmt = prob_meta.fmt;
     prob_side_in.row = prob_meta.row;
-    prob_side_in.skip = !(prob_meta.kind == TK_TOKEN && prob_meta.live);
+    prob_side_in.skip = (prob_meta.lanes == '0);
+    prob_side_in.lane_skip = ~prob_meta.lanes;
     prob_side_in.slot_last = prob_meta.slot_last;
     prob_side_in.heads = prob_meta.heads;
     prob_side_in.rescale = rescale;
@@ -382,12 +431,13 @@ module arn_smx #(
     prob_o = '0;
     prob_o.kind = prob_side_sel.kind;
     prob_o.job = prob_side_sel.job;
-    prob_o.pass = '{num: PASS_W'(prob_side_sel.pass), last: 1'b0};
+    prob_o.pass = prob_side_sel.pass;
     prob_o.status = prob_side_sel.status;
     prob_o.stg = prob_side_sel.stg;
     prob_o.fmt = prob_side_sel.fmt;
     prob_o.row = prob_side_sel.row;
     prob_o.skip = prob_side_sel.skip;
+    prob_o.lane_skip = PASS_HEADS'(prob_side_sel.lane_skip) | ~PASS_HEADS'({HEADS{1'b1}});
     prob_o.slot_last = prob_side_sel.slot_last;
     prob_o.heads = prob_side_sel.heads;
     prob_o.rescale = prob_side_sel.rescale;
@@ -438,6 +488,7 @@ module arn_smx #(
     part_side_in.job = chain_meta_q[PART_STAGE-1].job;
     part_side_in.pass = chain_meta_q[PART_STAGE-1].pass;
     part_side_in.status = chain_meta_q[PART_STAGE-1].status;
+    part_side_in.lane_empty = empty_q[PART_STAGE-1];
     part_side_in.max = part_token ? part_max : '0;
     part_sum_in = part_token ? part_sum : '0;
   end
@@ -482,8 +533,9 @@ module arn_smx #(
     part_o = '0;
     part_o.kind = part_side_sel.kind;
     part_o.job = part_side_sel.job;
-    part_o.pass = '{num: PASS_W'(part_side_sel.pass), last: 1'b0};
+    part_o.pass = part_side_sel.pass;
     part_o.status = part_side_sel.status;
+    part_o.lane_empty = PASS_HEADS'(part_side_sel.lane_empty) | ~PASS_HEADS'({HEADS{1'b1}});
     part_o.max = part_side_sel.max;
     part_o.sum = part_sum_sel;
   end
