@@ -20,6 +20,11 @@ module arn_qk_smx_tb
     job.q_addr = job_q_addr;
     job.snap.sm_scale = job_sm_scale;
     job.snap.k_scale = job_k_scale;
+    job.pos = job_pos;
+    job.chunk = job_chunk;
+    job.snap.kind = layer_kind_e'(job_kind);
+    job.snap.sinks = job_sinks;
+    job.snap.window = job_window;
   end
 
   // Flatten the query read client
@@ -110,10 +115,22 @@ module arn_qk_smx_tb
 
   assign k_hold = store_hold || kst_hold;
 
-  // Connect the units
+  // Connect the units, giving the softmax unit the testbench's lane mask when forced
   score_t score;
+  score_t score_smx;
   prob_t  prob;
   part_t  part;
+
+  always_comb begin
+    score_smx = score;
+    if (mask_force) begin
+      score_smx.mask.kind = layer_kind_e'(mask_kind);
+      score_smx.mask.sinks = mask_sinks;
+      score_smx.mask.window = mask_window;
+      score_smx.mask.qa = mask_qa;
+      score_smx.mask.dtok = mask_dtok;
+    end
+  end
 
   arn_qk #(
       .CFG(CFG)
@@ -144,7 +161,7 @@ module arn_qk_smx_tb
       .rst_ni       (dut_rst_n),
       .score_valid_i(score_valid),
       .score_ready_o(score_ready),
-      .score_i      (score),
+      .score_i      (score_smx),
       .prob_valid_o (prob_valid),
       .prob_ready_i (prob_ready),
       .prob_o       (prob),
@@ -173,6 +190,8 @@ module arn_qk_smx_tb
   assign score_status = score.status;
   assign score_stg = score.stg;
   assign score_row = score.row;
+  assign score_key_pos = score.key_pos;
+  assign score_mask = score_smx.mask;
   assign score_live = score.live;
   assign score_last = score.slot_last;
   assign score_heads = score.heads;
@@ -187,6 +206,7 @@ module arn_qk_smx_tb
   assign prob_stg = prob.stg;
   assign prob_row = prob.row;
   assign prob_skip = prob.skip;
+  assign prob_lane_skip = prob.lane_skip;
   assign prob_last = prob.slot_last;
   assign prob_heads = prob.heads;
   assign prob_rescale = prob.rescale;
@@ -196,6 +216,7 @@ module arn_qk_smx_tb
   assign part_job = part.job;
   assign part_pass = part.pass;
   assign part_status = part.status;
+  assign part_lane_empty = part.lane_empty;
   assign part_max = part.max;
   assign part_sum = part.sum;
 
@@ -205,7 +226,7 @@ module arn_qk_smx_tb
   a_score_hold :
   assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       score_valid && !score_ready |=> score_valid && $stable(
-      score
+      score_smx
   ));
   a_prob_hold :
   assert property (@(posedge dut_clk) disable iff (!dut_rst_n)

@@ -18,6 +18,7 @@
 ../../../rtl/units/arn_smx_exp2_rom.sv
 ../../../rtl/units/arn_smx_exp2.sv
 ../../../rtl/units/arn_smx_head.sv
+../../../rtl/units/arn_smx_mask.sv
 ../../../rtl/units/arn_smx.sv
 ../../../rtl/units/arn_fch_store.sv
 arn_qk_smx_tb.sv

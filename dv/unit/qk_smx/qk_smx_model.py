@@ -20,6 +20,10 @@ LOG2E_BITS = 0x3FB8AA3B
 QNAN = 0x7FC00000
 MAX_NONE = -32768
 TK_TOKEN, TK_JOB_START, TK_END = 0, 1, 2
+KIND_GLOBAL, KIND_LOCAL = 0, 1
+# Lanes a pass carries on the streams, whatever the heads a pass of the units
+PASS_HEADS = 8
+DTOK_W = 3
 ST_OK, ST_BT_INVALID, ST_READ_ERR = 0x00, 0x05, 0x06
 
 # Aligned products keep 16 bits below the 16-bit significand product
@@ -160,6 +164,34 @@ def ceil_clamped(x):
     return max(-32768, min(32767, math.ceil(x)))
 
 
+class LaneMask:
+    """Positions of a pass's lanes and the layer's mask settings."""
+
+    def __init__(self, kind=KIND_GLOBAL, sinks=0, window=0, qa=0, dtok=None):
+        self.kind = kind
+        self.sinks = sinks
+        self.window = window
+        self.qa = qa
+        self.dtok = list(dtok) if dtok is not None else [0] * PASS_HEADS
+        self.dtok += [0] * (PASS_HEADS - len(self.dtok))
+
+    def sees(self, lane, key):
+        """Whether the row of this lane attends to the key at this position."""
+        q = self.qa + self.dtok[lane]
+        return key <= q and (self.kind == KIND_GLOBAL or key < self.sinks or key + self.window > q)
+
+    def packed(self):
+        """The bits of lane_mask_t."""
+        value = self.kind
+        value = (value << 7) | self.sinks
+        value = (value << 16) | self.window
+        value = (value << 21) | self.qa
+        dtok = 0
+        for lane in range(PASS_HEADS):
+            dtok |= self.dtok[lane] << (DTOK_W * lane)
+        return (value << (DTOK_W * PASS_HEADS)) | dtok
+
+
 class HeadState:
     """Running maximum and slot sum of one head within a pass."""
 
@@ -167,6 +199,7 @@ class HeadState:
         self.max = None
         self.terms = []
         self.nan = False
+        self.seen = False
 
 
 class SoftmaxModel:
@@ -180,22 +213,28 @@ class SoftmaxModel:
         kind = beat["kind"]
         prob = {k: beat[k] for k in ("kind", "job", "pass", "status", "row", "slot_last", "heads")}
         part = None
+        all_skip = [1] * PASS_HEADS
         if kind == TK_JOB_START:
             self.c_bits = pass_scale(beat["sm_scale"], beat["k_scale"])
             self.heads = [HeadState() for _ in range(HEADS)]
-            prob.update(skip=1, p=[0.0] * HEADS, rescale=[0] * HEADS, x=[0.0] * HEADS)
+            prob.update(skip=1, lane_skip=all_skip, p=[0.0] * HEADS, rescale=[0] * HEADS, x=[0.0] * HEADS)
             return prob, None
         if kind == TK_END:
-            prob.update(skip=1, p=[0.0] * HEADS, rescale=[0] * HEADS, x=[0.0] * HEADS)
-            part = {"kind": TK_END, "job": beat["job"], "pass": beat["pass"], "status": beat["status"]}
+            prob.update(skip=1, lane_skip=all_skip, p=[0.0] * HEADS, rescale=[0] * HEADS, x=[0.0] * HEADS)
+            part = {"kind": TK_END, "job": beat["job"], "pass": beat["pass"], "status": beat["status"], "lane_empty": all_skip}
             return prob, part
-        live = beat["live"]
+        # A lane takes the key only where the page's live range and its own mask both allow it
+        lanes = beat.get("lanes")
+        if lanes is None:
+            lanes = [bool(beat["live"]) and h < beat["heads"] for h in range(PASS_HEADS)]
         p_list, rescale, x_list, y_list = [], [], [], []
         for h in range(HEADS):
             st = self.heads[h]
             x_bits = mul32(beat["score"][h], self.c_bits)
             x = f32_from_bits(x_bits)
             x_list.append(x)
+            live = lanes[h]
+            st.seen = st.seen or live
             if not live:
                 p_list.append(0.0)
                 rescale.append(0)
@@ -220,11 +259,15 @@ class SoftmaxModel:
             p_list.append(p)
             y_list.append(y)
             st.terms.append((p, st.max))
-        prob.update(skip=0 if live else 1, p=p_list, rescale=rescale, x=x_list, y=y_list)
+        lane_skip = [0 if lanes[h] else 1 for h in range(PASS_HEADS)]
+        prob.update(skip=0 if any(lanes) else 1, lane_skip=lane_skip, p=p_list, rescale=rescale, x=x_list, y=y_list)
         if beat["slot_last"]:
             maxes, sums = [], []
+            empty = [1] * PASS_HEADS
             for h in range(HEADS):
                 st = self.heads[h]
+                empty[h] = 0 if st.seen else 1
+                st.seen = False
                 if st.max is None:
                     maxes.append(MAX_NONE)
                     sums.append(math.nan if st.nan else 0.0)
@@ -241,6 +284,7 @@ class SoftmaxModel:
                 "status": beat["status"],
                 "max": maxes,
                 "sum": sums,
+                "lane_empty": empty,
             }
         return prob, part
 

@@ -12,6 +12,10 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from qk_smx_model import (
     DIM,
     HEADS,
+    KIND_GLOBAL,
+    KIND_LOCAL,
+    PASS_HEADS,
+    LaneMask,
     ST_BT_INVALID,
     ST_OK,
     ST_READ_ERR,
@@ -79,7 +83,10 @@ class Pass:
 
 
 class Job:
-    def __init__(self, ident, queries, passes, q_addr, sm_scale=SM_SCALE, k_scale=ONE, q_error=False):
+    def __init__(
+        self, ident, queries, passes, q_addr, sm_scale=SM_SCALE, k_scale=ONE, q_error=False,
+        pos=None, kind=KIND_GLOBAL, sinks=0, window=0,
+    ):
         self.ident = ident
         self.queries = queries
         self.heads = len(queries)
@@ -88,6 +95,24 @@ class Job:
         self.sm_scale = sm_scale
         self.k_scale = k_scale
         self.q_error = q_error
+        # Key positions follow the slots in order unless the test places them, and the
+        # job's own position is then the last of them, so that every key is in the past
+        for pas in passes:
+            base = 0
+            for slot in pas.slots:
+                if slot.base is None:
+                    slot.base = base
+                base = slot.base + (32 if slot.fmt else WORDS_PER_SLOT)
+        if pos is None:
+            pos = max([slot.base + row for pas in passes for slot in pas.slots for row in slot.rows()], default=0)
+        self.pos = pos
+        self.kind = kind
+        self.sinks = sinks
+        self.window = window
+
+    def mask(self):
+        """The lane mask of a one-token job: every lane at the job's position."""
+        return LaneMask(self.kind, self.sinks, self.window, self.pos)
 
 
 def scaled_heads(count):
@@ -147,6 +172,7 @@ class Bench:
         self.preloaded = set()
         self.slot_stg_log = []
         self.landed = {}
+        self.mask = None
         self.store_holds = 0
         self.max_fill = 0
 
@@ -174,6 +200,22 @@ class Bench:
         assert sum(self.landed.values()) >= words, f"{sum(self.landed.values())} of {words} preloaded words landed"
         self.landed = {}
 
+    def force_mask(self, mask):
+        """Give the softmax unit this lane mask for every beat, in place of the score array's."""
+        self.mask = mask
+        dut = self.dut
+        dut.mask_force.value = int(mask is not None)
+        if mask is None:
+            return
+        dut.mask_kind.value = mask.kind
+        dut.mask_sinks.value = mask.sinks
+        dut.mask_window.value = mask.window
+        dut.mask_qa.value = mask.qa
+        dtok = 0
+        for lane in range(PASS_HEADS):
+            dtok |= mask.dtok[lane] << (3 * lane)
+        dut.mask_dtok.value = dtok
+
     def watch_store(self):
         """Count words the store reports landed, and its holds and queue fill."""
         dut = self.dut
@@ -196,6 +238,7 @@ class Bench:
         if job.q_error:
             self.error_lines.add((base + HEAD_BYTES * (job.heads - 1)) // 16)
         self.job_queue.append(job)
+        mask = self.mask if self.mask is not None else job.mask()
         for pass_index, pas in enumerate(job.passes):
             first = HEADS * pass_index
             heads = min(job.heads - first, HEADS)
@@ -213,9 +256,13 @@ class Bench:
                     "k_scale": job.k_scale,
                 }
             )
+            last = int(pass_index == len(job.passes) - 1)
             for slot in pas.slots:
-                self.slot_queue.append(("slot", job.ident, pass_index, slot))
+                self.slot_queue.append(("slot", job.ident, pass_index, slot, last))
                 for word in slot.rows():
+                    key = slot.base + word
+                    live = slot.row_lo <= word <= slot.row_hi
+                    lanes = [live and h < heads and mask.sees(h, key) for h in range(PASS_HEADS)]
                     scores = []
                     for h in range(HEADS):
                         if h < heads:
@@ -229,19 +276,20 @@ class Bench:
                             "pass": pass_index,
                             "status": 0,
                             "row": word,
-                            "live": int(slot.row_lo <= word <= slot.row_hi),
+                            "live": int(live),
+                            "lanes": lanes,
                             "slot_last": int(word == slot.rows()[-1]),
                             "heads": heads,
                             "score": scores,
                             "q": [job.queries[first + h] for h in range(heads)],
                             "k": slot.keys[word],
-                            "pos": None if slot.base is None else slot.base + word,
+                            "pos": key,
                         }
                     )
             status = pas.status
             if status == ST_OK and job.q_error and pass_index == (job.heads - 1) // HEADS:
                 status = ST_READ_ERR
-            self.slot_queue.append(("end", job.ident, pass_index, pas.status))
+            self.slot_queue.append(("end", job.ident, pass_index, pas.status, last))
             self.expected_scores.append(
                 {
                     "kind": TK_END,
@@ -265,6 +313,10 @@ class Bench:
             getattr(dut, name).value = 0
         for name in ("job_slot", "job_num_heads", "job_q_addr", "job_sm_scale", "job_k_scale"):
             getattr(dut, name).value = 0
+        for name in ("job_pos", "job_chunk", "job_kind", "job_sinks", "job_window"):
+            getattr(dut, name).value = 0
+        for name in ("mask_force", "mask_kind", "mask_sinks", "mask_window", "mask_qa", "mask_dtok"):
+            getattr(dut, name).value = 0
         for name in ("slot_job", "slot_pass", "slot_end_mark", "slot_status", "slot_stg", "slot_fmt"):
             getattr(dut, name).value = 0
         for name in ("slot_tok_base", "slot_word_lo", "slot_word_hi", "slot_row_lo", "slot_row_hi"):
@@ -286,6 +338,11 @@ class Bench:
         dut.job_q_addr.value = job.q_addr
         dut.job_sm_scale.value = job.sm_scale
         dut.job_k_scale.value = job.k_scale
+        dut.job_pos.value = job.pos
+        dut.job_chunk.value = 1
+        dut.job_kind.value = job.kind
+        dut.job_sinks.value = job.sinks
+        dut.job_window.value = job.window
         if int(dut.job_ready.value):
             self.job_now = None
 
@@ -357,7 +414,7 @@ class Bench:
         item = self.slot_now["item"]
         dut.slot_valid.value = 1
         dut.slot_job.value = item[1]
-        dut.slot_pass.value = item[2]
+        dut.slot_pass.value = (item[2] << 1) | item[4]
         dut.slot_stg.value = self.slot_now["stg"]
         dut.slot_fmt.value = 0 if item[0] == "end" else item[3].fmt
         if item[0] == "end":
@@ -375,6 +432,7 @@ class Bench:
             dut.slot_word_hi.value = slot.word_hi
             dut.slot_row_lo.value = slot.row_lo
             dut.slot_row_hi.value = slot.row_hi
+            dut.slot_tok_base.value = slot.base
         if int(dut.slot_ready.value):
             if item[0] == "slot":
                 self.slot_stg_log.append(self.slot_now["stg"])
@@ -387,10 +445,12 @@ class Bench:
             beat = {
                 "kind": int(dut.score_kind.value),
                 "job": int(dut.score_job.value),
-                "pass": int(dut.score_pass.value),
+                "pass": int(dut.score_pass.value) >> 1,
+                "pass_id": int(dut.score_pass.value),
                 "status": int(dut.score_status.value),
                 "stg": int(dut.score_stg.value),
                 "row": int(dut.score_row.value),
+                "key": int(dut.score_key_pos.value),
                 "live": int(dut.score_live.value),
                 "slot_last": int(dut.score_last.value),
                 "heads": int(dut.score_heads.value),
@@ -411,11 +471,13 @@ class Bench:
                 {
                     "kind": int(dut.prob_kind.value),
                     "job": int(dut.prob_job.value),
-                    "pass": int(dut.prob_pass.value),
+                    "pass": int(dut.prob_pass.value) >> 1,
+                    "pass_id": int(dut.prob_pass.value),
                     "status": int(dut.prob_status.value),
                     "row": int(dut.prob_row.value),
                     "stg": int(dut.prob_stg.value),
                     "skip": int(dut.prob_skip.value),
+                    "lane_skip": [field(int(dut.prob_lane_skip.value), h, 1) for h in range(PASS_HEADS)],
                     "slot_last": int(dut.prob_last.value),
                     "heads": int(dut.prob_heads.value),
                     "p": [field(data, h, 32) for h in range(HEADS)],
@@ -431,8 +493,10 @@ class Bench:
                 {
                     "kind": int(dut.part_kind.value),
                     "job": int(dut.part_job.value),
-                    "pass": int(dut.part_pass.value),
+                    "pass": int(dut.part_pass.value) >> 1,
+                    "pass_id": int(dut.part_pass.value),
                     "status": int(dut.part_status.value),
+                    "lane_empty": [field(int(dut.part_lane_empty.value), h, 1) for h in range(PASS_HEADS)],
                     "max": [field(maxes, h, 16) - (1 << 16 if field(maxes, h, 16) & 0x8000 else 0) for h in range(HEADS)],
                     "sum": [field(sums, h, 32) for h in range(HEADS)],
                 }
@@ -496,6 +560,8 @@ class Bench:
                 if got[key] != exp[key]:
                     errors.append(f"score beat {i}: {key} {got[key]} expected {exp[key]}")
             if exp["kind"] == TK_TOKEN and got["kind"] == TK_TOKEN:
+                if got["key"] != exp["pos"]:
+                    errors.append(f"score beat {i}: key position {got['key']} expected {exp['pos']}")
                 if slot_index >= len(self.slot_stg_log) or got["stg"] != self.slot_stg_log[slot_index]:
                     errors.append(f"score beat {i}: staging slot {got['stg']} is not the slot handed over")
                 if exp["slot_last"]:
@@ -537,6 +603,8 @@ class Bench:
                 continue
             if got["skip"] != exp["skip"]:
                 errors.append(f"prob beat {i}: skip {got['skip']} expected {exp['skip']}")
+            if got["lane_skip"] != exp["lane_skip"]:
+                errors.append(f"prob beat {i}: lane skip {got['lane_skip']} expected {exp['lane_skip']}")
             for h in range(exp["heads"]):
                 ref = exp["p"][h]
                 if not prob_matches(got["p"][h], ref, exp["y"][h]):
@@ -545,13 +613,21 @@ class Bench:
                     stats["max_prob_rel"] = max(stats["max_prob_rel"], abs(f32_from_bits(got["p"][h]) - ref) / ref)
                 if got["rescale"][h] != exp["rescale"][h]:
                     errors.append(f"prob beat {i} head {h}: rescale {got['rescale'][h]} expected {exp['rescale'][h]}")
+        # Probabilities and partials carry the pass of their score beat, last-pass flag included
+        closing = [beat for beat in self.scores if beat["kind"] == TK_END or (beat["kind"] == TK_TOKEN and beat["slot_last"])]
+        for i, (got, score) in enumerate(zip(self.probs, self.scores)):
+            if got["pass_id"] != score["pass_id"]:
+                errors.append(f"prob beat {i}: pass {got['pass_id']:#x} expected {score['pass_id']:#x}")
+        for i, (got, score) in enumerate(zip(self.parts, closing)):
+            if got["pass_id"] != score["pass_id"]:
+                errors.append(f"partial {i}: pass {got['pass_id']:#x} expected {score['pass_id']:#x}")
         if len(self.parts) != len(self.expected_parts):
             errors.append(f"{len(self.parts)} partials, expected {len(self.expected_parts)}")
         heads_of = {}
         for beat in self.expected_scores:
             heads_of[(beat["job"], beat["pass"])] = beat["heads"]
         for i, (got, exp) in enumerate(zip(self.parts, self.expected_parts)):
-            for key in ("kind", "job", "pass", "status"):
+            for key in ("kind", "job", "pass", "status", "lane_empty"):
                 if got[key] != exp[key]:
                     errors.append(f"partial {i}: {key} {got[key]} expected {exp[key]}")
             if exp["kind"] != TK_TOKEN:
@@ -1061,7 +1137,10 @@ async def test_local_masking(dut):
         slots = local_slots(rng, local_page_list(sinks, window, t), fmt, keep_full=2)
         heads = pyrng.randint(1, HEADS)
         k_scale = f32_bits(2.0 ** pyrng.uniform(-2, 2)) if fmt else ONE
-        job = Job(ident % 32, normal_rows(rng, heads), [Pass(slots)], 0x200000 + 0x1000 * ident, k_scale=k_scale)
+        job = Job(
+            ident % 32, normal_rows(rng, heads), [Pass(slots)], 0x200000 + 0x1000 * ident, k_scale=k_scale,
+            pos=t, kind=KIND_LOCAL, sinks=sinks, window=window,
+        )
         bench.add_job(job)
         jobs.append((sinks, window, t, slots))
         tokens += sum(len(slot.rows()) for slot in slots)
