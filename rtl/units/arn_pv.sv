@@ -53,6 +53,8 @@ module arn_pv #(
   localparam int unsigned LANE_W = $clog2(PV_RD_DIMS);
   localparam int unsigned RD_GROUPS_MAX = 16;
   localparam int unsigned SHIFT_MAX = (1 << SHIFT_W) - 1;
+  // Accumulator segments, each with its own bank select and first flag
+  localparam int unsigned ACC_SEGMENTS = 3;
 
   // Product LSB weight is 2^(ep + ev - LSB_BIAS) with FP32 bias 127+23 and BF16 bias 127+7
   localparam int LSB_BIAS = 284;
@@ -477,8 +479,8 @@ module arn_pv #(
 
   // Give every lane its own bank select, head controls and write modes, so
   // that no single register drives all accumulators
-  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_bank_q;
-  (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_first_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0][ACC_SEGMENTS-1:0] lane_bank_q;
+  (* keep *) logic [HEADS-1:0][DIMS-1:0][ACC_SEGMENTS-1:0] lane_first_q;
   (* keep *) logic [HEADS-1:0][DIMS-1:0][SHIFT_W-1:0] lane_shamt_q;
   (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_shift_q;
   (* keep *) logic [HEADS-1:0][DIMS-1:0] lane_wait_q;
@@ -492,8 +494,8 @@ module arn_pv #(
     if (adv) begin
       for (int h = 0; h < HEADS; h++) begin
         for (int d = 0; d < DIMS; d++) begin
-          lane_bank_q[h][d]  <= s4_ctl_q.bank;
-          lane_first_q[h][d] <= s4_first_q[h];
+          lane_bank_q[h][d]  <= {ACC_SEGMENTS{s4_ctl_q.bank}};
+          lane_first_q[h][d] <= {ACC_SEGMENTS{s4_first_q[h]}};
           lane_shamt_q[h][d] <= s4_shamt_q[h];
         end
       end
@@ -546,14 +548,15 @@ module arn_pv #(
   end
 
   arn_pv_acc #(
-      .HEADS  (HEADS),
-      .DIMS   (DIMS),
-      .BANKS  (BANKS),
-      .MAG_W  (MAG_W),
-      .SHIFT_W(SHIFT_W),
-      .ACC_W  (ACC_W),
-      .RD_DIMS(PV_RD_DIMS),
-      .GROUP_W(GROUP_W)
+      .HEADS   (HEADS),
+      .DIMS    (DIMS),
+      .BANKS   (BANKS),
+      .MAG_W   (MAG_W),
+      .SHIFT_W (SHIFT_W),
+      .ACC_W   (ACC_W),
+      .RD_DIMS (PV_RD_DIMS),
+      .GROUP_W (GROUP_W),
+      .SEGMENTS(ACC_SEGMENTS)
   ) u_acc (
       .clk_i     (clk_i),
       .bank_i    (lane_bank_q),
