@@ -1189,3 +1189,148 @@ async def test_store_read_storm(dut):
     report(dut, bench, "store read storm")
     assert bench.store_holds > 0, "the store never held reads, so the storm did not happen"
     assert 4 <= bench.max_fill <= 6, f"landing queue fill {bench.max_fill}, expected 4 to 6"
+
+
+# Chunk passes: lanes at their own positions
+
+
+def union_slots(ranges, maker):
+    """BF16 slots of 16 keys covering each live key range of a pass, with the rows outside it dead."""
+    slots = []
+    for lo, hi in ranges:
+        for base in range(lo - lo % WORDS_PER_SLOT, hi + 1, WORDS_PER_SLOT):
+            row_lo = max(lo, base) - base
+            row_hi = min(hi, base + WORDS_PER_SLOT - 1) - base
+            slot = Slot(0, WORDS_PER_SLOT - 1, row_lo, row_hi, maker(WORDS_PER_SLOT))
+            slot.base = base
+            slots.append(slot)
+    return slots
+
+
+def pass_dtok(spread):
+    """Token offsets of the lanes: spread lanes a token, so a pass of H heads has spread = H."""
+    return [lane // spread for lane in range(PASS_HEADS)]
+
+
+def lane_split(bench):
+    """Key rows that some lanes see and others, within the pass's heads, do not."""
+    split = 0
+    for beat in bench.expected_scores:
+        if beat["kind"] == TK_TOKEN and beat["live"]:
+            seen = beat["lanes"][: beat["heads"]]
+            split += int(any(seen) and not all(seen))
+    return split
+
+
+@cocotb.test()
+async def test_lane_masks_causal_window(dut):
+    """Lanes of one pass masked causally on a global layer, then causally and by the window on a local one."""
+    bench = await start(dut, 31)
+    bench.prob_rate = 0.7
+    rng = np.random.default_rng(31)
+    maker = lambda n: normal_rows(rng, n)
+    ident = 0
+    for spread in (1, 2):
+        dtok = pass_dtok(spread)
+        # Global layer: row l at 40 + dtok[l] sees every key up to its own position
+        mask = LaneMask(KIND_GLOBAL, 0, 0, 40, dtok)
+        qb = 40 + dtok[HEADS - 1]
+        bench.force_mask(mask)
+        bench.add_job(Job(ident, normal_rows(rng, HEADS), [Pass(union_slots([(0, qb)], maker))], 0x60000 + 0x1000 * ident))
+        ident += 1
+        await bench.run(20000 * ident, finish=False)
+        # Local layer, S = 4 and W = 12: the window's lower edge differs per lane, so the
+        # highest lanes see nothing of the keys 29 to 31
+        mask = LaneMask(KIND_LOCAL, 4, 12, 40, dtok)
+        bench.force_mask(mask)
+        ranges = [(0, 3), (max(40 - 12, 3) + 1, qb)]
+        bench.add_job(Job(ident, normal_rows(rng, HEADS), [Pass(union_slots(ranges, maker))], 0x60000 + 0x1000 * ident))
+        ident += 1
+        await bench.run(20000 * ident, finish=ident == 4)
+    split = lane_split(bench)
+    empty = sum(1 for part in bench.expected_parts if part["kind"] == TK_TOKEN and any(part["lane_empty"][:HEADS]))
+    dut._log.info("%d key rows seen by some lanes and not others, %d partials with an empty lane", split, empty)
+    report(dut, bench, "lane masks")
+    if HEADS > 1:
+        assert split > 0, "no key was masked for some lanes and live for others"
+        assert empty > 0, "no slot left a lane empty"
+
+
+def special_key(values, kind, rng):
+    """A key row that makes every score NaN, or one whose scores overflow to infinity."""
+    if kind == "nan":
+        row = rng.normal(0.0, 1.0, DIM)
+        row[rng.integers(0, DIM)] = np.nan
+        return bf16_bits(row)
+    sign = 1.0 if kind == "pos" else -1.0
+    return bf16_bits(sign * np.sign(bf16_values(values)) * 2.0**125)
+
+
+@cocotb.test()
+async def test_lane_masks_nan_inf(dut):
+    """NaN and infinite scores on keys that are masked for some lanes and live for others."""
+    bench = await start(dut, 32)
+    rng = np.random.default_rng(32)
+    dtok = pass_dtok(1)
+    qb = 40 + dtok[HEADS - 1]
+    queries = normal_rows(rng, HEADS)
+    # Global layer: keys above 40 are live only for the lanes at or above them
+    mask = LaneMask(KIND_GLOBAL, 0, 0, 40, dtok)
+    bench.force_mask(mask)
+    slots = union_slots([(0, qb)], lambda n: normal_rows(rng, n))
+    last = slots[-1]
+    for key, kind in ((41, "nan"), (min(42, qb), "pos"), (min(44, qb), "neg"), (min(46, qb), "pos")):
+        last.keys[key - last.base] = special_key(queries[0], kind, rng)
+    bench.add_job(Job(0, queries, [Pass(slots)], 0x70000))
+    await bench.run(20000, finish=False)
+    # Local layer, S = 0 and W = 16: the key at 25 is in the window of lane 0 only, the one
+    # at 26 of lanes 0 and 1
+    mask = LaneMask(KIND_LOCAL, 0, 16, 40, dtok)
+    bench.force_mask(mask)
+    slots = union_slots([(25, qb)], lambda n: normal_rows(rng, n))
+    first = slots[0]
+    first.keys[25 - first.base] = special_key(queries[0], "nan", rng)
+    first.keys[26 - first.base] = special_key(queries[0], "pos", rng)
+    bench.add_job(Job(1, queries, [Pass(slots)], 0x71000))
+    await bench.run(40000)
+    split = lane_split(bench)
+    nan_lanes = sum(1 for part in bench.expected_parts if part["kind"] == TK_TOKEN for s in part["sum"][:HEADS] if math.isnan(s))
+    dut._log.info("%d key rows split between lanes, %d lane partials NaN", split, nan_lanes)
+    report(dut, bench, "masked NaN and infinity")
+    if HEADS > 1:
+        assert split > 0, "no special key was masked for some lanes and live for others"
+        clean = sum(1 for part in bench.expected_parts if part["kind"] == TK_TOKEN for s in part["sum"][:HEADS] if not math.isnan(s))
+        assert nan_lanes > 0 and clean > 0, "the NaN key did not reach some lanes and miss others"
+
+
+@cocotb.test()
+async def test_lane_late_page_one_lane(dut):
+    """A late slot whose scores pass the running maximum by 2^7 in one lane only."""
+    bench = await start(dut, 33)
+    rng = np.random.default_rng(33)
+    lane = min(3, HEADS - 1)
+    # The other lanes' queries are made orthogonal to the late lane's, so its keys move only that lane
+    raw = [rng.normal(0.0, 1.0, DIM) for _ in range(HEADS)]
+    late = raw[lane]
+    for h in range(HEADS):
+        if h != lane:
+            raw[h] = raw[h] - late * np.dot(raw[h], late) / np.dot(late, late)
+    queries = [bf16_bits(row) for row in raw]
+    sm_scale = f32_bits(1.0 / math.log2(math.e))
+    dtok = pass_dtok(1)
+    qb = 60 + dtok[HEADS - 1]
+    bench.force_mask(LaneMask(KIND_GLOBAL, 0, 0, 60, dtok))
+    order = [queries[lane]] + queries
+    slots = []
+    for base, level in zip(range(0, qb + 1, WORDS_PER_SLOT), (0.0, 3.0, 2.5, 136.0, 5.0)):
+        targets = level + rng.uniform(-2.0, 2.0, WORDS_PER_SLOT)
+        slot = Slot(0, WORDS_PER_SLOT - 1, 0, min(WORDS_PER_SLOT - 1, qb - base), scaled_keys(order, targets, rng))
+        slot.base = base
+        slots.append(slot)
+    bench.add_job(Job(0, queries, [Pass(slots)], 0x80000, sm_scale=sm_scale))
+    await bench.run(20000)
+    rises = [max(beat["rescale"][h] for beat in bench.probs if beat["kind"] == TK_TOKEN) for h in range(HEADS)]
+    dut._log.info("largest rescale of each lane: %s", rises)
+    report(dut, bench, "late page in one lane")
+    assert rises[lane] >= 128, f"lane {lane} saw no rescale of 2^7"
+    assert all(r < 128 for h, r in enumerate(rises) if h != lane), "a lane other than the late one was rescaled by 2^7"
