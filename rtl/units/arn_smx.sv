@@ -543,6 +543,20 @@ module arn_smx #(
   assign part_pop = part_valid_o && part_ready_i;
 
 `ifndef SYNTHESIS
+  logic [HEADS-1:0] masked_prob;
+
+  always_comb begin
+    for (int h = 0; h < HEADS; h++) begin
+      masked_prob[h] = !prob_meta.lanes[h] && (prob[h] != '0);
+    end
+  end
+
+  // A lane that does not take the key gives probability zero, and lanes past the pass take none
+  a_masked_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prob_push |-> masked_prob == '0);
+  a_lanes_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prob_push |-> (PASS_HEADS'(prob_meta.lanes) >> prob_meta.heads) == '0);
   a_prob_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prob_queue_push |-> prob_side_ready && prob_data_ready);
