@@ -35,6 +35,8 @@ units/arn_bt_walk_tally.sv
 units/arn_bt_walk.sv
 units/arn_bt_outcome.sv
 units/arn_bt_emit.sv
+units/arn_bt_seg.sv
+units/arn_bt_pass.sv
 units/arn_bt_issue.sv
 units/arn_bt.sv
 units/arn_alloc_stack.sv

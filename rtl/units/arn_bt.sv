@@ -67,6 +67,22 @@ module arn_bt #(
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
 
+  // Part of a job on its way to the emission side: the whole of a one-token job, or the table
+  // check, a segment's append or a pass's lookups of a chunk
+  typedef struct packed {
+    bt_job_t job;
+    logic first;
+    logic closing;
+    logic check;
+    logic seg;
+    logic look;
+    pass_id_t pass;
+    logic [LPAGE_W-1:0] first_new;
+    logic [SEG_ROWS_W-1:0] rows;
+    logic [CHUNK_LEN_W-1:0] tok;
+    logic app_last;
+  } bt_sub_t;
+
   // Register the global settings, which change only while the engine is idle
   glb_cfg_t glb_q;
 
@@ -179,6 +195,7 @@ module arn_bt #(
   logic job_in_ready;
   logic job_valid;
   logic job_pop;
+  bt_sub_t job_sub;
   bt_job_t job;
   logic dec_post;
   logic dec_write;
@@ -265,17 +282,56 @@ module arn_bt #(
   // A token of a shared sequence that goes into a partly filled page may have to copy it first
   assign req_job.cow = req.job.shared && !req_job.append;
 
+  // Split a chunk into its check, segments and passes
+  logic sub_valid;
+  logic sub_pop;
+  bt_job_t sub_job;
+  bt_sub_t sub;
+  logic [POS_W-1:0] sub_lo_pos;
+
+  arn_bt_pass u_pass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid),
+      .req_job_i      (req.op == BT_JOB),
+      .job_i          (req.job),
+      .base_i         (req_job),
+      .sub_valid_o    (sub_valid),
+      .sub_o          (sub_job),
+      .sub_first_o    (sub.first),
+      .sub_final_o    (sub.closing),
+      .sub_check_o    (sub.check),
+      .sub_seg_o      (sub.seg),
+      .sub_look_o     (sub.look),
+      .sub_lo_pos_o   (sub_lo_pos),
+      .sub_pass_o     (sub.pass),
+      .sub_first_new_o(sub.first_new),
+      .sub_rows_o     (sub.rows),
+      .sub_tok_o      (sub.tok),
+      .sub_app_last_o (sub.app_last),
+      .sub_take_i     (job_go)
+  );
+
+  assign sub.job = sub_job;
+
+  // Pop the request with its last part
+  assign req_pop = sub_pop && ((req.op != BT_JOB) || sub.closing);
+
   arn_bt_issue #(
       .job_t (bt_job_t),
       .USER_W(USER_W)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .req_valid_i    (req_valid),
+      .req_valid_i    (sub_valid),
       .req_op_i       (req.op),
-      .req_job_i      (req_job),
+      .req_job_i      (sub_job),
+      .req_first_i    (sub.first),
+      .req_tail_only_i(sub.seg),
+      .req_pass_only_i(sub.look || sub.check),
+      .req_lo_pos_i   (sub_lo_pos),
       .req_table_i    (req_table),
-      .req_pop_o      (req_pop),
+      .req_pop_o      (sub_pop),
       .job_go_o       (job_go),
       .flip_take_o    (flip_take),
       .ctrl_wait_o    (ctrl_wait),
@@ -326,7 +382,7 @@ module arn_bt #(
   );
 
   arn_fifo #(
-      .T    (bt_job_t),
+      .T    (bt_sub_t),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
       .clk_i      (clk_i),
@@ -334,15 +390,18 @@ module arn_bt #(
       .flush_i    (1'b0),
       .in_valid_i (job_go),
       .in_ready_o (job_in_ready),
-      .in_data_i  (req_job),
+      .in_data_i  (sub),
       .out_valid_o(job_valid),
       .out_ready_i(job_pop),
-      .out_data_o (job),
+      .out_data_o (job_sub),
       .count_o    ()
   );
 
+  assign job = job_sub.job;
+
   // Emission side
   logic emit_res_ready;
+  logic slide;
   logic emit_alloc_req_valid;
   alloc_req_t emit_alloc_req;
   logic emit_alloc_rsp_ready;
@@ -368,6 +427,16 @@ module arn_bt #(
       .job_spare_valid_i(job.spare_valid),
       .job_spare_i      (job.spare),
       .job_status_i     (job.remap_status),
+      .job_first_i      (job_sub.first),
+      .job_final_i      (job_sub.closing),
+      .job_check_i      (job_sub.check),
+      .job_seg_i        (job_sub.seg),
+      .job_look_i       (job_sub.look),
+      .job_pass_i       (job_sub.pass),
+      .job_first_new_i  (job_sub.first_new),
+      .job_rows_i       (job_sub.rows),
+      .job_tok_i        (job_sub.tok),
+      .job_app_last_i   (job_sub.app_last),
       .res_valid_i      (res_valid && !walk_busy && !step_owns),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
@@ -397,7 +466,8 @@ module arn_bt #(
       .app_req_o        (app_req_o),
       .ref_valid_o      (ref_valid_o),
       .ref_ready_i      (ref_ready_i),
-      .ref_o            (ref_o)
+      .ref_o            (ref_o),
+      .slide_o          (slide)
   );
 
   // Allocator, shared with the walker and the table step
@@ -732,6 +802,27 @@ module arn_bt #(
                     job.pos[POS_W-1:ROW_W], job.sinks, job.window};
 
 `ifndef SYNTHESIS
+  // Count the table lookups of jobs whose pages are not yet registered with hz. A result is
+  // registered in the cycle the emission side takes it, or held for the end of its pass.
+  logic [7:0] looked_q;
+  logic look_fire;
+  logic look_done;
+
+  assign look_fire = acc_valid && acc_ready && !acc_write && !walk_busy && !step_owns;
+  assign look_done = res_valid && res_ready && !walk_busy && !step_owns;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) looked_q <= '0;
+    else looked_q <= looked_q + 8'(look_fire) - 8'(look_done);
+  end
+
+  // A slide posts the write that displaces its ring page, whose release follows the write's
+  // response, only when every page looked up before it has been registered
+  a_slide_after_registration :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slide |-> (looked_q == '0) && !hz_reg_valid_o && (u_emit.emit_q != u_emit.B_REG));
+  a_looked_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) look_done |-> (looked_q != '0) || look_fire);
   a_req_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i && !req_ready_o |=> req_valid_i && $stable(

@@ -22,6 +22,17 @@ module arn_bt_emit #(
     input  logic                                         job_spare_valid_i,
     input  logic                [arn_pkg::PAGE_ID_W-1:0] job_spare_i,
     input  logic                [arn_pkg::STATUS_W-1:0] job_status_i,
+    // Part of a chunk: its table check, a segment's append or a pass's lookups
+    input  logic                                         job_first_i,
+    input  logic                                         job_final_i,
+    input  logic                                         job_check_i,
+    input  logic                                         job_seg_i,
+    input  logic                                         job_look_i,
+    input  arn_pkg::pass_id_t                            job_pass_i,
+    input  logic                [  arn_pkg::LPAGE_W-1:0] job_first_new_i,
+    input  logic                [arn_pkg::SEG_ROWS_W-1:0] job_rows_i,
+    input  logic                [arn_pkg::CHUNK_LEN_W-1:0] job_tok_i,
+    input  logic                                         job_app_last_i,
     // Lookup results in order
     input  logic                                         res_valid_i,
     output logic                                         res_ready_o,
@@ -59,7 +70,9 @@ module arn_bt_emit #(
     // Page list
     output logic                                         ref_valid_o,
     input  logic                                         ref_ready_i,
-    output arn_pkg::page_ref_t                           ref_o
+    output arn_pkg::page_ref_t                           ref_o,
+    // Entry write that displaces a ring page, posted to the lookup side
+    output logic                                         slide_o
 );
 
   import arn_pkg::*;
@@ -86,7 +99,8 @@ module arn_bt_emit #(
     B_REL_RSP,
     B_SPARE,
     B_SPARE_RSP,
-    B_PUSH
+    B_PUSH,
+    B_DONE
   } emit_state_e;
 
   emit_state_e emit_q;
@@ -127,6 +141,17 @@ module arn_bt_emit #(
   logic drop_req_q;
   logic drop_wait_q;
   logic job_res_fire;
+  logic done_go;
+
+  // Status of a chunk across its parts: the job's first error, and the table's, which alone stops
+  // the appends and entry writes of later segments
+  logic [STATUS_W-1:0] job_status_q;
+  logic [STATUS_W-1:0] table_status_q;
+  logic second;
+  logic prereg_q;
+  logic [PAGE_ID_W-1:0] prereg_page_q;
+
+  assign second = epass_q || job_look_i;
 
   // Classify a lookup result
   logic [LPAGE_W-1:0] res_lpage;
@@ -162,6 +187,9 @@ module arn_bt_emit #(
     if (job_local_i) begin
       res_tail = res_tag.tail;
       res_end  = res_tag.last;
+    end else if (job_seg_i) begin
+      res_tail = 1'b1;
+      res_end  = 1'b1;
     end else begin
       res_tail = (res_lpage == job_last_i);
       res_end = (job_append_i && !epass_q) ?
@@ -191,8 +219,14 @@ module arn_bt_emit #(
   logic direct_page;
   logic direct;
 
-  assign direct_page = !res_tail && (status_q == ST_OK) && res_ok;
+  assign direct_page = !res_tail && (status_q == ST_OK) && res_ok && !job_check_i;
   assign direct = (emit_q == B_RES) && res_valid_i && direct_page;
+
+  // A segment's copy source that stayed in place is registered already, so the first pass that
+  // reads it only hands it on
+  logic direct_pre;
+
+  assign direct_pre = direct && prereg_q && (res_entry_i.page == prereg_page_q);
   assign hz_fire = hz_reg_valid_o && hz_reg_ready_i;
   assign app_fire = app_valid_o && app_ready_i;
   // Count a pending drop as busy, because it still needs the allocator
@@ -224,6 +258,8 @@ module arn_bt_emit #(
       named_page_q <= '0;
       displaced_q <= 1'b0;
       displaced_page_q <= '0;
+      prereg_q <= 1'b0;
+      prereg_page_q <= '0;
     end else begin
       // Keep the page that the new entry names, in case its write fails, and the page it displaces
       if (dec_post_o) begin
@@ -240,13 +276,14 @@ module arn_bt_emit #(
           if (job_valid_i) begin
             epass_q <= 1'b0;
             status_q <= job_status_i;
+            if (!job_first_i) status_q <= job_seg_i ? table_status_q : job_status_q;
             old_valid_q <= 1'b0;
             released_q <= 1'b0;
             mapped_q <= 1'b0;
             copy_q <= 1'b0;
             spare_used_q <= 1'b0;
             writes_q <= '0;
-            read_count_q <= '0;
+            if (job_first_i) read_count_q <= '0;
             named_q <= 1'b0;
             displaced_q <= 1'b0;
             emit_q <= B_RES;
@@ -260,7 +297,17 @@ module arn_bt_emit #(
             row_hi_q <= 5'd31;
             row_lo_q <= '0;
             after_q  <= res_end ? B_FIN : B_RES;
-            if (res_tail && job_append_i && !epass_q) begin
+            if (job_check_i) begin
+              // Entries below the chunk's first new page must map, the others must not
+              if ((status_q == ST_OK) && (res_lpage < job_first_new_i) && !res_ok) begin
+                status_q <= res_status;
+              end
+              if ((status_q == ST_OK) && (res_lpage >= job_first_new_i)) begin
+                if (res_err_i) status_q <= ST_READ_ERR;
+                else if (res_entry_i.valid) status_q <= ST_SEQ_STATE;
+              end
+              if (res_end) emit_q <= B_DONE;
+            end else if (res_tail && job_append_i && !epass_q) begin
               // Tail entry of an appending job, checked before any page goes out
               tail_page_q <= job_tail_i;
               tail_row_lo_q <= res_row_lo;
@@ -274,14 +321,19 @@ module arn_bt_emit #(
               row_hi_q <= job_row_i;
               row_lo_q <= res_row_lo;
               if ((status_q == ST_OK) && !res_ok) status_q <= own_lost ? ST_WRITE_ERR : res_status;
-              if (!epass_q) begin
+              if (!second) begin
                 emit_q <= B_FIN;
+              end else if (prereg_q && (res_entry_i.page == prereg_page_q) && (status_q == ST_OK) &&
+                           res_ok) begin
+                prereg_q <= 1'b0;
+                emit_q <= B_PUSH;
               end else begin
                 after_q <= B_END;
                 emit_q  <= ((status_q == ST_OK) && res_ok) ? B_REG : B_END;
               end
             end else if ((status_q == ST_OK) && res_ok) begin
               // Registered with hz in the cycle it is taken
+              if (direct_pre) prereg_q <= 1'b0;
               if (res_end) emit_q <= B_FIN;
             end else begin
               if ((status_q == ST_OK) && !res_skip) status_q <= res_status;
@@ -410,7 +462,13 @@ module arn_bt_emit #(
 
         // The tail page goes out only after app holds the gate entry
         B_APP: begin
-          if (app_fire) begin
+          if (app_fire && job_seg_i) begin
+            if ((status_q == ST_OK) && job_cow_i && !copy_q) begin
+              prereg_q <= 1'b1;
+              prereg_page_q <= tail_page_q;
+            end
+            emit_q <= B_DONE;
+          end else if (app_fire) begin
             if (status_q == ST_OK) begin
               page_q   <= tail_page_q;
               lpage_q  <= job_last_i;
@@ -422,6 +480,10 @@ module arn_bt_emit #(
               emit_q <= B_END;
             end
           end
+        end
+
+        B_DONE: begin
+          if (done_go) emit_q <= B_IDLE;
         end
 
         default: begin
@@ -441,7 +503,20 @@ module arn_bt_emit #(
   assign dec_post_o = (emit_q == B_POST) || ((emit_q == B_FIN) && job_append_i && !job_local_i);
   assign dec_write_o = job_append_i ? ((status_q == ST_OK) || released_q) : copy_q;
   assign dec_header_o = (status_q == ST_OK) && job_append_i && job_local_i && !job_sink_i;
-  assign job_pop_o = end_go && !(!epass_q && job_two_pass_i);
+  assign done_go = (emit_q == B_DONE) && sts_in_ready;
+  assign job_pop_o = (end_go && !(!epass_q && job_two_pass_i)) || done_go;
+  assign slide_o = dec_post_o && dec_write_o && dec_entry_o.valid && old_valid_q;
+
+  // Carry the statuses from part to part
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_status_q <= ST_OK;
+      table_status_q <= ST_OK;
+    end else if (job_pop_o) begin
+      if (job_first_i || (job_status_q == ST_OK)) job_status_q <= status_q;
+      if (job_first_i || job_seg_i) table_status_q <= status_q;
+    end
+  end
 
   // The entry maps the new page, or is cleared when its old page went and no new one came
   always_comb begin
@@ -454,16 +529,19 @@ module arn_bt_emit #(
   end
 
   // Emission outputs
-  assign hz_reg_valid_o = (emit_q == B_CREG) || (((emit_q == B_REG) || direct) && ref_in_ready);
+  assign hz_reg_valid_o = (emit_q == B_CREG) ||
+      (((emit_q == B_REG) || (direct && !direct_pre)) && ref_in_ready);
   assign hz_reg_o.page = direct ? res_entry_i.page : page_q;
   assign end_go = (emit_q == B_END) && ref_in_ready && (sts_in_ready || (!epass_q && job_two_pass_i));
-  assign ref_push = (hz_fire && (emit_q != B_CREG)) || end_go || ((emit_q == B_PUSH) && ref_in_ready);
+  assign ref_push = (hz_fire && (emit_q != B_CREG)) || end_go || ((emit_q == B_PUSH) && ref_in_ready) ||
+      (direct_pre && ref_in_ready);
 
   always_comb begin
     ref_in = '0;
     ref_in.job = job_slot_i;
     ref_in.pass.num = PASS_W'(epass_q);
     ref_in.pass.last = epass_q || !job_two_pass_i;
+    if (job_look_i) ref_in.pass = job_pass_i;
     ref_in.fmt = job_fmt_i;
     if (emit_q == B_END) begin
       ref_in.end_mark = 1'b1;
@@ -501,6 +579,9 @@ module arn_bt_emit #(
     app_req_o.job = job_slot_i;
     app_req_o.page = tail_page_q;
     app_req_o.row = job_row_i;
+    app_req_o.rows = job_rows_i;
+    app_req_o.tok = job_tok_i;
+    app_req_o.last = job_app_last_i;
     app_req_o.fmt = job_fmt_i;
     app_req_o.drop = (status_q != ST_OK);
     app_req_o.copy = copy_q && (status_q == ST_OK);
@@ -593,6 +674,7 @@ module arn_bt_emit #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .push_i          (job_pop_o),
+      .merge_i         (!job_final_i),
       .push_ready_o    (sts_in_ready),
       .sts_i           (sts_in),
       .writes_i        (writes_q),
@@ -612,7 +694,8 @@ module arn_bt_emit #(
       .sts_o           (sts_o)
   );
 
-  assign res_ready_o = (emit_q == B_RES) && (!direct_page || (hz_reg_ready_i && ref_in_ready));
+  assign res_ready_o = (emit_q == B_RES) &&
+      (!direct_page || ((hz_reg_ready_i || direct_pre) && ref_in_ready));
 
   // Keep the pass bit for the order check
   logic unused;
@@ -769,7 +852,21 @@ module arn_bt_emit #(
 
   a_one_end_per_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_pop_o |-> (emit_q == B_END) && (epass_q == job_two_pass_i));
+      job_pop_o && !job_check_i && !job_seg_i |-> (emit_q == B_END) && (epass_q == job_two_pass_i));
+  a_part_no_marker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_pop_o && (job_check_i || job_seg_i) |-> (emit_q == B_DONE) && !job_final_i);
+  a_part_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i |-> ($countones({job_check_i, job_seg_i, job_look_i}) <= 1) &&
+      (job_first_i || job_check_i || job_seg_i || job_look_i));
+  a_prereg_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prereg_q && job_valid_i && job_look_i && (emit_q == B_IDLE) |-> job_pass_i.num == '0);
+  a_seg_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      app_valid_o |-> (job_rows_i != '0) &&
+      (32'(job_row_i) + 32'(job_rows_i) <= TOKENS_PER_PAGE));
 `endif
 
 endmodule

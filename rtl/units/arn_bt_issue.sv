@@ -10,6 +10,10 @@ module arn_bt_issue #(
     input  logic                                          req_valid_i,
     input  arn_pkg::bt_op_e                               req_op_i,
     input  job_t                                          req_job_i,
+    input  logic                                          req_first_i,
+    input  logic                                          req_tail_only_i,
+    input  logic                                          req_pass_only_i,
+    input  logic                [     arn_pkg::POS_W-1:0] req_lo_pos_i,
     input  logic                [    arn_pkg::ADDR_W-1:0] req_table_i,
     output logic                                          req_pop_o,
     output logic                                          job_go_o,
@@ -95,6 +99,9 @@ module arn_bt_issue #(
   // Current job
   issue_state_e issue_q;
   job_t cur_q;
+  logic cur_tail_only_q;
+  logic cur_pass_only_q;
+  logic [POS_W-1:0] cur_lo_pos_q;
   logic [ADDR_W-1:0] table_q;
   logic [LPAGE_W-1:0] step_q;
   logic pass_q;
@@ -129,9 +136,13 @@ module arn_bt_issue #(
   logic job_go;
 
   // Run a walker step when idle or after a few jobs
+  // The later parts of a chunk follow its first at once, under the ring length it was checked with
+  logic req_cont;
+
+  assign req_cont = req_valid_i && (req_op_i == BT_JOB) && !req_first_i;
   assign job_check = (req_op_i == BT_JOB) && req_job_i.local_job && pending_i[req_job_i.layer] &&
-      !checked_q;
-  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !checked_q &&
+      !checked_q && req_first_i;
+  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !checked_q && !req_cont &&
       (!req_valid_i || (32'(since_step_q) >= STEP_EVERY));
   assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want_i) && !job_valid_i &&
       emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
@@ -184,6 +195,7 @@ module arn_bt_issue #(
       .rst_ni      (rst_ni),
       .start_i     (local_start),
       .pos_i       (cur_q.pos),
+      .lo_pos_i    (cur_lo_pos_q),
       .sinks_i     (cur_q.sinks),
       .window_i    (cur_q.window),
       .ring_len_i  (cur_ring_len),
@@ -196,6 +208,7 @@ module arn_bt_issue #(
       .tail_slot_o (local_tail_slot),
       .run_i       (local_run),
       .tail_first_i(cur_q.append && !pass_q),
+      .tail_only_i (cur_tail_only_q),
       .acc_valid_o (local_acc_valid),
       .acc_ready_i (acc_ready_i && !walk_busy_i && (issue_q == I_RUN)),
       .acc_entry_o (local_acc_entry),
@@ -208,7 +221,7 @@ module arn_bt_issue #(
   );
 
   assign issue_acc_fire = job_acc_valid && acc_ready_i && !walk_busy_i;
-  assign pass_done = cur_q.local_job ? local_pass_done : (step_q == cur_q.last);
+  assign pass_done = cur_q.local_job ? local_pass_done : (cur_tail_only_q || (step_q == cur_q.last));
 
   // Build the header that a local job writes back
   bt_header_t job_header;
@@ -240,7 +253,9 @@ module arn_bt_issue #(
       job_acc_tag.lpage = local_acc_lpage;
     end else if (issue_q == I_RUN) begin
       job_acc_valid = 1'b1;
-      if (cur_q.append && !pass_q) begin
+      if (cur_tail_only_q) begin
+        job_acc_lpage = cur_q.last;
+      end else if (cur_q.append && !pass_q) begin
         job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
       end
       job_acc_tag.lpage = job_acc_lpage;
@@ -327,6 +342,9 @@ module arn_bt_issue #(
     if (!rst_ni) begin
       issue_q <= I_IDLE;
       cur_q   <= '0;
+      cur_tail_only_q <= 1'b0;
+      cur_pass_only_q <= 1'b0;
+      cur_lo_pos_q <= '0;
       table_q <= '0;
       step_q  <= '0;
       pass_q  <= 1'b0;
@@ -366,8 +384,13 @@ module arn_bt_issue #(
           // Place the table and hand the job to the emission side
           if (job_go) begin
             cur_q <= req_job_i;
-            cur_len_valid_q <= checked_q;
-            cur_len_q <= checked_len_q;
+            cur_tail_only_q <= req_tail_only_i;
+            cur_pass_only_q <= req_pass_only_i;
+            cur_lo_pos_q <= req_lo_pos_i;
+            if (req_first_i) begin
+              cur_len_valid_q <= checked_q;
+              cur_len_q <= checked_len_q;
+            end
             checked_q <= 1'b0;
             table_q <= req_table_i;
             step_q <= '0;
@@ -547,7 +570,7 @@ module arn_bt_issue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_i |-> issue_q == I_WALK);
   a_local_new_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_RUN) && cur_q.local_job |-> local_new_page == cur_q.append);
+      (issue_q == I_RUN) && cur_q.local_job && !cur_pass_only_q |-> local_new_page == cur_q.append);
   a_local_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_q == I_RUN) && cur_q.local_job |-> (local_tail_sink == cur_q.sink) &&
@@ -570,6 +593,12 @@ module arn_bt_issue #(
   a_step_after_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_start |-> emit_idle_i && cache_wr_idle_i);
+  a_chunk_one_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_RUN) && (cur_tail_only_q || cur_pass_only_q) |->
+      !cur_q.two_pass && !(cur_pass_only_q && (cur_q.append || cur_q.cow)));
+  a_chunk_runs_on :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_cont |-> !step_start);
   a_checked_job_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       checked_q |-> (req_valid_i && (req_op_i == BT_JOB)) || (issue_q == I_STEP));

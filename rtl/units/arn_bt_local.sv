@@ -6,6 +6,7 @@ module arn_bt_local (
     // Job
     input  logic                                  start_i,
     input  logic             [ arn_pkg::POS_W-1:0] pos_i,
+    input  logic             [ arn_pkg::POS_W-1:0] lo_pos_i,
     input  logic             [                6:0] sinks_i,
     input  logic             [               15:0] window_i,
     input  logic             [               10:0] ring_len_i,
@@ -19,6 +20,7 @@ module arn_bt_local (
     // One pass of lookups
     input  logic                                  run_i,
     input  logic                                  tail_first_i,
+    input  logic                                  tail_only_i,
     output logic                                  acc_valid_o,
     input  logic                                  acc_ready_i,
     output logic             [arn_pkg::LPAGE_W-1:0] acc_entry_o,
@@ -70,7 +72,8 @@ module arn_bt_local (
 
   assign below_sinks = (pos_i < POS_W'(sinks_i));
   assign sink_end = below_sinks ? 7'(pos_i + POS_W'(1)) : sinks_i;
-  assign window_top = (POS_W + 1)'(pos_i) + (POS_W + 1)'(1);
+  // Open the window below the first row of the pass, which is the job's position for one token
+  assign window_top = (POS_W + 1)'(lo_pos_i) + (POS_W + 1)'(1);
   assign window_lo = (window_top > (POS_W + 1)'(window_i) + (POS_W + 1)'(sinks_i)) ?
       POS_W'(window_top - (POS_W + 1)'(window_i)) : POS_W'(sinks_i);
   assign ring_len = ring_len_i;
@@ -108,6 +111,7 @@ module arn_bt_local (
 
   // Item counters of a pass
   logic tail_first_q;
+  logic tail_only_q;
   logic [1:0] sink_q;
   logic [LPAGE_W-1:0] page_q;
   logic [RING_LEN_W-1:0] slot_q;
@@ -116,8 +120,8 @@ module arn_bt_local (
   logic [LPAGE_W-1:0] ring_end;
   logic acc_fire;
 
-  assign sink_count = sink_pages_q - 2'(tail_first_q && below_sinks_q);
-  assign ring_any = !below_sinks_q && !(tail_first_q && (ring_lo_q == ring_hi_q));
+  assign sink_count = tail_only_q ? '0 : sink_pages_q - 2'(tail_first_q && below_sinks_q);
+  assign ring_any = !tail_only_q && !below_sinks_q && !(tail_first_q && (ring_lo_q == ring_hi_q));
   assign ring_end = tail_first_q ? ring_hi_q - LPAGE_W'(1) : ring_hi_q;
   assign acc_fire = acc_valid_o && acc_ready_i;
 
@@ -136,6 +140,7 @@ module arn_bt_local (
       slot_lo_q <= '0;
       tail_slot_q <= '0;
       tail_first_q <= 1'b0;
+      tail_only_q <= 1'b0;
       sink_q <= '0;
       page_q <= '0;
       slot_q <= '0;
@@ -166,12 +171,13 @@ module arn_bt_local (
 
         L_READY: begin
           if (run_i) begin
-            tail_first_q <= tail_first_i;
+            tail_first_q <= tail_first_i || tail_only_i;
+            tail_only_q <= tail_only_i;
             sink_q <= '0;
             page_q <= ring_lo_q;
             slot_q <= slot_lo_q;
             state_q <= L_TAIL;
-            if (!tail_first_i) state_q <= (sink_pages_q != '0) ? L_SINK : L_RING;
+            if (!tail_first_i && !tail_only_i) state_q <= (sink_pages_q != '0) ? L_SINK : L_RING;
           end
         end
 

@@ -9,6 +9,7 @@ module arn_bt_outcome #(
     input  logic                                          rst_ni,
     // Job that leaves the emission side
     input  logic                                          push_i,
+    input  logic                                          merge_i,
     output logic                                          push_ready_o,
     input  sts_t                                          sts_i,
     input  logic                [                    1:0] writes_i,
@@ -36,6 +37,13 @@ module arn_bt_outcome #(
   sts_t sts_head;
   logic [1:0] sts_writes;
   logic sts_head_valid;
+  logic sts_head_merge;
+  logic head_done;
+  logic head_out;
+  logic merge_pop;
+  logic [15:0] sum_new_q;
+  logic [15:0] sum_freed_q;
+  logic sum_err_q;
   logic [1:0] sts_head_writes;
   logic sts_head_named;
   logic [PAGE_ID_W-1:0] sts_head_page;
@@ -50,7 +58,7 @@ module arn_bt_outcome #(
 
   // Hold each job with its write count until the responses arrive
   arn_fifo #(
-      .T    (logic [$bits(sts_t)+2*PAGE_ID_W+3:0]),
+      .T    (logic [$bits(sts_t)+2*PAGE_ID_W+4:0]),
       .DEPTH(STS_DEPTH)
   ) u_sts_fifo (
       .clk_i      (clk_i),
@@ -58,10 +66,11 @@ module arn_bt_outcome #(
       .flush_i    (1'b0),
       .in_valid_i (push_i),
       .in_ready_o (push_ready_o),
-      .in_data_i  ({displaced_i, displaced_page_i, named_i, named_page_i, writes_i, sts_i}),
+      .in_data_i  ({merge_i, displaced_i, displaced_page_i, named_i, named_page_i, writes_i, sts_i}),
       .out_valid_o(sts_head_valid),
-      .out_ready_i(sts_valid_o && sts_ready_i),
+      .out_ready_i(head_out),
       .out_data_o ({
+        sts_head_merge,
         sts_head_displaced, sts_head_displaced_page, sts_head_named, sts_head_page, sts_head_writes,
         sts_head
       }),
@@ -93,14 +102,34 @@ module arn_bt_outcome #(
   assign drop_set_page_o = wr_res_err ? sts_head_page : sts_head_displaced_page;
 
   // Hold the outcome until its drop has gone to the allocator
-  assign sts_valid_o = sts_head_valid && (seen_q == sts_writes) && !drop_need_i && !drop_req_i;
+  assign head_done = sts_head_valid && (seen_q == sts_writes) && !drop_need_i && !drop_req_i;
+  assign sts_valid_o = head_done && !sts_head_merge;
+  assign merge_pop = head_done && sts_head_merge;
+  assign head_out = (sts_valid_o && sts_ready_i) || merge_pop;
+
+  // Add up the parts of a chunk into its last part's outcome
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_new_q <= '0;
+      sum_freed_q <= '0;
+      sum_err_q <= 1'b0;
+    end else if (merge_pop) begin
+      sum_new_q <= sum_new_q + sts_head.pages_new;
+      sum_freed_q <= sum_freed_q + sts_head.pages_freed + 16'(slide_freed_q);
+      sum_err_q <= sum_err_q || seen_err_q;
+    end else if (sts_valid_o && sts_ready_i) begin
+      sum_new_q <= '0;
+      sum_freed_q <= '0;
+      sum_err_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
       seen_err_q <= 1'b0;
       slide_freed_q <= 1'b0;
-    end else if (sts_valid_o && sts_ready_i) begin
+    end else if (head_out) begin
       seen_q <= '0;
       seen_err_q <= 1'b0;
       slide_freed_q <= 1'b0;
@@ -115,8 +144,9 @@ module arn_bt_outcome #(
 
   always_comb begin
     sts_o = sts_head;
-    sts_o.pages_freed = sts_head.pages_freed + 16'(slide_freed_q);
-    if ((sts_head.status == ST_OK) && seen_err_q) sts_o.status = ST_WRITE_ERR;
+    sts_o.pages_new = sts_head.pages_new + sum_new_q;
+    sts_o.pages_freed = sts_head.pages_freed + 16'(slide_freed_q) + sum_freed_q;
+    if ((sts_head.status == ST_OK) && (seen_err_q || sum_err_q)) sts_o.status = ST_WRITE_ERR;
   end
 
 `ifndef SYNTHESIS
