@@ -76,6 +76,7 @@ module arn_bt #(
     logic check;
     logic seg;
     logic look;
+    logic [POS_W-1:0] start;
     pass_id_t pass;
     logic [LPAGE_W-1:0] first_new;
     logic [SEG_ROWS_W-1:0] rows;
@@ -288,6 +289,7 @@ module arn_bt #(
   bt_job_t sub_job;
   bt_sub_t sub;
   logic [POS_W-1:0] sub_lo_pos;
+  logic sub_span;
 
   arn_bt_pass u_pass (
       .clk_i          (clk_i),
@@ -303,6 +305,7 @@ module arn_bt #(
       .sub_check_o    (sub.check),
       .sub_seg_o      (sub.seg),
       .sub_look_o     (sub.look),
+      .sub_span_o     (sub_span),
       .sub_lo_pos_o   (sub_lo_pos),
       .sub_pass_o     (sub.pass),
       .sub_first_new_o(sub.first_new),
@@ -313,6 +316,7 @@ module arn_bt #(
   );
 
   assign sub.job = sub_job;
+  assign sub.start = req.job.pos;
 
   // Pop the request with its last part
   assign req_pop = sub_pop && ((req.op != BT_JOB) || sub.closing);
@@ -329,6 +333,7 @@ module arn_bt #(
       .req_first_i    (sub.first),
       .req_tail_only_i(sub.seg),
       .req_pass_only_i(sub.look || sub.check),
+      .req_span_i     (sub_span),
       .req_lo_pos_i   (sub_lo_pos),
       .req_table_i    (req_table),
       .req_pop_o      (sub_pop),
@@ -432,6 +437,8 @@ module arn_bt #(
       .job_check_i      (job_sub.check),
       .job_seg_i        (job_sub.seg),
       .job_look_i       (job_sub.look),
+      .job_start_i      (job_sub.start),
+      .job_sinks_i      (job.sinks),
       .job_pass_i       (job_sub.pass),
       .job_first_new_i  (job_sub.first_new),
       .job_rows_i       (job_sub.rows),
@@ -799,7 +806,7 @@ module arn_bt #(
   // Unused fields
   logic unused;
   assign unused = ^{alloc_rsp_i, req.arg, req.base2, req.job, job.seq, job.layer, job.kv_head,
-                    job.pos[POS_W-1:ROW_W], job.sinks, job.window};
+                    job.pos[POS_W-1:ROW_W], job.window};
 
 `ifndef SYNTHESIS
   // Count the table lookups of jobs whose pages are not yet registered with hz. A result is

@@ -13,6 +13,7 @@ module arn_bt_issue #(
     input  logic                                          req_first_i,
     input  logic                                          req_tail_only_i,
     input  logic                                          req_pass_only_i,
+    input  logic                                          req_span_i,
     input  logic                [     arn_pkg::POS_W-1:0] req_lo_pos_i,
     input  logic                [    arn_pkg::ADDR_W-1:0] req_table_i,
     output logic                                          req_pop_o,
@@ -101,6 +102,7 @@ module arn_bt_issue #(
   job_t cur_q;
   logic cur_tail_only_q;
   logic cur_pass_only_q;
+  logic cur_span_q;
   logic [POS_W-1:0] cur_lo_pos_q;
   logic [ADDR_W-1:0] table_q;
   logic [LPAGE_W-1:0] step_q;
@@ -209,6 +211,7 @@ module arn_bt_issue #(
       .run_i       (local_run),
       .tail_first_i(cur_q.append && !pass_q),
       .tail_only_i (cur_tail_only_q),
+      .span_i      (cur_span_q),
       .acc_valid_o (local_acc_valid),
       .acc_ready_i (acc_ready_i && !walk_busy_i && (issue_q == I_RUN)),
       .acc_entry_o (local_acc_entry),
@@ -344,6 +347,7 @@ module arn_bt_issue #(
       cur_q   <= '0;
       cur_tail_only_q <= 1'b0;
       cur_pass_only_q <= 1'b0;
+      cur_span_q <= 1'b0;
       cur_lo_pos_q <= '0;
       table_q <= '0;
       step_q  <= '0;
@@ -386,6 +390,7 @@ module arn_bt_issue #(
             cur_q <= req_job_i;
             cur_tail_only_q <= req_tail_only_i;
             cur_pass_only_q <= req_pass_only_i;
+            cur_span_q <= req_span_i;
             cur_lo_pos_q <= req_lo_pos_i;
             if (req_first_i) begin
               cur_len_valid_q <= checked_q;

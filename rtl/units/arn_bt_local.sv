@@ -21,6 +21,7 @@ module arn_bt_local (
     input  logic                                  run_i,
     input  logic                                  tail_first_i,
     input  logic                                  tail_only_i,
+    input  logic                                  span_i,
     output logic                                  acc_valid_o,
     input  logic                                  acc_ready_i,
     output logic             [arn_pkg::LPAGE_W-1:0] acc_entry_o,
@@ -76,6 +77,11 @@ module arn_bt_local (
   assign window_top = (POS_W + 1)'(lo_pos_i) + (POS_W + 1)'(1);
   assign window_lo = (window_top > (POS_W + 1)'(window_i) + (POS_W + 1)'(sinks_i)) ?
       POS_W'(window_top - (POS_W + 1)'(window_i)) : POS_W'(sinks_i);
+
+  // A chunk's table check spans the ring from its first position instead of a window
+  logic [POS_W-1:0] span_lo;
+
+  assign span_lo = (lo_pos_i > POS_W'(sinks_i)) ? lo_pos_i : POS_W'(sinks_i);
   assign ring_len = ring_len_i;
   assign new_page = (pos_i[ROW_W-1:0] == '0) || (!below_sinks && (pos_i == POS_W'(sinks_i)));
 
@@ -151,8 +157,8 @@ module arn_bt_local (
       sink_end_q <= sink_end;
       sink_pages_q <= 2'((sink_end + 7'd31) >> 5);
       ring_len_q <= ring_len;
-      ring_row_lo_q <= window_lo[ROW_W-1:0];
-      ring_lo_q <= LPAGE_W'(window_lo >> 5);
+      ring_row_lo_q <= span_i ? span_lo[ROW_W-1:0] : window_lo[ROW_W-1:0];
+      ring_lo_q <= LPAGE_W'((span_i ? span_lo : window_lo) >> 5);
       ring_hi_q <= LPAGE_W'(pos_i >> 5);
       slot_lo_q <= '0;
       tail_slot_q <= '0;

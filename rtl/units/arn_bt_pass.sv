@@ -16,6 +16,7 @@ module arn_bt_pass (
     output logic                                       sub_check_o,
     output logic                                       sub_seg_o,
     output logic                                       sub_look_o,
+    output logic                                       sub_span_o,
     output logic                [  arn_pkg::POS_W-1:0] sub_lo_pos_o,
     output arn_pkg::pass_id_t                          sub_pass_o,
     output logic                [arn_pkg::LPAGE_W-1:0] sub_first_new_o,
@@ -111,7 +112,21 @@ module arn_bt_pass (
   logic want_check;
   logic want_seg;
 
-  assign want_check = !is_local && !check_done_q;
+  assign want_check = !check_done_q;
+
+  // A local check covers the sinks up to the chunk's end and its ring pages from the first,
+  // at most a ring's length of them, since later pages reuse the same slots
+  logic [POS_W-1:0] sink_pos;
+  logic [POS_W-1:0] ring_first;
+  logic [POS_W+ROW_W:0] span_top;
+  logic [POS_W-1:0] check_pos;
+
+  assign sink_pos = POS_W'(job_i.snap.sinks);
+  assign ring_first = (job_i.pos > sink_pos) ? job_i.pos : sink_pos;
+  assign span_top = {(POS_W + 1)'(ring_first >> ROW_W) + (POS_W + 1)'(ring_length(job_i.snap.window)) -
+                     (POS_W + 1)'(1), ROW_W'(TOKENS_PER_PAGE - 1)};
+  assign check_pos = (!is_local || (span_top >= (POS_W + ROW_W + 1)'(end_pos))) ? end_pos :
+      POS_W'(span_top);
   assign want_seg = !want_check && pass.page_first && !seg_done_q;
 
   always_comb begin
@@ -121,6 +136,7 @@ module arn_bt_pass (
     sub_check_o = 1'b0;
     sub_seg_o = 1'b0;
     sub_look_o = 1'b0;
+    sub_span_o = 1'b0;
     sub_lo_pos_o = job_i.pos;
     sub_pass_o = '0;
     sub_first_new_o = '0;
@@ -138,12 +154,13 @@ module arn_bt_pass (
       sub_o.tail = '0;
       sub_app_last_o = 1'b0;
       if (want_check) begin
-        // Every entry up to the chunk's last page
+        // Every entry that the chunk reads or maps, before any write
         sub_check_o = 1'b1;
-        sub_o.pos = end_pos;
-        sub_o.last = LPAGE_W'(end_pos >> ROW_W);
-        sub_o.sink = 1'b0;
-        sub_lo_pos_o = end_pos;
+        sub_span_o = is_local;
+        sub_o.pos = check_pos;
+        sub_o.last = LPAGE_W'(check_pos >> ROW_W);
+        sub_o.sink = is_local && (check_pos < sink_pos);
+        sub_lo_pos_o = job_i.pos;
         sub_first_new_o = LPAGE_W'((job_i.pos + POS_W'(TOKENS_PER_PAGE - 1)) >> ROW_W);
       end else if (want_seg) begin
         sub_seg_o = 1'b1;

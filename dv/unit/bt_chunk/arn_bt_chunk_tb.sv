@@ -478,6 +478,50 @@ module arn_bt_chunk_tb;
                stss[k].pages_read, stss[k].pages_new, stss[k].pages_freed);
     end
 
+    // Local chunk whose second page is mapped already fails before its first append
+    $display("local chunk over mapped ring pages");
+    clear_streams();
+    job = base_job(60, 10, 1, 1'b1, 4, 64);
+    next_local = 2000;
+    run_job(job);
+    check((stss.size() == 1) && (stss[0].status == ST_SEQ_STATE) && (stss[0].pages_new == 16'd0),
+          "record says ST_SEQ_STATE with no new page");
+    check(next_local == 2000, "no ring page taken");
+    check(released.size() == 0, "no page released");
+    check(mem_word(entry_addr(RING_ENTRY + 2)) == {1'b1, 14'd2, 17'd1002}, "ring slot 2 unchanged");
+    foreach (apps[k]) check(apps[k].drop, $sformatf("append %0d dropped", k));
+    foreach (refs[k]) check(refs[k].end_mark, $sformatf("ref %0d is an end marker", k));
+
+    // Local chunk from 0 with S = 36, so that position page 1 splits and a pass straddles S
+    $display("local chunk t=0 C=70 H=3 S=36 W=64");
+    clear_streams();
+    table_idx = 3;
+    mem[entry_addr(0)] = 32'(header);
+    job = base_job(0, 70, 3, 1'b1, 36, 64);
+    job.adm.count = 2;
+    job.adm.pages[0] = 210;
+    job.adm.pages[1] = 211;
+    next_local = 3000;
+    run_job(job);
+    check(apps.size() == 4, $sformatf("four appends, saw %0d", apps.size()));
+    check(app_is(0, 210, 0, 32, 0, 1'b0), "sink page 0 append");
+    check(app_is(1, 211, 0, 4, 32, 1'b0), "sink page 1 append");
+    check(app_is(2, 3000, 4, 28, 36, 1'b0), "ring page 1 append");
+    check(app_is(3, 3001, 0, 6, 64, 1'b1), "ring page 2 append");
+    sp.delete();
+    rp.delete();
+    sp[0] = 210;
+    sp[1] = 211;
+    rp[1] = 3000;
+    rp[2] = 3001;
+    check_passes(0, 70, 3, 1'b1, 36, 64, gp, sp, rp);
+    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd4) &&
+          (stss[0].pages_freed == 16'd0), "one record: OK, 4 new, none freed");
+    foreach (stss[k]) begin
+      $display("  record: status %0d read %0d new %0d freed %0d", stss[k].status,
+               stss[k].pages_read, stss[k].pages_new, stss[k].pages_freed);
+    end
+
     if (errors == 0) $display("PASS arn_bt_chunk_tb");
     else $display("FAIL arn_bt_chunk_tb: %0d errors", errors);
     $finish;
