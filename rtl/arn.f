@@ -34,6 +34,7 @@ units/arn_bt_walk_track.sv
 units/arn_bt_walk_tally.sv
 units/arn_bt_walk.sv
 units/arn_bt_outcome.sv
+units/arn_bt_check.sv
 units/arn_bt_emit.sv
 units/arn_bt_seg.sv
 units/arn_bt_pass.sv

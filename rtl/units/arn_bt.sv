@@ -203,7 +203,6 @@ module arn_bt #(
   bt_entry_t dec_entry;
   logic dec_header;
   logic emit_idle;
-  bt_job_t req_job;
   logic [STATUS_W-1:0] remap_status;
   logic flip_take;
   logic ctrl_wait;
@@ -246,43 +245,6 @@ module arn_bt #(
   assign req_table = req.job.bt_base +
       (ADDR_W'({req.job.layer, req.job.kv_head}) << glb_q.bt_table_log2);
 
-  assign req_job.slot = req.job.slot;
-  assign req_job.seq = req.job.seq;
-  assign req_job.layer = req.job.layer;
-  assign req_job.kv_head = req.job.kv_head;
-  assign req_job.pos = req.job.pos;
-  assign req_job.last = LPAGE_W'(req.job.pos >> 5);
-  assign req_job.two_pass = (req.job.num_heads > HEADS_W'(PASS_HEADS));
-  assign req_job.fmt = req.job.snap.fmt;
-  logic req_local;
-  logic req_sink;
-
-  assign req_local = (req.job.snap.kind == KIND_LOCAL);
-  assign req_sink = (req.job.pos < POS_W'(req.job.snap.sinks));
-  assign req_job.local_job = req_local;
-  assign req_job.sink = req_sink;
-  assign req_job.sinks = req.job.snap.sinks;
-  assign req_job.window = req.job.snap.window;
-  assign req_job.spare_valid = req.job.adm.spare_valid;
-  assign req_job.spare = req.job.adm.spare;
-  assign req_job.remap_status = remap_status;
-
-  // A local token opens a page at a page start, and its first window token at S opens a ring page
-  always_comb begin
-    req_job.append = (req.job.pos[4:0] == '0);
-    req_job.tail_valid = (req.job.adm.count != '0);
-    req_job.tail = req.job.adm.pages[0];
-    if (req_local) begin
-      req_job.append = (req.job.pos[4:0] == '0) ||
-          (!req_sink && (req.job.pos == POS_W'(req.job.snap.sinks)));
-      req_job.tail_valid = req_sink ? (req.job.adm.count != '0) : 1'b1;
-      req_job.tail = req_sink ? req.job.adm.pages[0] : '0;
-    end
-  end
-
-  // A token of a shared sequence that goes into a partly filled page may have to copy it first
-  assign req_job.cow = req.job.shared && !req_job.append;
-
   // Split a chunk into its check, segments and passes
   logic sub_valid;
   logic sub_pop;
@@ -297,7 +259,7 @@ module arn_bt #(
       .req_valid_i    (req_valid),
       .req_job_i      (req.op == BT_JOB),
       .job_i          (req.job),
-      .base_i         (req_job),
+      .remap_status_i (remap_status),
       .sub_valid_o    (sub_valid),
       .sub_o          (sub_job),
       .sub_first_o    (sub.first),

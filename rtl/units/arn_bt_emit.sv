@@ -211,29 +211,21 @@ module arn_bt_emit #(
 
   assign job_res_fire = res_valid_i && res_ready_o;
 
-  // Entries of a chunk's table check. A local result below S with rows from 0 is a sink page,
-  // since a ring page that S splits starts its rows at S or later.
-  logic [POS_W-1:0] res_first_pos;
-  logic check_sink;
-  logic check_new;
-  logic check_old;
+  // Entries of a chunk's table check
+  logic [STATUS_W-1:0] check_status;
 
-  assign res_first_pos = {res_lpage, ROW_W'(0)};
-  assign check_sink = job_local_i && (res_tag.row_lo == '0) && (res_first_pos < POS_W'(job_sinks_i));
-  always_comb begin
-    check_new = (res_lpage >= job_first_new_i);
-    check_old = !check_new;
-    if (job_local_i) begin
-      if (check_sink) begin
-        check_new = (res_first_pos >= job_start_i);
-      end else begin
-        check_new = (((res_first_pos > POS_W'(job_sinks_i)) ? res_first_pos : POS_W'(job_sinks_i)) >=
-                     job_start_i);
-      end
-      check_old = !check_new && (res_lpage == LPAGE_W'(job_start_i >> ROW_W)) &&
-          (check_sink == (job_start_i < POS_W'(job_sinks_i)));
-    end
-  end
+  arn_bt_check u_check (
+      .local_i    (job_local_i),
+      .sinks_i    (job_sinks_i),
+      .start_i    (job_start_i),
+      .first_new_i(job_first_new_i),
+      .lpage_i    (res_lpage),
+      .row_lo_i   (res_tag.row_lo),
+      .err_i      (res_err_i),
+      .valid_i    (res_entry_i.valid),
+      .ok_i       (res_ok),
+      .status_o   (check_status)
+  );
   assign fsm_alloc_fire = alloc_req_ready_i && !drop_req_q && !drop_wait_q &&
       ((emit_q == B_DECREF) || (emit_q == B_NEW) || (emit_q == B_REL) || (emit_q == B_SPARE));
 
@@ -324,12 +316,7 @@ module arn_bt_emit #(
             row_lo_q <= '0;
             after_q  <= res_end ? B_FIN : B_RES;
             if (job_check_i) begin
-              // A page the chunk maps must not be mapped yet, and one it reads must be
-              if ((status_q == ST_OK) && check_new) begin
-                if (res_err_i) status_q <= ST_READ_ERR;
-                else if (res_entry_i.valid && (!job_local_i || res_ok)) status_q <= ST_SEQ_STATE;
-              end
-              if ((status_q == ST_OK) && check_old && !res_ok) status_q <= res_status;
+              if (status_q == ST_OK) status_q <= check_status;
               if (res_end) emit_q <= B_DONE;
             end else if (res_tail && job_append_i && !epass_q) begin
               // Tail entry of an appending job, checked before any page goes out

@@ -7,7 +7,7 @@ module arn_bt_pass (
     input  logic                                       req_valid_i,
     input  logic                                       req_job_i,
     input  arn_pkg::job_t                              job_i,
-    input  arn_pkg::bt_job_t                           base_i,
+    input  logic                [arn_pkg::STATUS_W-1:0] remap_status_i,
     // Part of the job for the lookup side
     output logic                                       sub_valid_o,
     output arn_pkg::bt_job_t                           sub_o,
@@ -36,6 +36,43 @@ module arn_bt_pass (
   assign chunky = req_job_i && (job_i.chunk > CHUNK_LEN_W'(1));
   assign is_local = (job_i.snap.kind == KIND_LOCAL);
   assign end_pos = job_i.pos + POS_W'(job_i.chunk) - POS_W'(1);
+
+  // The whole of a one-token job
+  bt_job_t base;
+  logic base_sink;
+
+  assign base.slot = job_i.slot;
+  assign base.seq = job_i.seq;
+  assign base.layer = job_i.layer;
+  assign base.kv_head = job_i.kv_head;
+  assign base.pos = job_i.pos;
+  assign base.last = LPAGE_W'(job_i.pos >> 5);
+  assign base.two_pass = (job_i.num_heads > HEADS_W'(PASS_HEADS));
+  assign base.fmt = job_i.snap.fmt;
+  assign base_sink = (job_i.pos < POS_W'(job_i.snap.sinks));
+  assign base.local_job = is_local;
+  assign base.sink = base_sink;
+  assign base.sinks = job_i.snap.sinks;
+  assign base.window = job_i.snap.window;
+  assign base.spare_valid = job_i.adm.spare_valid;
+  assign base.spare = job_i.adm.spare;
+  assign base.remap_status = remap_status_i;
+
+  // A local token opens a page at a page start, and its first window token at S opens a ring page
+  always_comb begin
+    base.append = (job_i.pos[4:0] == '0);
+    base.tail_valid = (job_i.adm.count != '0);
+    base.tail = job_i.adm.pages[0];
+    if (is_local) begin
+      base.append = (job_i.pos[4:0] == '0) ||
+          (!base_sink && (job_i.pos == POS_W'(job_i.snap.sinks)));
+      base.tail_valid = base_sink ? (job_i.adm.count != '0) : 1'b1;
+      base.tail = base_sink ? job_i.adm.pages[0] : '0;
+    end
+  end
+
+  // A token of a shared sequence that goes into a partly filled page may have to copy it first
+  assign base.cow = job_i.shared && !base.append;
 
   logic busy_q;
   logic first_q;
@@ -130,7 +167,7 @@ module arn_bt_pass (
   assign want_seg = !want_check && pass.page_first && !seg_done_q;
 
   always_comb begin
-    sub_o = base_i;
+    sub_o = base;
     sub_first_o = 1'b1;
     sub_final_o = 1'b1;
     sub_check_o = 1'b0;
