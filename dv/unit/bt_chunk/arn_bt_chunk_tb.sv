@@ -39,9 +39,13 @@ module arn_bt_chunk_tb;
   logic alloc_rsp_ready;
   alloc_rsp_t alloc_rsp;
   logic hz_reg_valid;
+  logic hz_ready;
+  logic ref_ready;
+  bit stall;
   hz_page_t hz_reg;
   logic app_valid;
   logic app_ready;
+  bit shared_released;
   app_req_t app_req;
   logic ref_valid;
   page_ref_t ref_out;
@@ -80,13 +84,13 @@ module arn_bt_chunk_tb;
       .alloc_rsp_ready_o(alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp),
       .hz_reg_valid_o   (hz_reg_valid),
-      .hz_reg_ready_i   (1'b1),
+      .hz_reg_ready_i   (hz_ready),
       .hz_reg_o         (hz_reg),
       .app_valid_o      (app_valid),
       .app_ready_i      (app_ready),
       .app_req_o        (app_req),
       .ref_valid_o      (ref_valid),
-      .ref_ready_i      (1'b1),
+      .ref_ready_i      (ref_ready),
       .ref_o            (ref_out),
       .table_hold_o     (table_hold),
       .sts_valid_o      (sts_valid),
@@ -181,7 +185,7 @@ module arn_bt_chunk_tb;
       rsp_pending <= 1'b1;
       alloc_rsp <= '0;
       alloc_rsp.ok <= 1'b1;
-      alloc_rsp.released <= 1'b1;
+      alloc_rsp.released <= (alloc_req.op != AL_RELEASE_SHARED) || shared_released;
       if (alloc_req.op == AL_ALLOC) begin
         alloc_rsp.pages[0] <= PAGE_ID_W'(next_local);
         next_local <= next_local + 1;
@@ -199,14 +203,40 @@ module arn_bt_chunk_tb;
   int unsigned reg_cycle[logic [PAGE_ID_W-1:0]];
   int unsigned late_releases;
 
-  assign app_ready = 1'b1;
+  int unsigned reg_count[logic [PAGE_ID_W-1:0]];
+  int unsigned ref_count[logic [PAGE_ID_W-1:0]];
+
+  // Stall the ready signals at random when asked
+  always @(negedge clk) begin
+    app_ready <= !stall || ($urandom_range(3) != 0);
+    hz_ready <= !stall || ($urandom_range(2) != 0);
+    ref_ready <= !stall || ($urandom_range(3) != 0);
+  end
 
   always @(posedge clk) begin
     if (app_valid && app_ready) apps.push_back(app_req);
-    if (ref_valid) refs.push_back(ref_out);
+    if (ref_valid && ref_ready) begin
+      refs.push_back(ref_out);
+      if (!ref_out.end_mark) ref_count[ref_out.page] = ref_count[ref_out.page] + 1;
+    end
     if (sts_valid) stss.push_back(sts);
-    if (hz_reg_valid) reg_cycle[hz_reg.page] = cycle;
+    if (hz_reg_valid && hz_ready) begin
+      reg_cycle[hz_reg.page] = cycle;
+      reg_count[hz_reg.page] = reg_count[hz_reg.page] + 1;
+    end
   end
+
+  // Every registration is closed by one read, a copy's source by the copy
+  task automatic check_registrations(input int unsigned copy_src, input bit copied);
+    foreach (reg_count[page]) begin
+      check(reg_count[page] == ref_count[page] + ((copied && (page == copy_src)) ? 1 : 0),
+            $sformatf("page %0d registered %0d times for %0d reads", page, reg_count[page],
+                      ref_count[page]));
+    end
+    foreach (ref_count[page]) begin
+      check(reg_count.exists(page), $sformatf("page %0d read but never registered", page));
+    end
+  endtask
 
   // Expected passes and page lists
   int errors;
@@ -354,6 +384,8 @@ module arn_bt_chunk_tb;
     released.delete();
     release_cycle.delete();
     reg_cycle.delete();
+    reg_count.delete();
+    ref_count.delete();
   endtask
 
   function automatic bit app_is(input int unsigned k, input int unsigned page, input int unsigned row,
@@ -381,6 +413,11 @@ module arn_bt_chunk_tb;
     writes_seen = 0;
     req_valid = 1'b0;
     req = '0;
+    stall = 1'b0;
+    shared_released = 1'b1;
+    app_ready = 1'b1;
+    hz_ready = 1'b1;
+    ref_ready = 1'b1;
     glb_cfg = '0;
     glb_cfg.enable = 1'b1;
     glb_cfg.bt_table_log2 = 5'(TABLE_LOG2);
@@ -521,6 +558,82 @@ module arn_bt_chunk_tb;
       $display("  record: status %0d read %0d new %0d freed %0d", stss[k].status,
                stss[k].pages_read, stss[k].pages_new, stss[k].pages_freed);
     end
+
+    // Shared global chunk that copies its first page into the spare, under backpressure
+    $display("shared global chunk t=40 C=30 H=1 with a copy");
+    stall = 1'b1;
+    clear_streams();
+    table_idx = 4;
+    mem[entry_addr(0)] = {1'b1, 14'd0, 17'd400};
+    mem[entry_addr(1)] = {1'b1, 14'd1, 17'd401};
+    job = base_job(40, 30, 1, 1'b0, 0, 0);
+    job.shared = 1'b1;
+    job.adm.count = 1;
+    job.adm.pages[0] = 402;
+    job.adm.spare_valid = 1'b1;
+    job.adm.spare = 499;
+    run_job(job);
+    check((apps.size() == 2) && (apps[0].page == 499) && (apps[0].row == 8) && (apps[0].rows == 24) &&
+          apps[0].copy && (apps[0].copy_src == 401) && (apps[0].copy_rows == 8) && !apps[0].last,
+          "first append copies page 401 into the spare");
+    check(app_is(1, 402, 0, 6, 24, 1'b1), "append of page 2");
+    check(mem_word(entry_addr(1)) == {1'b1, 14'd1, 17'd499}, "entry 1 maps the copy");
+    gp.delete();
+    gp[0] = 400;
+    gp[1] = 499;
+    gp[2] = 402;
+    check_passes(40, 30, 1, 1'b0, 0, 0, gp, sp, rp);
+    check_registrations(401, 1'b1);
+    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd2) &&
+          (stss[0].pages_freed == 16'd1), "one record: OK, 2 new, 1 freed");
+
+    // The same when the source is no longer shared, so the chunk appends in place
+    $display("shared global chunk t=40 C=30 H=1 in place");
+    shared_released = 1'b0;
+    clear_streams();
+    table_idx = 5;
+    mem[entry_addr(0)] = {1'b1, 14'd0, 17'd400};
+    mem[entry_addr(1)] = {1'b1, 14'd1, 17'd401};
+    job.kv_head = KVH_W'(table_idx);
+    run_job(job);
+    check((apps.size() == 2) && app_is(0, 401, 8, 24, 0, 1'b0), "first append in place");
+    check(app_is(1, 402, 0, 6, 24, 1'b1), "append of page 2");
+    check((released.size() == 2) && (released[0] == 401) && (released[1] == 499),
+          "release request of the source, then the unused spare");
+    gp[1] = 401;
+    check_passes(40, 30, 1, 1'b0, 0, 0, gp, sp, rp);
+    check_registrations(401, 1'b0);
+    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd1) &&
+          (stss[0].pages_freed == 16'd0), "one record: OK, 1 new, none freed");
+    shared_released = 1'b1;
+
+    // Local chunk longer than the window, four slides, under backpressure
+    $display("local chunk t=0 C=200 H=2 S=4 W=64");
+    clear_streams();
+    table_idx = 6;
+    mem[entry_addr(0)] = 32'(header);
+    job = base_job(0, 200, 2, 1'b1, 4, 64);
+    job.adm.count = 1;
+    job.adm.pages[0] = 220;
+    next_local = 4000;
+    run_job(job);
+    check(apps.size() == 8, $sformatf("eight appends, saw %0d", apps.size()));
+    check((released.size() == 4) && (released[0] == 4000) && (released[1] == 4001) &&
+          (released[2] == 4002) && (released[3] == 4003), "four slides release ring pages 0 to 3");
+    sp.delete();
+    rp.delete();
+    sp[0] = 220;
+    for (int unsigned k = 0; k < 7; k++) rp[k] = 4000 + k;
+    check_passes(0, 200, 2, 1'b1, 4, 64, gp, sp, rp);
+    check_release_order();
+    check_registrations(0, 1'b0);
+    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd8) &&
+          (stss[0].pages_freed == 16'd4), "one record: OK, 8 new, 4 freed");
+    foreach (stss[k]) begin
+      $display("  record: status %0d read %0d new %0d freed %0d", stss[k].status,
+               stss[k].pages_read, stss[k].pages_new, stss[k].pages_freed);
+    end
+    stall = 1'b0;
 
     if (errors == 0) $display("PASS arn_bt_chunk_tb");
     else $display("FAIL arn_bt_chunk_tb: %0d errors", errors);
