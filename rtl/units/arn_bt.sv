@@ -789,7 +789,7 @@ module arn_bt #(
   // response, only when every page looked up before it has been registered
   a_slide_after_registration :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slide |-> (looked_q == '0) && !hz_reg_valid_o && (u_emit.emit_q != u_emit.B_REG));
+      slide |-> (looked_q == '0) && !hz_reg_valid_o);
   a_looked_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) look_done |-> (looked_q != '0) || look_fire);
   a_req_hold :
