@@ -277,11 +277,11 @@ module arn_bt #(
       .sub_take_i     (job_go)
   );
 
-  assign sub.job = sub_job;
+  assign sub.job   = sub_job;
   assign sub.start = req.job.pos;
 
   // Pop the request with its last part
-  assign req_pop = sub_pop && ((req.op != BT_JOB) || sub.closing);
+  assign req_pop   = sub_pop && ((req.op != BT_JOB) || sub.closing);
 
   arn_bt_issue #(
       .job_t (bt_job_t),

@@ -1,17 +1,17 @@
 // Table check of a chunk
 
 module arn_bt_check (
-    input  logic                                  local_i,
-    input  logic [                           6:0] sinks_i,
-    input  logic [            arn_pkg::POS_W-1:0] start_i,
-    input  logic [          arn_pkg::LPAGE_W-1:0] first_new_i,
+    input  logic                         local_i,
+    input  logic [                  6:0] sinks_i,
+    input  logic [   arn_pkg::POS_W-1:0] start_i,
+    input  logic [ arn_pkg::LPAGE_W-1:0] first_new_i,
     // Lookup result
-    input  logic [          arn_pkg::LPAGE_W-1:0] lpage_i,
-    input  logic [            arn_pkg::ROW_W-1:0] row_lo_i,
-    input  logic                                  err_i,
-    input  logic                                  valid_i,
-    input  logic                                  ok_i,
-    output logic [         arn_pkg::STATUS_W-1:0] status_o
+    input  logic [ arn_pkg::LPAGE_W-1:0] lpage_i,
+    input  logic [   arn_pkg::ROW_W-1:0] row_lo_i,
+    input  logic                         err_i,
+    input  logic                         valid_i,
+    input  logic                         ok_i,
+    output logic [arn_pkg::STATUS_W-1:0] status_o
 );
 
   import arn_pkg::*;
@@ -25,8 +25,8 @@ module arn_bt_check (
   logic is_old;
 
   assign first_pos = {lpage_i, ROW_W'(0)};
-  assign sink_pos = POS_W'(sinks_i);
-  assign is_sink = local_i && (row_lo_i == '0) && (first_pos < sink_pos);
+  assign sink_pos  = POS_W'(sinks_i);
+  assign is_sink   = local_i && (row_lo_i == '0) && (first_pos < sink_pos);
 
   // Find the pages the chunk maps and the page of its first position, which must exist
   always_comb begin

@@ -3,78 +3,78 @@
 module arn_bt_emit #(
     parameter int unsigned USER_W = 29
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Job at the head of the emission queue
-    input  logic                                         job_valid_i,
-    output logic                                         job_pop_o,
-    input  logic                [    arn_pkg::JOB_W-1:0] job_slot_i,
-    input  logic                [    arn_pkg::ROW_W-1:0] job_row_i,
-    input  logic                [  arn_pkg::LPAGE_W-1:0] job_last_i,
-    input  logic                                         job_append_i,
-    input  logic                                         job_two_pass_i,
-    input  arn_pkg::kv_fmt_e                             job_fmt_i,
-    input  logic                                         job_tail_valid_i,
-    input  logic                [arn_pkg::PAGE_ID_W-1:0] job_tail_i,
-    input  logic                                         job_local_i,
-    input  logic                                         job_sink_i,
-    input  logic                                         job_cow_i,
-    input  logic                                         job_spare_valid_i,
-    input  logic                [arn_pkg::PAGE_ID_W-1:0] job_spare_i,
-    input  logic                [arn_pkg::STATUS_W-1:0] job_status_i,
+    input  logic                                           job_valid_i,
+    output logic                                           job_pop_o,
+    input  logic                [      arn_pkg::JOB_W-1:0] job_slot_i,
+    input  logic                [      arn_pkg::ROW_W-1:0] job_row_i,
+    input  logic                [    arn_pkg::LPAGE_W-1:0] job_last_i,
+    input  logic                                           job_append_i,
+    input  logic                                           job_two_pass_i,
+    input  arn_pkg::kv_fmt_e                               job_fmt_i,
+    input  logic                                           job_tail_valid_i,
+    input  logic                [  arn_pkg::PAGE_ID_W-1:0] job_tail_i,
+    input  logic                                           job_local_i,
+    input  logic                                           job_sink_i,
+    input  logic                                           job_cow_i,
+    input  logic                                           job_spare_valid_i,
+    input  logic                [  arn_pkg::PAGE_ID_W-1:0] job_spare_i,
+    input  logic                [   arn_pkg::STATUS_W-1:0] job_status_i,
     // Part of a chunk: its table check, a segment's append or a pass's lookups
-    input  logic                                         job_first_i,
-    input  logic                                         job_final_i,
-    input  logic                                         job_check_i,
-    input  logic                                         job_seg_i,
-    input  logic                                         job_look_i,
-    input  logic                [    arn_pkg::POS_W-1:0] job_start_i,
-    input  logic                [                   6:0] job_sinks_i,
-    input  arn_pkg::pass_id_t                            job_pass_i,
-    input  logic                [  arn_pkg::LPAGE_W-1:0] job_first_new_i,
-    input  logic                [arn_pkg::SEG_ROWS_W-1:0] job_rows_i,
+    input  logic                                           job_first_i,
+    input  logic                                           job_final_i,
+    input  logic                                           job_check_i,
+    input  logic                                           job_seg_i,
+    input  logic                                           job_look_i,
+    input  logic                [      arn_pkg::POS_W-1:0] job_start_i,
+    input  logic                [                     6:0] job_sinks_i,
+    input  arn_pkg::pass_id_t                              job_pass_i,
+    input  logic                [    arn_pkg::LPAGE_W-1:0] job_first_new_i,
+    input  logic                [ arn_pkg::SEG_ROWS_W-1:0] job_rows_i,
     input  logic                [arn_pkg::CHUNK_LEN_W-1:0] job_tok_i,
-    input  logic                                         job_app_last_i,
+    input  logic                                           job_app_last_i,
     // Lookup results in order
-    input  logic                                         res_valid_i,
-    output logic                                         res_ready_o,
-    input  arn_pkg::bt_entry_t                           res_entry_i,
-    input  logic                                         res_err_i,
-    input  logic                [            USER_W-1:0] res_user_i,
+    input  logic                                           res_valid_i,
+    output logic                                           res_ready_o,
+    input  arn_pkg::bt_entry_t                             res_entry_i,
+    input  logic                                           res_err_i,
+    input  logic                [              USER_W-1:0] res_user_i,
     // Append decision for the lookup side
-    output logic                                         idle_o,
-    output logic                                         dec_post_o,
-    output logic                                         dec_write_o,
-    output arn_pkg::bt_entry_t                           dec_entry_o,
-    output logic                                         dec_header_o,
+    output logic                                           idle_o,
+    output logic                                           dec_post_o,
+    output logic                                           dec_write_o,
+    output arn_pkg::bt_entry_t                             dec_entry_o,
+    output logic                                           dec_header_o,
     // Entry write responses of jobs, in order
-    input  logic                                         wr_done_i,
-    input  logic                                         wr_done_err_i,
+    input  logic                                           wr_done_i,
+    input  logic                                           wr_done_err_i,
     // Outcome of each job
-    output logic                                         sts_valid_o,
-    input  logic                                         sts_ready_i,
-    output arn_pkg::bt_sts_t                             sts_o,
+    output logic                                           sts_valid_o,
+    input  logic                                           sts_ready_i,
+    output arn_pkg::bt_sts_t                               sts_o,
     // Admission page return, ring page release and ring page allocation
-    output logic                                         alloc_req_valid_o,
-    input  logic                                         alloc_req_ready_i,
-    output arn_pkg::alloc_req_t                          alloc_req_o,
-    input  logic                                         alloc_rsp_valid_i,
-    output logic                                         alloc_rsp_ready_o,
-    input  arn_pkg::alloc_rsp_t                          alloc_rsp_i,
+    output logic                                           alloc_req_valid_o,
+    input  logic                                           alloc_req_ready_i,
+    output arn_pkg::alloc_req_t                            alloc_req_o,
+    input  logic                                           alloc_rsp_valid_i,
+    output logic                                           alloc_rsp_ready_o,
+    input  arn_pkg::alloc_rsp_t                            alloc_rsp_i,
     // In-flight registration
-    output logic                                         hz_reg_valid_o,
-    input  logic                                         hz_reg_ready_i,
-    output arn_pkg::hz_page_t                            hz_reg_o,
+    output logic                                           hz_reg_valid_o,
+    input  logic                                           hz_reg_ready_i,
+    output arn_pkg::hz_page_t                              hz_reg_o,
     // Appends
-    output logic                                         app_valid_o,
-    input  logic                                         app_ready_i,
-    output arn_pkg::app_req_t                            app_req_o,
+    output logic                                           app_valid_o,
+    input  logic                                           app_ready_i,
+    output arn_pkg::app_req_t                              app_req_o,
     // Page list
-    output logic                                         ref_valid_o,
-    input  logic                                         ref_ready_i,
-    output arn_pkg::page_ref_t                           ref_o,
+    output logic                                           ref_valid_o,
+    input  logic                                           ref_ready_i,
+    output arn_pkg::page_ref_t                             ref_o,
     // Entry write that displaces a ring page, posted to the lookup side
-    output logic                                         slide_o
+    output logic                                           slide_o
 );
 
   import arn_pkg::*;
@@ -292,7 +292,7 @@ module arn_bt_emit #(
       unique case (emit_q)
         B_IDLE: begin
           if (job_valid_i) begin
-            epass_q <= 1'b0;
+            epass_q  <= 1'b0;
             status_q <= job_status_i;
             if (!job_first_i) status_q <= job_seg_i ? table_status_q : job_status_q;
             old_valid_q <= 1'b0;
@@ -337,7 +337,7 @@ module arn_bt_emit #(
               end else if (prereg_q && (res_entry_i.page == prereg_page_q) && (status_q == ST_OK) &&
                            res_ok) begin
                 prereg_q <= 1'b0;
-                emit_q <= B_PUSH;
+                emit_q   <= B_PUSH;
               end else begin
                 after_q <= B_END;
                 emit_q  <= ((status_q == ST_OK) && res_ok) ? B_REG : B_END;
@@ -442,7 +442,8 @@ module arn_bt_emit #(
             mapped_q <= copy_q && (status_q == ST_OK);
             writes_q <= 2'(copy_q);
           end
-          if ((status_q != ST_OK) && job_append_i && job_sink_i && job_tail_valid_i) emit_q <= B_DECREF;
+          if ((status_q != ST_OK) && job_append_i && job_sink_i && job_tail_valid_i)
+            emit_q <= B_DECREF;
           else emit_q <= settle_next;
         end
 
@@ -521,7 +522,7 @@ module arn_bt_emit #(
   // Carry the statuses from part to part
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_status_q <= ST_OK;
+      job_status_q   <= ST_OK;
       table_status_q <= ST_OK;
     end else if (job_pop_o) begin
       if (job_first_i || (job_status_q == ST_OK)) job_status_q <= status_q;
@@ -618,7 +619,7 @@ module arn_bt_emit #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_need_q <= 1'b0;
-      drop_req_q <= 1'b0;
+      drop_req_q  <= 1'b0;
       drop_wait_q <= 1'b0;
       drop_page_q <= '0;
     end else begin
@@ -628,10 +629,10 @@ module arn_bt_emit #(
       end
       if (drop_start) begin
         drop_need_q <= 1'b0;
-        drop_req_q <= 1'b1;
+        drop_req_q  <= 1'b1;
       end
       if (drop_req_q && alloc_req_ready_i) begin
-        drop_req_q <= 1'b0;
+        drop_req_q  <= 1'b0;
         drop_wait_q <= 1'b1;
       end
       if (drop_wait_q && alloc_rsp_valid_i) drop_wait_q <= 1'b0;
@@ -644,7 +645,7 @@ module arn_bt_emit #(
     alloc_req_o.pool = POOL_GLOBAL;
     alloc_req_o.page = job_tail_i;
     if (emit_q == B_REL) begin
-      alloc_req_o.op = AL_RELEASE_SHARED;
+      alloc_req_o.op   = AL_RELEASE_SHARED;
       alloc_req_o.page = src_page_q;
     end else if (emit_q == B_SPARE) begin
       alloc_req_o.page = job_spare_i;
@@ -853,7 +854,8 @@ module arn_bt_emit #(
         pass_pages.delete();
       end else begin
         foreach (pass_pages[k]) begin
-          a_page_once : assert (pass_pages[k] != ref_o.page)
+          a_page_once :
+          assert (pass_pages[k] != ref_o.page)
           else $error("page %0d named twice in one pass of job %0d", ref_o.page, ref_o.job);
         end
         pass_pages.push_back(ref_o.page);
@@ -868,9 +870,9 @@ module arn_bt_emit #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_pop_o && (job_check_i || job_seg_i) |-> (emit_q == B_DONE) && !job_final_i);
   a_part_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_i |-> ($countones({job_check_i, job_seg_i, job_look_i}) <= 1) &&
-      (job_first_i || job_check_i || job_seg_i || job_look_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> ($countones(
+      {job_check_i, job_seg_i, job_look_i}
+  ) <= 1) && (job_first_i || job_check_i || job_seg_i || job_look_i));
   a_prereg_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prereg_q && job_valid_i && job_look_i && (emit_q == B_IDLE) |-> job_pass_i.num == '0);

@@ -4,72 +4,72 @@ module arn_bt_issue #(
     parameter type job_t = arn_pkg::bt_job_t,
     parameter int unsigned USER_W = 29
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Work at the head of the queue
-    input  logic                                          req_valid_i,
-    input  arn_pkg::bt_op_e                               req_op_i,
-    input  job_t                                          req_job_i,
-    input  logic                                          req_first_i,
-    input  logic                                          req_tail_only_i,
-    input  logic                                          req_pass_only_i,
-    input  logic                                          req_span_i,
-    input  logic                [     arn_pkg::POS_W-1:0] req_lo_pos_i,
-    input  logic                [    arn_pkg::ADDR_W-1:0] req_table_i,
-    output logic                                          req_pop_o,
-    output logic                                          job_go_o,
-    output logic                                          flip_take_o,
-    output logic                                          ctrl_wait_o,
-    output logic                [  arn_pkg::STATUS_W-1:0] remap_status_o,
+    input  logic                                         req_valid_i,
+    input  arn_pkg::bt_op_e                              req_op_i,
+    input  job_t                                         req_job_i,
+    input  logic                                         req_first_i,
+    input  logic                                         req_tail_only_i,
+    input  logic                                         req_pass_only_i,
+    input  logic                                         req_span_i,
+    input  logic               [     arn_pkg::POS_W-1:0] req_lo_pos_i,
+    input  logic               [    arn_pkg::ADDR_W-1:0] req_table_i,
+    output logic                                         req_pop_o,
+    output logic                                         job_go_o,
+    output logic                                         flip_take_o,
+    output logic                                         ctrl_wait_o,
+    output logic               [  arn_pkg::STATUS_W-1:0] remap_status_o,
     // Emission side
-    input  logic                                          job_in_ready_i,
-    input  logic                                          job_valid_i,
-    input  logic                                          emit_idle_i,
-    input  logic                                          dec_post_i,
-    input  logic                                          dec_write_i,
-    input  arn_pkg::bt_entry_t                            dec_entry_i,
-    input  logic                                          dec_header_i,
+    input  logic                                         job_in_ready_i,
+    input  logic                                         job_valid_i,
+    input  logic                                         emit_idle_i,
+    input  logic                                         dec_post_i,
+    input  logic                                         dec_write_i,
+    input  arn_pkg::bt_entry_t                           dec_entry_i,
+    input  logic                                         dec_header_i,
     // Translation cache
-    output logic                                          acc_valid_o,
-    input  logic                                          acc_ready_i,
-    output logic                                          acc_write_o,
-    output logic                                          acc_start_o,
-    output logic                [     arn_pkg::SEQ_W-1:0] acc_seq_o,
-    output logic                [   arn_pkg::LAYER_W-1:0] acc_layer_o,
-    output logic                [     arn_pkg::KVH_W-1:0] acc_kv_head_o,
-    output logic                [   arn_pkg::LPAGE_W-1:0] acc_lpage_o,
-    output logic                [    arn_pkg::ADDR_W-1:0] acc_table_o,
-    output arn_pkg::bt_entry_t                            acc_data_o,
-    output logic                [             USER_W-1:0] acc_user_o,
-    input  logic                                          cache_idle_i,
-    input  logic                                          cache_wr_idle_i,
-    input  logic                                          wr_done_i,
-    input  logic                                          wr_done_err_i,
+    output logic                                         acc_valid_o,
+    input  logic                                         acc_ready_i,
+    output logic                                         acc_write_o,
+    output logic                                         acc_start_o,
+    output logic               [     arn_pkg::SEQ_W-1:0] acc_seq_o,
+    output logic               [   arn_pkg::LAYER_W-1:0] acc_layer_o,
+    output logic               [     arn_pkg::KVH_W-1:0] acc_kv_head_o,
+    output logic               [   arn_pkg::LPAGE_W-1:0] acc_lpage_o,
+    output logic               [    arn_pkg::ADDR_W-1:0] acc_table_o,
+    output arn_pkg::bt_entry_t                           acc_data_o,
+    output logic               [             USER_W-1:0] acc_user_o,
+    input  logic                                         cache_idle_i,
+    input  logic                                         cache_wr_idle_i,
+    input  logic                                         wr_done_i,
+    input  logic                                         wr_done_err_i,
     // Page written into a global table
-    output logic                                          note_valid_o,
-    output logic                [     arn_pkg::SEQ_W-1:0] note_seq_o,
-    output logic                [     arn_pkg::LPAGE_W:0] note_pages_o,
+    output logic                                         note_valid_o,
+    output logic               [     arn_pkg::SEQ_W-1:0] note_seq_o,
+    output logic               [     arn_pkg::LPAGE_W:0] note_pages_o,
     // Walker
-    output logic                                          walk_start_o,
-    input  logic                                          walk_busy_i,
-    input  logic                                          walk_done_i,
+    output logic                                         walk_start_o,
+    input  logic                                         walk_busy_i,
+    input  logic                                         walk_done_i,
     // Table steps
-    input  logic                [arn_pkg::LAYERS_MAX-1:0] pending_i,
-    input  logic                                          sweep_want_i,
-    output logic                                          step_start_o,
-    output logic                                          step_job_o,
-    output logic                                          step_owns_o,
-    output logic                                          yield_o,
-    input  logic                                          step_busy_i,
-    input  logic                                          step_paused_i,
-    input  logic                                          step_done_i,
-    input  logic                [                   10:0] step_ring_len_i,
-    input  logic                [  arn_pkg::STATUS_W-1:0] step_status_i,
-    input  logic                [     arn_pkg::SEQ_W-1:0] step_seq_i,
-    input  logic                [   arn_pkg::LAYER_W-1:0] step_layer_i,
-    input  logic                [     arn_pkg::KVH_W-1:0] step_kv_head_i,
+    input  logic               [arn_pkg::LAYERS_MAX-1:0] pending_i,
+    input  logic                                         sweep_want_i,
+    output logic                                         step_start_o,
+    output logic                                         step_job_o,
+    output logic                                         step_owns_o,
+    output logic                                         yield_o,
+    input  logic                                         step_busy_i,
+    input  logic                                         step_paused_i,
+    input  logic                                         step_done_i,
+    input  logic               [                   10:0] step_ring_len_i,
+    input  logic               [  arn_pkg::STATUS_W-1:0] step_status_i,
+    input  logic               [     arn_pkg::SEQ_W-1:0] step_seq_i,
+    input  logic               [   arn_pkg::LAYER_W-1:0] step_layer_i,
+    input  logic               [     arn_pkg::KVH_W-1:0] step_kv_head_i,
     // Holds the job's query and new K and V reads behind its table reads
-    output logic                                          table_hold_o
+    output logic                                         table_hold_o
 );
 
   import arn_pkg::*;
@@ -242,8 +242,8 @@ module arn_bt_issue #(
     job_acc_valid = 1'b0;
     job_acc_write = 1'b0;
     job_acc_lpage = step_q;
-    job_acc_data  = '0;
-    job_acc_tag   = '0;
+    job_acc_data = '0;
+    job_acc_tag = '0;
     job_acc_tag.pass = pass_q;
     job_acc_tag.lpage = job_acc_lpage;
     if ((issue_q == I_RUN) && cur_q.local_job) begin
@@ -344,15 +344,15 @@ module arn_bt_issue #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= I_IDLE;
-      cur_q   <= '0;
+      cur_q <= '0;
       cur_tail_only_q <= 1'b0;
       cur_pass_only_q <= 1'b0;
       cur_span_q <= 1'b0;
       cur_lo_pos_q <= '0;
       table_q <= '0;
-      step_q  <= '0;
-      pass_q  <= 1'b0;
-      flip_q  <= 1'b0;
+      step_q <= '0;
+      pass_q <= 1'b0;
+      flip_q <= 1'b0;
       step_job_q <= 1'b0;
       checked_q <= 1'b0;
       checked_len_q <= '0;
@@ -377,7 +377,8 @@ module arn_bt_issue #(
               step_job_q <= 1'b1;
               issue_q <= I_STEP_WAIT;
             end else if (req_op_i == BT_JOB) begin
-              if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(job_go);
+              if (32'(since_step_q) < STEP_EVERY)
+                since_step_q <= since_step_q + STEP_CNT_W'(job_go);
             end else if (req_op_i == BT_FLIP) begin
               flip_q <= !flip_q;
             end else begin
@@ -478,8 +479,8 @@ module arn_bt_issue #(
         I_STEP_RESUME: begin
           if (!job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i) begin
             parked_q <= 1'b0;
-            yield_q <= 1'b0;
-            issue_q <= I_STEP;
+            yield_q  <= 1'b0;
+            issue_q  <= I_STEP;
           end
         end
 
@@ -519,14 +520,14 @@ module arn_bt_issue #(
   // Append decision from the emission side
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
-      dec_write_q <= 1'b0;
-      dec_entry_q <= '0;
+      dec_valid_q  <= 1'b0;
+      dec_write_q  <= 1'b0;
+      dec_entry_q  <= '0;
       dec_header_q <= 1'b0;
     end else if (dec_post_i) begin
-      dec_valid_q <= 1'b1;
-      dec_write_q <= dec_write_i;
-      dec_entry_q <= dec_entry_i;
+      dec_valid_q  <= 1'b1;
+      dec_write_q  <= dec_write_i;
+      dec_entry_q  <= dec_entry_i;
       dec_header_q <= dec_header_i;
     end else if (issue_q == I_WAIT_DEC) begin
       dec_valid_q <= 1'b0;

@@ -1,36 +1,36 @@
 // Entry sequence of a local-layer job
 
 module arn_bt_local (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // Job
-    input  logic                                  start_i,
-    input  logic             [ arn_pkg::POS_W-1:0] pos_i,
-    input  logic             [ arn_pkg::POS_W-1:0] lo_pos_i,
-    input  logic             [                6:0] sinks_i,
-    input  logic             [               15:0] window_i,
-    input  logic             [               10:0] ring_len_i,
-    output logic                                  ready_o,
-    output logic                                  new_page_o,
-    output logic                                  tail_sink_o,
-    output logic             [arn_pkg::LPAGE_W-1:0] tail_entry_o,
-    output logic             [arn_pkg::LPAGE_W-1:0] tail_lpage_o,
-    output logic             [               10:0] ring_len_o,
-    output logic             [               10:0] tail_slot_o,
+    input  logic                        start_i,
+    input  logic [  arn_pkg::POS_W-1:0] pos_i,
+    input  logic [  arn_pkg::POS_W-1:0] lo_pos_i,
+    input  logic [                 6:0] sinks_i,
+    input  logic [                15:0] window_i,
+    input  logic [                10:0] ring_len_i,
+    output logic                        ready_o,
+    output logic                        new_page_o,
+    output logic                        tail_sink_o,
+    output logic [arn_pkg::LPAGE_W-1:0] tail_entry_o,
+    output logic [arn_pkg::LPAGE_W-1:0] tail_lpage_o,
+    output logic [                10:0] ring_len_o,
+    output logic [                10:0] tail_slot_o,
     // One pass of lookups
-    input  logic                                  run_i,
-    input  logic                                  tail_first_i,
-    input  logic                                  tail_only_i,
-    input  logic                                  span_i,
-    output logic                                  acc_valid_o,
-    input  logic                                  acc_ready_i,
-    output logic             [arn_pkg::LPAGE_W-1:0] acc_entry_o,
-    output logic             [arn_pkg::LPAGE_W-1:0] acc_lpage_o,
-    output logic                                  acc_tail_o,
-    output logic                                  acc_last_o,
-    output logic             [ arn_pkg::ROW_W-1:0] acc_row_lo_o,
-    output logic             [ arn_pkg::ROW_W-1:0] acc_row_hi_o,
-    output logic                                  pass_done_o
+    input  logic                        run_i,
+    input  logic                        tail_first_i,
+    input  logic                        tail_only_i,
+    input  logic                        span_i,
+    output logic                        acc_valid_o,
+    input  logic                        acc_ready_i,
+    output logic [arn_pkg::LPAGE_W-1:0] acc_entry_o,
+    output logic [arn_pkg::LPAGE_W-1:0] acc_lpage_o,
+    output logic                        acc_tail_o,
+    output logic                        acc_last_o,
+    output logic [  arn_pkg::ROW_W-1:0] acc_row_lo_o,
+    output logic [  arn_pkg::ROW_W-1:0] acc_row_hi_o,
+    output logic                        pass_done_o
 );
 
   import arn_pkg::*;
@@ -81,7 +81,7 @@ module arn_bt_local (
   // A chunk's table check spans the ring from its first position instead of a window
   logic [POS_W-1:0] span_lo;
 
-  assign span_lo = (lo_pos_i > POS_W'(sinks_i)) ? lo_pos_i : POS_W'(sinks_i);
+  assign span_lo  = (lo_pos_i > POS_W'(sinks_i)) ? lo_pos_i : POS_W'(sinks_i);
   assign ring_len = ring_len_i;
   assign new_page = (pos_i[ROW_W-1:0] == '0) || (!below_sinks && (pos_i == POS_W'(sinks_i)));
 
@@ -108,7 +108,7 @@ module arn_bt_local (
   );
 
   // Slot of the newest page, one wrap past the oldest
-  logic [RING_LEN_W:0] tail_slot_sum;
+  logic [  RING_LEN_W:0] tail_slot_sum;
   logic [RING_LEN_W-1:0] tail_slot;
 
   assign tail_slot_sum = (RING_LEN_W + 1)'(slot_value) + (RING_LEN_W + 1)'(ring_hi_q - ring_lo_q);
@@ -127,9 +127,9 @@ module arn_bt_local (
   logic acc_fire;
 
   assign sink_count = tail_only_q ? '0 : sink_pages_q - 2'(tail_first_q && below_sinks_q);
-  assign ring_any = !tail_only_q && !below_sinks_q && !(tail_first_q && (ring_lo_q == ring_hi_q));
-  assign ring_end = tail_first_q ? ring_hi_q - LPAGE_W'(1) : ring_hi_q;
-  assign acc_fire = acc_valid_o && acc_ready_i;
+  assign ring_any   = !tail_only_q && !below_sinks_q && !(tail_first_q && (ring_lo_q == ring_hi_q));
+  assign ring_end   = tail_first_q ? ring_hi_q - LPAGE_W'(1) : ring_hi_q;
+  assign acc_fire   = acc_valid_o && acc_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,7 +215,7 @@ module arn_bt_local (
 
   // Live rows of a sink page and of a ring page
   function automatic logic [ROW_W-1:0] sink_hi(input logic [1:0] sink, input logic [6:0] end_key,
-                                                input logic [1:0] pages);
+                                               input logic [1:0] pages);
     return (sink + 2'd1 == pages) ? ROW_W'(end_key - 7'd1) : ROW_W'(31);
   endfunction
 
@@ -229,11 +229,11 @@ module arn_bt_local (
       LPAGE_W'(RING_ENTRY) + LPAGE_W'(tail_slot_q);
 
   always_comb begin
-    acc_valid_o = 1'b0;
-    acc_entry_o = tail_entry;
-    acc_lpage_o = tail_lpage;
-    acc_tail_o = 1'b0;
-    acc_last_o = 1'b0;
+    acc_valid_o  = 1'b0;
+    acc_entry_o  = tail_entry;
+    acc_lpage_o  = tail_lpage;
+    acc_tail_o   = 1'b0;
+    acc_last_o   = 1'b0;
     acc_row_lo_o = '0;
     acc_row_hi_o = pos_q[ROW_W-1:0];
     unique case (state_q)
@@ -244,19 +244,19 @@ module arn_bt_local (
         if (!below_sinks_q && (ring_lo_q == ring_hi_q)) acc_row_lo_o = ring_row_lo_q;
       end
       L_SINK: begin
-        acc_valid_o = 1'b1;
-        acc_entry_o = LPAGE_W'(SINK_ENTRY) + LPAGE_W'(sink_q);
-        acc_lpage_o = LPAGE_W'(sink_q);
-        acc_tail_o = below_sinks_q && (sink_q == tail_sink);
-        acc_last_o = (sink_q + 2'd1 == sink_count) && !ring_any;
+        acc_valid_o  = 1'b1;
+        acc_entry_o  = LPAGE_W'(SINK_ENTRY) + LPAGE_W'(sink_q);
+        acc_lpage_o  = LPAGE_W'(sink_q);
+        acc_tail_o   = below_sinks_q && (sink_q == tail_sink);
+        acc_last_o   = (sink_q + 2'd1 == sink_count) && !ring_any;
         acc_row_hi_o = sink_hi(sink_q, sink_end_q, sink_pages_q);
       end
       L_RING: begin
-        acc_valid_o = 1'b1;
-        acc_entry_o = LPAGE_W'(RING_ENTRY) + LPAGE_W'(slot_q);
-        acc_lpage_o = page_q;
-        acc_tail_o = (page_q == ring_hi_q);
-        acc_last_o = (page_q == ring_end);
+        acc_valid_o  = 1'b1;
+        acc_entry_o  = LPAGE_W'(RING_ENTRY) + LPAGE_W'(slot_q);
+        acc_lpage_o  = page_q;
+        acc_tail_o   = (page_q == ring_hi_q);
+        acc_last_o   = (page_q == ring_end);
         acc_row_lo_o = (page_q == ring_lo_q) ? ring_row_lo_q : '0;
         acc_row_hi_o = (page_q == ring_hi_q) ? pos_q[ROW_W-1:0] : ROW_W'(31);
       end

@@ -5,31 +5,31 @@ module arn_bt_outcome #(
     parameter int unsigned STS_DEPTH = 8,
     parameter int unsigned WR_RES_DEPTH = 32
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Job that leaves the emission side
-    input  logic                                          push_i,
-    input  logic                                          merge_i,
-    output logic                                          push_ready_o,
-    input  sts_t                                          sts_i,
-    input  logic                [                    1:0] writes_i,
-    input  logic                                          named_i,
-    input  logic                [arn_pkg::PAGE_ID_W-1:0] named_page_i,
-    input  logic                                          displaced_i,
-    input  logic                [arn_pkg::PAGE_ID_W-1:0] displaced_page_i,
+    input  logic                          push_i,
+    input  logic                          merge_i,
+    output logic                          push_ready_o,
+    input  sts_t                          sts_i,
+    input  logic [                   1:0] writes_i,
+    input  logic                          named_i,
+    input  logic [arn_pkg::PAGE_ID_W-1:0] named_page_i,
+    input  logic                          displaced_i,
+    input  logic [arn_pkg::PAGE_ID_W-1:0] displaced_page_i,
     // Entry write responses of jobs, in order
-    input  logic                                          wr_done_i,
-    input  logic                                          wr_done_err_i,
-    output logic                                          wr_res_valid_o,
+    input  logic                          wr_done_i,
+    input  logic                          wr_done_err_i,
+    output logic                          wr_res_valid_o,
     // Page reference to drop after a write response
-    input  logic                                          drop_need_i,
-    input  logic                                          drop_req_i,
-    output logic                                          drop_set_o,
-    output logic                [arn_pkg::PAGE_ID_W-1:0] drop_set_page_o,
+    input  logic                          drop_need_i,
+    input  logic                          drop_req_i,
+    output logic                          drop_set_o,
+    output logic [arn_pkg::PAGE_ID_W-1:0] drop_set_page_o,
     // Outcome
-    output logic                                          sts_valid_o,
-    input  logic                                          sts_ready_i,
-    output sts_t                                          sts_o
+    output logic                          sts_valid_o,
+    input  logic                          sts_ready_i,
+    output sts_t                          sts_o
 );
 
   import arn_pkg::*;
@@ -61,20 +61,24 @@ module arn_bt_outcome #(
       .T    (logic [$bits(sts_t)+2*PAGE_ID_W+4:0]),
       .DEPTH(STS_DEPTH)
   ) u_sts_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (push_i),
-      .in_ready_o (push_ready_o),
-      .in_data_i  ({merge_i, displaced_i, displaced_page_i, named_i, named_page_i, writes_i, sts_i}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(push_i),
+      .in_ready_o(push_ready_o),
+      .in_data_i({merge_i, displaced_i, displaced_page_i, named_i, named_page_i, writes_i, sts_i}),
       .out_valid_o(sts_head_valid),
       .out_ready_i(head_out),
-      .out_data_o ({
+      .out_data_o({
         sts_head_merge,
-        sts_head_displaced, sts_head_displaced_page, sts_head_named, sts_head_page, sts_head_writes,
+        sts_head_displaced,
+        sts_head_displaced_page,
+        sts_head_named,
+        sts_head_page,
+        sts_head_writes,
         sts_head
       }),
-      .count_o    ()
+      .count_o()
   );
 
   arn_fifo #(
@@ -110,17 +114,17 @@ module arn_bt_outcome #(
   // Add up the parts of a chunk into its last part's outcome
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_new_q <= '0;
+      sum_new_q   <= '0;
       sum_freed_q <= '0;
-      sum_err_q <= 1'b0;
+      sum_err_q   <= 1'b0;
     end else if (merge_pop) begin
-      sum_new_q <= sum_new_q + sts_head.pages_new;
+      sum_new_q   <= sum_new_q + sts_head.pages_new;
       sum_freed_q <= sum_freed_q + sts_head.pages_freed + 16'(slide_freed_q);
-      sum_err_q <= sum_err_q || seen_err_q;
+      sum_err_q   <= sum_err_q || seen_err_q;
     end else if (sts_valid_o && sts_ready_i) begin
-      sum_new_q <= '0;
+      sum_new_q   <= '0;
       sum_freed_q <= '0;
-      sum_err_q <= 1'b0;
+      sum_err_q   <= 1'b0;
     end
   end
 

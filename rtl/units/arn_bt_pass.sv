@@ -1,29 +1,29 @@
 // Pass and segment sequence of a block-table job
 
 module arn_bt_pass (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Job at the head of the work queue
-    input  logic                                       req_valid_i,
-    input  logic                                       req_job_i,
-    input  arn_pkg::job_t                              job_i,
-    input  logic                [arn_pkg::STATUS_W-1:0] remap_status_i,
+    input  logic                                         req_valid_i,
+    input  logic                                         req_job_i,
+    input  arn_pkg::job_t                                job_i,
+    input  logic              [   arn_pkg::STATUS_W-1:0] remap_status_i,
     // Part of the job for the lookup side
-    output logic                                       sub_valid_o,
-    output arn_pkg::bt_job_t                           sub_o,
-    output logic                                       sub_first_o,
-    output logic                                       sub_final_o,
-    output logic                                       sub_check_o,
-    output logic                                       sub_seg_o,
-    output logic                                       sub_look_o,
-    output logic                                       sub_span_o,
-    output logic                [  arn_pkg::POS_W-1:0] sub_lo_pos_o,
-    output arn_pkg::pass_id_t                          sub_pass_o,
-    output logic                [arn_pkg::LPAGE_W-1:0] sub_first_new_o,
-    output logic                [arn_pkg::SEG_ROWS_W-1:0] sub_rows_o,
-    output logic                [arn_pkg::CHUNK_LEN_W-1:0] sub_tok_o,
-    output logic                                       sub_app_last_o,
-    input  logic                                       sub_take_i
+    output logic                                         sub_valid_o,
+    output arn_pkg::bt_job_t                             sub_o,
+    output logic                                         sub_first_o,
+    output logic                                         sub_final_o,
+    output logic                                         sub_check_o,
+    output logic                                         sub_seg_o,
+    output logic                                         sub_look_o,
+    output logic                                         sub_span_o,
+    output logic              [      arn_pkg::POS_W-1:0] sub_lo_pos_o,
+    output arn_pkg::pass_id_t                            sub_pass_o,
+    output logic              [    arn_pkg::LPAGE_W-1:0] sub_first_new_o,
+    output logic              [ arn_pkg::SEG_ROWS_W-1:0] sub_rows_o,
+    output logic              [arn_pkg::CHUNK_LEN_W-1:0] sub_tok_o,
+    output logic                                         sub_app_last_o,
+    input  logic                                         sub_take_i
 );
 
   import arn_pkg::*;
@@ -33,9 +33,9 @@ module arn_bt_pass (
   logic is_local;
   logic [POS_W-1:0] end_pos;
 
-  assign chunky = req_job_i && (job_i.chunk > CHUNK_LEN_W'(1));
+  assign chunky   = req_job_i && (job_i.chunk > CHUNK_LEN_W'(1));
   assign is_local = (job_i.snap.kind == KIND_LOCAL);
-  assign end_pos = job_i.pos + POS_W'(job_i.chunk) - POS_W'(1);
+  assign end_pos  = job_i.pos + POS_W'(job_i.chunk) - POS_W'(1);
 
   // The whole of a one-token job
   bt_job_t base;
@@ -87,7 +87,7 @@ module arn_bt_pass (
   assign load = req_valid_i && chunky && !busy_q;
 
   // Rows of the job, pass by pass
-  logic gen_valid;
+  logic  gen_valid;
   pass_t pass;
 
   arn_pass_gen u_gen (
@@ -160,8 +160,12 @@ module arn_bt_pass (
 
   assign sink_pos = POS_W'(job_i.snap.sinks);
   assign ring_first = (job_i.pos > sink_pos) ? job_i.pos : sink_pos;
-  assign span_top = {(POS_W + 1)'(ring_first >> ROW_W) + (POS_W + 1)'(ring_length(job_i.snap.window)) -
-                     (POS_W + 1)'(1), ROW_W'(TOKENS_PER_PAGE - 1)};
+  assign span_top = {
+    (POS_W + 1)'(ring_first >> ROW_W) + (POS_W + 1)'(ring_length(
+        job_i.snap.window
+    )) - (POS_W + 1)'(1),
+    ROW_W'(TOKENS_PER_PAGE - 1)
+  };
   assign check_pos = (!is_local || (span_top >= (POS_W + ROW_W + 1)'(end_pos))) ? end_pos :
       POS_W'(span_top);
   assign want_seg = !want_check && pass.page_first && !seg_done_q;
@@ -278,7 +282,11 @@ module arn_bt_pass (
   assert property (@(posedge clk_i) disable iff (!rst_ni) sub_take_i |-> sub_valid_o);
   a_head_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> req_valid_i && req_job_i && $stable(job_i.pos) && $stable(job_i.chunk));
+      busy_q |-> req_valid_i && req_job_i && $stable(
+      job_i.pos
+  ) && $stable(
+      job_i.chunk
+  ));
   a_gen_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !load |-> gen_valid);
   a_seg_in_page :

@@ -1,29 +1,29 @@
 // Append segment of a chunk
 
 module arn_bt_seg (
-    input  logic                                                               local_i,
-    input  logic                  [                                       6:0] sinks_i,
-    input  logic                                                               shared_i,
-    input  logic                  [                      arn_pkg::POS_W-1:0] start_i,
-    input  logic                  [                      arn_pkg::POS_W-1:0] end_i,
-    input  logic                  [                      arn_pkg::POS_W-1:0] pos_i,
-    input  logic                                                               first_i,
-    input  arn_pkg::adm_pages_t                                                adm_i,
-    input  logic                  [                  arn_pkg::ADM_CNT_W-1:0] adm_idx_i,
+    input  logic                                           local_i,
+    input  logic                [                     6:0] sinks_i,
+    input  logic                                           shared_i,
+    input  logic                [      arn_pkg::POS_W-1:0] start_i,
+    input  logic                [      arn_pkg::POS_W-1:0] end_i,
+    input  logic                [      arn_pkg::POS_W-1:0] pos_i,
+    input  logic                                           first_i,
+    input  arn_pkg::adm_pages_t                            adm_i,
+    input  logic                [  arn_pkg::ADM_CNT_W-1:0] adm_idx_i,
     // Segment that starts at pos_i
-    output logic                  [                      arn_pkg::POS_W-1:0] seg_end_o,
-    output logic                                                               closes_o,
-    output logic                                                               append_o,
-    output logic                                                               sink_o,
-    output logic                                                               cow_o,
-    output logic                                                               tail_valid_o,
-    output logic                  [                   arn_pkg::PAGE_ID_W-1:0] tail_o,
-    output logic                                                               takes_adm_o,
-    output logic                                                               spare_valid_o,
-    output logic                  [                   arn_pkg::PAGE_ID_W-1:0] spare_o,
-    output logic                  [                  arn_pkg::SEG_ROWS_W-1:0] rows_o,
-    output logic                  [                 arn_pkg::CHUNK_LEN_W-1:0] tok_o,
-    output logic                                                               last_o
+    output logic                [      arn_pkg::POS_W-1:0] seg_end_o,
+    output logic                                           closes_o,
+    output logic                                           append_o,
+    output logic                                           sink_o,
+    output logic                                           cow_o,
+    output logic                                           tail_valid_o,
+    output logic                [  arn_pkg::PAGE_ID_W-1:0] tail_o,
+    output logic                                           takes_adm_o,
+    output logic                                           spare_valid_o,
+    output logic                [  arn_pkg::PAGE_ID_W-1:0] spare_o,
+    output logic                [ arn_pkg::SEG_ROWS_W-1:0] rows_o,
+    output logic                [arn_pkg::CHUNK_LEN_W-1:0] tok_o,
+    output logic                                           last_o
 );
 
   import arn_pkg::*;

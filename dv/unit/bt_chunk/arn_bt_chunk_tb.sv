@@ -149,16 +149,16 @@ module arn_bt_chunk_tb;
   int unsigned writes_seen;
 
   assign sys_wr_rsp.aw_ready = 1'b1;
-  assign sys_wr_rsp.w_ready = (wr_addr_q.size() != 0);
-  assign sys_wr_rsp.b_valid = (b_due != 0);
-  assign sys_wr_rsp.b_resp = RESP_OKAY;
+  assign sys_wr_rsp.w_ready  = (wr_addr_q.size() != 0);
+  assign sys_wr_rsp.b_valid  = (b_due != 0);
+  assign sys_wr_rsp.b_resp   = RESP_OKAY;
 
   always @(posedge clk) begin
     if (sys_wr_req.aw_valid) wr_addr_q.push_back(sys_wr_req.aw.addr);
     if (sys_wr_req.w_valid && sys_wr_rsp.w_ready) begin
       for (int k = 0; k < 4; k++) begin
         if (sys_wr_req.w.strb[4*k]) begin
-          mem[wr_addr_q[0] + ADDR_W'(4 * k)] = sys_wr_req.w.data[32*k+:32];
+          mem[wr_addr_q[0]+ADDR_W'(4*k)] = sys_wr_req.w.data[32*k+:32];
           writes_seen++;
         end
       end
@@ -209,7 +209,7 @@ module arn_bt_chunk_tb;
   // Stall the ready signals at random when asked
   always @(negedge clk) begin
     app_ready <= !stall || ($urandom_range(3) != 0);
-    hz_ready <= !stall || ($urandom_range(2) != 0);
+    hz_ready  <= !stall || ($urandom_range(2) != 0);
     ref_ready <= !stall || ($urandom_range(3) != 0);
   end
 
@@ -230,8 +230,8 @@ module arn_bt_chunk_tb;
   task automatic check_registrations(input int unsigned copy_src, input bit copied);
     foreach (reg_count[page]) begin
       check(reg_count[page] == ref_count[page] + ((copied && (page == copy_src)) ? 1 : 0),
-            $sformatf("page %0d registered %0d times for %0d reads", page, reg_count[page],
-                      ref_count[page]));
+            $sformatf(
+            "page %0d registered %0d times for %0d reads", page, reg_count[page], ref_count[page]));
     end
     foreach (ref_count[page]) begin
       check(reg_count.exists(page), $sformatf("page %0d read but never registered", page));
@@ -285,12 +285,11 @@ module arn_bt_chunk_tb;
   endfunction
 
   // Compare the page list of every pass with the union of its rows' keys
-  task automatic check_passes(input int unsigned pos, input int unsigned chunk,
-                              input int unsigned heads, input bit is_local,
-                              input int unsigned sinks, input int unsigned window,
-                              input int unsigned global_page[int unsigned],
-                              input int unsigned sink_page[int unsigned],
-                              input int unsigned ring_page[int unsigned]);
+  task automatic check_passes(
+      input int unsigned pos, input int unsigned chunk, input int unsigned heads,
+      input bit is_local, input int unsigned sinks, input int unsigned window,
+      input int unsigned global_page[int unsigned], input int unsigned sink_page[int unsigned],
+      input int unsigned ring_page[int unsigned]);
     int unsigned row;
     int unsigned num;
     int unsigned rows;
@@ -305,7 +304,7 @@ module arn_bt_chunk_tb;
     idx = 0;
     while (row < chunk * heads) begin
       // Rows of the pass: up to 8, one position page
-      qa = pos + row / heads;
+      qa   = pos + row / heads;
       rows = 1;
       while ((rows < 8) && (row + rows < chunk * heads) &&
              ((pos + (row + rows) / heads) / 32 == qa / 32)) begin
@@ -345,19 +344,32 @@ module arn_bt_chunk_tb;
       foreach (want[k]) begin
         check(idx < refs.size(), $sformatf("pass %0d ref %0d present", num, k));
         if (idx < refs.size()) begin
-          check(!refs[idx].end_mark && (refs[idx].page == want[k].page) &&
+          check(
+              !refs[idx].end_mark && (refs[idx].page == want[k].page) &&
                 (refs[idx].lpage == want[k].lpage) && (refs[idx].row_lo == want[k].row_lo) &&
                 (refs[idx].row_hi == want[k].row_hi) && (refs[idx].pass.num == PASS_W'(num)),
-                $sformatf("pass %0d (q %0d..%0d) ref %0d: page %0d lpage %0d rows %0d..%0d, want page %0d lpage %0d rows %0d..%0d",
-                          num, qa, qb, k, refs[idx].page, refs[idx].lpage, refs[idx].row_lo,
-                          refs[idx].row_hi, want[k].page, want[k].lpage, want[k].row_lo,
-                          want[k].row_hi));
+              $sformatf(
+              "pass %0d (q %0d..%0d) ref %0d: page %0d lpage %0d rows %0d..%0d, want page %0d lpage %0d rows %0d..%0d",
+              num,
+              qa,
+              qb,
+              k,
+              refs[idx].page,
+              refs[idx].lpage,
+              refs[idx].row_lo,
+              refs[idx].row_hi,
+              want[k].page,
+              want[k].lpage,
+              want[k].row_lo,
+              want[k].row_hi
+              ));
         end
         idx++;
       end
-      check((idx < refs.size()) && refs[idx].end_mark && (refs[idx].pass.num == PASS_W'(num)) &&
+      check(
+          (idx < refs.size()) && refs[idx].end_mark && (refs[idx].pass.num == PASS_W'(num)) &&
             (refs[idx].pass.last == (row + rows == chunk * heads)) && (refs[idx].status == ST_OK),
-            $sformatf("pass %0d ends with its marker", num));
+          $sformatf("pass %0d ends with its marker", num));
       idx++;
       row += rows;
       num++;
@@ -370,9 +382,12 @@ module arn_bt_chunk_tb;
   task automatic check_release_order();
     foreach (release_cycle[page]) begin
       if (reg_cycle.exists(page)) begin
-        check(release_cycle[page] > reg_cycle[page],
-              $sformatf("page %0d released at %0d before its registration at %0d", page,
-                        release_cycle[page], reg_cycle[page]));
+        check(release_cycle[page] > reg_cycle[page], $sformatf(
+              "page %0d released at %0d before its registration at %0d",
+              page,
+              release_cycle[page],
+              reg_cycle[page]
+              ));
       end
     end
   endtask
@@ -388,8 +403,9 @@ module arn_bt_chunk_tb;
     ref_count.delete();
   endtask
 
-  function automatic bit app_is(input int unsigned k, input int unsigned page, input int unsigned row,
-                                input int unsigned rows, input int unsigned tok, input bit last);
+  function automatic bit app_is(input int unsigned k, input int unsigned page,
+                                input int unsigned row, input int unsigned rows,
+                                input int unsigned tok, input bit last);
     return (k < apps.size()) && (apps[k].page == PAGE_ID_W'(page)) &&
         (apps[k].row == ROW_W'(row)) && (apps[k].rows == SEG_ROWS_W'(rows)) &&
         (apps[k].tok == CHUNK_LEN_W'(tok)) && (apps[k].last == last) && !apps[k].drop &&
@@ -441,8 +457,10 @@ module arn_bt_chunk_tb;
     gp[0] = 100;
     gp[1] = 101;
     check_passes(0, 64, 4, 1'b0, 0, 0, gp, sp, rp);
-    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd2) &&
-          (stss[0].pages_read == 32'd48), "one record: OK, 2 new pages, 48 reads");
+    check(
+        (stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd2) &&
+          (stss[0].pages_read == 32'd48),
+        "one record: OK, 2 new pages, 48 reads");
 
     // Global chunk from inside page 1 into a new page 2
     $display("global chunk t=40 C=30 H=2");
@@ -507,8 +525,10 @@ module arn_bt_chunk_tb;
     rp[3] = 1003;
     check_passes(0, 100, 1, 1'b1, 4, 64, gp, sp, rp);
     check_release_order();
-    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd5) &&
-          (stss[0].pages_freed == 16'd1), "one record: OK, 5 new, 1 freed");
+    check(
+        (stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd5) &&
+          (stss[0].pages_freed == 16'd1),
+        "one record: OK, 5 new, 1 freed");
     foreach (released[k]) $display("  released page %0d", released[k]);
     foreach (stss[k]) begin
       $display("  record: status %0d read %0d new %0d freed %0d", stss[k].status,
@@ -552,8 +572,10 @@ module arn_bt_chunk_tb;
     rp[1] = 3000;
     rp[2] = 3001;
     check_passes(0, 70, 3, 1'b1, 36, 64, gp, sp, rp);
-    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd4) &&
-          (stss[0].pages_freed == 16'd0), "one record: OK, 4 new, none freed");
+    check(
+        (stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd4) &&
+          (stss[0].pages_freed == 16'd0),
+        "one record: OK, 4 new, none freed");
     foreach (stss[k]) begin
       $display("  record: status %0d read %0d new %0d freed %0d", stss[k].status,
                stss[k].pages_read, stss[k].pages_new, stss[k].pages_freed);
@@ -573,9 +595,10 @@ module arn_bt_chunk_tb;
     job.adm.spare_valid = 1'b1;
     job.adm.spare = 499;
     run_job(job);
-    check((apps.size() == 2) && (apps[0].page == 499) && (apps[0].row == 8) && (apps[0].rows == 24) &&
+    check(
+        (apps.size() == 2) && (apps[0].page == 499) && (apps[0].row == 8) && (apps[0].rows == 24) &&
           apps[0].copy && (apps[0].copy_src == 401) && (apps[0].copy_rows == 8) && !apps[0].last,
-          "first append copies page 401 into the spare");
+        "first append copies page 401 into the spare");
     check(app_is(1, 402, 0, 6, 24, 1'b1), "append of page 2");
     check(mem_word(entry_addr(1)) == {1'b1, 14'd1, 17'd499}, "entry 1 maps the copy");
     gp.delete();
@@ -584,8 +607,10 @@ module arn_bt_chunk_tb;
     gp[2] = 402;
     check_passes(40, 30, 1, 1'b0, 0, 0, gp, sp, rp);
     check_registrations(401, 1'b1);
-    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd2) &&
-          (stss[0].pages_freed == 16'd1), "one record: OK, 2 new, 1 freed");
+    check(
+        (stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd2) &&
+          (stss[0].pages_freed == 16'd1),
+        "one record: OK, 2 new, 1 freed");
 
     // The same when the source is no longer shared, so the chunk appends in place
     $display("shared global chunk t=40 C=30 H=1 in place");
@@ -603,8 +628,10 @@ module arn_bt_chunk_tb;
     gp[1] = 401;
     check_passes(40, 30, 1, 1'b0, 0, 0, gp, sp, rp);
     check_registrations(401, 1'b0);
-    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd1) &&
-          (stss[0].pages_freed == 16'd0), "one record: OK, 1 new, none freed");
+    check(
+        (stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd1) &&
+          (stss[0].pages_freed == 16'd0),
+        "one record: OK, 1 new, none freed");
     shared_released = 1'b1;
 
     // Local chunk longer than the window, four slides, under backpressure
@@ -618,8 +645,10 @@ module arn_bt_chunk_tb;
     next_local = 4000;
     run_job(job);
     check(apps.size() == 8, $sformatf("eight appends, saw %0d", apps.size()));
-    check((released.size() == 4) && (released[0] == 4000) && (released[1] == 4001) &&
-          (released[2] == 4002) && (released[3] == 4003), "four slides release ring pages 0 to 3");
+    check(
+        (released.size() == 4) && (released[0] == 4000) && (released[1] == 4001) &&
+          (released[2] == 4002) && (released[3] == 4003),
+        "four slides release ring pages 0 to 3");
     sp.delete();
     rp.delete();
     sp[0] = 220;
@@ -627,8 +656,10 @@ module arn_bt_chunk_tb;
     check_passes(0, 200, 2, 1'b1, 4, 64, gp, sp, rp);
     check_release_order();
     check_registrations(0, 1'b0);
-    check((stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd8) &&
-          (stss[0].pages_freed == 16'd4), "one record: OK, 8 new, 4 freed");
+    check(
+        (stss.size() == 1) && (stss[0].status == ST_OK) && (stss[0].pages_new == 16'd8) &&
+          (stss[0].pages_freed == 16'd4),
+        "one record: OK, 8 new, 4 freed");
     foreach (stss[k]) begin
       $display("  record: status %0d read %0d new %0d freed %0d", stss[k].status,
                stss[k].pages_read, stss[k].pages_new, stss[k].pages_freed);
