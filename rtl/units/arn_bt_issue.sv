@@ -297,13 +297,15 @@ module arn_bt_issue #(
   // Hold query and new K and V reads while a job's first lookups reach the cache
   // Assert the hold only for a job that starts at once and for lookups that the cache
   // takes, because a busy bt or a stalled cache must never hold the reads of earlier jobs.
+  // A chunk holds them for its table check only, so that its passes never stall them.
   logic [HOLD_CNT_W-1:0] hold_lookups_q;
   logic [HOLD_TAIL-1:0] hold_tail_q;
   logic hold_now;
+  logic cur_first_q;
 
-  assign hold_now = job_go ||
-      (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q) ||
-      ((issue_q == I_RUN) && !pass_q && acc_ready_i && !walk_busy_i &&
+  assign hold_now = (job_go && req_first_i) ||
+      (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q && cur_first_q) ||
+      ((issue_q == I_RUN) && !pass_q && cur_first_q && acc_ready_i && !walk_busy_i &&
        (32'(hold_lookups_q) < HOLD_LOOKUPS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,13 +326,20 @@ module arn_bt_issue #(
   // Keep the hold until the last lookup's fill address is on the port
   assign table_hold_o = hold_now || (hold_tail_q != '0);
 
-  // Mark the first access of each job, which the cache takes as the job's start
+  // Mark the first access of each job, which the cache takes as the job's start. The later
+  // parts of a chunk read their own entry writes as the second pass of one token does.
   logic opening_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) opening_q <= 1'b0;
-    else if (job_go) opening_q <= 1'b1;
-    else if (issue_acc_fire) opening_q <= 1'b0;
+    if (!rst_ni) begin
+      opening_q   <= 1'b0;
+      cur_first_q <= 1'b1;
+    end else if (job_go) begin
+      opening_q   <= req_first_i;
+      cur_first_q <= req_first_i;
+    end else if (issue_acc_fire) begin
+      opening_q <= 1'b0;
+    end
   end
 
   // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
