@@ -265,6 +265,7 @@ module arn_bt_chunk_tb;
       waited++;
     end
     check(waited < WATCHDOG, "job finished before the watchdog");
+    $display("  record after %0d cycles", waited);
     repeat (20) @(posedge clk);
   endtask
 
