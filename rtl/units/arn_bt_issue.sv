@@ -4,67 +4,72 @@ module arn_bt_issue #(
     parameter type job_t = arn_pkg::bt_job_t,
     parameter int unsigned USER_W = 29
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Work at the head of the queue
-    input  logic                                          req_valid_i,
-    input  arn_pkg::bt_op_e                               req_op_i,
-    input  job_t                                          req_job_i,
-    input  logic                [    arn_pkg::ADDR_W-1:0] req_table_i,
-    output logic                                          req_pop_o,
-    output logic                                          job_go_o,
-    output logic                                          flip_take_o,
-    output logic                                          ctrl_wait_o,
-    output logic                [  arn_pkg::STATUS_W-1:0] remap_status_o,
+    input  logic                                         req_valid_i,
+    input  arn_pkg::bt_op_e                              req_op_i,
+    input  job_t                                         req_job_i,
+    input  logic                                         req_first_i,
+    input  logic                                         req_tail_only_i,
+    input  logic                                         req_pass_only_i,
+    input  logic                                         req_span_i,
+    input  logic               [     arn_pkg::POS_W-1:0] req_lo_pos_i,
+    input  logic               [    arn_pkg::ADDR_W-1:0] req_table_i,
+    output logic                                         req_pop_o,
+    output logic                                         job_go_o,
+    output logic                                         flip_take_o,
+    output logic                                         ctrl_wait_o,
+    output logic               [  arn_pkg::STATUS_W-1:0] remap_status_o,
     // Emission side
-    input  logic                                          job_in_ready_i,
-    input  logic                                          job_valid_i,
-    input  logic                                          emit_idle_i,
-    input  logic                                          dec_post_i,
-    input  logic                                          dec_write_i,
-    input  arn_pkg::bt_entry_t                            dec_entry_i,
-    input  logic                                          dec_header_i,
+    input  logic                                         job_in_ready_i,
+    input  logic                                         job_valid_i,
+    input  logic                                         emit_idle_i,
+    input  logic                                         dec_post_i,
+    input  logic                                         dec_write_i,
+    input  arn_pkg::bt_entry_t                           dec_entry_i,
+    input  logic                                         dec_header_i,
     // Translation cache
-    output logic                                          acc_valid_o,
-    input  logic                                          acc_ready_i,
-    output logic                                          acc_write_o,
-    output logic                                          acc_start_o,
-    output logic                [     arn_pkg::SEQ_W-1:0] acc_seq_o,
-    output logic                [   arn_pkg::LAYER_W-1:0] acc_layer_o,
-    output logic                [     arn_pkg::KVH_W-1:0] acc_kv_head_o,
-    output logic                [   arn_pkg::LPAGE_W-1:0] acc_lpage_o,
-    output logic                [    arn_pkg::ADDR_W-1:0] acc_table_o,
-    output arn_pkg::bt_entry_t                            acc_data_o,
-    output logic                [             USER_W-1:0] acc_user_o,
-    input  logic                                          cache_idle_i,
-    input  logic                                          cache_wr_idle_i,
-    input  logic                                          wr_done_i,
-    input  logic                                          wr_done_err_i,
+    output logic                                         acc_valid_o,
+    input  logic                                         acc_ready_i,
+    output logic                                         acc_write_o,
+    output logic                                         acc_start_o,
+    output logic               [     arn_pkg::SEQ_W-1:0] acc_seq_o,
+    output logic               [   arn_pkg::LAYER_W-1:0] acc_layer_o,
+    output logic               [     arn_pkg::KVH_W-1:0] acc_kv_head_o,
+    output logic               [   arn_pkg::LPAGE_W-1:0] acc_lpage_o,
+    output logic               [    arn_pkg::ADDR_W-1:0] acc_table_o,
+    output arn_pkg::bt_entry_t                           acc_data_o,
+    output logic               [             USER_W-1:0] acc_user_o,
+    input  logic                                         cache_idle_i,
+    input  logic                                         cache_wr_idle_i,
+    input  logic                                         wr_done_i,
+    input  logic                                         wr_done_err_i,
     // Page written into a global table
-    output logic                                          note_valid_o,
-    output logic                [     arn_pkg::SEQ_W-1:0] note_seq_o,
-    output logic                [     arn_pkg::LPAGE_W:0] note_pages_o,
+    output logic                                         note_valid_o,
+    output logic               [     arn_pkg::SEQ_W-1:0] note_seq_o,
+    output logic               [     arn_pkg::LPAGE_W:0] note_pages_o,
     // Walker
-    output logic                                          walk_start_o,
-    input  logic                                          walk_busy_i,
-    input  logic                                          walk_done_i,
+    output logic                                         walk_start_o,
+    input  logic                                         walk_busy_i,
+    input  logic                                         walk_done_i,
     // Table steps
-    input  logic                [arn_pkg::LAYERS_MAX-1:0] pending_i,
-    input  logic                                          sweep_want_i,
-    output logic                                          step_start_o,
-    output logic                                          step_job_o,
-    output logic                                          step_owns_o,
-    output logic                                          yield_o,
-    input  logic                                          step_busy_i,
-    input  logic                                          step_paused_i,
-    input  logic                                          step_done_i,
-    input  logic                [                   10:0] step_ring_len_i,
-    input  logic                [  arn_pkg::STATUS_W-1:0] step_status_i,
-    input  logic                [     arn_pkg::SEQ_W-1:0] step_seq_i,
-    input  logic                [   arn_pkg::LAYER_W-1:0] step_layer_i,
-    input  logic                [     arn_pkg::KVH_W-1:0] step_kv_head_i,
+    input  logic               [arn_pkg::LAYERS_MAX-1:0] pending_i,
+    input  logic                                         sweep_want_i,
+    output logic                                         step_start_o,
+    output logic                                         step_job_o,
+    output logic                                         step_owns_o,
+    output logic                                         yield_o,
+    input  logic                                         step_busy_i,
+    input  logic                                         step_paused_i,
+    input  logic                                         step_done_i,
+    input  logic               [                   10:0] step_ring_len_i,
+    input  logic               [  arn_pkg::STATUS_W-1:0] step_status_i,
+    input  logic               [     arn_pkg::SEQ_W-1:0] step_seq_i,
+    input  logic               [   arn_pkg::LAYER_W-1:0] step_layer_i,
+    input  logic               [     arn_pkg::KVH_W-1:0] step_kv_head_i,
     // Holds the job's query and new K and V reads behind its table reads
-    output logic                                          table_hold_o
+    output logic                                         table_hold_o
 );
 
   import arn_pkg::*;
@@ -95,6 +100,10 @@ module arn_bt_issue #(
   // Current job
   issue_state_e issue_q;
   job_t cur_q;
+  logic cur_tail_only_q;
+  logic cur_pass_only_q;
+  logic cur_span_q;
+  logic [POS_W-1:0] cur_lo_pos_q;
   logic [ADDR_W-1:0] table_q;
   logic [LPAGE_W-1:0] step_q;
   logic pass_q;
@@ -129,9 +138,13 @@ module arn_bt_issue #(
   logic job_go;
 
   // Run a walker step when idle or after a few jobs
+  // The later parts of a chunk follow its first at once, under the ring length it was checked with
+  logic req_cont;
+
+  assign req_cont = req_valid_i && (req_op_i == BT_JOB) && !req_first_i;
   assign job_check = (req_op_i == BT_JOB) && req_job_i.local_job && pending_i[req_job_i.layer] &&
-      !checked_q;
-  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !checked_q &&
+      !checked_q && req_first_i;
+  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !checked_q && !req_cont &&
       (!req_valid_i || (32'(since_step_q) >= STEP_EVERY));
   assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want_i) && !job_valid_i &&
       emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
@@ -184,6 +197,7 @@ module arn_bt_issue #(
       .rst_ni      (rst_ni),
       .start_i     (local_start),
       .pos_i       (cur_q.pos),
+      .lo_pos_i    (cur_lo_pos_q),
       .sinks_i     (cur_q.sinks),
       .window_i    (cur_q.window),
       .ring_len_i  (cur_ring_len),
@@ -196,6 +210,8 @@ module arn_bt_issue #(
       .tail_slot_o (local_tail_slot),
       .run_i       (local_run),
       .tail_first_i(cur_q.append && !pass_q),
+      .tail_only_i (cur_tail_only_q),
+      .span_i      (cur_span_q),
       .acc_valid_o (local_acc_valid),
       .acc_ready_i (acc_ready_i && !walk_busy_i && (issue_q == I_RUN)),
       .acc_entry_o (local_acc_entry),
@@ -208,7 +224,7 @@ module arn_bt_issue #(
   );
 
   assign issue_acc_fire = job_acc_valid && acc_ready_i && !walk_busy_i;
-  assign pass_done = cur_q.local_job ? local_pass_done : (step_q == cur_q.last);
+  assign pass_done = cur_q.local_job ? local_pass_done : (cur_tail_only_q || (step_q == cur_q.last));
 
   // Build the header that a local job writes back
   bt_header_t job_header;
@@ -226,8 +242,8 @@ module arn_bt_issue #(
     job_acc_valid = 1'b0;
     job_acc_write = 1'b0;
     job_acc_lpage = step_q;
-    job_acc_data  = '0;
-    job_acc_tag   = '0;
+    job_acc_data = '0;
+    job_acc_tag = '0;
     job_acc_tag.pass = pass_q;
     job_acc_tag.lpage = job_acc_lpage;
     if ((issue_q == I_RUN) && cur_q.local_job) begin
@@ -240,7 +256,9 @@ module arn_bt_issue #(
       job_acc_tag.lpage = local_acc_lpage;
     end else if (issue_q == I_RUN) begin
       job_acc_valid = 1'b1;
-      if (cur_q.append && !pass_q) begin
+      if (cur_tail_only_q) begin
+        job_acc_lpage = cur_q.last;
+      end else if (cur_q.append && !pass_q) begin
         job_acc_lpage = (step_q == '0) ? cur_q.last : step_q - LPAGE_W'(1);
       end
       job_acc_tag.lpage = job_acc_lpage;
@@ -279,13 +297,15 @@ module arn_bt_issue #(
   // Hold query and new K and V reads while a job's first lookups reach the cache
   // Assert the hold only for a job that starts at once and for lookups that the cache
   // takes, because a busy bt or a stalled cache must never hold the reads of earlier jobs.
+  // A chunk holds them for its table check only, so that its passes never stall them.
   logic [HOLD_CNT_W-1:0] hold_lookups_q;
   logic [HOLD_TAIL-1:0] hold_tail_q;
   logic hold_now;
+  logic cur_first_q;
 
-  assign hold_now = job_go ||
-      (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q) ||
-      ((issue_q == I_RUN) && !pass_q && acc_ready_i && !walk_busy_i &&
+  assign hold_now = (job_go && req_first_i) ||
+      (((issue_q == I_LOCAL_START) || (issue_q == I_LOCAL_WAIT)) && !pass_q && cur_first_q) ||
+      ((issue_q == I_RUN) && !pass_q && cur_first_q && acc_ready_i && !walk_busy_i &&
        (32'(hold_lookups_q) < HOLD_LOOKUPS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,13 +326,20 @@ module arn_bt_issue #(
   // Keep the hold until the last lookup's fill address is on the port
   assign table_hold_o = hold_now || (hold_tail_q != '0);
 
-  // Mark the first access of each job, which the cache takes as the job's start
+  // Mark the first access of each job, which the cache takes as the job's start. The later
+  // parts of a chunk read their own entry writes as the second pass of one token does.
   logic opening_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) opening_q <= 1'b0;
-    else if (job_go) opening_q <= 1'b1;
-    else if (issue_acc_fire) opening_q <= 1'b0;
+    if (!rst_ni) begin
+      opening_q   <= 1'b0;
+      cur_first_q <= 1'b1;
+    end else if (job_go) begin
+      opening_q   <= req_first_i;
+      cur_first_q <= req_first_i;
+    end else if (issue_acc_fire) begin
+      opening_q <= 1'b0;
+    end
   end
 
   // Outcome of the last entry write, which is the new ring entry while the lookup side waits for it
@@ -326,11 +353,15 @@ module arn_bt_issue #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= I_IDLE;
-      cur_q   <= '0;
+      cur_q <= '0;
+      cur_tail_only_q <= 1'b0;
+      cur_pass_only_q <= 1'b0;
+      cur_span_q <= 1'b0;
+      cur_lo_pos_q <= '0;
       table_q <= '0;
-      step_q  <= '0;
-      pass_q  <= 1'b0;
-      flip_q  <= 1'b0;
+      step_q <= '0;
+      pass_q <= 1'b0;
+      flip_q <= 1'b0;
       step_job_q <= 1'b0;
       checked_q <= 1'b0;
       checked_len_q <= '0;
@@ -355,7 +386,8 @@ module arn_bt_issue #(
               step_job_q <= 1'b1;
               issue_q <= I_STEP_WAIT;
             end else if (req_op_i == BT_JOB) begin
-              if (32'(since_step_q) < STEP_EVERY) since_step_q <= since_step_q + STEP_CNT_W'(job_go);
+              if (32'(since_step_q) < STEP_EVERY)
+                since_step_q <= since_step_q + STEP_CNT_W'(job_go);
             end else if (req_op_i == BT_FLIP) begin
               flip_q <= !flip_q;
             end else begin
@@ -366,8 +398,14 @@ module arn_bt_issue #(
           // Place the table and hand the job to the emission side
           if (job_go) begin
             cur_q <= req_job_i;
-            cur_len_valid_q <= checked_q;
-            cur_len_q <= checked_len_q;
+            cur_tail_only_q <= req_tail_only_i;
+            cur_pass_only_q <= req_pass_only_i;
+            cur_span_q <= req_span_i;
+            cur_lo_pos_q <= req_lo_pos_i;
+            if (req_first_i) begin
+              cur_len_valid_q <= checked_q;
+              cur_len_q <= checked_len_q;
+            end
             checked_q <= 1'b0;
             table_q <= req_table_i;
             step_q <= '0;
@@ -450,8 +488,8 @@ module arn_bt_issue #(
         I_STEP_RESUME: begin
           if (!job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i) begin
             parked_q <= 1'b0;
-            yield_q <= 1'b0;
-            issue_q <= I_STEP;
+            yield_q  <= 1'b0;
+            issue_q  <= I_STEP;
           end
         end
 
@@ -491,14 +529,14 @@ module arn_bt_issue #(
   // Append decision from the emission side
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
-      dec_write_q <= 1'b0;
-      dec_entry_q <= '0;
+      dec_valid_q  <= 1'b0;
+      dec_write_q  <= 1'b0;
+      dec_entry_q  <= '0;
       dec_header_q <= 1'b0;
     end else if (dec_post_i) begin
-      dec_valid_q <= 1'b1;
-      dec_write_q <= dec_write_i;
-      dec_entry_q <= dec_entry_i;
+      dec_valid_q  <= 1'b1;
+      dec_write_q  <= dec_write_i;
+      dec_entry_q  <= dec_entry_i;
       dec_header_q <= dec_header_i;
     end else if (issue_q == I_WAIT_DEC) begin
       dec_valid_q <= 1'b0;
@@ -547,7 +585,7 @@ module arn_bt_issue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_i |-> issue_q == I_WALK);
   a_local_new_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_RUN) && cur_q.local_job |-> local_new_page == cur_q.append);
+      (issue_q == I_RUN) && cur_q.local_job && !cur_pass_only_q |-> local_new_page == cur_q.append);
   a_local_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_q == I_RUN) && cur_q.local_job |-> (local_tail_sink == cur_q.sink) &&
@@ -570,6 +608,12 @@ module arn_bt_issue #(
   a_step_after_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_start |-> emit_idle_i && cache_wr_idle_i);
+  a_chunk_one_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_q == I_RUN) && (cur_tail_only_q || cur_pass_only_q) |->
+      !cur_q.two_pass && !(cur_pass_only_q && (cur_q.append || cur_q.cow)));
+  a_chunk_runs_on :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_cont |-> !step_start);
   a_checked_job_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       checked_q |-> (req_valid_i && (req_op_i == BT_JOB)) || (issue_q == I_STEP));
