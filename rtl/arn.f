@@ -48,6 +48,9 @@ units/arn_app_cvt.sv
 units/arn_app_rd.sv
 units/arn_app_copy.sv
 units/arn_app_wr.sv
+units/arn_app_seg_rd.sv
+units/arn_app_seg_wr.sv
+units/arn_app_seg.sv
 units/arn_app.sv
 units/arn_fch_freelist.sv
 units/arn_fch_store.sv

@@ -54,10 +54,14 @@ module arn_app #(
   localparam int unsigned V_OFFSET = TOKENS_PER_PAGE * ROW_BYTES;
   localparam int unsigned FP8_V_OFFSET = TOKENS_PER_PAGE * FP8_ROW_BYTES;
   localparam int unsigned STS_DEPTH = 16;
+  localparam int unsigned SEGS = 4;
+  localparam int unsigned SEG_WORDS = 32;
+  localparam int unsigned SEG_JOBS = 4;
 
   typedef struct packed {
     logic [JOB_W-1:0]    slot;
     logic                wait_b;
+    logic                chunk;
     logic [STATUS_W-1:0] status;
   } sts_ent_t;
 
@@ -68,6 +72,7 @@ module arn_app #(
     logic [PAGE_ID_W-1:0] dst;
     logic [ROW_W-1:0]     rows;
     kv_fmt_e              fmt;
+    logic                 seg;
   } copy_ent_t;
 
   // Hold every ready low until reset has been released
@@ -84,6 +89,7 @@ module arn_app #(
   logic [BUFS-1:0] landed_q;
   logic [BUFS-1:0] rd_err_q;
   logic [BUFS-1:0] drop_q;
+  logic [BUFS-1:0] chunk_q;
   logic [BUFS-1:0][JOB_W-1:0] slot_q;
   logic [BUFS-1:0][ADDR_W-1:0] row_addr_q;
   logic [BUF_W-1:0] alloc_ptr_q;
@@ -100,6 +106,14 @@ module arn_app #(
   logic [BUF_W-1:0] landed_buf;
   logic landed_err;
 
+  // A chunk job reads its rows segment by segment, and holds a buffer only to keep the job order
+  logic job_multi;
+  logic seg_job_ready;
+  sys_rd_req_t row_rd_req;
+  sys_rd_rsp_t row_rd_rsp;
+
+  assign job_multi = (job_i.chunk > CHUNK_LEN_W'(1));
+
   // New K and V rows, read and converted into the row buffers
   arn_app_rd #(
       .sys_rd_req_t(sys_rd_req_t),
@@ -112,12 +126,13 @@ module arn_app #(
       .job_valid_i (job_valid_i),
       .job_ready_o (job_ready_o),
       .job_i       (job_i),
-      .buf_free_i  (live_q && !taken_q[alloc_ptr_q]),
+      .job_read_i  (!job_multi),
+      .buf_free_i  (live_q && !taken_q[alloc_ptr_q] && (!job_multi || seg_job_ready)),
       .alloc_ptr_i (alloc_ptr_q),
       .job_fire_o  (job_fire),
       .fp8_o       (buf_fp8),
-      .sys_rd_req_o(sys_rd_req_o),
-      .sys_rd_rsp_i(sys_rd_rsp_i),
+      .sys_rd_req_o(row_rd_req),
+      .sys_rd_rsp_i(row_rd_rsp),
       .word_we_o   (word_we),
       .word_is_v_o (word_is_v),
       .word_addr_o (word_addr),
@@ -148,12 +163,20 @@ module arn_app #(
   copy_ent_t cq_in;
   copy_ent_t cq_head;
   logic req_free;
+  logic req_chunk;
+  logic seg_req_ready;
+  logic seg_take;
+  gate_t [GATES-1:0] gate_q;
 
+  // A chunk job's segments go to the segment path, each with a gate entry of its own
   assign req_slot = slot_q[req_ptr_q];
-  assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] && !gate_o[req_slot].valid;
+  assign req_chunk = chunk_q[req_ptr_q];
+  assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] &&
+      (req_chunk ? seg_req_ready : !gate_q[req_slot].valid);
   assign copy_wanted = req_i.copy && !req_i.drop;
   assign req_ready_o = req_free && (!copy_wanted || cq_in_ready);
   assign req_fire = req_valid_i && req_ready_o;
+  assign seg_take = req_fire && req_chunk;
 
   // Queue copies in job order
   assign cq_in.slot = req_slot;
@@ -161,6 +184,7 @@ module arn_app #(
   assign cq_in.dst = req_i.page;
   assign cq_in.rows = req_i.copy_rows;
   assign cq_in.fmt = req_i.fmt;
+  assign cq_in.seg = req_chunk;
 
   arn_fifo #(
       .T    (copy_ent_t),
@@ -204,6 +228,7 @@ module arn_app #(
   kv_wr_rsp_t [1:0] row_wr_rsp;
   logic [1:0] copy_own;
   logic [1:0] copy_b_mine;
+  logic [1:0] seg_b_mine;
 
   // The head may go in the cycle its last beat lands
   logic head_landing;
@@ -213,17 +238,23 @@ module arn_app #(
   assign head_landing = landed && (landed_buf == wr_ptr_q);
   assign head_landed = landed_q[wr_ptr_q] || head_landing;
   assign head_err = landed_q[wr_ptr_q] ? rd_err_q[wr_ptr_q] : landed_err;
-  assign head_ready = taken_q[wr_ptr_q] && asked_q[wr_ptr_q] && head_landed && sts_in_ready &&
-      !release_q;
+  assign head_ready = taken_q[wr_ptr_q] && asked_q[wr_ptr_q] &&
+      (head_landed || chunk_q[wr_ptr_q]) && sts_in_ready && !release_q;
   logic copy_block;
   logic copy_same_busy;
+  logic [1:0] seg_own;
+  logic chunk_pass;
 
   // Keep the writes of a copy and of its own job's append apart, because both carry the job slot
   // as their ID. The append waits for at most one copy burst.
   assign copy_same_busy = copy_wr_busy && (copy_slot == slot_q[wr_ptr_q]);
-  assign head_write = !drop_q[wr_ptr_q] && !head_err;
-  assign launch = head_ready && head_write && k_idle && v_idle && !copy_block && !copy_same_busy;
-  assign settle = head_ready && !head_write;
+  assign head_write = !drop_q[wr_ptr_q] && !head_err && !chunk_q[wr_ptr_q];
+  assign launch = head_ready && head_write && k_idle && v_idle && !copy_block && !copy_same_busy &&
+      (seg_own == '0);
+  assign settle = head_ready && !head_write && !chunk_q[wr_ptr_q];
+
+  // A chunk job passes the write head once its last segment is accepted
+  assign chunk_pass = head_ready && chunk_q[wr_ptr_q];
 
   // Form the row address at acceptance. KV_BASE is a multiple of 16 KB and a row lies below
   // 8 KB, so only the page part is added and the row bits are placed beside it.
@@ -298,6 +329,7 @@ module arn_app #(
       landed_q <= '0;
       rd_err_q <= '0;
       drop_q <= '0;
+      chunk_q <= '0;
       slot_q <= '0;
       row_addr_q <= '0;
       alloc_ptr_q <= '0;
@@ -310,6 +342,7 @@ module arn_app #(
         taken_q[alloc_ptr_q] <= 1'b1;
         asked_q[alloc_ptr_q] <= 1'b0;
         landed_q[alloc_ptr_q] <= 1'b0;
+        chunk_q[alloc_ptr_q] <= job_multi;
         slot_q[alloc_ptr_q] <= job_i.slot;
         alloc_ptr_q <= alloc_ptr_q + BUF_W'(1);
       end
@@ -319,7 +352,7 @@ module arn_app #(
         rd_err_q[landed_buf] <= landed_err;
       end
 
-      if (req_fire) begin
+      if (req_fire && (!req_chunk || req_i.last)) begin
         asked_q[req_ptr_q] <= 1'b1;
         drop_q[req_ptr_q] <= req_i.drop;
         row_addr_q[req_ptr_q] <= req_row_addr;
@@ -331,7 +364,7 @@ module arn_app #(
         release_q <= 1'b1;
         release_buf_q <= wr_ptr_q;
         wr_ptr_q <= wr_ptr_q + BUF_W'(1);
-      end else if (settle) begin
+      end else if (settle || chunk_pass) begin
         taken_q[wr_ptr_q] <= 1'b0;
         wr_ptr_q <= wr_ptr_q + BUF_W'(1);
       end
@@ -350,7 +383,13 @@ module arn_app #(
   logic [SLOTS-1:0] b_done_q;
   logic [SLOTS-1:0] writing_q;
   logic [SLOTS-1:0] w_fin_q;
-  gate_t [SLOTS-1:0] gate_q;
+  logic [GATES-1:0] seg_own_q;
+  logic seg_gate_take;
+  gate_t seg_gate_entry;
+  logic seg_gate_rel;
+  logic [$clog2(GATES)-1:0] seg_gate_rel_idx;
+  logic gate_free;
+  logic [$clog2(GATES)-1:0] gate_free_idx;
   logic sts_pop;
   sts_ent_t sts_head;
   logic sts_valid;
@@ -363,12 +402,24 @@ module arn_app #(
   logic [SLOTS-1:0] c_end;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_b_hit
-    assign k_hit[i] = k_b_valid && !copy_b_mine[0] && (k_b_id == JOB_W'(i));
-    assign v_hit[i] = v_b_valid && !copy_b_mine[1] && (v_b_id == JOB_W'(i));
+    assign k_hit[i] = k_b_valid && !copy_b_mine[0] && !seg_b_mine[0] && (k_b_id == JOB_W'(i));
+    assign v_hit[i] = v_b_valid && !copy_b_mine[1] && !seg_b_mine[1] && (v_b_id == JOB_W'(i));
     assign both_back[i] = writing_q[i] && (k_done_q[i] || k_hit[i]) && (v_done_q[i] || v_hit[i]);
     // The append side is over (B responses, or no write), and the copy, if any, has finished
     assign w_end[i] = w_fin_q[i] || both_back[i] || (settle && (slot_q[wr_ptr_q] == JOB_W'(i)));
     assign c_end[i] = !cp_wait_q[i] || (copy_done && (copy_slot == JOB_W'(i)));
+  end
+
+  // Lend a free entry to each segment, the lowest free one
+  always_comb begin
+    gate_free = 1'b0;
+    gate_free_idx = '0;
+    for (int i = GATES - 1; i >= 0; i--) begin
+      if (!gate_q[i].valid) begin
+        gate_free = 1'b1;
+        gate_free_idx = $clog2(GATES)'(i);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,13 +431,24 @@ module arn_app #(
       writing_q <= '0;
       w_fin_q <= '0;
       gate_q <= '0;
+      seg_own_q <= '0;
       cp_wait_q <= '0;
       cp_had_q <= '0;
       cp_sts_q <= '0;
     end else begin
       for (int unsigned i = 0; i < SLOTS; i++) begin
+        // Segment entries, taken and released by the segment path
+        if (seg_gate_take && (gate_free_idx == $clog2(GATES)'(i))) begin
+          gate_q[i] <= seg_gate_entry;
+          seg_own_q[i] <= 1'b1;
+        end
+        if (seg_gate_rel && (seg_gate_rel_idx == $clog2(GATES)'(i))) begin
+          gate_q[i].valid <= 1'b0;
+          seg_own_q[i] <= 1'b0;
+        end
+
         // Enter the gate at acceptance, with the rows below the new one for a copy
-        if (req_fire && !req_i.drop && (req_slot == JOB_W'(i))) begin
+        if (req_fire && !req_chunk && !req_i.drop && (req_slot == JOB_W'(i))) begin
           gate_q[i].valid <= 1'b1;
           gate_q[i].page  <= req_i.page;
           gate_q[i].row   <= req_i.row;
@@ -403,7 +465,7 @@ module arn_app #(
 
         // Clear it once the append has its B responses, or without a write when the new row
         // could not be read, and once the copy has finished
-        if (gate_q[i].valid && w_end[i]) begin
+        if (gate_q[i].valid && !seg_own_q[i] && w_end[i]) begin
           if (c_end[i]) begin
             gate_q[i].valid <= 1'b0;
             w_fin_q[i] <= 1'b0;
@@ -446,7 +508,9 @@ module arn_app #(
 
   assign sts_in.slot = slot_q[wr_ptr_q];
   assign sts_in.wait_b = launch;
-  assign sts_in.status = (!drop_q[wr_ptr_q] && head_err) ? ST_READ_ERR : ST_OK;
+  assign sts_in.chunk = chunk_q[wr_ptr_q];
+  assign sts_in.status = (!drop_q[wr_ptr_q] && !chunk_q[wr_ptr_q] && head_err) ? ST_READ_ERR :
+      ST_OK;
 
   arn_fifo #(
       .T    (sts_ent_t),
@@ -455,7 +519,7 @@ module arn_app #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (launch || settle),
+      .in_valid_i (launch || settle || chunk_pass),
       .in_ready_o (sts_in_ready),
       .in_data_i  (sts_in),
       .out_valid_o(sts_valid),
@@ -464,21 +528,50 @@ module arn_app #(
       .count_o    ()
   );
 
+  // Outcomes of chunk jobs, each once its last segment has every B response
+  logic seg_done_valid;
+  logic seg_done_ready;
+  app_sts_t seg_done;
+  logic chunk_valid;
+  app_sts_t chunk_head;
+
+  arn_fifo #(
+      .T    (app_sts_t),
+      .DEPTH(SEG_JOBS)
+  ) u_chunk_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (seg_done_valid),
+      .in_ready_o (seg_done_ready),
+      .in_data_i  (seg_done),
+      .out_valid_o(chunk_valid),
+      .out_ready_i(sts_pop && sts_head.chunk),
+      .out_data_o (chunk_head),
+      .count_o    ()
+  );
+
   // A copying job's outcome also waits for its copy, whose error comes first
   logic head_copy_err;
+  logic head_done;
 
   assign head_copy_err = cp_had_q[sts_head.slot] && (cp_sts_q[sts_head.slot] != ST_OK);
-  assign sts_valid_o = sts_valid && (!sts_head.wait_b || b_done_q[sts_head.slot]) &&
-      !cp_wait_q[sts_head.slot];
+  assign head_done = sts_head.chunk ? chunk_valid :
+      (!sts_head.wait_b || b_done_q[sts_head.slot]);
+  assign sts_valid_o = sts_valid && head_done && !cp_wait_q[sts_head.slot];
   assign sts_pop = sts_valid_o && sts_ready_i;
   assign sts_o.job = sts_head.slot;
   assign sts_o.status = head_copy_err ? cp_sts_q[sts_head.slot] :
-      ((sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status);
+      (sts_head.chunk ? chunk_head.status :
+      ((sts_head.wait_b && b_err_q[sts_head.slot]) ? ST_WRITE_ERR : sts_head.status));
 
   // Copy-on-write of the shared tail page beside the append
+  logic seg_copy_hold;
+  logic seg_copy_out;
+
   assign copy_start = cq_valid;
   assign copy_hold = writing_q[copy_slot] ||
-      (head_ready && head_write && (slot_q[wr_ptr_q] == copy_slot));
+      (head_ready && head_write && (slot_q[wr_ptr_q] == copy_slot)) || seg_copy_hold;
 
   kv_wr_req_t copy_wr_req;
   kv_wr_rsp_t [1:0] copy_wr_rsp;
@@ -505,7 +598,7 @@ module arn_app #(
       .done_ack_i       (1'b1),
       .slot_o           (copy_slot),
       .hold_i           (copy_hold),
-      .append_out_i     (writing_q[copy_slot]),
+      .append_out_i     (writing_q[copy_slot] || seg_copy_out),
       .wr_busy_o        (copy_wr_busy),
       .copy_rd_valid_o  (copy_rd_valid_o),
       .copy_rd_ready_i  (copy_rd_ready_i),
@@ -516,7 +609,7 @@ module arn_app #(
       .hz_ret_ready_i   (hz_ret_ready_i),
       .hz_ret_o         (hz_ret_o),
       .block_o          (copy_block),
-      .port_idle_i      ({v_idle, k_idle}),
+      .port_idle_i      ({v_idle && !seg_own[1], k_idle && !seg_own[0]}),
       .own_o            (copy_own),
       .wr_req_o         (copy_wr_req),
       .wr_rsp_i         (copy_wr_rsp),
@@ -526,16 +619,138 @@ module arn_app #(
       .b_mine_o         (copy_b_mine)
   );
 
-  // Give a port to the copy while it owns it, and hold the row writer there
+  // Segment appends of chunk jobs
+  sys_rd_req_t seg_rd_req;
+  sys_rd_rsp_t seg_rd_rsp;
+  logic [1:0] seg_want;
+  logic [1:0] seg_grant;
+  kv_wr_req_t [1:0] seg_wr_req;
+  kv_wr_rsp_t [1:0] seg_wr_rsp;
+
+  arn_app_seg #(
+      .sys_rd_req_t(sys_rd_req_t),
+      .sys_rd_rsp_t(sys_rd_rsp_t),
+      .kv_wr_req_t (kv_wr_req_t),
+      .kv_wr_rsp_t (kv_wr_rsp_t),
+      .SLOTS       (GATES),
+      .SEGS        (SEGS),
+      .WORDS       (SEG_WORDS),
+      .JOBS        (SEG_JOBS)
+  ) u_seg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .live_i        (live_q),
+      .glb_cfg_i     (glb_cfg_i),
+      .job_valid_i   (job_fire && job_multi),
+      .job_ready_o   (seg_job_ready),
+      .job_i         (job_i),
+      .req_take_i    (seg_take),
+      .req_ready_o   (seg_req_ready),
+      .req_i         (req_i),
+      .gate_free_i   (gate_free),
+      .gate_idx_i    (gate_free_idx),
+      .gate_take_o   (seg_gate_take),
+      .gate_entry_o  (seg_gate_entry),
+      .gate_rel_o    (seg_gate_rel),
+      .gate_rel_idx_o(seg_gate_rel_idx),
+      .cp_wait_i     (cp_wait_q),
+      .done_valid_o  (seg_done_valid),
+      .done_ready_i  (seg_done_ready),
+      .done_o        (seg_done),
+      .copy_slot_i   (copy_slot),
+      .copy_busy_i   (copy_wr_busy),
+      .copy_block_i  (copy_block),
+      .copy_hold_o   (seg_copy_hold),
+      .copy_out_o    (seg_copy_out),
+      .sys_rd_req_o  (seg_rd_req),
+      .sys_rd_rsp_i  (seg_rd_rsp),
+      .want_o        (seg_want),
+      .grant_i       (seg_grant),
+      .own_o         (seg_own),
+      .wr_req_o      (seg_wr_req),
+      .wr_rsp_i      (seg_wr_rsp),
+      .b_valid_i     ({v_b_valid, k_b_valid}),
+      .b_id_i        ({v_b_id, k_b_id}),
+      .b_err_i       ({v_b_err, k_b_err}),
+      .b_mine_o      (seg_b_mine)
+  );
+
+  // Give a segment burst a port that is idle, after the row writes of one-token jobs
+  assign seg_grant[0] = seg_want[0] && !(head_ready && head_write) && !copy_own[0] && k_idle;
+  assign seg_grant[1] = seg_want[1] && !(head_ready && head_write) && !copy_own[1] && v_idle;
+
+  // Give a port to the copy or a segment while it owns it, and hold the row writer there
   always_comb begin
-    kv0_wr_req_o = copy_own[0] ? copy_wr_req : row_wr_req[0];
-    kv1_wr_req_o = copy_own[1] ? copy_wr_req : row_wr_req[1];
+    kv0_wr_req_o = copy_own[0] ? copy_wr_req : (seg_own[0] ? seg_wr_req[0] : row_wr_req[0]);
+    kv1_wr_req_o = copy_own[1] ? copy_wr_req : (seg_own[1] ? seg_wr_req[1] : row_wr_req[1]);
     row_wr_rsp[0] = kv0_wr_rsp_i;
     row_wr_rsp[1] = kv1_wr_rsp_i;
-    row_wr_rsp[0].aw_ready = kv0_wr_rsp_i.aw_ready && !copy_own[0];
-    row_wr_rsp[0].w_ready = kv0_wr_rsp_i.w_ready && !copy_own[0];
-    row_wr_rsp[1].aw_ready = kv1_wr_rsp_i.aw_ready && !copy_own[1];
-    row_wr_rsp[1].w_ready = kv1_wr_rsp_i.w_ready && !copy_own[1];
+    row_wr_rsp[0].aw_ready = kv0_wr_rsp_i.aw_ready && !copy_own[0] && !seg_own[0];
+    row_wr_rsp[0].w_ready = kv0_wr_rsp_i.w_ready && !copy_own[0] && !seg_own[0];
+    row_wr_rsp[1].aw_ready = kv1_wr_rsp_i.aw_ready && !copy_own[1] && !seg_own[1];
+    row_wr_rsp[1].w_ready = kv1_wr_rsp_i.w_ready && !copy_own[1] && !seg_own[1];
+    seg_wr_rsp[0] = kv0_wr_rsp_i;
+    seg_wr_rsp[1] = kv1_wr_rsp_i;
+    seg_wr_rsp[0].aw_ready = kv0_wr_rsp_i.aw_ready && !copy_own[0] && seg_own[0];
+    seg_wr_rsp[0].w_ready = kv0_wr_rsp_i.w_ready && !copy_own[0] && seg_own[0];
+    seg_wr_rsp[1].aw_ready = kv1_wr_rsp_i.aw_ready && !copy_own[1] && seg_own[1];
+    seg_wr_rsp[1].w_ready = kv1_wr_rsp_i.w_ready && !copy_own[1] && seg_own[1];
+  end
+
+  // Share the sys read port, row reads first. Beats of one ID come back in request order, so a
+  // queue of the requesters steers them.
+  localparam int unsigned RD_ORDER = 32;
+
+  logic ar_seg;
+  logic ar_lock_q;
+  logic ar_lock_seg_q;
+  logic ar_room;
+  logic ar_fire;
+  logic r_seg;
+  logic r_order_valid;
+  logic r_fire;
+
+  assign ar_seg = ar_lock_q ? ar_lock_seg_q : !row_rd_req.ar_valid;
+  assign ar_fire = sys_rd_req_o.ar_valid && sys_rd_rsp_i.ar_ready;
+  assign r_fire = sys_rd_rsp_i.r_valid && sys_rd_req_o.r_ready;
+
+  arn_fifo #(
+      .T    (logic),
+      .DEPTH(RD_ORDER)
+  ) u_rd_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_fire),
+      .in_ready_o (ar_room),
+      .in_data_i  (ar_seg),
+      .out_valid_o(r_order_valid),
+      .out_ready_i(r_fire && sys_rd_rsp_i.r.last),
+      .out_data_o (r_seg),
+      .count_o    ()
+  );
+
+  always_comb begin
+    sys_rd_req_o = ar_seg ? seg_rd_req : row_rd_req;
+    sys_rd_req_o.ar_valid = (ar_seg ? seg_rd_req.ar_valid : row_rd_req.ar_valid) && ar_room;
+    sys_rd_req_o.r_ready = (r_order_valid && r_seg) ? seg_rd_req.r_ready : row_rd_req.r_ready;
+    row_rd_rsp = sys_rd_rsp_i;
+    row_rd_rsp.ar_ready = sys_rd_rsp_i.ar_ready && !ar_seg && ar_room;
+    row_rd_rsp.r_valid = sys_rd_rsp_i.r_valid && r_order_valid && !r_seg;
+    seg_rd_rsp = sys_rd_rsp_i;
+    seg_rd_rsp.ar_ready = sys_rd_rsp_i.ar_ready && ar_seg && ar_room;
+    seg_rd_rsp.r_valid = sys_rd_rsp_i.r_valid && r_order_valid && r_seg;
+  end
+
+  // Hold the chosen requester while its address waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_lock_q <= 1'b0;
+      ar_lock_seg_q <= 1'b0;
+    end else begin
+      ar_lock_q <= sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready;
+      ar_lock_seg_q <= ar_seg;
+    end
   end
 
   // Unused fields
@@ -567,10 +782,10 @@ module arn_app #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> req_i.job == req_slot);
   a_k_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      k_b_valid && !copy_b_mine[0] |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
+      k_b_valid && !copy_b_mine[0] && !seg_b_mine[0] |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
   a_v_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v_b_valid && !copy_b_mine[1] |-> writing_q[v_b_id] && !v_done_q[v_b_id]);
+      v_b_valid && !copy_b_mine[1] && !seg_b_mine[1] |-> writing_q[v_b_id] && !v_done_q[v_b_id]);
   a_gate_until_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       launch |-> gate_q[slot_q[wr_ptr_q]].valid);
@@ -578,18 +793,20 @@ module arn_app #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (writing_q & ~gate_valid) == '0);
   a_aw_gated_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv0_wr_req_o.aw_valid && !copy_own[0] |-> gate_q[JOB_W'(kv0_wr_req_o.aw.id)].valid);
+      kv0_wr_req_o.aw_valid && !copy_own[0] && !seg_own[0] |->
+      gate_q[JOB_W'(kv0_wr_req_o.aw.id)].valid);
   a_aw_gated_v :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv1_wr_req_o.aw_valid && !copy_own[1] |-> gate_q[JOB_W'(kv1_wr_req_o.aw.id)].valid);
+      kv1_wr_req_o.aw_valid && !copy_own[1] && !seg_own[1] |->
+      gate_q[JOB_W'(kv1_wr_req_o.aw.id)].valid);
   a_aw_page_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv0_wr_req_o.aw_valid && !copy_own[0] |->
+      kv0_wr_req_o.aw_valid && !copy_own[0] && !seg_own[0] |->
       PAGE_ID_W'((kv0_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> (glb_cfg_i.page_16k ? 14 : 13)) ==
       gate_q[JOB_W'(kv0_wr_req_o.aw.id)].page);
   a_aw_page_v :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv1_wr_req_o.aw_valid && !copy_own[1] |->
+      kv1_wr_req_o.aw_valid && !copy_own[1] && !seg_own[1] |->
       PAGE_ID_W'((kv1_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> (glb_cfg_i.page_16k ? 14 : 13)) ==
       gate_q[JOB_W'(kv1_wr_req_o.aw.id)].page);
   a_copy_rows :
@@ -601,20 +818,44 @@ module arn_app #(
       copy_start && $stable(cq_head));
   a_copy_job_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_start |-> cp_wait_q[cq_head.slot] && gate_q[cq_head.slot].valid &&
-      (gate_q[cq_head.slot].lo == '0));
+      copy_start |-> cp_wait_q[cq_head.slot] && (cq_head.seg || (gate_q[cq_head.slot].valid &&
+      (gate_q[cq_head.slot].lo == '0))));
   // The copy and the append of one job never have writes out together
   a_copy_append_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_wr_busy |-> !writing_q[copy_slot]);
   // The gate of a copying job is held until its copy has finished
+  logic [SLOTS-1:0] cp_seg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire && copy_wanted) cp_seg_q[req_slot] <= req_chunk;
+  end
+
   a_copy_gate_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (cp_wait_q & ~gate_valid) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cp_wait_q & ~cp_seg_q & ~gate_valid) == '0);
   a_copy_not_writing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_own != '0) |-> !launch);
   a_req_fmt :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_fire |-> (req_i.fmt == FMT_FP8) == req_fp8);
+      req_fire && !req_chunk |-> (req_i.fmt == FMT_FP8) == req_fp8);
+  // A port carries the bursts of one writer at a time
+  a_port_owner_k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(copy_own[0] && seg_own[0]) && !(seg_own[0] && !k_idle) && !(seg_grant[0] && launch));
+  a_port_owner_v :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(copy_own[1] && seg_own[1]) && !(seg_own[1] && !v_idle) && !(seg_grant[1] && launch));
+  a_chunk_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sts_valid_o && sts_head.chunk |-> chunk_head.job == sts_head.slot);
+  a_rd_beat_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> r_order_valid);
+  a_rd_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid && $stable(
+      sys_rd_req_o.ar
+  ));
 `endif
 
 endmodule

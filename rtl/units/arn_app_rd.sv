@@ -14,6 +14,7 @@ module arn_app_rd #(
     input  logic                                   job_valid_i,
     output logic                                   job_ready_o,
     input  arn_pkg::job_t                          job_i,
+    input  logic                                   job_read_i,
     input  logic                                   buf_free_i,
     input  logic          [             BUF_W-1:0] alloc_ptr_i,
     output logic                                   job_fire_o,
@@ -74,7 +75,8 @@ module arn_app_rd #(
   recip_t recip_out;
   logic job_fp8;
 
-  assign job_fp8 = (job_i.snap.fmt == FMT_FP8);
+  // A job that reads no row here takes its buffer for the order alone
+  assign job_fp8 = (job_i.snap.fmt == FMT_FP8) && job_read_i;
   assign recip_in_valid = (job_fire && job_fp8) || v_scale_pending_q;
   assign recip_in_tag = v_scale_pending_q ? {v_scale_buf_q, 1'b1} : {alloc_ptr_i, 1'b0};
   assign recip_in_scale = v_scale_pending_q ? v_scale_q : job_i.snap.k_scale;
@@ -143,7 +145,7 @@ module arn_app_rd #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_fire),
+      .in_valid_i (job_fire && job_read_i),
       .in_ready_o (rd_in_ready),
       .in_data_i  (rd_in),
       .out_valid_o(rd_valid),
@@ -156,7 +158,7 @@ module arn_app_rd #(
   logic ar_valid;
   rd_job_t ar_job;
 
-  assign ar_valid = rd_valid || job_fire;
+  assign ar_valid = rd_valid || (job_fire && job_read_i);
   assign ar_job   = rd_valid ? rd_head : rd_in;
   assign ar_fire  = ar_valid && sys_rd_rsp_i.ar_ready;
   assign rd_pop   = ar_fire && ar_half_q;
