@@ -161,11 +161,31 @@ module arn_app_rd #(
   assign ar_valid = rd_valid || (job_fire && job_read_i);
   assign ar_job   = rd_valid ? rd_head : rd_in;
   assign ar_fire  = ar_valid && sys_rd_rsp_i.ar_ready;
-  assign rd_pop   = ar_fire && ar_half_q;
+  // A row that crosses 4 KB is read in two bursts, the second from the boundary on
+  localparam int unsigned BEATS_4K = 256;
+
+  logic ar_part_q;
+  logic [ADDR_W-1:0] row_addr;
+  logic [8:0] to_4k;
+  logic split;
+
+  assign row_addr = ar_half_q ? ar_job.v_addr : ar_job.k_addr;
+  assign to_4k = 9'(BEATS_4K) - {1'b0, row_addr[11:4]};
+  assign split = (to_4k < 9'(ROW_BEATS));
+  assign rd_pop = ar_fire && ar_half_q && (!split || ar_part_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ar_half_q <= 1'b0;
-    else if (ar_fire) ar_half_q <= !ar_half_q;
+    if (!rst_ni) begin
+      ar_half_q <= 1'b0;
+      ar_part_q <= 1'b0;
+    end else if (ar_fire) begin
+      if (split && !ar_part_q) begin
+        ar_part_q <= 1'b1;
+      end else begin
+        ar_part_q <= 1'b0;
+        ar_half_q <= !ar_half_q;
+      end
+    end
   end
 
   // Buffers whose data is on its way, in request order
@@ -180,7 +200,7 @@ module arn_app_rd #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ar_fire && !ar_half_q),
+      .in_valid_i (ar_fire && !ar_half_q && !ar_part_q),
       .in_ready_o (order_in_ready),
       .in_data_i  (ar_job.buf_idx),
       .out_valid_o(land_valid),
@@ -203,8 +223,9 @@ module arn_app_rd #(
   always_comb begin
     sys_rd_req_o = '0;
     sys_rd_req_o.ar_valid = ar_valid;
-    sys_rd_req_o.ar.addr = ar_half_q ? ar_job.v_addr : ar_job.k_addr;
-    sys_rd_req_o.ar.len = 8'(ROW_BEATS - 1);
+    sys_rd_req_o.ar.addr = ar_part_q ? {row_addr[ADDR_W-1:12] + 1'b1, 12'h000} : row_addr;
+    sys_rd_req_o.ar.len = ar_part_q ? 8'(9'(ROW_BEATS) - to_4k - 1'b1) :
+        (split ? 8'(to_4k - 1'b1) : 8'(ROW_BEATS - 1));
     sys_rd_req_o.r_ready = r_ready;
   end
 
@@ -296,7 +317,12 @@ module arn_app_rd #(
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> land_valid);
   a_order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire && !ar_half_q |-> order_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_fire && !ar_half_q && !ar_part_q |-> order_in_ready);
+  a_ar_in_4k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sys_rd_req_o.ar_valid |->
+      (32'(sys_rd_req_o.ar.addr[11:0]) + 16 * (32'(sys_rd_req_o.ar.len) + 1)) <= 4096);
   a_one_word_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bf16_we && fp8_we));
   a_one_landing :

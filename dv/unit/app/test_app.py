@@ -415,7 +415,7 @@ def chunk_job(bench, slot, page, t, count, fp8_layer=False, k_addr=None, v_addr=
 
 @cocotb.test()
 async def test_chunk_bf16(dut):
-    """Chunks across pages between one-token jobs, reads crossing 4 KB, pages checked."""
+    """Chunks across pages between one-token jobs, rows crossing 4 KB in both, pages checked."""
     await start(dut)
     bench = Bench(dut, 1)
     bench.add_job(chunk_job(bench, 0, 10, 0, 1))
@@ -423,7 +423,7 @@ async def test_chunk_bf16(dut):
     bench.add_job(chunk_job(bench, 2, 30, 7, 1))
     bench.add_job(chunk_job(bench, 3, 40, 31, 70, k_addr=0x140FF0, v_addr=0x160010))
     bench.add_job(chunk_job(bench, 4, 50, 3, 2))
-    bench.add_job(chunk_job(bench, 5, 60, 12, 1))
+    bench.add_job(chunk_job(bench, 5, 60, 12, 1, k_addr=0x1A0F80, v_addr=0x1B0FF0))
     await bench.run()
     dut._log.info("BF16 chunks done in %d cycles", bench.cycle)
 
