@@ -410,7 +410,9 @@ module arn_app #(
     assign c_end[i] = !cp_wait_q[i] || (copy_done && (copy_slot == JOB_W'(i)));
   end
 
-  // Lend a free entry to each segment, the lowest free one
+  // Lend each segment the lowest free entry. One-token jobs hold at most BUFS + STS_DEPTH entries
+  // and segments at most SEGS, so at the default sizes a segment finds one at once. With fewer
+  // job slots its request waits instead, and the entries free up on B responses alone.
   always_comb begin
     gate_free = 1'b0;
     gate_free_idx = '0;
