@@ -489,9 +489,9 @@ module arn_app #(
         // Both responses are back
         if (both_back[i]) begin
           writing_q[i] <= 1'b0;
-          k_done_q[i] <= 1'b0;
-          v_done_q[i] <= 1'b0;
-          b_done_q[i] <= 1'b1;
+          k_done_q[i]  <= 1'b0;
+          v_done_q[i]  <= 1'b0;
+          b_done_q[i]  <= 1'b1;
         end
 
         if (sts_pop && (sts_head.slot == JOB_W'(i)) && sts_head.wait_b) begin
@@ -558,8 +558,7 @@ module arn_app #(
   logic head_done;
 
   assign head_copy_err = cp_had_q[sts_head.slot] && (cp_sts_q[sts_head.slot] != ST_OK);
-  assign head_done = sts_head.chunk ? chunk_valid :
-      (!sts_head.wait_b || b_done_q[sts_head.slot]);
+  assign head_done = sts_head.chunk ? chunk_valid : (!sts_head.wait_b || b_done_q[sts_head.slot]);
   assign sts_valid_o = sts_valid && head_done && !cp_wait_q[sts_head.slot];
   assign sts_pop = sts_valid_o && sts_ready_i;
   assign sts_o.job = sts_head.slot;
@@ -712,9 +711,9 @@ module arn_app #(
   logic r_order_valid;
   logic r_fire;
 
-  assign ar_seg = ar_lock_q ? ar_lock_seg_q : !row_rd_req.ar_valid;
+  assign ar_seg  = ar_lock_q ? ar_lock_seg_q : !row_rd_req.ar_valid;
   assign ar_fire = sys_rd_req_o.ar_valid && sys_rd_rsp_i.ar_ready;
-  assign r_fire = sys_rd_rsp_i.r_valid && sys_rd_req_o.r_ready;
+  assign r_fire  = sys_rd_rsp_i.r_valid && sys_rd_req_o.r_ready;
 
   arn_fifo #(
       .T    (logic),
@@ -817,15 +816,16 @@ module arn_app #(
   // A queued copy stays at the head until the copier takes it, and belongs to a waiting job
   a_copy_start_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start && !copy_idle |=>
-      copy_start && $stable(cq_head));
+      copy_start && $stable(
+      cq_head
+  ));
   a_copy_job_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_start |-> cp_wait_q[cq_head.slot] && (cq_head.seg || (gate_q[cq_head.slot].valid &&
       (gate_q[cq_head.slot].lo == '0))));
   // The copy and the append of one job never have writes out together
   a_copy_append_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_wr_busy |-> !writing_q[copy_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_wr_busy |-> !writing_q[copy_slot]);
   // The gate of a copying job is held until its copy has finished
   logic [SLOTS-1:0] cp_seg_q;
 

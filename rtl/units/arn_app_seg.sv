@@ -11,50 +11,50 @@ module arn_app_seg #(
     parameter int unsigned JOBS = 4,
     localparam int unsigned GATE_W = $clog2(SLOTS)
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           live_i,
-    input  arn_pkg::glb_cfg_t                              glb_cfg_i,
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       live_i,
+    input  arn_pkg::glb_cfg_t                                          glb_cfg_i,
     // Chunk jobs at dispatch
-    input  logic                                           job_valid_i,
-    output logic                                           job_ready_o,
-    input  arn_pkg::job_t                                  job_i,
+    input  logic                                                       job_valid_i,
+    output logic                                                       job_ready_o,
+    input  arn_pkg::job_t                                              job_i,
     // Segment appends from bt
-    input  logic                                           req_take_i,
-    output logic                                           req_ready_o,
-    input  arn_pkg::app_req_t                              req_i,
+    input  logic                                                       req_take_i,
+    output logic                                                       req_ready_o,
+    input  arn_pkg::app_req_t                                          req_i,
     // Gate entries, taken where the table has a free one
-    input  logic                                           gate_free_i,
-    input  logic              [                GATE_W-1:0] gate_idx_i,
-    output logic                                           gate_take_o,
-    output arn_pkg::gate_t                                 gate_entry_o,
-    output logic                                           gate_rel_o,
-    output logic              [                GATE_W-1:0] gate_rel_idx_o,
+    input  logic                                                       gate_free_i,
+    input  logic              [        GATE_W-1:0]                     gate_idx_i,
+    output logic                                                       gate_take_o,
+    output arn_pkg::gate_t                                             gate_entry_o,
+    output logic                                                       gate_rel_o,
+    output logic              [        GATE_W-1:0]                     gate_rel_idx_o,
     // Copies still running, per job slot
-    input  logic              [                 SLOTS-1:0] cp_wait_i,
+    input  logic              [         SLOTS-1:0]                     cp_wait_i,
     // Outcome of each chunk job, after the last B response of its last segment
-    output logic                                           done_valid_o,
-    input  logic                                           done_ready_i,
-    output arn_pkg::app_sts_t                              done_o,
+    output logic                                                       done_valid_o,
+    input  logic                                                       done_ready_i,
+    output arn_pkg::app_sts_t                                          done_o,
     // Copy beside the segment writes of the same job
-    input  logic              [        arn_pkg::JOB_W-1:0] copy_slot_i,
-    input  logic                                           copy_busy_i,
-    input  logic                                           copy_block_i,
-    output logic                                           copy_hold_o,
-    output logic                                           copy_out_o,
+    input  logic              [arn_pkg::JOB_W-1:0]                     copy_slot_i,
+    input  logic                                                       copy_busy_i,
+    input  logic                                                       copy_block_i,
+    output logic                                                       copy_hold_o,
+    output logic                                                       copy_out_o,
     // New K and V reads
-    output sys_rd_req_t                                    sys_rd_req_o,
-    input  sys_rd_rsp_t                                    sys_rd_rsp_i,
+    output sys_rd_req_t                                                sys_rd_req_o,
+    input  sys_rd_rsp_t                                                sys_rd_rsp_i,
     // Writes, K on kv0 and V on kv1
-    output logic              [                       1:0] want_o,
-    input  logic              [                       1:0] grant_i,
-    output logic              [                       1:0] own_o,
-    output kv_wr_req_t        [                       1:0] wr_req_o,
-    input  kv_wr_rsp_t        [                       1:0] wr_rsp_i,
-    input  logic              [                       1:0] b_valid_i,
-    input  logic              [                       1:0][arn_pkg::JOB_W-1:0] b_id_i,
-    input  logic              [                       1:0] b_err_i,
-    output logic              [                       1:0] b_mine_o
+    output logic              [               1:0]                     want_o,
+    input  logic              [               1:0]                     grant_i,
+    output logic              [               1:0]                     own_o,
+    output kv_wr_req_t        [               1:0]                     wr_req_o,
+    input  kv_wr_rsp_t        [               1:0]                     wr_rsp_i,
+    input  logic              [               1:0]                     b_valid_i,
+    input  logic              [               1:0][arn_pkg::JOB_W-1:0] b_id_i,
+    input  logic              [               1:0]                     b_err_i,
+    output logic              [               1:0]                     b_mine_o
 );
 
   import arn_pkg::*;
@@ -207,7 +207,7 @@ module arn_app_seg #(
             (seg_q[SEG_W'(rel_ptr_q + SEG_W'(k))].job == b_id_i[p]) &&
             (out_q[SEG_W'(rel_ptr_q + SEG_W'(k))][p] != '0)) begin
           b_hit[p] = '0;
-          b_hit[p][SEG_W'(rel_ptr_q + SEG_W'(k))] = 1'b1;
+          b_hit[p][SEG_W'(rel_ptr_q+SEG_W'(k))] = 1'b1;
         end
       end
     end

@@ -9,35 +9,35 @@ module arn_app_seg_rd #(
     parameter int unsigned SEG_W = 2,
     localparam int unsigned WORD_W = $clog2(WORDS)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   live_i,
-    input  arn_pkg::glb_cfg_t                      glb_cfg_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       live_i,
+    input  arn_pkg::glb_cfg_t                          glb_cfg_i,
     // Chunk jobs at dispatch
-    input  logic                                   job_valid_i,
-    output logic                                   job_ready_o,
-    input  arn_pkg::job_t                          job_i,
+    input  logic                                       job_valid_i,
+    output logic                                       job_ready_o,
+    input  arn_pkg::job_t                              job_i,
     // Segment to read, and its end
-    input  logic                                   seg_valid_i,
-    input  logic              [         SEG_W-1:0] seg_idx_i,
-    input  arn_pkg::app_req_t                      seg_i,
-    output logic                                   seg_done_o,
+    input  logic                                       seg_valid_i,
+    input  logic              [             SEG_W-1:0] seg_idx_i,
+    input  arn_pkg::app_req_t                          seg_i,
+    output logic                                       seg_done_o,
     // New K and V reads
-    output sys_rd_req_t                            sys_rd_req_o,
-    input  sys_rd_rsp_t                            sys_rd_rsp_i,
+    output sys_rd_req_t                                sys_rd_req_o,
+    input  sys_rd_rsp_t                                sys_rd_rsp_i,
     // Pieces for the writers, K and V
-    output logic              [               1:0] piece_valid_o,
-    input  logic              [               1:0] piece_ready_i,
-    output piece_t                                 piece_o,
+    output logic              [                   1:0] piece_valid_o,
+    input  logic              [                   1:0] piece_ready_i,
+    output piece_t                                     piece_o,
     // Ring words and pieces whose last word has landed
-    output logic              [               1:0] buf_we_o,
-    output logic              [        WORD_W-1:0] buf_waddr_o,
+    output logic              [                   1:0] buf_we_o,
+    output logic              [            WORD_W-1:0] buf_waddr_o,
     output logic              [arn_pkg::KV_DATA_W-1:0] buf_wdata_o,
-    output logic              [               1:0] landed_o,
-    input  logic              [               1:0] free_i,
+    output logic              [                   1:0] landed_o,
+    input  logic              [                   1:0] free_i,
     // Beats that came back with an error
-    output logic                                   err_o,
-    output logic              [         SEG_W-1:0] err_seg_o
+    output logic                                       err_o,
+    output logic              [             SEG_W-1:0] err_seg_o
 );
 
   import arn_pkg::*;
@@ -70,9 +70,9 @@ module arn_app_seg_rd #(
   } land_t;
 
   typedef struct packed {
-    logic             half;
-    logic [2:0]       beat;
-    logic             last;
+    logic       half;
+    logic [2:0] beat;
+    logic       last;
   } cvt_side_t;
 
   typedef enum logic [1:0] {
@@ -145,7 +145,7 @@ module arn_app_seg_rd #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_pending_q <= 1'b0;
-      recip_ok_q <= '0;
+      recip_ok_q  <= '0;
     end else begin
       v_pending_q <= ctx_load && job_head.fp8;
       if (ctx_load) recip_ok_q <= job_head.fp8 ? 2'b00 : 2'b11;
@@ -260,14 +260,14 @@ module arn_app_seg_rd #(
               ar_addr_q <= ar_addr_q + ADDR_W'({ar_beats, 4'b0});
               ar_left_q <= ar_left_q - ar_beats;
             end else if (!ar_half_q) begin
-              ar_half_q <= 1'b1;
+              ar_half_q  <= 1'b1;
               ar_first_q <= 1'b1;
-              ar_addr_q <= piece_src;
-              ar_left_q <= piece_beats;
+              ar_addr_q  <= piece_src;
+              ar_left_q  <= piece_beats;
             end else begin
-              row_q <= row_q + ROW_W'(prow_q);
+              row_q  <= row_q + ROW_W'(prow_q);
               left_q <= left_q - prow_q;
-              off_q <= off_q + OFF_W'({prow_q, 8'b0});
+              off_q  <= off_q + OFF_W'({prow_q, 8'b0});
               if (left_q == prow_q) begin
                 state_q <= S_IDLE;
                 if (last_q) ctx_valid_q <= 1'b0;
@@ -296,14 +296,14 @@ module arn_app_seg_rd #(
   // Piece halves whose beats are on their way
   land_t land_in;
   land_t land_head;
-  logic land_valid;
-  logic land_pop;
-  logic land_fifo_ready;
+  logic  land_valid;
+  logic  land_pop;
+  logic  land_fifo_ready;
 
-  assign land_in.half = ar_half_q;
-  assign land_in.fp8 = ctx_q.fp8;
+  assign land_in.half  = ar_half_q;
+  assign land_in.fp8   = ctx_q.fp8;
   assign land_in.beats = BEAT_CNT_W'(piece_beats);
-  assign land_in.seg = seg_q;
+  assign land_in.seg   = seg_q;
 
   arn_fifo #(
       .T    (land_t),

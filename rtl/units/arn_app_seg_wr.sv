@@ -82,8 +82,9 @@ module arn_app_seg_wr #(
   logic [ADDR_W-1:0] k_addr;
   logic [ADDR_W-1:0] aw_addr;
 
-  assign k_addr = {head.page_part, head.fp8 ? PAGE_SHIFT'({head.row, 7'b0}) :
-      PAGE_SHIFT'({head.row, 8'b0})};
+  assign k_addr = {
+    head.page_part, head.fp8 ? PAGE_SHIFT'({head.row, 7'b0}) : PAGE_SHIFT'({head.row, 8'b0})
+  };
   assign aw_addr = V_HALF ? k_addr + (head.fp8 ? FP8_V_OFFSET : V_OFFSET) : k_addr;
 
   // Address phase
