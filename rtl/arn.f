@@ -51,6 +51,7 @@ units/arn_app_wr.sv
 units/arn_app_seg_rd.sv
 units/arn_app_seg_wr.sv
 units/arn_app_seg.sv
+units/arn_app_rd_share.sv
 units/arn_app.sv
 units/arn_fch_freelist.sv
 units/arn_fch_store.sv

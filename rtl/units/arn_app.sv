@@ -698,61 +698,20 @@ module arn_app #(
     seg_wr_rsp[1].w_ready = kv1_wr_rsp_i.w_ready && !copy_own[1] && seg_own[1];
   end
 
-  // Share the sys read port, row reads first. Beats of one ID come back in request order, so a
-  // queue of the requesters steers them.
-  localparam int unsigned RD_ORDER = 32;
-
-  logic ar_seg;
-  logic ar_lock_q;
-  logic ar_lock_seg_q;
-  logic ar_room;
-  logic ar_fire;
-  logic r_seg;
-  logic r_order_valid;
-  logic r_fire;
-
-  assign ar_seg  = ar_lock_q ? ar_lock_seg_q : !row_rd_req.ar_valid;
-  assign ar_fire = sys_rd_req_o.ar_valid && sys_rd_rsp_i.ar_ready;
-  assign r_fire  = sys_rd_rsp_i.r_valid && sys_rd_req_o.r_ready;
-
-  arn_fifo #(
-      .T    (logic),
-      .DEPTH(RD_ORDER)
-  ) u_rd_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ar_fire),
-      .in_ready_o (ar_room),
-      .in_data_i  (ar_seg),
-      .out_valid_o(r_order_valid),
-      .out_ready_i(r_fire && sys_rd_rsp_i.r.last),
-      .out_data_o (r_seg),
-      .count_o    ()
+  // Share the sys read port, row reads first
+  arn_app_rd_share #(
+      .sys_rd_req_t(sys_rd_req_t),
+      .sys_rd_rsp_t(sys_rd_rsp_t)
+  ) u_rd_share (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .row_req_i(row_rd_req),
+      .row_rsp_o(row_rd_rsp),
+      .seg_req_i(seg_rd_req),
+      .seg_rsp_o(seg_rd_rsp),
+      .sys_req_o(sys_rd_req_o),
+      .sys_rsp_i(sys_rd_rsp_i)
   );
-
-  always_comb begin
-    sys_rd_req_o = ar_seg ? seg_rd_req : row_rd_req;
-    sys_rd_req_o.ar_valid = (ar_seg ? seg_rd_req.ar_valid : row_rd_req.ar_valid) && ar_room;
-    sys_rd_req_o.r_ready = (r_order_valid && r_seg) ? seg_rd_req.r_ready : row_rd_req.r_ready;
-    row_rd_rsp = sys_rd_rsp_i;
-    row_rd_rsp.ar_ready = sys_rd_rsp_i.ar_ready && !ar_seg && ar_room;
-    row_rd_rsp.r_valid = sys_rd_rsp_i.r_valid && r_order_valid && !r_seg;
-    seg_rd_rsp = sys_rd_rsp_i;
-    seg_rd_rsp.ar_ready = sys_rd_rsp_i.ar_ready && ar_seg && ar_room;
-    seg_rd_rsp.r_valid = sys_rd_rsp_i.r_valid && r_order_valid && r_seg;
-  end
-
-  // Hold the chosen requester while its address waits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_lock_q <= 1'b0;
-      ar_lock_seg_q <= 1'b0;
-    end else begin
-      ar_lock_q <= sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready;
-      ar_lock_seg_q <= ar_seg;
-    end
-  end
 
   // Unused fields
   logic unused;
@@ -851,13 +810,6 @@ module arn_app #(
   a_chunk_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sts_valid_o && sts_head.chunk |-> chunk_head.job == sts_head.slot);
-  a_rd_beat_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> r_order_valid);
-  a_rd_ar_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid && $stable(
-      sys_rd_req_o.ar
-  ));
 `endif
 
 endmodule

@@ -13,5 +13,6 @@
 ../../../rtl/units/arn_app_seg_rd.sv
 ../../../rtl/units/arn_app_seg_wr.sv
 ../../../rtl/units/arn_app_seg.sv
+../../../rtl/units/arn_app_rd_share.sv
 ../../../rtl/units/arn_app.sv
 arn_app_tb.sv
