@@ -52,6 +52,10 @@ units/arn_app_cvt.sv
 units/arn_app_rd.sv
 units/arn_app_copy.sv
 units/arn_app_wr.sv
+units/arn_app_seg_rd.sv
+units/arn_app_seg_wr.sv
+units/arn_app_seg.sv
+units/arn_app_rd_share.sv
 units/arn_app.sv
 units/arn_fch_freelist.sv
 units/arn_fch_store.sv

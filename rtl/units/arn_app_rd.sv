@@ -14,6 +14,7 @@ module arn_app_rd #(
     input  logic                                   job_valid_i,
     output logic                                   job_ready_o,
     input  arn_pkg::job_t                          job_i,
+    input  logic                                   job_read_i,
     input  logic                                   buf_free_i,
     input  logic          [             BUF_W-1:0] alloc_ptr_i,
     output logic                                   job_fire_o,
@@ -74,7 +75,8 @@ module arn_app_rd #(
   recip_t recip_out;
   logic job_fp8;
 
-  assign job_fp8 = (job_i.snap.fmt == FMT_FP8);
+  // A job that reads no row here takes its buffer for the order alone
+  assign job_fp8 = (job_i.snap.fmt == FMT_FP8) && job_read_i;
   assign recip_in_valid = (job_fire && job_fp8) || v_scale_pending_q;
   assign recip_in_tag = v_scale_pending_q ? {v_scale_buf_q, 1'b1} : {alloc_ptr_i, 1'b0};
   assign recip_in_scale = v_scale_pending_q ? v_scale_q : job_i.snap.k_scale;
@@ -143,7 +145,7 @@ module arn_app_rd #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_fire),
+      .in_valid_i (job_fire && job_read_i),
       .in_ready_o (rd_in_ready),
       .in_data_i  (rd_in),
       .out_valid_o(rd_valid),
@@ -156,14 +158,34 @@ module arn_app_rd #(
   logic ar_valid;
   rd_job_t ar_job;
 
-  assign ar_valid = rd_valid || job_fire;
+  assign ar_valid = rd_valid || (job_fire && job_read_i);
   assign ar_job   = rd_valid ? rd_head : rd_in;
   assign ar_fire  = ar_valid && sys_rd_rsp_i.ar_ready;
-  assign rd_pop   = ar_fire && ar_half_q;
+  // A row that crosses 4 KB is read in two bursts, the second from the boundary on
+  localparam int unsigned BEATS_4K = 256;
+
+  logic ar_part_q;
+  logic [ADDR_W-1:0] row_addr;
+  logic [8:0] to_4k;
+  logic split;
+
+  assign row_addr = ar_half_q ? ar_job.v_addr : ar_job.k_addr;
+  assign to_4k = 9'(BEATS_4K) - {1'b0, row_addr[11:4]};
+  assign split = (to_4k < 9'(ROW_BEATS));
+  assign rd_pop = ar_fire && ar_half_q && (!split || ar_part_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ar_half_q <= 1'b0;
-    else if (ar_fire) ar_half_q <= !ar_half_q;
+    if (!rst_ni) begin
+      ar_half_q <= 1'b0;
+      ar_part_q <= 1'b0;
+    end else if (ar_fire) begin
+      if (split && !ar_part_q) begin
+        ar_part_q <= 1'b1;
+      end else begin
+        ar_part_q <= 1'b0;
+        ar_half_q <= !ar_half_q;
+      end
+    end
   end
 
   // Buffers whose data is on its way, in request order
@@ -178,7 +200,7 @@ module arn_app_rd #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ar_fire && !ar_half_q),
+      .in_valid_i (ar_fire && !ar_half_q && !ar_part_q),
       .in_ready_o (order_in_ready),
       .in_data_i  (ar_job.buf_idx),
       .out_valid_o(land_valid),
@@ -201,8 +223,9 @@ module arn_app_rd #(
   always_comb begin
     sys_rd_req_o = '0;
     sys_rd_req_o.ar_valid = ar_valid;
-    sys_rd_req_o.ar.addr = ar_half_q ? ar_job.v_addr : ar_job.k_addr;
-    sys_rd_req_o.ar.len = 8'(ROW_BEATS - 1);
+    sys_rd_req_o.ar.addr = ar_part_q ? {row_addr[ADDR_W-1:12] + 1'b1, 12'h000} : row_addr;
+    sys_rd_req_o.ar.len = ar_part_q ? 8'(9'(ROW_BEATS) - to_4k - 1'b1) :
+        (split ? 8'(to_4k - 1'b1) : 8'(ROW_BEATS - 1));
     sys_rd_req_o.r_ready = r_ready;
   end
 
@@ -294,7 +317,12 @@ module arn_app_rd #(
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> land_valid);
   a_order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire && !ar_half_q |-> order_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_fire && !ar_half_q && !ar_part_q |-> order_in_ready);
+  a_ar_in_4k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sys_rd_req_o.ar_valid |->
+      (32'(sys_rd_req_o.ar.addr[11:0]) + 16 * (32'(sys_rd_req_o.ar.len) + 1)) <= 4096);
   a_one_word_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bf16_we && fp8_we));
   a_one_landing :
