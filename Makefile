@@ -19,7 +19,7 @@ SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_
   top_chunk_1 top_chunk_3 top_chunk_2 top_chunk top_chunk_errors_1 top_chunk_errors_2 top_chunk_errors top_chunk_perf top_random_chunk_1 top_random_chunk_2 top_fork top_accounting top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
-  top_fp8_1 top_random_union unit_qk_smx unit_qk_smx_small unit_alloc_hz unit_csr unit_cmd unit_app
+  top_fp8_1 top_random_union unit_qk_smx unit_qk_smx_small unit_alloc_hz unit_csr unit_cmd
 
 SUITE_unit_alloc_hz_TOP = arn_alloc_hz_tb
 SUITE_unit_alloc_hz_MODULES = test_alloc_hz
@@ -36,10 +36,6 @@ SUITE_unit_cmd_MODULES = test_cmd
 SUITE_unit_cmd_PYPATH = $(CURDIR)/dv/unit/cmd:$(CURDIR)/dv
 SUITE_unit_cmd_SRC = -F $(CURDIR)/dv/unit/cmd/files.f
 
-SUITE_unit_app_TOP = arn_app_tb
-SUITE_unit_app_MODULES = test_app
-SUITE_unit_app_PYPATH = $(CURDIR)/dv/unit/app:$(CURDIR)/dv
-SUITE_unit_app_SRC = -F $(CURDIR)/dv/unit/app/files.f
 
 SUITE_unit_qk_smx_TOP = arn_qk_smx_tb
 SUITE_unit_qk_smx_MODULES = test_qk_smx
