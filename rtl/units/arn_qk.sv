@@ -40,7 +40,6 @@ module arn_qk #(
   localparam int unsigned BF16_MANT_W = 7;
   localparam int unsigned FP8_W = 8;
   localparam int unsigned FP32_W = 32;
-  localparam int unsigned PASSES = 2;
   // One head still takes a one-bit index
   localparam int unsigned FILL_W = (HEADS > 1) ? $clog2(HEADS) : 1;
   localparam int unsigned HEAD_CNT_W = $clog2(HEADS + 1);
@@ -66,15 +65,17 @@ module arn_qk #(
 
   typedef struct packed {
     logic [JOB_W-1:0] job;
-    logic [HEADS_W-1:0] num_heads;
+    pass_id_t pass;
+    logic [LANE_ROWS_W-1:0] rows;
     logic [FP32_W-1:0] sm_scale;
     logic [FP32_W-1:0] k_scale;
+    lane_mask_t mask;
   } ent_t;
 
   typedef struct packed {
     tok_kind_e kind;
     logic [JOB_W-1:0] job;
-    logic pass;
+    pass_id_t pass;
     logic [STATUS_W-1:0] status;
     logic [STG_W-1:0] stg;
     kv_fmt_e fmt;
@@ -84,6 +85,7 @@ module arn_qk #(
     logic [HEAD_CNT_W-1:0] heads;
     logic [FP32_W-1:0] sm_scale;
     logic [FP32_W-1:0] k_scale;
+    lane_mask_t mask;
   } meta_t;
 
   // Mark operands that are zero, infinite or NaN
@@ -134,10 +136,11 @@ module arn_qk #(
   end
 
   // Read queries into the store
-  ent_t act_job_q;
+  ent_t act_ent_q;
   logic act_valid;
-  logic [HEADS_W-1:0] act_heads_q;
-  logic [PASSES-1:0] act_err_q;
+  logic act_more;
+  logic [LANE_ROWS_W-1:0] act_rows_q;
+  logic act_err_q;
   logic ent_release;
   logic q_re;
   query_t q_rdata;
@@ -172,11 +175,6 @@ module arn_qk #(
 
   // Sequence passes
   state_e state_q;
-  logic pass_q;
-  // Copies of the pass bit for the head count and the beat fields, so that
-  // no single register drives the whole sequencer
-  (* keep *) logic pass_count_q;
-  (* keep *) logic pass_field_q;
   logic [FILL_W:0] fill_cnt_q;
   logic [ROW_W-1:0] row_q;
   logic row_active_q;
@@ -184,8 +182,6 @@ module arn_qk #(
   logic out_pop;
   ent_t cur;
   logic [HEAD_CNT_W-1:0] pass_heads;
-  logic [HEADS_W-1:0] pass_end;
-  logic two_pass;
   logic tok_in_read;
   logic emit;
   meta_t emit_meta;
@@ -197,11 +193,10 @@ module arn_qk #(
   logic [CHAIN-1:0] chain_valid_q;
   meta_t [CHAIN-1:0] chain_meta_q;
 
-  assign cur = act_job_q;
-  assign two_pass = (cur.num_heads > HEADS_W'(HEADS));
-  assign pass_heads = pass_count_q ? HEAD_CNT_W'(cur.num_heads - HEADS_W'(HEADS)) :
-      (two_pass ? HEAD_CNT_W'(HEADS) : HEAD_CNT_W'(cur.num_heads));
-  assign pass_end = pass_count_q ? cur.num_heads : HEADS_W'(pass_heads);
+  // The lanes of a pass are its rows
+  assign cur = act_ent_q;
+  assign pass_heads = HEAD_CNT_W'(cur.rows);
+
   // Walk the rows of the fetched words, two FP8 rows to a word
   always_comb begin
     if (slot_head.fmt == FMT_FP8) begin
@@ -232,10 +227,11 @@ module arn_qk #(
     q_re = 1'b0;
     emit_meta = '0;
     emit_meta.job = cur.job;
-    emit_meta.pass = pass_field_q;
+    emit_meta.pass = cur.pass;
     emit_meta.heads = pass_heads;
     emit_meta.sm_scale = cur.sm_scale;
     emit_meta.k_scale = cur.k_scale;
+    emit_meta.mask = cur.mask;
     case (state_q)
       ST_START: begin
         emit = (credit_q != '0);
@@ -251,11 +247,11 @@ module arn_qk #(
           if (slot_head.end_mark) begin
             emit_meta.kind   = TK_END;
             emit_meta.status = slot_head.status;
-            if (slot_head.status == ST_OK && act_err_q[pass_q]) begin
+            if (slot_head.status == ST_OK && act_err_q) begin
               emit_meta.status = ST_READ_ERR;
             end
             slot_pop = 1'b1;
-            ent_release = pass_q || !two_pass;
+            ent_release = 1'b1;
           end else begin
             emit_meta.kind = TK_TOKEN;
             emit_meta.stg = slot_head.stg;
@@ -274,9 +270,6 @@ module arn_qk #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
-      pass_q <= 1'b0;
-      pass_count_q <= 1'b0;
-      pass_field_q <= 1'b0;
       fill_cnt_q <= '0;
       row_q <= '0;
       row_active_q <= 1'b0;
@@ -290,25 +283,16 @@ module arn_qk #(
         end
         ST_WAIT: begin
           fill_cnt_q <= '0;
-          if (act_heads_q >= pass_end && !tok_in_read) state_q <= ST_FILL;
+          if (act_rows_q >= cur.rows && !tok_in_read) state_q <= ST_FILL;
         end
         ST_FILL: begin
           fill_cnt_q <= fill_cnt_q + 1'b1;
           if (fill_cnt_q == (FILL_W + 1)'(HEADS - 1)) state_q <= ST_RUN;
         end
         ST_RUN: begin
+          // Start the next pass at once when its entry was allocated before this release
           if (emit && slot_head.end_mark) begin
-            if (pass_q || !two_pass) begin
-              pass_q <= 1'b0;
-              pass_count_q <= 1'b0;
-              pass_field_q <= 1'b0;
-              state_q <= ST_IDLE;
-            end else begin
-              pass_q <= 1'b1;
-              pass_count_q <= 1'b1;
-              pass_field_q <= 1'b1;
-              state_q <= ST_START;
-            end
+            state_q <= act_more ? ST_START : ST_IDLE;
           end else if (emit) begin
             row_active_q <= !row_last;
             row_q <= row_cur + 1'b1;
@@ -325,7 +309,6 @@ module arn_qk #(
       .sys_rd_rsp_t(sys_rd_rsp_t),
       .ent_t       (ent_t),
       .query_t     (query_t),
-      .PASSES      (PASSES),
       .FILL_W      (FILL_W)
   ) u_query (
       .clk_i       (clk_i),
@@ -337,13 +320,13 @@ module arn_qk #(
       .sys_rd_req_o(sys_rd_req_o),
       .sys_rd_rsp_i(sys_rd_rsp_i),
       .act_valid_o (act_valid),
-      .act_job_o   (act_job_q),
-      .act_heads_o (act_heads_q),
+      .act_more_o  (act_more),
+      .act_ent_o   (act_ent_q),
+      .act_rows_o  (act_rows_q),
       .act_err_o   (act_err_q),
       .release_i   (ent_release),
       .q_re_i      (q_re),
-      .q_pass_i    (pass_field_q),
-      .q_head_i    (FILL_W'(fill_cnt_q)),
+      .q_row_i     (FILL_W'(fill_cnt_q)),
       .q_rdata_o   (q_rdata)
   );
 
@@ -561,7 +544,7 @@ module arn_qk #(
     score_o = '0;
     score_o.kind = out_meta.kind;
     score_o.job = out_meta.job;
-    score_o.pass = '{num: PASS_W'(out_meta.pass), last: 1'b0};
+    score_o.pass = out_meta.pass;
     score_o.status = out_meta.status;
     score_o.stg = out_meta.stg;
     score_o.fmt = out_meta.fmt;
@@ -571,6 +554,7 @@ module arn_qk #(
     score_o.heads = out_meta.heads;
     score_o.sm_scale = out_meta.sm_scale;
     score_o.k_scale = out_meta.k_scale;
+    score_o.mask = out_meta.mask;
     score_o.score = out_scores;
   end
 
@@ -585,6 +569,31 @@ module arn_qk #(
   end
 
 `ifndef SYNTHESIS
+  // Follow the released passes: a job's passes count up from 0 to its last pass
+  logic released_any_q;
+  logic [JOB_W-1:0] released_job_q;
+  pass_id_t released_pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_any_q <= 1'b0;
+      released_job_q <= '0;
+      released_pass_q <= '0;
+    end else if (ent_release) begin
+      released_any_q <= 1'b1;
+      released_job_q <= cur.job;
+      released_pass_q <= cur.pass;
+    end
+  end
+
+  a_pass_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_release && released_any_q |->
+      (released_pass_q.last ? (cur.pass.num == '0) :
+       (cur.job == released_job_q && cur.pass.num == released_pass_q.num + PASS_W'(1))));
+  a_first_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_release && !released_any_q |-> cur.pass.num == '0);
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       queue_push |-> out_meta_ready && out_data_ready);
@@ -599,7 +608,7 @@ module arn_qk #(
       dot_valid == {HEADS{chain_valid_q[CHAIN-1] && chain_meta_q[CHAIN-1].kind == TK_TOKEN}});
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_pop |-> slot_head.job == cur.job && slot_head.pass.num == PASS_W'(pass_q));
+      slot_pop |-> slot_head.job == cur.job && slot_head.pass == cur.pass);
   a_slot_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_head_valid && !slot_head.end_mark |-> slot_head.word_lo <= slot_head.word_hi);

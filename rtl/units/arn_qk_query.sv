@@ -6,62 +6,76 @@ module arn_qk_query #(
     parameter type sys_rd_rsp_t = arn_pkg::sys_rd_rsp_t,
     parameter type ent_t = logic,
     parameter type query_t = logic,
-    parameter int unsigned PASSES = 2,
     parameter int unsigned FILL_W = 3
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   alive_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        alive_i,
     // Jobs at dispatch
-    input  logic                                                   job_valid_i,
-    output logic                                                   job_ready_o,
+    input  logic                                        job_valid_i,
+    output logic                                        job_ready_o,
     // The job header carries fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  arn_pkg::job_t                                          job_i,
+    input  arn_pkg::job_t                               job_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Query reads
-    output sys_rd_req_t                                            sys_rd_req_o,
-    input  sys_rd_rsp_t                                            sys_rd_rsp_i,
-    // Active entry, one cycle behind its pointer
-    output logic                                                   act_valid_o,
-    output ent_t                                                   act_job_o,
-    output logic        [                   arn_pkg::HEADS_W-1:0] act_heads_o,
-    output logic        [                             PASSES-1:0] act_err_o,
-    input  logic                                                   release_i,
-    // Query store read of the active entry
-    input  logic                                                   q_re_i,
-    input  logic                                                   q_pass_i,
-    input  logic        [                                  FILL_W-1:0] q_head_i,
-    output query_t                                                 q_rdata_o
+    output sys_rd_req_t                                 sys_rd_req_o,
+    input  sys_rd_rsp_t                                 sys_rd_rsp_i,
+    // Active pass, one cycle behind its pointer
+    output logic                                        act_valid_o,
+    output logic                                        act_more_o,
+    output ent_t                                        act_ent_o,
+    output logic        [arn_pkg::LANE_ROWS_W-1:0]      act_rows_o,
+    output logic                                        act_err_o,
+    input  logic                                        release_i,
+    // Query store read of the active pass
+    input  logic                                        q_re_i,
+    input  logic        [                  FILL_W-1:0] q_row_i,
+    output query_t                                      q_rdata_o
 );
 
   import arn_pkg::*;
 
   localparam int unsigned HEADS = CFG.HEADS_PER_PASS;
-  localparam int unsigned HEAD_BITS = $bits(query_t);
+  localparam int unsigned ROW_BITS = $bits(query_t);
+  localparam int unsigned ROW_BYTE_W = $clog2(ROW_BITS / 8);
   localparam int unsigned BEAT_BITS = SYS_DATA_W;
   localparam int unsigned BEAT_BYTES = BEAT_BITS / 8;
   localparam int unsigned BEAT_BYTE_W = $clog2(BEAT_BYTES);
-  localparam int unsigned BEATS_PER_HEAD = HEAD_BITS / BEAT_BITS;
-  localparam int unsigned HEAD_BEAT_W = $clog2(BEATS_PER_HEAD);
-  localparam int unsigned MAX_HEADS = 2 * HEADS;
-  localparam int unsigned QJOBS = 4;
-  localparam int unsigned QJOB_W = $clog2(QJOBS);
-  localparam int unsigned QWORDS = QJOBS * MAX_HEADS;
-  localparam int unsigned QADDR_W = $clog2(QWORDS);
-  localparam int unsigned HEAD_IDX_W = $clog2(MAX_HEADS);
+  localparam int unsigned BEATS_PER_ROW = ROW_BITS / BEAT_BITS;
+  localparam int unsigned ROW_BEAT_W = $clog2(BEATS_PER_ROW);
+  localparam int unsigned ENT_ROW_W = $clog2(HEADS);
+  localparam int unsigned LANE_IDX_W = $clog2(PASS_HEADS);
+  // Eight passes keep the store at the size of four two-pass jobs
+  localparam int unsigned QPASSES = 8;
+  localparam int unsigned QPASS_W = $clog2(QPASSES);
+  localparam int unsigned QWORDS = QPASSES * HEADS;
+  localparam int unsigned QADDR_W = QPASS_W + ENT_ROW_W;
   localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned PAGE_OFFSET_W = 12;
   localparam int unsigned PAGE_BEATS = (1 << PAGE_OFFSET_W) / BEAT_BYTES;
   localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS) + 1;
   // A beat count also holds the beats left to the end of the page
-  localparam int unsigned JOB_BEAT_W = $clog2(MAX_HEADS * BEATS_PER_HEAD + 1);
-  localparam int unsigned BEAT_CNT_W = (JOB_BEAT_W > PAGE_BEAT_W) ? JOB_BEAT_W : PAGE_BEAT_W;
+  localparam int unsigned PASS_BEAT_W = $clog2(PASS_HEADS * BEATS_PER_ROW + 1);
+  localparam int unsigned BEAT_CNT_W = (PASS_BEAT_W > PAGE_BEAT_W) ? PASS_BEAT_W : PAGE_BEAT_W;
   localparam int unsigned AXI_LEN_W = 8;
 
+  if (BEATS_PER_ROW < 2 || (HEADS & (HEADS - 1)) != 0) begin : g_cfg_check
+    $error("arn_qk_query: a query row must take two beats or more and HEADS_PER_PASS be a power of 2");
+  end
+
+  // Job fields that the passes of a job share
   typedef struct packed {
-    ent_t ent;
+    logic [JOB_W-1:0] slot;
     logic [ADDR_W-1:0] q_addr;
+    logic [POS_W-1:0] pos;
+    logic [CHUNK_LEN_W-1:0] chunk;
+    logic [HEADS_W-1:0] num_heads;
+    logic [31:0] sm_scale;
+    logic [31:0] k_scale;
+    layer_kind_e kind;
+    logic [6:0] sinks;
+    logic [15:0] window;
   } qjob_t;
 
   // Queue jobs
@@ -69,14 +83,20 @@ module arn_qk_query #(
   logic  job_fifo_ready;
   logic  job_head_valid;
   logic  job_pop;
+  logic  job_push;
   qjob_t job_head;
 
   always_comb begin
-    job_in.ent.job       = job_i.slot;
-    job_in.ent.num_heads = job_i.num_heads;
-    job_in.ent.sm_scale  = job_i.snap.sm_scale;
-    job_in.ent.k_scale   = job_i.snap.k_scale;
-    job_in.q_addr        = job_i.q_addr;
+    job_in.slot      = job_i.slot;
+    job_in.q_addr    = job_i.q_addr;
+    job_in.pos       = job_i.pos;
+    job_in.chunk     = job_i.chunk;
+    job_in.num_heads = job_i.num_heads;
+    job_in.sm_scale  = job_i.snap.sm_scale;
+    job_in.k_scale   = job_i.snap.k_scale;
+    job_in.kind      = job_i.snap.kind;
+    job_in.sinks     = job_i.snap.sinks;
+    job_in.window    = job_i.snap.window;
   end
 
   arn_fifo #(
@@ -86,7 +106,7 @@ module arn_qk_query #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_valid_i && alive_i),
+      .in_valid_i (job_push),
       .in_ready_o (job_fifo_ready),
       .in_data_i  (job_in),
       .out_valid_o(job_head_valid),
@@ -97,14 +117,70 @@ module arn_qk_query #(
 
   assign job_ready_o = job_fifo_ready && alive_i;
 
-  // Track query store entries
-  ent_t [QJOBS-1:0] ent_job_q;
-  logic [QJOBS-1:0][PASSES-1:0] ent_err_q;
-  logic [QJOBS-1:0][HEADS_W-1:0] ent_heads_q;
-  logic [QJOB_W-1:0] alloc_ptr_q;
-  logic [QJOB_W-1:0] act_ptr_q;
-  logic [QJOB_W:0] ent_count_q;
+  // Walk the passes of one job at a time. A job that finds the queue empty and the walk free
+  // loads the walk straight away, so that a one-token job reads its queries as early as
+  // it did when jobs, not passes, held the store.
+  logic gen_valid;
+  // The lane heads and the page fields of a pass are not needed for its queries
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_t gen_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic gen_free;
+  logic gen_load;
+  logic take_queued;
+  logic take_direct;
+  qjob_t load_job;
+  qjob_t walk_job_q;
   logic ent_alloc;
+
+  assign gen_free = !gen_valid || (ent_alloc && gen_pass.last);
+  assign take_queued = gen_free && job_head_valid;
+  assign take_direct = gen_free && !job_head_valid && job_valid_i && alive_i;
+  assign gen_load = take_queued || take_direct;
+  assign job_pop = take_queued;
+  assign job_push = job_valid_i && alive_i && !take_direct;
+  assign load_job = job_head_valid ? job_head : job_in;
+
+  arn_pass_gen u_pass_gen (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (gen_load),
+      .pos_i  (load_job.pos),
+      .chunk_i(load_job.chunk),
+      .heads_i(load_job.num_heads),
+      .next_i (ent_alloc),
+      .valid_o(gen_valid),
+      .pass_o (gen_pass)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (gen_load) walk_job_q <= load_job;
+  end
+
+  // Track query store entries, one a pass
+  ent_t ent_in;
+  ent_t [QPASSES-1:0] ent_job_q;
+  logic [QPASSES-1:0] ent_err_q;
+  logic [QPASSES-1:0][LANE_ROWS_W-1:0] ent_rows_q;
+  logic [QPASS_W-1:0] alloc_ptr_q;
+  logic [QPASS_W-1:0] act_ptr_q;
+  logic [QPASS_W-1:0] act_ptr_d;
+  logic [QPASS_W:0] ent_count_q;
+
+  always_comb begin
+    ent_in = '0;
+    ent_in.job = walk_job_q.slot;
+    ent_in.pass.num = gen_pass.num;
+    ent_in.pass.last = gen_pass.last;
+    ent_in.rows = gen_pass.rows;
+    ent_in.sm_scale = walk_job_q.sm_scale;
+    ent_in.k_scale = walk_job_q.k_scale;
+    ent_in.mask.kind = walk_job_q.kind;
+    ent_in.mask.sinks = walk_job_q.sinks;
+    ent_in.mask.window = walk_job_q.window;
+    ent_in.mask.qa = gen_pass.qa;
+    ent_in.mask.dtok = gen_pass.dtok;
+  end
 
   // Generate query addresses
   logic ar_busy_q;
@@ -120,9 +196,10 @@ module arn_qk_query #(
   logic [BEAT_CNT_W-1:0] ar_burst;
   logic [PAGE_BEAT_W-1:0] ar_to_page;
   logic ar_fire;
+  logic [ADDR_W-1:0] pass_addr;
 
-  assign ent_alloc = !ar_busy_q && job_head_valid && (ent_count_q != (QJOB_W + 1)'(QJOBS));
-  assign job_pop   = ent_alloc;
+  assign ent_alloc = !ar_busy_q && gen_valid && (ent_count_q != (QPASS_W + 1)'(QPASSES));
+  assign pass_addr = walk_job_q.q_addr + (ADDR_W'(gen_pass.row0) << ROW_BYTE_W);
 
   // Cut bursts at 16 beats and at 4 KB boundaries
   always_comb begin
@@ -157,8 +234,8 @@ module arn_qk_query #(
       ar_busy_q <= 1'b1;
       ar_low_done_q <= 1'b0;
       ar_prepared_q <= 1'b0;
-      ar_addr_q <= job_head.q_addr;
-      ar_left_q <= BEAT_CNT_W'(job_head.ent.num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
+      ar_addr_q <= pass_addr;
+      ar_left_q <= BEAT_CNT_W'(gen_pass.rows) * BEAT_CNT_W'(BEATS_PER_ROW);
     end else if (ar_fire) begin
       ar_busy_q <= ar_more_q;
       ar_low_done_q <= 1'b0;
@@ -193,18 +270,19 @@ module arn_qk_query #(
     end
   end
 
-  // Read data into the query store, one head per word
-  logic [QJOB_W-1:0] rx_ptr_q;
+  // Read data into the query store, one row per word
+  logic [QPASS_W-1:0] rx_ptr_q;
   logic [BEAT_CNT_W-1:0] rx_beat_q;
-  logic [QJOB_W:0] rx_count_q;
-  logic [BEATS_PER_HEAD-2:0][BEAT_BITS-1:0] rx_asm_q;
+  logic [QPASS_W:0] rx_count_q;
+  logic [BEATS_PER_ROW-2:0][BEAT_BITS-1:0] rx_asm_q;
   logic rx_fire;
-  logic rx_head_done;
+  logic rx_row_done;
   logic rx_entry_done;
   logic [BEAT_CNT_W-1:0] rx_total;
+  logic [LANE_IDX_W-1:0] rx_row;
   logic q_we;
   logic [QADDR_W-1:0] q_waddr;
-  logic [HEAD_BITS-1:0] q_wdata;
+  logic [ROW_BITS-1:0] q_wdata;
   logic [QADDR_W-1:0] q_raddr;
 
   // Register each read beat before it reaches the store
@@ -231,10 +309,10 @@ module arn_qk_query #(
 
   assign rx_fire = rx_valid_q;
   // The final beat index trails the pointer by a cycle. An entry takes at
-  // least one whole head of beats, so its first beat is never its last.
+  // least one whole row of beats, so its first beat is never its last.
   logic [BEAT_CNT_W-1:0] rx_final_q;
 
-  assign rx_total = BEAT_CNT_W'(ent_job_q[rx_ptr_q].num_heads) * BEAT_CNT_W'(BEATS_PER_HEAD);
+  assign rx_total = BEAT_CNT_W'(ent_job_q[rx_ptr_q].rows) * BEAT_CNT_W'(BEATS_PER_ROW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,15 +322,15 @@ module arn_qk_query #(
     end
   end
 
-  assign rx_head_done = rx_fire &&
-      (rx_beat_q[HEAD_BEAT_W-1:0] == HEAD_BEAT_W'(BEATS_PER_HEAD - 1));
+  assign rx_row_done = rx_fire &&
+      (rx_beat_q[ROW_BEAT_W-1:0] == ROW_BEAT_W'(BEATS_PER_ROW - 1));
   assign rx_entry_done = rx_fire && (rx_beat_q == rx_final_q);
-  assign q_we = rx_head_done;
-  assign q_waddr = {rx_ptr_q, rx_beat_q[HEAD_IDX_W+HEAD_BEAT_W-1:HEAD_BEAT_W]};
+  assign rx_row = rx_beat_q[LANE_IDX_W+ROW_BEAT_W-1:ROW_BEAT_W];
+  assign q_we = rx_row_done;
   assign q_wdata = {rx_data_q, rx_asm_q};
 
   always_ff @(posedge clk_i) begin
-    if (rx_fire) rx_asm_q[rx_beat_q[HEAD_BEAT_W-1:0]] <= rx_data_q;
+    if (rx_fire) rx_asm_q[rx_beat_q[ROW_BEAT_W-1:0]] <= rx_data_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,19 +343,22 @@ module arn_qk_query #(
         rx_beat_q <= rx_entry_done ? '0 : rx_beat_q + 1'b1;
         if (rx_entry_done) rx_ptr_q <= rx_ptr_q + 1'b1;
       end
-      rx_count_q <= rx_count_q + (QJOB_W + 1)'(ent_alloc) - (QJOB_W + 1)'(rx_entry_done);
+      rx_count_q <= rx_count_q + (QPASS_W + 1)'(ent_alloc) - (QPASS_W + 1)'(rx_entry_done);
     end
   end
 
-  // Heads of the second pass follow those of the first
-  logic [HEAD_IDX_W-1:0] q_rhead;
-
-  assign q_rhead = q_pass_i ? HEAD_IDX_W'(HEADS) + HEAD_IDX_W'(q_head_i) : HEAD_IDX_W'(q_head_i);
-  assign q_raddr = {act_ptr_q, q_rhead};
+  // Address rows within their pass entry
+  if (ENT_ROW_W == 0) begin : g_one_row
+    assign q_waddr = rx_ptr_q;
+    assign q_raddr = act_ptr_q;
+  end else begin : g_rows
+    assign q_waddr = {rx_ptr_q, rx_row[ENT_ROW_W-1:0]};
+    assign q_raddr = {act_ptr_q, q_row_i[ENT_ROW_W-1:0]};
+  end
 
   arn_ram_1r1w #(
       .WORDS(QWORDS),
-      .WIDTH(HEAD_BITS)
+      .WIDTH(ROW_BITS)
   ) u_qstore (
       .clk_i  (clk_i),
       .we_i   (q_we),
@@ -290,51 +371,68 @@ module arn_qk_query #(
 
   // Allocate and release entries
   always_ff @(posedge clk_i) begin
-    if (ent_alloc) ent_job_q[alloc_ptr_q] <= job_head.ent;
+    if (ent_alloc) ent_job_q[alloc_ptr_q] <= ent_in;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ent_err_q   <= '0;
-      ent_heads_q <= '0;
+      ent_rows_q  <= '0;
       alloc_ptr_q <= '0;
       act_ptr_q   <= '0;
       ent_count_q <= '0;
     end else begin
       if (ent_alloc) begin
-        ent_err_q[alloc_ptr_q]   <= '0;
-        ent_heads_q[alloc_ptr_q] <= '0;
-        alloc_ptr_q              <= alloc_ptr_q + 1'b1;
+        ent_err_q[alloc_ptr_q]  <= 1'b0;
+        ent_rows_q[alloc_ptr_q] <= '0;
+        alloc_ptr_q             <= alloc_ptr_q + 1'b1;
       end
-      if (rx_fire && rx_error_q) begin
-        ent_err_q[rx_ptr_q][rx_beat_q[HEAD_IDX_W+HEAD_BEAT_W-1]] <= 1'b1;
-      end
-      if (rx_head_done) ent_heads_q[rx_ptr_q] <= ent_heads_q[rx_ptr_q] + 1'b1;
-      if (release_i) act_ptr_q <= act_ptr_q + 1'b1;
-      ent_count_q <= ent_count_q + (QJOB_W + 1)'(ent_alloc) - (QJOB_W + 1)'(release_i);
+      if (rx_fire && rx_error_q) ent_err_q[rx_ptr_q] <= 1'b1;
+      if (rx_row_done) ent_rows_q[rx_ptr_q] <= ent_rows_q[rx_ptr_q] + 1'b1;
+      act_ptr_q   <= act_ptr_d;
+      ent_count_q <= ent_count_q + (QPASS_W + 1)'(ent_alloc) - (QPASS_W + 1)'(release_i);
     end
   end
 
   // Hold a copy of the active entry, so that the pointer does not fan out into
-  // the sequencer. The copy trails by a cycle, and the sequencer leaves
-  // ST_IDLE a cycle after the pointer or the entry changes.
+  // the sequencer. The copy follows the pointer's next value, so it shows the
+  // following pass in the cycle after a release when that pass was allocated
+  // a cycle or more earlier. A pass allocated later reaches the copy a cycle
+  // after its entry is written, and the sequencer waits for it in ST_IDLE.
+  assign act_ptr_d = release_i ? act_ptr_q + 1'b1 : act_ptr_q;
+
   always_ff @(posedge clk_i) begin
-    act_job_o <= ent_job_q[act_ptr_q];
+    act_ent_o <= ent_job_q[act_ptr_d];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      act_heads_o <= '0;
-      act_err_o   <= '0;
+      act_rows_o <= '0;
+      act_err_o  <= 1'b0;
     end else begin
-      act_heads_o <= ent_heads_q[act_ptr_q];
-      act_err_o   <= ent_err_q[act_ptr_q];
+      act_rows_o <= ent_rows_q[act_ptr_d];
+      act_err_o  <= ent_err_q[act_ptr_d];
     end
   end
 
   assign act_valid_o = (ent_count_q != '0);
+  assign act_more_o  = (ent_count_q > (QPASS_W + 1)'(1));
 
 `ifndef SYNTHESIS
+  // Follow the rows of the walk: each pass starts where the one before it ended
+  logic [ADDR_W-1:0] next_addr_q;
+  logic [QROW_W:0] walk_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_addr_q <= '0;
+      walk_rows_q <= '0;
+    end else if (ent_alloc) begin
+      next_addr_q <= pass_addr + (ADDR_W'(gen_pass.rows) << ROW_BYTE_W);
+      walk_rows_q <= gen_pass.last ? '0 : walk_rows_q + (QROW_W + 1)'(gen_pass.rows);
+    end
+  end
+
   a_rx_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_fire |-> rx_count_q != '0);
   a_rx_order :
@@ -346,9 +444,33 @@ module arn_qk_query #(
   ));
   a_job_heads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_i && job_ready_o |-> job_i.num_heads != '0 && job_i.num_heads <= HEADS_W'(MAX_HEADS));
+      job_valid_i && job_ready_o |-> job_i.num_heads != '0 && job_i.num_heads <= HEADS_W'(2 * PASS_HEADS));
+  a_job_chunk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i && job_ready_o |-> 32'(job_i.chunk) <= CHUNK_LIMIT);
   a_release_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> ent_count_q != '0);
+  a_pass_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_alloc |-> gen_pass.rows != '0 && 32'(gen_pass.rows) <= HEADS);
+  a_pass_first_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_alloc && gen_pass.num == '0 |-> gen_pass.row0 == '0 && pass_addr == walk_job_q.q_addr);
+  a_pass_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_alloc && gen_pass.num != '0 |->
+      pass_addr == next_addr_q && (QROW_W + 1)'(gen_pass.row0) == walk_rows_q);
+  a_pass_all_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_alloc && gen_pass.last |->
+      32'(gen_pass.row0) + 32'(gen_pass.rows) ==
+      ((walk_job_q.chunk == '0) ? 32'd1 : 32'(walk_job_q.chunk)) *
+      ((walk_job_q.num_heads == '0) ? 32'd1 : 32'(walk_job_q.num_heads)));
+  a_one_token_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_alloc && walk_job_q.chunk <= CHUNK_LEN_W'(1) |->
+      gen_pass.qa == walk_job_q.pos && gen_pass.dtok == '0 &&
+      gen_pass.last == (gen_pass.num != '0 || walk_job_q.num_heads <= HEADS_W'(PASS_HEADS)));
 `endif
 
 endmodule
