@@ -653,6 +653,54 @@ module arn_fch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) v_landed |-> ref_left_q[v_landed_ref] != '0);
   a_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !handed_q[slot_next]);
+
+  // Follow the passes on the page references in and on the slots out. Within a pass every item
+  // carries its job and pass, and after an end marker the next pass is the job's next, or pass 0
+  // of a new job after its last.
+  localparam int unsigned STREAMS = 2;
+
+  logic [STREAMS-1:0] seen_fire;
+  logic [STREAMS-1:0] seen_end;
+  logic [STREAMS-1:0][JOB_W-1:0] seen_job;
+  pass_id_t [STREAMS-1:0] seen_pass;
+  logic [STREAMS-1:0] seen_any_q;
+  logic [STREAMS-1:0] seen_open_q;
+  logic [STREAMS-1:0][JOB_W-1:0] seen_job_q;
+  pass_id_t [STREAMS-1:0] seen_pass_q;
+
+  assign seen_fire = {slot_valid_o && slot_ready_i, ref_take};
+  assign seen_end = {slot_o.end_mark, ref_i.end_mark};
+  assign seen_job = {slot_o.job, ref_i.job};
+  assign seen_pass = {slot_o.pass, ref_i.pass};
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_pass_order
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seen_any_q[s] <= 1'b0;
+        seen_open_q[s] <= 1'b0;
+        seen_job_q[s] <= '0;
+        seen_pass_q[s] <= '0;
+      end else if (seen_fire[s]) begin
+        seen_any_q[s] <= 1'b1;
+        seen_open_q[s] <= !seen_end[s];
+        seen_job_q[s] <= seen_job[s];
+        seen_pass_q[s] <= seen_pass[s];
+      end
+    end
+
+    a_same_pass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seen_fire[s] && seen_open_q[s] |-> seen_job[s] == seen_job_q[s] && seen_pass[s] == seen_pass_q[s]);
+    a_next_pass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seen_fire[s] && seen_any_q[s] && !seen_open_q[s] && !seen_pass_q[s].last |->
+        seen_job[s] == seen_job_q[s] && seen_pass[s].num == seen_pass_q[s].num + PASS_W'(1));
+    a_first_pass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seen_fire[s] && (!seen_any_q[s] || (!seen_open_q[s] && seen_pass_q[s].last)) |->
+        seen_pass[s].num == '0);
+  end
+
   for (genvar p = 0; p < 2; p++) begin : g_copy_checks
     a_copy_rd_hold :
     assume property (@(posedge clk_i) disable iff (!rst_ni)
