@@ -49,6 +49,8 @@ module arn_qk_query #(
   // Eight passes keep the store at the size of four two-pass jobs
   localparam int unsigned QPASSES = 8;
   localparam int unsigned QPASS_W = $clog2(QPASSES);
+  localparam int unsigned QJOBS = 4;
+  localparam int unsigned QJOB_W = $clog2(QJOBS + 1);
   localparam int unsigned QWORDS = QPASSES * HEADS;
   localparam int unsigned QADDR_W = QPASS_W + ENT_ROW_W;
   localparam int unsigned BURST_BEATS = 16;
@@ -166,6 +168,8 @@ module arn_qk_query #(
   logic [QPASS_W-1:0] act_ptr_q;
   logic [QPASS_W-1:0] act_ptr_d;
   logic [QPASS_W:0] ent_count_q;
+  logic [QJOB_W-1:0] job_count_q;
+  logic job_room;
 
   always_comb begin
     ent_in = '0;
@@ -198,7 +202,11 @@ module arn_qk_query #(
   logic ar_fire;
   logic [ADDR_W-1:0] pass_addr;
 
-  assign ent_alloc = !ar_busy_q && gen_valid && (ent_count_q != (QPASS_W + 1)'(QPASSES));
+  // Start no fifth job in the store, so that one-token jobs read their queries as far ahead
+  // as they did when the store held four jobs, and no further
+  assign job_room = (gen_pass.num != '0) || (job_count_q != QJOB_W'(QJOBS));
+  assign ent_alloc = !ar_busy_q && gen_valid && job_room &&
+      (ent_count_q != (QPASS_W + 1)'(QPASSES));
   assign pass_addr = walk_job_q.q_addr + (ADDR_W'(gen_pass.row0) << ROW_BYTE_W);
 
   // Cut bursts at 16 beats and at 4 KB boundaries
@@ -381,6 +389,7 @@ module arn_qk_query #(
       alloc_ptr_q <= '0;
       act_ptr_q   <= '0;
       ent_count_q <= '0;
+      job_count_q <= '0;
     end else begin
       if (ent_alloc) begin
         ent_err_q[alloc_ptr_q]  <= 1'b0;
@@ -391,6 +400,8 @@ module arn_qk_query #(
       if (rx_row_done) ent_rows_q[rx_ptr_q] <= ent_rows_q[rx_ptr_q] + 1'b1;
       act_ptr_q   <= act_ptr_d;
       ent_count_q <= ent_count_q + (QPASS_W + 1)'(ent_alloc) - (QPASS_W + 1)'(release_i);
+      job_count_q <= job_count_q + QJOB_W'(ent_alloc && (gen_pass.num == '0)) -
+          QJOB_W'(release_i && act_ent_o.pass.last);
     end
   end
 
@@ -450,6 +461,9 @@ module arn_qk_query #(
       job_valid_i && job_ready_o |-> 32'(job_i.chunk) <= CHUNK_LIMIT);
   a_release_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> ent_count_q != '0);
+  a_job_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_count_q <= QJOB_W'(QJOBS) && (ent_count_q == '0) == (job_count_q == '0));
   a_pass_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ent_alloc |-> gen_pass.rows != '0 && 32'(gen_pass.rows) <= HEADS);
