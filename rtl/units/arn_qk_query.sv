@@ -46,7 +46,7 @@ module arn_qk_query #(
   localparam int unsigned ROW_BEAT_W = $clog2(BEATS_PER_ROW);
   localparam int unsigned ENT_ROW_W = $clog2(HEADS);
   localparam int unsigned LANE_IDX_W = $clog2(PASS_HEADS);
-  // Eight passes keep the store at the size of four two-pass jobs
+  // Hold eight passes, the rows of four two-pass jobs
   localparam int unsigned QPASSES = 8;
   localparam int unsigned QPASS_W = $clog2(QPASSES);
   localparam int unsigned QJOBS = 4;
@@ -119,9 +119,8 @@ module arn_qk_query #(
 
   assign job_ready_o = job_fifo_ready && alive_i;
 
-  // Walk the passes of one job at a time. A job that finds the queue empty and the walk free
-  // loads the walk straight away, so that a one-token job reads its queries as early as
-  // it did when jobs, not passes, held the store.
+  // Walk the passes of one job at a time. A job that meets an empty queue and a free walk
+  // skips the queue, so that its first query read costs no extra cycle.
   logic gen_valid;
   // The lane heads and the page fields of a pass are not needed for its queries
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,8 +201,9 @@ module arn_qk_query #(
   logic ar_fire;
   logic [ADDR_W-1:0] pass_addr;
 
-  // Start no fifth job in the store, so that one-token jobs read their queries as far ahead
-  // as they did when the store held four jobs, and no further
+  // Start no fifth job in the store. One-token jobs then read their queries at most four
+  // jobs ahead, and the read data cycles stay with the table and new K and V reads of
+  // nearer jobs.
   assign job_room = (gen_pass.num != '0) || (job_count_q != QJOB_W'(QJOBS));
   assign ent_alloc = !ar_busy_q && gen_valid && job_room &&
       (ent_count_q != (QPASS_W + 1)'(QPASSES));
