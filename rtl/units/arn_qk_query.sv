@@ -120,7 +120,10 @@ module arn_qk_query #(
   assign job_ready_o = job_fifo_ready && alive_i;
 
   // Walk the passes of one job at a time. A job that meets an empty queue and a free walk
-  // skips the queue, so that its first query read costs no extra cycle.
+  // skips the queue, so that its first query read costs no extra cycle. The walk loads the
+  // next job only in the cycle after the last pass was taken, to keep the pass logic out of
+  // the load. That cycle is free, because a pass's reads keep the address generator busy for
+  // longer.
   logic gen_valid;
   // The lane heads and the page fields of a pass are not needed for its queries
   /* verilator lint_off UNUSEDSIGNAL */
@@ -134,7 +137,7 @@ module arn_qk_query #(
   qjob_t walk_job_q;
   logic ent_alloc;
 
-  assign gen_free = !gen_valid || (ent_alloc && gen_pass.last);
+  assign gen_free = !gen_valid;
   assign take_queued = gen_free && job_head_valid;
   assign take_direct = gen_free && !job_head_valid && job_valid_i && alive_i;
   assign gen_load = take_queued || take_direct;
