@@ -576,12 +576,12 @@ module arn_qk #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      released_any_q <= 1'b0;
-      released_job_q <= '0;
+      released_any_q  <= 1'b0;
+      released_job_q  <= '0;
       released_pass_q <= '0;
     end else if (ent_release) begin
-      released_any_q <= 1'b1;
-      released_job_q <= cur.job;
+      released_any_q  <= 1'b1;
+      released_job_q  <= cur.job;
       released_pass_q <= cur.pass;
     end
   end

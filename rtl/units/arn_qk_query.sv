@@ -8,30 +8,30 @@ module arn_qk_query #(
     parameter type query_t = logic,
     parameter int unsigned FILL_W = 3
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        alive_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     alive_i,
     // Jobs at dispatch
-    input  logic                                        job_valid_i,
-    output logic                                        job_ready_o,
+    input  logic                                     job_valid_i,
+    output logic                                     job_ready_o,
     // The job header carries fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  arn_pkg::job_t                               job_i,
+    input  arn_pkg::job_t                            job_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Query reads
-    output sys_rd_req_t                                 sys_rd_req_o,
-    input  sys_rd_rsp_t                                 sys_rd_rsp_i,
+    output sys_rd_req_t                              sys_rd_req_o,
+    input  sys_rd_rsp_t                              sys_rd_rsp_i,
     // Active pass, one cycle behind its pointer
-    output logic                                        act_valid_o,
-    output logic                                        act_more_o,
-    output ent_t                                        act_ent_o,
-    output logic        [arn_pkg::LANE_ROWS_W-1:0]      act_rows_o,
-    output logic                                        act_err_o,
-    input  logic                                        release_i,
+    output logic                                     act_valid_o,
+    output logic                                     act_more_o,
+    output ent_t                                     act_ent_o,
+    output logic          [arn_pkg::LANE_ROWS_W-1:0] act_rows_o,
+    output logic                                     act_err_o,
+    input  logic                                     release_i,
     // Query store read of the active pass
-    input  logic                                        q_re_i,
-    input  logic        [                  FILL_W-1:0] q_row_i,
-    output query_t                                      q_rdata_o
+    input  logic                                     q_re_i,
+    input  logic          [              FILL_W-1:0] q_row_i,
+    output query_t                                   q_rdata_o
 );
 
   import arn_pkg::*;
@@ -63,7 +63,9 @@ module arn_qk_query #(
   localparam int unsigned AXI_LEN_W = 8;
 
   if (BEATS_PER_ROW < 2 || (HEADS & (HEADS - 1)) != 0) begin : g_cfg_check
-    $error("arn_qk_query: a query row must take two beats or more and HEADS_PER_PASS be a power of 2");
+    $error(
+        "arn_qk_query: a query row must take two beats or more and HEADS_PER_PASS be a power of 2"
+    );
   end
 
   // Job fields that the passes of a job share
@@ -124,18 +126,18 @@ module arn_qk_query #(
   // next job only in the cycle after the last pass was taken, to keep the pass logic out of
   // the load. That cycle is free, because a pass's reads keep the address generator busy for
   // longer.
-  logic gen_valid;
+  logic  gen_valid;
   // The lane heads and the page fields of a pass are not needed for its queries
   /* verilator lint_off UNUSEDSIGNAL */
   pass_t gen_pass;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic gen_free;
-  logic gen_load;
-  logic take_queued;
-  logic take_direct;
+  logic  gen_free;
+  logic  gen_load;
+  logic  take_queued;
+  logic  take_direct;
   qjob_t load_job;
   qjob_t walk_job_q;
-  logic ent_alloc;
+  logic  ent_alloc;
 
   assign gen_free = !gen_valid;
   assign take_queued = gen_free && job_head_valid;
@@ -214,8 +216,7 @@ module arn_qk_query #(
 
   // Cut bursts at 16 beats and at 4 KB boundaries
   always_comb begin
-    ar_to_page = PAGE_BEAT_W'(PAGE_BEATS) -
-        PAGE_BEAT_W'(ar_addr_q[PAGE_OFFSET_W-1:BEAT_BYTE_W]);
+    ar_to_page = PAGE_BEAT_W'(PAGE_BEATS) - PAGE_BEAT_W'(ar_addr_q[PAGE_OFFSET_W-1:BEAT_BYTE_W]);
     ar_burst   = (ar_left_q < BEAT_CNT_W'(BURST_BEATS)) ? ar_left_q : BEAT_CNT_W'(BURST_BEATS);
     if (BEAT_CNT_W'(ar_to_page) < ar_burst) ar_burst = BEAT_CNT_W'(ar_to_page);
   end
@@ -333,8 +334,7 @@ module arn_qk_query #(
     end
   end
 
-  assign rx_row_done = rx_fire &&
-      (rx_beat_q[ROW_BEAT_W-1:0] == ROW_BEAT_W'(BEATS_PER_ROW - 1));
+  assign rx_row_done = rx_fire && (rx_beat_q[ROW_BEAT_W-1:0] == ROW_BEAT_W'(BEATS_PER_ROW - 1));
   assign rx_entry_done = rx_fire && (rx_beat_q == rx_final_q);
   assign rx_row = rx_beat_q[LANE_IDX_W+ROW_BEAT_W-1:ROW_BEAT_W];
   assign q_we = rx_row_done;
@@ -401,7 +401,7 @@ module arn_qk_query #(
       end
       if (rx_fire && rx_error_q) ent_err_q[rx_ptr_q] <= 1'b1;
       if (rx_row_done) ent_rows_q[rx_ptr_q] <= ent_rows_q[rx_ptr_q] + 1'b1;
-      act_ptr_q   <= act_ptr_d;
+      act_ptr_q <= act_ptr_d;
       ent_count_q <= ent_count_q + (QPASS_W + 1)'(ent_alloc) - (QPASS_W + 1)'(release_i);
       job_count_q <= job_count_q + QJOB_W'(ent_alloc && (gen_pass.num == '0)) -
           QJOB_W'(release_i && act_ent_o.pass.last);
@@ -435,7 +435,7 @@ module arn_qk_query #(
 `ifndef SYNTHESIS
   // Follow the rows of the walk: each pass starts where the one before it ended
   logic [ADDR_W-1:0] next_addr_q;
-  logic [QROW_W:0] walk_rows_q;
+  logic [  QROW_W:0] walk_rows_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
