@@ -2,7 +2,9 @@
 
 module arn_pass_gen
   import arn_pkg::*;
-(
+#(
+    parameter int unsigned LANES = PASS_HEADS
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   load_i,
@@ -14,7 +16,6 @@ module arn_pass_gen
     output pass_t                  pass_o
 );
 
-  localparam int unsigned LANES = PASS_HEADS;
   localparam int unsigned TOK_W = CHUNK_LEN_W + 1;
   localparam int unsigned DTOK_W = LANE_DTOK_W + 1;
   localparam int unsigned OFF_W = ROW_W + 1;
@@ -131,6 +132,8 @@ module arn_pass_gen
     pass_q.tok0 <= tok_q[CHUNK_LEN_W-1:0];
     pass_q.qa <= qa_q;
     pass_q.qb <= qa_q + POS_W'(last_dtok);
+    pass_q.dtok <= '0;
+    pass_q.head <= '0;
     for (int unsigned k = 0; k < LANES; k++) begin
       pass_q.dtok[k] <= walk_ok_q[k] ? walk_dtok_q[k][LANE_DTOK_W-1:0] : '0;
       pass_q.head[k] <= walk_ok_q[k] ? walk_head_q[k] : '0;

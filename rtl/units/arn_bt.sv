@@ -253,7 +253,9 @@ module arn_bt #(
   logic [POS_W-1:0] sub_lo_pos;
   logic sub_span;
 
-  arn_bt_pass u_pass (
+  arn_bt_pass #(
+      .LANES(CFG.HEADS_PER_PASS)
+  ) u_pass (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .req_valid_i    (req_valid),

@@ -1,6 +1,8 @@
 // Pass and segment sequence of a block-table job
 
-module arn_bt_pass (
+module arn_bt_pass #(
+    parameter int unsigned LANES = arn_pkg::PASS_HEADS
+) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     // Job at the head of the work queue
@@ -90,7 +92,9 @@ module arn_bt_pass (
   logic  gen_valid;
   pass_t pass;
 
-  arn_pass_gen u_gen (
+  arn_pass_gen #(
+      .LANES(LANES)
+  ) u_gen (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (load),

@@ -226,7 +226,9 @@ module arn_mrg #(
   assign fac_pass_id.num = fac_pass.num;
   assign fac_pass_id.last = fac_pass.last;
 
-  arn_pass_gen u_fac_pass (
+  arn_pass_gen #(
+      .LANES(CFG.HEADS_PER_PASS)
+  ) u_fac_pass (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (fac_gen_load),
@@ -375,7 +377,9 @@ module arn_mrg #(
 
   assign out_gen_load = run_q && (job_count_q != '0) && !out_pass_valid;
 
-  arn_pass_gen u_out_pass (
+  arn_pass_gen #(
+      .LANES(CFG.HEADS_PER_PASS)
+  ) u_out_pass (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (out_gen_load),

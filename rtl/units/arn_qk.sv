@@ -80,6 +80,7 @@ module arn_qk #(
     logic [STG_W-1:0] stg;
     kv_fmt_e fmt;
     logic [ROW_W-1:0] row;
+    logic [POS_W-1:0] key_pos;
     logic live;
     logic slot_last;
     logic [HEAD_CNT_W-1:0] heads;
@@ -257,6 +258,7 @@ module arn_qk #(
             emit_meta.stg = slot_head.stg;
             emit_meta.fmt = slot_head.fmt;
             emit_meta.row = row_cur;
+            emit_meta.key_pos = slot_head.tok_base + POS_W'(row_cur);
             emit_meta.live = (row_cur >= slot_head.row_lo) && (row_cur <= slot_head.row_hi);
             emit_meta.slot_last = row_last;
             slot_pop = row_last;
@@ -549,6 +551,7 @@ module arn_qk #(
     score_o.stg = out_meta.stg;
     score_o.fmt = out_meta.fmt;
     score_o.row = out_meta.row;
+    score_o.key_pos = out_meta.key_pos;
     score_o.live = out_meta.live;
     score_o.slot_last = out_meta.slot_last;
     score_o.heads = out_meta.heads;

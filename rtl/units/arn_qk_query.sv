@@ -147,7 +147,9 @@ module arn_qk_query #(
   assign job_push = job_valid_i && alive_i && !take_direct;
   assign load_job = job_head_valid ? job_head : job_in;
 
-  arn_pass_gen u_pass_gen (
+  arn_pass_gen #(
+      .LANES(CFG.HEADS_PER_PASS)
+  ) u_pass_gen (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (gen_load),

@@ -8,6 +8,7 @@
 ../../../rtl/common/arn_skid.sv
 ../../../rtl/common/arn_ram_1r1w.sv
 ../../../rtl/common/arn_ram_sp.sv
+../../../rtl/common/arn_pass_gen.sv
 ../../../rtl/units/arn_fp_round.sv
 ../../../rtl/units/arn_fp_csa.sv
 ../../../rtl/units/arn_fp_mul.sv
