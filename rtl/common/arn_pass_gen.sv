@@ -12,6 +12,7 @@ module arn_pass_gen
     input  logic [CHUNK_LEN_W-1:0] chunk_i,
     input  logic [    HEADS_W-1:0] heads_i,
     input  logic                   next_i,
+    output logic                   busy_o,
     output logic                   valid_o,
     output pass_t                  pass_o
 );
@@ -143,6 +144,7 @@ module arn_pass_gen
     next_dtok_q <= next_dtok;
   end
 
+  assign busy_o  = run_q;
   assign valid_o = pass_valid_q && run_q;
   assign pass_o  = pass_q;
 

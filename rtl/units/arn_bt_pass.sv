@@ -89,6 +89,7 @@ module arn_bt_pass #(
   assign load = req_valid_i && chunky && !busy_q;
 
   // Rows of the job, pass by pass
+  logic  gen_busy;
   logic  gen_valid;
   pass_t pass;
 
@@ -102,6 +103,7 @@ module arn_bt_pass #(
       .chunk_i(job_i.chunk),
       .heads_i(job_i.num_heads),
       .next_i (sub_take_i && busy_q && sub_look_o),
+      .busy_o (gen_busy),
       .valid_o(gen_valid),
       .pass_o (pass)
   );
@@ -291,8 +293,11 @@ module arn_bt_pass #(
   ) && $stable(
       job_i.chunk
   ));
-  a_gen_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !load |-> gen_valid);
+  a_gen_runs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> gen_busy);
+  a_gen_settles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_q && !gen_valid |-> ##[1:2] (gen_valid || !busy_q));
   a_seg_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sub_valid_o && sub_seg_o |-> (seg_end[POS_W-1:ROW_W] == seg_pos[POS_W-1:ROW_W]) &&

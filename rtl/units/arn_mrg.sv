@@ -212,6 +212,7 @@ module arn_mrg #(
 
   // Walk the passes of the oldest job without scales
   logic fac_gen_load;
+  logic fac_gen_busy;
   logic fac_pass_valid;
   // The scale side needs only the pass number and the last-pass flag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -221,7 +222,7 @@ module arn_mrg #(
   logic fac_last_q;
   pass_id_t fac_pass_id;
 
-  assign fac_gen_load = run_q && (fac_count_q != '0) && !fac_pass_valid;
+  assign fac_gen_load = run_q && (fac_count_q != '0) && !fac_gen_busy;
   assign fac_job_done = fac_pass_done && fac_last_q;
   assign fac_pass_id.num = fac_pass.num;
   assign fac_pass_id.last = fac_pass.last;
@@ -236,6 +237,7 @@ module arn_mrg #(
       .chunk_i(fac_job.chunk),
       .heads_i(fac_job.num_heads),
       .next_i (fac_pass_done),
+      .busy_o (fac_gen_busy),
       .valid_o(fac_pass_valid),
       .pass_o (fac_pass)
   );
@@ -366,6 +368,7 @@ module arn_mrg #(
 
   // Walk the passes of the oldest job without a record
   logic out_gen_load;
+  logic out_gen_busy;
   logic out_pass_valid;
   logic out_pass_ok_q;
   logic out_last_q;
@@ -375,7 +378,7 @@ module arn_mrg #(
   pass_t out_pass;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_gen_load = run_q && (job_count_q != '0) && !out_pass_valid;
+  assign out_gen_load = run_q && (job_count_q != '0) && !out_gen_busy;
 
   arn_pass_gen #(
       .LANES(CFG.HEADS_PER_PASS)
@@ -387,6 +390,7 @@ module arn_mrg #(
       .chunk_i(out_job.chunk),
       .heads_i(out_job.num_heads),
       .next_i (finish_go),
+      .busy_o (out_gen_busy),
       .valid_o(out_pass_valid),
       .pass_o (out_pass)
   );

@@ -131,6 +131,7 @@ module arn_qk_query #(
   /* verilator lint_off UNUSEDSIGNAL */
   pass_t gen_pass;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  gen_busy;
   logic  gen_free;
   logic  gen_load;
   logic  take_queued;
@@ -139,7 +140,7 @@ module arn_qk_query #(
   qjob_t walk_job_q;
   logic  ent_alloc;
 
-  assign gen_free = !gen_valid;
+  assign gen_free = !gen_busy;
   assign take_queued = gen_free && job_head_valid;
   assign take_direct = gen_free && !job_head_valid && job_valid_i && alive_i;
   assign gen_load = take_queued || take_direct;
@@ -157,6 +158,7 @@ module arn_qk_query #(
       .chunk_i(load_job.chunk),
       .heads_i(load_job.num_heads),
       .next_i (ent_alloc),
+      .busy_o (gen_busy),
       .valid_o(gen_valid),
       .pass_o (gen_pass)
   );
