@@ -64,6 +64,18 @@ changes the random seed.
        global BF16 mix, and the check that the seeds together reached every case
    * - ``top_perf``
      - The KV read rate on six sequences
+   * - ``top_chunk``
+     - Chunks against the same tokens run one at a time on a copy of the
+       sequence, chunk positions, sinks, windows, FORK, lane masks and the
+       model's row masks against the ONNX graph
+   * - ``top_chunk_errors``
+     - Read errors in a chunk's passes and on its new K, admission refusals,
+       a race with POOL_RESIZE, slides behind a full tracker, ABORT, window
+       shrinks, commits and the chunk length's limits
+   * - ``top_chunk_perf``
+     - The KV read rate of chunks on four sequences
+   * - ``top_random_chunk_1``, ``top_random_chunk_2``
+     - The random mix with chunks among one-token jobs
 
 ``make sim-top_random`` runs every random suite, and ``make sim-verilator``
 runs every CI suite on Verilator with the result check only. The longest suites also run in
@@ -72,13 +84,15 @@ runs the tests that the Makefile's ``SPLIT_<suite>_<n>`` lists, and the suite of
 the same name without the number runs the rest of its tests. The parts are
 ``top_1`` and ``_2``, ``top_local_1`` to ``_4``, ``top_fp8_1`` and ``_2``,
 ``top_resize_1`` to ``_3``, ``top_resize_pool_1`` and ``_2``, ``top_epochs_1``,
-``top_gaps_1`` and ``top_errors_1`` to ``_3``. A filter in the environment
+``top_gaps_1``, ``top_errors_1`` to ``_3``, ``top_chunk_1`` to ``_3`` and
+``top_chunk_errors_1`` and ``_2``. A filter in the environment
 overrides these lists, so ``COCOTB_TEST_FILTER=<regex> make sim-top`` runs the
 matching tests of all of ``top``.
 
-Four long suites run outside CI, each where CI keeps shorter tests of the same
+Five long suites run outside CI, each where CI keeps shorter tests of the same
 feature. ``top_local_long`` slides a window of 32,768 tokens,
-``top_perf_long`` runs the full read-rate case, ``top_gaps_long`` runs the wrap
+``top_perf_long`` and ``top_chunk_perf_long`` run the full read-rate cases of
+decode jobs and of chunks, ``top_gaps_long`` runs the wrap
 of ``EPOCH``, and ``top_resize_long`` runs
 ``test_window_grow_shrink_four_rings`` and ``test_pool_resize_under_traffic``,
 whose features ``top_resize``, ``top_gaps`` and ``top_resize_pool`` keep in CI

@@ -322,8 +322,10 @@ package arn_pkg;
   } bt_lookup_t;
 
   // Descriptor, 64 B little endian, so the last field is byte 0
+  localparam int unsigned DESC_RESERVED_W = 112;
+
   typedef struct packed {
-    logic [111:0] reserved;
+    logic [DESC_RESERVED_W-1:0] reserved;
     logic [15:0]  chunk;
     logic [63:0]  addr3;
     logic [63:0]  addr2;

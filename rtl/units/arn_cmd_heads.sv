@@ -28,7 +28,7 @@ module arn_cmd_heads #(
   localparam int unsigned WORDS = RINGS * DEPTH;
   localparam int unsigned ADDR_W_RAM = $clog2(WORDS);
   // The reserved bytes are ignored, so they are not stored
-  localparam int unsigned STORE_W = $bits(desc_t) - 128;
+  localparam int unsigned STORE_W = $bits(desc_t) - DESC_RESERVED_W;
 
   logic [RINGS-1:0] head_valid_q;
   desc_t [RINGS-1:0] head_q;
@@ -123,7 +123,7 @@ module arn_cmd_heads #(
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < RINGS; r++) begin
       if (bypass && (push_ring_i == RING_IDX'(r))) head_q[r] <= push_data_i;
-      if (refill_q[r]) head_q[r] <= {128'b0, ram_rdata};
+      if (refill_q[r]) head_q[r] <= {DESC_RESERVED_W'(0), ram_rdata};
     end
   end
 
