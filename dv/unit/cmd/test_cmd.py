@@ -436,3 +436,35 @@ async def test_chunk_retry(dut):
     expect(job["slot"] == slot, f"retried chunk in slot {job['slot']}, earlier job in {slot}")
     expect(int(dut.halted_o.value) == 0, "ring 0 halted")
     dut._log.info("retried chunk took pages %s in slot %d", job["pages"][:4], slot)
+
+
+@cocotb.test()
+async def test_chunk_queued(dut):
+    """Chunks posted together keep their lengths and pages when they wait in the command queue."""
+    env = Env(dut)
+    await env.start()
+    await open_sequences(env, [(1, 0)])
+    dut.snap_local_i.value = 0
+    # Post them together, so that the later ones wait in the queue behind the ring head
+    cases = [(20, 0, 64), (21, 64, 33), (22, 100, 100), (23, 300, 2), (24, 512, MAX_CHUNK),
+             (25, 900, 5)]
+    allocs_before = len(env.allocs)
+    env.post(*(descriptor(OP_JOB, tag, seq=0, arg=t, chunk=chunk) for tag, t, chunk in cases))
+    await env.wait_for("every queued chunk's dispatch", lambda: all(tag in env.jobs for tag, _, _ in cases))
+    expect(not any(tag in env.records for tag, _, _ in cases), "a queued chunk completed at admission")
+    counts = []
+    for tag, t, chunk in cases:
+        job = env.jobs[tag]
+        new, _ = admission(t, chunk, False, 0, False)
+        expect(job["chunk"] == chunk and job["pos"] == t,
+               f"tag {tag}: dispatched {job}, posted t={t} C={chunk}")
+        expect(job["count"] == new, f"tag {tag}: adm count {job['count']}, expected {new}")
+        if new:
+            counts.append(new)
+    asked = [count for _, _, count, _ in env.allocs[allocs_before:]]
+    expect(asked == counts, f"page requests {asked}, expected {counts}")
+    dut._log.info("%d queued chunks dispatched with lengths and page counts as posted", len(cases))
+
+    for tag, _, _ in cases:
+        env.complete(env.jobs[tag]["slot"], 0)
+    await env.wait_for("an idle unit", lambda: int(dut.engine_idle_o.value) == 1)
