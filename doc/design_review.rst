@@ -595,8 +595,9 @@ and its known issues give their current state.
        job's status.
      - ``test_p2_read_error_first_pass`` (``top_chunk_errors``, the read error
        with 400-cycle KV write latency, a CLOSE queued behind the chunk and a
-       job of another sequence on another ring, with the outputs, page
-       conservation and tracker occupancy checked)
+       job of another sequence on another ring, with the outputs and page
+       conservation checked). The tracker is not visible at the ports, so its
+       drain is shown only by the engine going idle and later jobs running
    * - P3
      - A global chunk of 64 tokens gets a read error on new K rows 40 to 47.
        Every append is still made and the sequence is not faulted, so page 1
@@ -636,6 +637,8 @@ and its known issues give their current state.
        looked up for the table, in earlier passes and earlier jobs, has been
        registered with the tracker.
      - ``test_p5_slides_tracker_full`` (``top_chunk_errors``, the case above
-       with slow reads keeping the tracker full, against the model). The formal
-       property that no page is freed while it is looked up and not yet
-       registered belongs to the closure of the feature and has not been run
+       with slow reads meant to fill the tracker, against the model), and the
+       block-table unit's assertion that a slide posts the entry write that
+       displaces its page only when no looked-up reference waits for
+       registration, which runs in every simulation. The formal property
+       belongs to the closure of the feature and has not been run

@@ -37,26 +37,41 @@ module arn_pass_gen
   logic [LANES:0][DTOK_W-1:0] lane_dtok;
   logic [LANES-1:0] lane_ok;
 
-  assign lane_tok[0]  = tok_q;
-  assign lane_head[0] = head_q;
-  assign lane_dtok[0] = '0;
+  for (genvar k = 0; k <= LANES; k++) begin : g_lane
+    logic [TOK_W-1:0] tok;
+    logic [KVH_W-1:0] head;
+    logic [DTOK_W-1:0] dtok;
+    logic ok;
 
-  for (genvar k = 0; k < LANES; k++) begin : g_lane
-    logic wrap;
+    if (k == 0) begin : g_first
+      assign tok  = tok_q;
+      assign head = head_q;
+      assign dtok = '0;
+      assign ok   = 1'b1;
+    end else begin : g_step
+      logic wrap;
 
-    assign wrap = (HEADS_W'(lane_head[k]) + HEADS_W'(1) == heads_q);
-    assign lane_head[k+1] = wrap ? '0 : lane_head[k] + KVH_W'(1);
-    assign lane_tok[k+1]  = lane_tok[k] + TOK_W'(wrap);
-    assign lane_dtok[k+1] = lane_dtok[k] + DTOK_W'(wrap);
+      assign wrap = (HEADS_W'(g_lane[k-1].head) + HEADS_W'(1) == heads_q);
+      assign head = wrap ? '0 : g_lane[k-1].head + KVH_W'(1);
+      assign tok  = g_lane[k-1].tok + TOK_W'(wrap);
+      assign dtok = g_lane[k-1].dtok + DTOK_W'(wrap);
+
+      // Keep a lane while rows remain and its token stays in the first row's position page
+      assign ok = g_lane[k-1].ok && (tok < chunk_q) &&
+          ((OFF_W'(qa_q[ROW_W-1:0]) + OFF_W'(dtok)) < OFF_W'(TOKENS_PER_PAGE));
+    end
+
+    assign lane_tok[k]  = tok;
+    assign lane_head[k] = head;
+    assign lane_dtok[k] = dtok;
+    if (k < LANES) begin : g_keep
+      assign lane_ok[k] = ok;
+    end
   end
 
-  // Keep lanes while rows remain and their tokens stay in the first row's position page
-  assign lane_ok[0] = 1'b1;
-
-  for (genvar k = 1; k < LANES; k++) begin : g_keep
-    assign lane_ok[k] = lane_ok[k-1] && (lane_tok[k] < chunk_q) &&
-        ((OFF_W'(qa_q[ROW_W-1:0]) + OFF_W'(lane_dtok[k])) < OFF_W'(TOKENS_PER_PAGE));
-  end
+  // The lane past the last one only gives the start of the next pass
+  logic unused_last_ok;
+  assign unused_last_ok = g_lane[LANES].ok;
 
   // Stage the lane walk, so the pass is built from registers one cycle later
   logic walk_q;

@@ -79,6 +79,10 @@ appends use `m_axi_kv0` and `m_axi_kv1`.
   first job that meets it and a shrink by a background walker
 - POOL_RESIZE, which moves free pages between the pools at its flip and their
   IDs in the background
+- Chunked prefill: a JOB of up to `MAX_CHUNK` (256) tokens under a causal mask,
+  run as passes of up to eight query rows, with its new K and V appended by
+  segment, one completion record, and the tables and pages that the same tokens
+  run one at a time would leave
 
 Every feature of the interface specification is built. Where the RTL differs
 from the specification, the difference is listed under Known issues.
@@ -86,6 +90,11 @@ from the specification, the difference is listed under Known issues.
 ## Release
 
 This is release 1.0: every feature of the requirements is built and runs at the top level, no data corruption or hang is known, and `make pnr` passes for every unit. Its misses are listed under Known issues.
+
+Chunked prefill, the first item of the requirements' later work, is built and
+tested at the top level on this tree. It has not yet been through synthesis of
+the full top, layout, the gate-level check, new mutants or a formal proof, so
+the layout table below is that of release 1.0.
 
 ## Results
 
