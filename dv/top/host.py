@@ -1032,7 +1032,7 @@ class Host:
             # The previous owner of a reused page may read it until the first append of its new use
             if expected.pages_new and what == "K":
                 self.page_use[page] = append_cycle
-            start = max(window_start, self.page_use.get(page, 0))
+            start = max(window_start, self.page_use.get(page, 0), self.use_start(job, page, rows, append_cycle))
             for ar_cycle, port, low, high in self.memory.ar_log:
                 # The previous job may read an FP8 pair whose odd row is still dead, before this append starts
                 dead_pair = rows.fmt and row % 2 and high == row_address + row_bytes and ar_cycle < append_cycle
@@ -1043,6 +1043,26 @@ class Host:
                         f"{name}: {port} read 0x{low:x}-0x{high:x} at cycle {ar_cycle} covers the {what} row "
                         f"of token {pos} before its B at cycle {b_cycle}"
                     )
+
+    def use_start(self, job, page, rows, append_cycle):
+        """Cycle of the first append of the page's current use, or an earlier one when an OPEN started it.
+
+        A chunk of the same table can map the page after this job's doorbell,
+        and the page's previous owner may read it until then. The use starts
+        with its first row, row 0 or the row of S in a ring page, whose last K
+        write before this job's append is the first of the use (or its copy).
+        """
+        pos = job["pos"]
+        config = self.model.layers[job["layer"]]
+        first = pos - pos % engine.TOKENS_PER_PAGE
+        if config.kind == 1 and pos >= config.sinks:
+            first = max(first, config.sinks)
+        address = rows.k_address(self.page_address(page), first % engine.TOKENS_PER_PAGE)
+        starts = [
+            aw for port, low, high, aw, *_ in self.memory.writes
+            if port == "kv0" and low <= address < high and aw <= append_cycle
+        ]
+        return max(starts, default=0)
 
     def check_output_writes(self, name, out, out_bytes, expect_written):
         """Every byte of the output written exactly once, by writes inside it."""
