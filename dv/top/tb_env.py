@@ -239,7 +239,7 @@ class TimedRamRead(AxiRamRead):
                     f"{self.port} AR burst {int(ar.arburst)} size {size} at 0x{address:x}"
                 )
             if (low >> 12) != ((high - 1) >> 12):
-                self.scoreboard.fault(f"{self.port} AR 0x{address:x} len {beats} crosses 4 KB")
+                self.scoreboard.fault(f"{self.port} AR 0x{address:x} of {beats} beats crosses 4 KB")
             if self.port.startswith("kv") and (
                 address % ROW_BYTES or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)
             ):
@@ -411,14 +411,15 @@ class TimedRamWrite(AxiRamWrite):
             if int(aw.awburst) != 1 or (1 << size) != self.lanes:
                 self.scoreboard.fault(f"{self.port} AW burst {int(aw.awburst)} size {size}")
             if (low >> 12) != ((high - 1) >> 12):
-                self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} crosses 4 KB")
+                self.scoreboard.fault(f"{self.port} AW 0x{address:x} of {beats} beats crosses 4 KB")
             if not self.memory.writable(self.port, low, high):
                 self.scoreboard.fault(f"{self.port} write 0x{low:x}-0x{high:x} outside every buffer it may write")
             if (int(aw.awlock), int(aw.awcache), int(aw.awprot)) != (0, 3, 0):
                 self.scoreboard.fault(f"{self.port} AW lock/cache/prot {int(aw.awlock)}/{int(aw.awcache)}/{int(aw.awprot)}")
-            misaligned = address % ROW_BYTES and (address % FP8_ROW_BYTES or high - low != FP8_ROW_BYTES)
+            # Judge whole rows in 128 B units, because the port does not tell a BF16 page from an FP8 one
+            misaligned = address % FP8_ROW_BYTES or (high - low) % FP8_ROW_BYTES
             if self.port.startswith("kv") and (misaligned or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
-                self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} breaks the row and 1 KB rules")
+                self.scoreboard.fault(f"{self.port} AW 0x{address:x} of {beats} beats breaks the row and 1 KB rules")
             self.memory.check_id(self.port, "write", awid, low, high)
             self.memory.pending_writes[(low, high)] = self.port
             # Keep only the strobed bytes, so that writes in flight to one beat do not undo each other
