@@ -339,6 +339,35 @@ module arn_app_seg #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_busy_i |-> !(own_o[0] && (own_slot[0] == copy_slot_i)) &&
       !(own_o[1] && (own_slot[1] == copy_slot_i)) && (seg_out == '0));
+
+  // Each burst holds whole rows of its own segment in one 1 KB block, K on kv0 and V on kv1
+  for (genvar p = 0; p < 2; p++) begin : g_burst_form
+    logic burst_fp8;
+    logic [ROW_W-1:0] seg_row;
+    logic [SEG_ROWS_W-1:0] seg_rows;
+    logic [ADDR_W-1:0] burst_addr;
+    logic [7:0] burst_len;
+    logic [31:0] burst_row;
+    logic [31:0] burst_rows;
+    logic aligned;
+
+    assign burst_fp8 = (seg_q[aw_seg[p]].fmt == FMT_FP8);
+    assign seg_row = seg_q[aw_seg[p]].row;
+    assign seg_rows = seg_q[aw_seg[p]].rows;
+    assign burst_addr = wr_req_o[p].aw.addr;
+    assign burst_len = wr_req_o[p].aw.len;
+    assign burst_row = burst_fp8 ? 32'(burst_addr[11:7]) : 32'(burst_addr[12:8]);
+    assign burst_rows = burst_fp8 ? 32'(burst_len[7:1]) + 1 : 32'(burst_len[7:2]) + 1;
+    assign aligned = burst_fp8 ? (burst_addr[6:0] == '0) && burst_len[0] :
+        (burst_addr[7:0] == '0) && (burst_len[1:0] == 2'b11);
+
+    a_burst_whole_rows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_req_o[p].aw_valid |-> aligned && (burst_len < 8'd16) &&
+        (32'(burst_addr[9:0]) + 64 * (32'(burst_len) + 1) <= 1024) &&
+        (burst_addr[burst_fp8 ? 12 : 13] == 1'(p)) && (burst_row >= 32'(seg_row)) &&
+        (burst_row + burst_rows <= 32'(seg_row) + 32'(seg_rows)));
+  end
 `endif
 
 endmodule
