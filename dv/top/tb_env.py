@@ -416,7 +416,10 @@ class TimedRamWrite(AxiRamWrite):
                 self.scoreboard.fault(f"{self.port} write 0x{low:x}-0x{high:x} outside every buffer it may write")
             if (int(aw.awlock), int(aw.awcache), int(aw.awprot)) != (0, 3, 0):
                 self.scoreboard.fault(f"{self.port} AW lock/cache/prot {int(aw.awlock)}/{int(aw.awcache)}/{int(aw.awprot)}")
-            misaligned = address % ROW_BYTES and (address % FP8_ROW_BYTES or high - low != FP8_ROW_BYTES)
+            # Accept whole 128 B rows at any 128 B offset, since an FP8 append of several rows can start
+            # on an odd row. The burst alone does not give the page's format, so a BF16 append at a 128 B
+            # offset is left to the stored-row comparison with the model.
+            misaligned = address % FP8_ROW_BYTES or (high - low) % FP8_ROW_BYTES
             if self.port.startswith("kv") and (misaligned or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
                 self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} breaks the row and 1 KB rules")
             self.memory.check_id(self.port, "write", awid, low, high)

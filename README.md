@@ -218,6 +218,7 @@ Verification gaps:
 - The two KV read port models draw their latencies from one random generator in an order that Verilator's random initial values change, so a seed follows other timing on Verilator than on the simulator. Each run is still repeatable.
 - `test_gap_epoch_wrap` runs only in `top_gaps_long`, outside CI, because no shorter test can reach the wrap of `EPOCH`.
 - The window of 32,768 tokens slides only in `top_local_long`, because its jobs are too long for CI, and the bubble of a shrink is judged on W = 8,192 to 128, because the simulation pools hold only one open sequence of W = 32,768.
+- The memory model accepts a KV write of whole 128 B rows at any 128 B offset, because an FP8 append of several rows can start on an odd row and the burst does not give the page's format. A BF16 append at a 128 B offset therefore shows only in the comparison of stored rows with the model.
 - The arrival-order tests do not show that partials were merged in arrival order, and the FP8 row-pair gate test relies on timing to see a read wait.
 - No directed test runs a later job of the table during a copy-on-write, an ABORT of a copying job, a copy whose source has a sharer's appends in flight, or a copy that meets a full tracker, and copied pages are checked through later outputs and the tables, not byte for byte.
 - The random mix requires each of its cases of its full seeds together, not of each seed, because the design's timing decides which seed reaches which case. The cases that it posts on purpose at the end of a seed are reached by some seeds only.
