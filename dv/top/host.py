@@ -360,11 +360,21 @@ class Host:
         current = self.model.sequences.get(seq)
         if current is None or not current.open:
             self.memory.write(base, bytes(BT_SEQ_STRIDE))
+            self.forget_pages(seq)
         expected = self.model.open(seq, base, length)
         tag = self.tag()
         expected.tag = tag
         job = {"kind": "open", "seq": seq, "length": length, "history": history}
         return self.post(ring, descriptor(engine.OP_OPEN, tag=tag, seq=seq, arg=length, addrs=(base, 0, 0, 0)), expected, job)
+
+    def forget_pages(self, seq):
+        """Drop the page IDs confirmed for an earlier opening of a sequence number that opens again.
+
+        A stale confirmation would stop the model's predictions for the new
+        tables from being swapped with the engine's choice of the same page.
+        """
+        for name in [name for name in self.confirmed if name[0] == seq]:
+            del self.confirmed[name]
 
     def post_close(self, seq, ring=0):
         self.shared.discard(seq)
@@ -713,6 +723,7 @@ class Host:
         expected = Expected(status, engine.OP_FORK, seq=parent, epoch=self.model.epoch, tag=submission.tag)
         expected.pages_read, expected.pages_new, expected.pages_freed = 0, 0, 0
         if status == engine.ST_OK:
+            self.forget_pages(child)
             expected.pages_new = self.fork_in_model(parent, child, unreadable)
             if unreadable:
                 expected.status = engine.ST_READ_ERR
