@@ -416,7 +416,8 @@ class TimedRamWrite(AxiRamWrite):
                 self.scoreboard.fault(f"{self.port} write 0x{low:x}-0x{high:x} outside every buffer it may write")
             if (int(aw.awlock), int(aw.awcache), int(aw.awprot)) != (0, 3, 0):
                 self.scoreboard.fault(f"{self.port} AW lock/cache/prot {int(aw.awlock)}/{int(aw.awcache)}/{int(aw.awprot)}")
-            misaligned = address % ROW_BYTES and (address % FP8_ROW_BYTES or high - low != FP8_ROW_BYTES)
+            # Allow whole FP8 rows off a 256 B boundary, as a chunk's append of an FP8 segment writes them
+            misaligned = address % ROW_BYTES and (address % FP8_ROW_BYTES or (high - low) % FP8_ROW_BYTES)
             if self.port.startswith("kv") and (misaligned or high - low > KV_BURST_MAX or (low >> 10) != ((high - 1) >> 10)):
                 self.scoreboard.fault(f"{self.port} AW 0x{address:x} len {beats} breaks the row and 1 KB rules")
             self.memory.check_id(self.port, "write", awid, low, high)
