@@ -304,7 +304,7 @@ module arn_alloc_hz_fv (
           endcase
         end
         for (int unsigned i = 0; i < 3; i++) begin
-          if (alloc_pop && i < 32'(u_alloc.sel.count) && 32'(popped[i][PAGE_ID_W-1:0]) == p) begin
+          if (alloc_pop && i < 32'(u_alloc.step) && 32'(popped[i][PAGE_ID_W-1:0]) == p) begin
             refs = 2'd1;
           end
         end
@@ -326,7 +326,7 @@ module arn_alloc_hz_fv (
   always_comb begin
     if (rst_ni && alloc_pop) begin
       for (int unsigned i = 0; i < 3; i++) begin
-        if (i < 32'(u_alloc.sel.count)) begin
+        if (i < 32'(u_alloc.step)) begin
           assert (32'(popped[i][PAGE_ID_W-1:0]) < PAGES);
           assert (pending_q[popped[i][PAGE_ID_W-1:0]] == '0);
           assert (refs_q[popped[i][PAGE_ID_W-1:0]] == '0);
