@@ -117,6 +117,7 @@ the same size (161 keys) is measured beside it.
 | Worst output error | at most 4 ulps | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-verilator-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
+| KV read utilization of chunks, FP8, 4 sequences (2 local with W = 1,024 and S = 4, 2 global) running chunks of 16 tokens at 4 query heads, read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make test` (`test_chunk_kv_rate_short`) |
 | Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 59 cycles behind old-epoch jobs and under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
 | Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 10, POOL_RESIZE to global 22 and to local 21, window grow 10, window shrink 10 cycles (57 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
