@@ -491,7 +491,7 @@ module arn_qk_query #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ent_alloc && walk_job_q.chunk <= CHUNK_LEN_W'(1) |->
       gen_pass.qa == walk_job_q.pos && gen_pass.dtok == '0 &&
-      gen_pass.last == (gen_pass.num != '0 || walk_job_q.num_heads <= HEADS_W'(PASS_HEADS)));
+      gen_pass.last == (gen_pass.num != '0 || walk_job_q.num_heads <= HEADS_W'(CFG.HEADS_PER_PASS)));
 `endif
 
 endmodule
