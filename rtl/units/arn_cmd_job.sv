@@ -118,6 +118,16 @@ module arn_cmd_job #(
     end
   end
 
+  // Pick the spare, which follows the new pages in the response
+  logic [PAGE_ID_W-1:0] spare_page;
+
+  always_comb begin
+    spare_page = '0;
+    for (int unsigned j = 0; j < ADM_PAGES_MAX; j++) begin
+      if (32'(new_q) == j) spare_page = alloc_rsp_i.pages[j];
+    end
+  end
+
   // Count the global-pool pages that the chunk starts
   // A global layer starts a page at every multiple of 32 in the chunk. A local layer takes only
   // the sink pages, those below ceil(S/32), at most four.
@@ -245,7 +255,7 @@ module arn_cmd_job #(
                 adm_q.pages[i] <= (i < 32'(new_q)) ? alloc_rsp_i.pages[i] : '0;
               end
               adm_q.spare_valid <= spare_q;
-              adm_q.spare <= spare_q ? alloc_rsp_i.pages[new_q] : '0;
+              adm_q.spare <= spare_q ? spare_page : '0;
               state_q <= S_DISPATCH;
             end else begin
               status_q <= ST_RETRY;
