@@ -216,10 +216,12 @@ Failing tests, listed in `dv/known_issues.txt`, where they do not fail CI:
 
 Missed targets, and checks not met or not run:
 
-- The target of no negative path before the synthesis estimate's repair is missed in `arn_pv` and `arn_mrg` after two attempts each, and in `arn_alloc` after one, whose remaining path needs the free stack to defer its pushes. The estimate meets 400 MHz in every run.
+- The target of no negative path before the synthesis estimate's repair is missed in `arn_pv` and `arn_mrg` after two attempts each, and in `arn_alloc` after one, whose remaining path needs the free stack to defer its pushes. The estimate meets 400 MHz in every run. With chunked prefill, `arn_pv` registers its products ahead of their alignment and adds its accumulators in carry-select segments, and its worst path before the repair is -104.2 ps (the exponent maximum, `make synth-pv SYN_CFG=CFG_DEFAULT`, the better of two attempts; -292.3 ps in the first).
 - `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout rule's 40,000 cells a block, because the fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, no smaller layout configuration of `arn_bt` was tried, and `arn_smx` passes whole. Every unit passes every layout check at both corners and has an equivalence proof.
 - `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
-- No rehearsal of CI on all 8 cores was run on the final tree. A two-core rehearsal passed in 41 min 28 s.
+- Chunked prefill has not been through `make synth`, `make pnr`, `make eqcheck` or `make gate`, so the layout table above is that of release 1.0. No mutant has been drawn over its lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
+- The full chunk read-rate case, `top_chunk_perf_long`, was not run. Only its short case in `make test` was measured.
+- No rehearsal of CI on all 8 cores was run on the release 1.0 tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
 Verification gaps:
@@ -263,5 +265,10 @@ Weaknesses found by reasoning or probes, with no failing test:
 - Mutant 19 (the length of the table cache's line fills) survives the top-level smoke tests, because only the interleaved-beat tests see the wrong table entries that follow.
 - Some arithmetic concatenates literal zeros for a shift or a zero extension (`arn_app_copy`, `arn_app_cvt`, `arn_cmd_heads`), and the register images in `arn_csr` and `arn_fch_port` are built by concatenation.
 - Of the compute and merge modules whose widths were renamed, `arn_smx`, `arn_qk_dot` and the merge submodules other than `arn_mrg_sum` were not proved equal to their earlier RTL, so they rest on the tests.
-- Two modules are past 600 lines of logic (counted without the port list, the assertion block, blank lines and comments), the control-command sequencer `arn_cmd_ctl` (617) and `arn_bt` (606), and `arn_top` holds 653 such lines, almost all of them unit instances with one port a line.
+- `arn_bt` is past 600 lines of logic (688, counted without the port list, the assertion block, blank lines and comments) and `arn_app` is at 607, although the chunk passes, segments and table checks of the block-table stage and the segment appends each have modules of their own. `arn_top` holds 653 such lines, almost all of them unit instances with one port a line.
+- If the first page-list lookup of a chunk's shared first segment, appended in place, fails, the tracker registration of that page, which stands for the copy source, is never closed by a read. By reasoning this can hold a page in the tracker, and no test reaches it.
+- A chunk keeps its row buffer in the append unit until its last segment is taken, so while it runs at most seven later jobs are dispatched into that unit.
+- Each pass of a chunk looks up its whole page list through the translation cache again.
+- The layout configurations hold one query row a pass, where a one-token job of several heads gets one pass a head in the score and merge units but the two passes of the block-table stage. These configurations are only synthesized and laid out, never simulated at the top.
+- The chunk logic of the block-table, append and merge units is tested at the top level only. Unit testbenches were used while it was written and were not kept, because only the allocator with the tracker and the score path with the softmax keep testbenches of their own.
 - The protocol models are small (one local table per sequence, one token a page, resizes of one page), and the interface specification's section "Protocol models" lists what they leave out.
