@@ -242,8 +242,8 @@ module arn_mrg #(
       .pass_o (fac_pass)
   );
 
-  // Keep the last-pass flag off the generator's lane chain. A pass ends at least two
-  // cycles after its load or step, so the copy is current by then.
+  // Copy the last-pass flag. The generator registers its pass, so this copy only adds a
+  // cycle, and a pass ends at least two cycles after its load or step, so it is current.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fac_last_q <= 1'b0;
     else fac_last_q <= fac_pass.last;
@@ -395,8 +395,8 @@ module arn_mrg #(
       .pass_o (out_pass)
   );
 
-  // Register the rows and last-pass flag of the pass a cycle after each load or step, to
-  // keep the generator's lane chain out of the bank handshake
+  // Copy the rows and last-pass flag of the pass a cycle after each load or step. The
+  // generator already registers its pass, so these copies only delay the bank handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_pass_ok_q <= 1'b0;

@@ -123,8 +123,8 @@ module arn_qk_query #(
 
   // Walk the passes of one job at a time. A job that meets an empty queue and a free walk
   // skips the queue, so that its first query read costs no extra cycle. The walk loads the
-  // next job only in the cycle after the last pass was taken, to keep the pass logic out of
-  // the load. That cycle is free, because a pass's reads keep the address generator busy for
+  // next job only once the generator reports it idle, in the cycle after the last pass was
+  // taken. That cycle is free, because a pass's reads keep the address generator busy for
   // longer.
   logic  gen_valid;
   // The lane heads and the page fields of a pass are not needed for its queries
