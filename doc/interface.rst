@@ -1393,7 +1393,8 @@ last reference goes returns to its pool once no read of it is in flight.
 maps no page. It is cleared but not counted. The sequence is closed when the
 record is written, and its faulted and shared flags are cleared.
 
-CLOSE of a sequence that is not open fails with ``ST_SEQ_STATE``.
+CLOSE fails with ``ST_BAD_PARAM`` if ``seq`` is at or above ``NUM_SEQ``, and with
+``ST_SEQ_STATE`` if the sequence is not open.
 
 For a local table, CLOSE releases as many pages of reservation as the largest of
 the following:
