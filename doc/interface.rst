@@ -711,7 +711,10 @@ then write the new ``CQ_HEAD``.
 
 Every descriptor produces one record in the paired completion ring. Records are
 written in completion order, which can differ from the submission order, and you
-match a record to its descriptor by its tag. The engine dispatches a descriptor
+match a record to its descriptor by its tag. Records of a ring take consecutive
+slots in the order in which they are written, and ``CQ_TAIL`` passes a slot only
+when the B responses of its record and of every earlier record of the ring have
+returned. The engine dispatches a descriptor
 only while the records it still owes to that ring, plus ``CQ_TAIL`` - ``CQ_HEAD``,
 stay below the ring size, so a record never overwrites one that you have not
 consumed. A ring whose records you do not consume stops, which is not an error.
