@@ -2069,10 +2069,11 @@ the ring owes no record, write ``RING_CTRL.RESET``, program the ring again and s
 Interrupts
 ==========
 
-``irq_ring[i]`` is the registered value of ``CQ_TAIL`` != ``CQ_HEAD`` for ring
-``i``, so it follows a change of either index one cycle later. Because ``CQ_TAIL``
-advances only after the record's B response, the interrupt does not rise before
-it. It falls when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. ``irq_error`` is the
+``CQ_TAIL`` advances within 3 cycles after the B response of the record, and never
+before it. ``irq_ring[i]`` is the registered value of ``CQ_TAIL`` != ``CQ_HEAD``
+for ring ``i``, so it follows a change of either index one cycle later. It
+therefore rises within 4 cycles after the B response of the record, and it falls
+when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. ``irq_error`` is the
 registered value of ``(ERR_STATUS & ERR_ENABLE)`` != 0. Both are level signals.
 
 
