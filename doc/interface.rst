@@ -1310,8 +1310,9 @@ BF16 layer. The result is rounded to BF16 with round to nearest even.
 Compared with float64 attention over the same stored K and V and the same queries,
 at least 99.9% of the outputs of a test lie within 1 BF16 ulp or within 2^-12 of
 the largest \|V\| of the job, whichever is larger, and every output lies within 4
-ulps. Subnormal inputs are kept. A NaN or infinity in a query or key makes every
-output of that head NaN. A value row acts by element instead. A NaN in element
+times that bound. The largest \|V\| is taken over the attended values multiplied
+by ``V_SCALE``. Subnormal inputs are kept. A NaN or infinity in a query or key
+makes every output of that head NaN. A value row acts by element instead. A NaN in element
 ``d`` of an attended value makes element ``d`` of every output of the job NaN. An
 infinite element ``d`` (BF16 only) makes element ``d`` of every output infinite
 with its sign times the sign of ``V_SCALE``, or NaN where the attended values
