@@ -881,13 +881,14 @@ A job that fails in its block-table stage (``ST_BT_INVALID``, ``ST_SEQ_STATE``, 
 a read error on a block-table entry) maps and releases nothing, and its admission
 pages return to the pool. A job that fails later, on a read of its queries, new K
 or V, pages or copy source, or on a write of its append, its copy, its new
-block-table entry or its output, has already mapped and released its pages, and
-its ``pages_new`` and ``pages_freed`` count as for ``ST_OK``. Its sequence is
-faulted, and the CLOSE or ABORT of the sequence removes the new page with the
-others. A block-table entry whose write failed is the exception. The engine
-removes the reference of the page it named when the write fails, and the CLOSE
-does not count it. The ``pages_read`` of a job that completes with an error is any
-value from 0 to the full count. Every other record carries 0 in the three counts.
+block-table entry or its output, has already mapped and released its pages. Its
+``pages_new`` and ``pages_freed`` count as for ``ST_OK``, its sequence is faulted,
+and the CLOSE or ABORT of the sequence removes the new page with the others. A job
+whose new entry write fails counts that page in ``pages_new`` and does not count
+the displaced page in ``pages_freed``. The engine removes the reference of the new
+page when that write fails, so the CLOSE does not count it. The ``pages_read`` of
+a job that completes with an error is any value from 0 to the full count. Every
+other record carries 0 in the three counts.
 
 Opcodes and status codes
 ------------------------
@@ -1201,8 +1202,8 @@ entry, removes the reference of the displaced page once that write has completed
 with OKAY, and sets ``NEWEST`` to ``p`` mod ``R`` and ``NEWEST_HI`` to bits [15:14]
 of ``p`` in the header. If the entry write fails, the entry still names the
 displaced page, which keeps its reference, and the new page is released (see
-`Completion record`_). The job completes with ``ST_WRITE_ERR``, its
-``pages_freed`` does not count the displaced page, and the sequence is faulted.
+`Completion record`_ for the job's counts). The job completes with
+``ST_WRITE_ERR`` and the sequence is faulted.
 
 A sink or window page whose entry is invalid, or whose ``LPAGE`` differs from the
 low 14 bits of its logical page, is left out of the job's page list and its keys
