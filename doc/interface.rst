@@ -64,9 +64,13 @@ simulation configuration ``CFG_SIM`` differs only in ``POOL_PAGES`` (2,048).
    * - ``MAX_CHUNK``
      - 256
      - Largest chunk length ``C`` of a JOB, at most 256
-   * - ``STAGING_SLOTS``, ``TC_ENTRIES``
-     - 32, 512
+   * - ``STAGING_SLOTS``
+     - 32
      - Not visible except through performance
+   * - ``TC_ENTRIES``
+     - 512
+     - Entries of the translation cache, visible through performance and through
+       which block-table reads reach memory (see `Errors`_)
 
 Every structure in memory is little endian. BF16 and FP32 are the IEEE-754 based
 formats. FP8 is E4M3 with exponent bias 7, a largest finite value of 448,
@@ -2048,6 +2052,11 @@ Every global page that an OPEN held (see `OPEN`_) and that its walk did not map 
 returned to the global pool when the OPEN completes, whatever its status, so
 ``POOL_GLOBAL_FREE`` after the record counts every page that no table references.
 A FORK holds no global page (see `FORK`_).
+
+A block-table access can be answered from the translation cache, so whether it
+reads memory and can meet a read error is free. The walk of a CLOSE or ABORT is
+the exception. It starts with no entry of its sequence in the cache, so every
+entry that it reads is read from memory.
 
 A block-table write that fails leaves the entry in memory unknown to the engine,
 and the engine does not answer a later read of that entry from a copy it kept. It
