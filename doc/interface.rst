@@ -1847,10 +1847,13 @@ resource, or states that the order is free.
      - Both append the same row. Which data stays is free. At ``t`` mod 32 = 0 the
        second completes with ``ST_SEQ_STATE``
    * - A read and an append of the same row
-     - A burst that holds the row is issued only after both B responses of the
-       append. Bursts of other rows of the page are not held. In an FP8 page
-       every burst that holds either row of the 256 B pair holds the written
-       row too, so it waits as well
+     - A burst of the appending job or of a later job of the table that holds
+       the row is issued only after both B responses of the append, and in an
+       FP8 page so is one that holds the other row of the 256 B pair. Bursts of
+       other rows of the page are not held. A page read of an earlier job can
+       hold the written row as the dead row of an FP8 pair, and a copy-on-write
+       read can hold it as a row that it does not copy. Either may be issued
+       before, during or after the append
    * - A page released while reads of it are in flight
      - It returns to its pool only after the last of those reads has landed. A page
        is never reused while a read of it is in flight
