@@ -1960,10 +1960,10 @@ Errors
    * - Sequence closing
      - ``ST_ABORTED``
      - Record, no ``ERR_STATUS`` bit
-   * - Read error on a page, query, new K or V, or block table
+   * - Read error on a page, query, new K or V, copy source or block table
      - ``ST_READ_ERR``
-     - No output, except the rows of a chunk's earlier passes. The sequence
-       becomes faulted
+     - No output, except rows of a chunk as given below. The sequence becomes
+       faulted
    * - Write error on an append, a copy, an output or a block table
      - ``ST_WRITE_ERR``
      - The output may be partly written. The sequence becomes faulted
@@ -2002,7 +2002,10 @@ error or of any later pass. Rows of earlier passes may already be written, and
 they stay, so the output of a failed chunk is unspecified. A one-token job of two
 passes that fails in either pass writes no output at all. A read error on the new
 K or V of a chunk of more than one token leaves those rows missing from pages that
-are otherwise written, and the sequence is faulted as after any other read error.
+are otherwise written, and one on the copy source of a chunk leaves the copied
+rows missing from its new page. Neither stops the passes, so any output row of
+such a chunk may be written. The sequence is faulted as after any other read
+error.
 An ABORT withholds the output of the passes that have not yet written, and their
 reads still run. Like a one-token job, a chunk writes its record only after the B
 responses of every append write of the job, whatever its status, so no write of a
