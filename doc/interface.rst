@@ -1363,16 +1363,21 @@ OPEN
 OPEN opens sequence ``seq`` with block-table base ``addr0`` and initial length
 ``n`` = ``arg``. For local layers it reserves ``RES`` = sum over local layers of
 ``KV_HEADS`` × ``R`` local pages (see `Reservations`_) and writes the header of
-every local table. With ``n`` > 0 it maps, in every table
-(``layer`` < ``NUM_LAYERS``, ``kv_head`` < ``KV_HEADS``), the pages that positions
-0 to ``n`` - 1 need, with fresh pages that only this entry references:
+every local table. With ``n`` > 0 it maps the following pages in every table
+(``layer`` < ``NUM_LAYERS``, ``kv_head`` < ``KV_HEADS``), each a fresh page that
+only this entry references:
 
 * in a global table, logical pages 0 to ceil(``n``/32) - 1,
-* in a local table, the sink pages of positions below min(``S``, ``n``), and the ring
-  pages of positions max(``S``, ``n`` - ``W`` + 1) to ``n`` - 1.
+* in a local table, the sink pages of positions below min(``S``, ``n``), the ring
+  pages of positions max(``S``, ``n`` - ``W`` + 1) to ``n`` - 1, and the ring page
+  of position ``n`` when ``n`` > ``S`` and ``n`` mod 32 is not 0.
 
-``pages_new`` is the number of pages mapped. The first job of the sequence is then
-at ``t`` = ``n``.
+The first job of the sequence is then at ``t`` = ``n``. A job needs the page of
+its position mapped unless its token is the first of a page in its store (see
+`Keys a job attends`_), so OPEN maps the ring page of ``n`` when ``n`` > ``S`` and
+``n`` mod 32 is not 0. That page holds position ``n`` - 1 as well unless ``W`` is
+1, so only a window of one token makes it an extra page. ``pages_new`` is the
+number of pages mapped, each counted once.
 
 OPEN fails with ``ST_SEQ_STATE`` if the sequence is open, and with
 ``ST_BAD_PARAM`` if ``seq`` is at or above ``NUM_SEQ`` or a global table is too
