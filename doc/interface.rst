@@ -1317,11 +1317,11 @@ at least 99.9% of the outputs of a test lie within 1 BF16 ulp or within 2^-12 of
 the largest \|V\| of the job, whichever is larger, and every output lies within 4
 times that bound. The largest \|V\| is taken over the attended values multiplied
 by ``V_SCALE``. Subnormal inputs are kept. A NaN or infinity in a query or key
-makes every output of that head NaN. A value row acts by element instead. A NaN in element
-``d`` of an attended value makes element ``d`` of every output of the job NaN. An
-infinite element ``d`` (BF16 only) makes element ``d`` of every output infinite
-with its sign times the sign of ``V_SCALE``, or NaN where the attended values
-hold infinities of both signs in element ``d``.
+makes every output of that head NaN. A value row acts by element instead. A NaN
+in element ``d`` of an attended value makes element ``d`` of every output of the
+job NaN. An infinite element ``d`` (BF16 only) makes element ``d`` of every output
+infinite with its sign times the sign of ``V_SCALE``, or NaN where the attended
+values hold infinities of both signs in element ``d``.
 
 The partial results of a job's pages are merged in the order in which their data
 arrives, not in page-list order. Two runs of the same job can therefore round an
