@@ -36,6 +36,7 @@ module arn_bt_walk_layout (
   logic [6:0] sink_end;
   logic [CNT_W-1:0] sink_pages;
   logic [31:0] ring_lo;
+  logic tail_page;
   logic ring_any;
   logic [LPAGE_W-1:0] ring_first;
   logic [CNT_W-1:0] ring_pages;
@@ -44,7 +45,11 @@ module arn_bt_walk_layout (
   assign sink_pages = CNT_W'(7'(sink_end + 7'd31) >> 5);
   assign ring_lo = (length_i + 32'd1 > 32'(window_i) + 32'(sinks_i)) ?
       length_i + 32'd1 - 32'(window_i) : 32'(sinks_i);
-  assign ring_any = (ring_lo < length_i);
+  // Map the ring page of position n too when the first job cannot start it. With a window of two
+  // or more that is already the page of n - 1, so only the empty range of W = 1 grows, and the
+  // page count below needs no change because (n - 1) >> 5 is n >> 5 there.
+  assign tail_page = (length_i > 32'(sinks_i)) && (length_i[4:0] != '0);
+  assign ring_any = (ring_lo < length_i) || tail_page;
   assign ring_first = LPAGE_W'(ring_lo >> 5);
   assign ring_pages = CNT_W'(((length_i - 32'd1) >> 5) - (ring_lo >> 5)) + CNT_W'(1);
 
@@ -169,6 +174,22 @@ module arn_bt_walk_layout (
       segment_i && !ring_done_q && !sink_done_q |-> 32'(ring_pages) <= 32'(ring_len_i));
   a_map_fire_in_map :
   assert property (@(posedge clk_i) disable iff (!rst_ni) map_fire_i |-> map_i);
+  a_tail_page_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && tail_page |->
+      ring_any && ((ring_lo >> 5) <= (length_i >> 5)) &&
+      (LPAGE_W'(32'(ring_first) + 32'(ring_pages) - 32'd1) == LPAGE_W'(length_i >> 5)));
+  a_ring_ends_at_n :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      map_fire_i && ring_segment_q && last_o |->
+      map_lpage_q == LPAGE_W'((tail_page ? length_i : length_i - 32'd1) >> 5));
+  a_ring_no_lap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      map_fire_i && ring_segment_q |-> 32'(LPAGE_W'(map_lpage_q - ring_first)) < 32'(ring_len_i));
+  a_unit_window_one_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && (window_i == 16'd1) |->
+      (ring_any == tail_page) && (!ring_any || (ring_pages == CNT_W'(1))));
 `endif
 
 endmodule
