@@ -65,6 +65,17 @@ def header_word(ring_len, newest, newest_hi=0):
     return 1 << 31 | ring_len << 16 | newest_hi << 11 | newest
 
 
+def opened_ring_pages(length, sinks, window):
+    """Ring pages that OPEN with initial length maps in one table."""
+    ring = list(pages_of(max(sinks, length - window + 1), length))
+
+    # Map the page of the first job too, which only W = 1 leaves out
+    first_job_page = length // TOKENS_PER_PAGE
+    if length > sinks and length % TOKENS_PER_PAGE and first_job_page not in ring:
+        ring.append(first_job_page)
+    return ring
+
+
 def new_page_kind(pos, sinks):
     """'sink', 'ring' or None for the page a job at pos maps."""
     if pos < sinks:
@@ -134,10 +145,8 @@ def open_sequence(model, seq, base, length):
             plan.append((key, list(range(global_each)), []))
             global_needed += global_each
             continue
-        sink_end = min(config.sinks, length)
-        ring_first = max(config.sinks, length - config.window + 1)
-        sinks = list(pages_of(0, sink_end))
-        ring = list(pages_of(ring_first, length))
+        sinks = list(pages_of(0, min(config.sinks, length)))
+        ring = opened_ring_pages(length, config.sinks, config.window)
         plan.append((key, sinks, ring))
         global_needed += len(sinks)
         local_needed += len(ring)
@@ -315,12 +324,11 @@ def history_positions(table, length):
     for pos in range(min(table.sink_count, length)):
         stored.append((pos, "sink", pos // TOKENS_PER_PAGE))
     window = getattr(table, "opened_window", table.window)
-    # Fill whole ring pages, because a later window grow attends their older rows.
-    # OPEN maps no ring page when the next token's window holds no earlier position.
-    ring_first = max(table.sink_count, length - window + 1)
+    # Fill whole ring pages, because a later window grow attends their older rows
+    ring = opened_ring_pages(length, table.sink_count, window)
     page_first = length
-    if ring_first < length:
-        page_first = max(table.sink_count, ring_first // TOKENS_PER_PAGE * TOKENS_PER_PAGE)
+    if ring:
+        page_first = max(table.sink_count, ring[0] * TOKENS_PER_PAGE)
     for pos in range(page_first, length):
         stored.append((pos, "ring", pos // TOKENS_PER_PAGE))
     return stored
