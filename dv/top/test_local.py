@@ -902,3 +902,97 @@ async def test_local_latency_fp8_cold(dut):
     env, latency = await measure_local_latency(dut, 58, False, fmt=1)
     env.log.info("LATENCY cold local FP8 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold local FP8 job latency {latency['record']} cycles exceeds 1500"
+
+
+# OPEN lengths for W = 1, the cases of the rule first, then its edges
+WINDOW_ONE_LENGTHS = (31, 33, 40, 0, 1, 2, 4, 5, 32, 63)
+
+
+def rule_ring_pages(length, sinks, window):
+    """Ring pages that the specification has OPEN map in one local table."""
+    first = max(sinks, length - window + 1)
+    pages = {pos // engine.TOKENS_PER_PAGE for pos in range(first, length)}
+    if length > sinks and length % engine.TOKENS_PER_PAGE:
+        pages.add(length // engine.TOKENS_PER_PAGE)
+    return pages
+
+
+async def measured_pools(host):
+    return [await host.read_reg(address) for address in (
+        host_module.REG_POOL_GLOBAL_FREE, host_module.REG_POOL_LOCAL_FREE, host_module.REG_POOL_LOCAL_COMMITTED,
+    )]
+
+
+@cocotb.test()
+async def test_open_window_one(dut):
+    """OPEN with an initial length under W = 1 maps the first job's ring page, so that job and the next run."""
+    env = make_env(dut, 60)
+    layers = [local_layer(0, 1), local_layer(4, 1)]
+    tables = [(0, 0), (1, 0)]
+
+    # Check the model's OPEN against the rule for both layers and every length used
+    for length in WINDOW_ONE_LENGTHS:
+        model = engine.EngineModel(64, 128, table_entries=64)
+        for layer, config in enumerate(layers):
+            model.write_layer(layer, config)
+        model.write_num_layers(len(layers))
+        model.commit()
+        opened = model.open(1, 0, length)
+        mapped = 0
+        for key in tables:
+            config = layers[key[0]]
+            table = model.sequences[1].tables[key]
+            want = rule_ring_pages(length, config.sinks, config.window)
+            assert set(table.pages) == want, f"S={config.sinks} n={length}: model maps ring pages {sorted(table.pages)}, rule {sorted(want)}"
+            mapped += len(want) + len(local.pages_of(0, min(config.sinks, length)))
+        assert opened.pages_new == mapped, f"n={length}: model pages_new {opened.pages_new}, rule {mapped}"
+        assert model.local_committed == local.reservation(model) == 4, f"n={length}: model commits {model.local_committed} local pages"
+
+    async def body():
+        host = await start(env, 60, layers, global_size=64, local_size=128)
+        for index, length in enumerate(WINDOW_ONE_LENGTHS):
+            seq = 100 + index
+            opening = host.post_open(seq, length)
+            await host.doorbell()
+            await host.collect(0, 1, check=False)
+            pools = await measured_pools(host)
+            model_pools = [host.model.global_free, host.model.local_free, host.model.local_committed]
+            env.log.info(
+                "n=%d: OPEN %s, pages_new %d (model %d), free global %d local %d, committed %d (model %s)",
+                length, engine.status_name(opening.record.status), opening.record.pages_new, opening.expected.pages_new,
+                *pools, model_pools,
+            )
+            try:
+                await host.check(opening)
+            except AssertionError as fault:
+                # Run the first job anyway, so that the failure shows what it costs. Its output is
+                # not checked, so the model takes zero rows for the history that was never written.
+                zero = np.zeros(128)
+                for key in tables:
+                    for pos, _, _ in local.history_positions(host.model.sequences[seq].tables[key], length):
+                        host.model.fill_history(seq, key, pos, zero, zero)
+                jobs = [host.post_job(seq, length, heads=2, layer=layer, kv_head=kv_head) for layer, kv_head in tables]
+                await host.doorbell()
+                await host.collect(0, len(jobs), check=False)
+                statuses = [engine.status_name(job.record.status) for job in jobs]
+                wanted = [engine.status_name(job.expected.status) for job in jobs]
+                env.log.info("n=%d: JOB t=%d in S=0 and S=4 completes %s (model %s)", length, length, statuses, wanted)
+                raise AssertionError(f"n={length}: {fault}; the JOB at t={length} completes {statuses}, expected {wanted}") from fault
+            await check_tables(host, [seq], f"after OPEN of {length} tokens")
+
+            # The first job, then the next, which maps a new ring page when it starts one
+            for pos in (length, length + 1):
+                done = await run_jobs(host, [(seq, pos, 2, layer, kv_head) for layer, kv_head in tables])
+                for submission in done:
+                    keys = local.attended_keys(pos, layers[submission.job["layer"]].sinks, 1)
+                    assert keys[-1] == pos and submission.record.status == engine.ST_OK
+                    env.log.info(
+                        "n=%d: JOB t=%d S=%d %s, attends %s, pages new %d read %d freed %d",
+                        length, pos, layers[submission.job["layer"]].sinks, engine.status_name(submission.record.status),
+                        keys, submission.record.pages_new, submission.record.pages_read, submission.record.pages_freed,
+                    )
+                await check_tables(host, [seq], f"after t={pos}")
+            await close_sequence(host, seq)
+        await finish(env, host)
+
+    await run_logged(env, body(), 200_000, "test_open_window_one")
