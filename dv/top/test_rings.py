@@ -4,7 +4,7 @@ import random
 
 import numpy as np
 import cocotb
-from cocotb.triggers import ClockCycles, gather
+from cocotb.triggers import ClockCycles, RisingEdge, gather
 
 import host as host_module
 from host import Host, Record, finish, ring_reg
@@ -352,3 +352,93 @@ async def test_ring_halt_record_error_jobs_in_flight(dut):
         await after_restart(env, host, 70 + HALT_JOBS, 40)
 
     await env.run(body(), 200_000, "test_ring_halt_record_error_jobs_in_flight")
+
+
+# RING_CTRL.RESET of a ring that holds no unconsumed record
+QUIET_NOPS = 3
+QUIET_WEIGHT = 1 << 8
+QUIET_CYCLES = 200
+RING_INDICES = (host_module.RING_SQ_TAIL, host_module.RING_SQ_HEAD, host_module.RING_CQ_HEAD, host_module.RING_CQ_TAIL)
+
+
+async def sample_irq(dut, samples, running):
+    """Record irq_ring at every rising clock edge while running is set."""
+    while running:
+        await RisingEdge(dut.clk_i)
+        samples.append((cycle(), int(dut.irq_ring.value)))
+
+
+async def reset_quiet(env, host, ring):
+    """Consume three NOPs, clear ENABLE, write RESET with irq_ring sampled, then run one NOP; returns the pulses seen."""
+    dut = env.dut
+    for _ in range(QUIET_NOPS):
+        host.post_raw(engine.OP_NOP, ring=ring)
+    await host.doorbell(ring)
+    await host.collect(ring, QUIET_NOPS)
+    tail = await host.read_reg(ring_reg(ring, host_module.RING_CQ_TAIL))
+    head = await host.read_reg(ring_reg(ring, host_module.RING_CQ_HEAD))
+    assert tail == head == host.cq_head[ring], f"ring {ring}: CQ_TAIL {tail} and CQ_HEAD {head}, expected both {host.cq_head[ring]}"
+
+    # Sample from before the ENABLE clear until well after the RESET
+    samples = []
+    running = [True]
+    sampler = cocotb.start_soon(sample_irq(dut, samples, running))
+    await ClockCycles(dut.clk_i, 4)
+    await host.write_reg(ring_reg(ring, host_module.RING_CTRL), QUIET_WEIGHT)
+    await ClockCycles(dut.clk_i, 10)
+    write_start = cycle()
+    await host.write_reg(ring_reg(ring, host_module.RING_CTRL), QUIET_WEIGHT | 2)
+    write_end = cycle()
+    await ClockCycles(dut.clk_i, QUIET_CYCLES)
+    running.clear()
+    await sampler
+
+    highs = [(when, value) for when, value in samples if value]
+    env.log.info(
+        "ring %d: %d cycles sampled (%d to %d), RESET write from cycle %d to %d, irq_ring high in %d of them%s",
+        ring, len(samples), samples[0][0], samples[-1][0], write_start, write_end, len(highs),
+        "".join(f", 0x{value:x} at write start + {when - write_start}" for when, value in highs[:8]),
+    )
+
+    # Every index reads 0 and the halt is clear
+    for offset in RING_INDICES:
+        await host.expect_reg(ring_reg(ring, offset), 0, f"ring {ring} index 0x{offset:x} after RING_CTRL.RESET")
+    await host.expect_reg(ring_reg(ring, host_module.RING_STATUS), 0, f"RING_STATUS of ring {ring} after RING_CTRL.RESET")
+    host.sq_tail[ring] = 0
+    host.cq_head[ring] = 0
+
+    # Run one NOP on the ring again, which raises irq_ring after its record
+    await host.write_reg(ring_reg(ring, host_module.RING_CTRL), QUIET_WEIGHT | 1)
+    nop = host.post_raw(engine.OP_NOP, ring=ring)
+    await host.doorbell(ring)
+    await host.collect(ring, 1)
+    env.log.info(
+        "ring %d: NOP after the RESET completes %s, record written at cycle %d, irq_ring up at cycle %d",
+        ring, engine.status_name(nop.record.status), nop.record_cycle, nop.irq_cycle,
+    )
+    return [(ring, when - write_start, value) for when, value in highs]
+
+
+@cocotb.test()
+async def test_ring_reset_irq_quiet(dut):
+    """RING_CTRL.RESET of each ring after its records were consumed leaves irq_ring low, and the ring runs again."""
+    env = make_env(dut, 36)
+
+    async def body():
+        await env.reset()
+        host = Host(env, seed=36)
+        await host.configure([GLOBAL_LAYER])
+        for ring in (1, 2, 3):
+            await host.setup_ring(ring)
+
+        # Two rounds over the four rings
+        pulses = []
+        for ring in (0, 1, 2, 3) * 2:
+            pulses += await reset_quiet(env, host, ring)
+        assert not pulses, (
+            f"irq_ring high after RING_CTRL.RESET of a ring with no unconsumed record in {len(pulses)} cycles, "
+            f"as (reset ring, cycles after the write started, irq_ring): {pulses[:8]}"
+        )
+        await finish(env, host, rings=(0, 1, 2, 3))
+
+    await env.run(body(), 100_000, "test_ring_reset_irq_quiet")
