@@ -1,0 +1,338 @@
+"""Top-level tests of epoch changes under load."""
+
+import random
+import time
+from dataclasses import replace
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model import engine, local
+from model.engine import LayerConfig
+from tb_env import Latency, cycle
+from test_epochs import SysMonitor, dispatch_cycle, post_at
+from test_resize import (
+    ACK_TARGET,
+    BUBBLE_SLACK,
+    RING_LOG2,
+    ResizeHost,
+    ack_figure,
+    check_done,
+    check_tables,
+    close_all,
+    collect_unchecked,
+    counts_of,
+    finish_resize,
+    global_layer,
+    local_layer,
+    make_env,
+    open_all,
+    post_pool_resize,
+    post_window_commit,
+    ring_all,
+    run_checked,
+    wait_remap,
+    write_window,
+)
+
+SM_SCALE = 1.0 / np.sqrt(128.0)
+ACK_SCALES = (0.25, 0.03125, 0.1875, 0.0625)
+ACK_WINDOWS = (40, 41, 42, 43)
+# Two seeds a configuration keep each test within a few minutes of Verilator
+ACK_SEEDS = (11, 12)
+
+# Write responses of each configuration of the acknowledgement test, as (sys, KV)
+ACK_CONFIGS = {
+    "writes as reads": ((1, 30), (20, 120)),
+    "slow sys writes": ((20, 120), (20, 120)),
+}
+
+BUBBLE_PERIOD = 120
+BUBBLE_ROUNDS = 10
+
+
+def local_fp8(sinks, window, sm_scale=SM_SCALE):
+    return LayerConfig(kind=1, fmt=1, kv_heads=1, sinks=sinks, window=window, sm_scale=sm_scale)
+
+
+async def fresh_run(env, seed, sys, kv, pause):
+    """Reset the engine and the memory logs, and draw this run's latencies from its own seed."""
+    rng = random.Random(seed)
+    env.rng.seed(seed)
+    for settings, (reads, writes) in ((env.sys_settings, sys), (env.kv_settings, kv)):
+        settings.read_latency = Latency(rng, *reads)
+        settings.write_latency = Latency(rng, *writes)
+    env.set_pause(pause, pause)
+    await env.reset()
+    memory = env.memory
+    for log in (memory.slow_ranges, memory.writes, memory.ar_log, memory.ar_ids, memory.landed):
+        log.clear()
+    memory.record_writes.clear()
+    env.irq_rise.clear()
+
+
+async def start_host(env, seed, layers, global_size, local_size, rings):
+    host = ResizeHost(env, global_size=global_size, local_size=local_size, seed=seed, ring_log2=RING_LOG2)
+    env.host = host
+    await host.configure(layers)
+    for ring in rings:
+        if ring:
+            await host.setup_ring(ring)
+    return host
+
+
+def predict_under(host, submission, config):
+    """Pages read, output and largest |V| of a posted job if it runs under one layer entry."""
+    job = submission.job
+    model = host.model
+    layer = job["layer"]
+    table = model.sequences[job["seq"]].tables[(layer, job["kv_head"])]
+    saved = (model.layers[layer], getattr(table, "window", None))
+    model.layers[layer] = config
+    if config.kind:
+        table.window = config.window
+    try:
+        reference, max_v = model.job_output(job["seq"], layer, job["kv_head"], job["pos"], job["queries"])
+        pages_read = submission.expected.pages_read
+        if config.kind:
+            sinks, ring = local.pages_attended(table, job["pos"])
+            passes = 2 if job["heads"] > engine.PASS_HEADS else 1
+            pages_read = (len(sinks) + len(ring)) * passes
+    finally:
+        model.layers[layer] = saved[0]
+        if config.kind:
+            table.window = saved[1]
+    return pages_read, reference, max_v
+
+
+def post_job(host, seq, pos, layer, ring, heads, banks):
+    """Post a job with a prediction for each epoch it may run in; banks maps epoch to active layer entries."""
+    submission = post_at(host, ring, lambda: host.post_job(seq, pos, heads=heads, layer=layer, ring=ring))
+    assert submission.expected.status == engine.ST_OK, f"the model fails seq {seq} t={pos} layer {layer}"
+    options = {epoch: predict_under(host, submission, bank[layer]) for epoch, bank in banks.items()}
+    current = options[host.model.epoch] if host.model.epoch in options else None
+    if current is not None:
+        assert current[0] == submission.expected.pages_read, (
+            f"seq {seq} t={pos} layer {layer}: predicted {current[0]} pages read in the active epoch, the model "
+            f"gives {submission.expected.pages_read}"
+        )
+    submission.job["epochs"] = options
+    return submission
+
+
+class Positions:
+    def __init__(self, starts):
+        self.next = dict(starts)
+
+    def take(self, key):
+        pos = self.next[key]
+        self.next[key] = pos + 1
+        return pos
+
+
+def ack_batch(host, positions, banks):
+    """Six jobs of seq 1 on ring 1 (layers 0 and 1 in turn) and six of seq 2 on ring 2."""
+    posted = []
+    for _ in range(3):
+        pos = positions.take(1)
+        for layer in (0, 1):
+            posted.append(post_job(host, 1, pos, layer, 1, 4, banks))
+    for _ in range(6):
+        posted.append(post_job(host, 2, positions.take(2), 0, 2, 2, banks))
+    return posted
+
+
+async def ack_run(env, dut, config, seed):
+    """Four COMMITs of a scale and a window that keeps R, each amid jobs of rings 1 and 2."""
+    sys_writes, kv_writes = ACK_CONFIGS[config]
+    await fresh_run(env, seed, ((1, 30), sys_writes), ((20, 120), kv_writes), 0.1)
+    host = await start_host(env, seed, [global_layer(), local_fp8(4, 64)], 64, 128, (0, 1, 2))
+    monitor = SysMonitor(dut)
+    await open_all(host, [(1, 30, 1), (2, 50, 2)])
+    positions = Positions({1: 30, 2: 50})
+    figures = []
+    for rep, (scale, window) in enumerate(zip(ACK_SCALES, ACK_WINDOWS)):
+        old_epoch = host.model.epoch
+        old_bank = dict(host.model.layers)
+        await host.wait_commit_idle(limit=2000)
+        await host.write_layer(0, global_layer(sm_scale=scale))
+        await write_window(host, 1, local_fp8(4, window))
+        banks = {old_epoch: old_bank, old_epoch + 1: dict(host.model.shadow)}
+
+        # Jobs on rings 1 and 2, the COMMIT on ring 0, then more jobs
+        ahead = ack_batch(host, positions, banks)
+        commit = post_window_commit(host, 0)
+        assert commit.expected.status == engine.ST_OK, "the model refuses the COMMIT"
+        await ring_all(host, (1, 2))
+        await host.doorbell(0)
+        behind = ack_batch(host, positions, banks)
+        await ring_all(host, (1, 2))
+        await collect_unchecked(host, counts_of(ahead + behind + [commit]))
+        await wait_remap(host)
+        await check_done(host, [commit] + ahead + behind)
+
+        # Acknowledgement at the ports, after the jobs of earlier batches have all retired
+        figure = ack_figure(monitor, commit, ahead + behind)
+        figure["rep"] = rep
+        figure["epochs"] = {s.record.epoch for s in ahead + behind}
+        figures.append(figure)
+        env.log.info(
+            "ACK %s seed %d repeat %d: epoch %d, %d old-epoch jobs, record last W %d cycles after the start, "
+            "its B after %d (target %d to the last W), jobs of the batch in epochs %s",
+            config, seed, rep, figure["epoch"], figure["old_jobs"], figure["to_last_w"], figure["to_b"],
+            ACK_TARGET, sorted(figure["epochs"]),
+        )
+    await check_tables(host, [1, 2], "after the COMMITs")
+    monitor.stop()
+    await close_all(host, [(1, 1), (2, 2)])
+    await finish_resize(env, host, rings=(0, 1, 2))
+    host.check_counts()
+    return figures
+
+
+async def ack_test(dut, runs, name):
+    """The acknowledgement runs of one test, then every figure and the target."""
+    env = make_env(dut, runs[0][1])
+    results = []
+    began = time.monotonic()
+
+    async def body():
+        for config, seed in runs:
+            env.log.info("run: %s, seed %d", config, seed)
+            start = cycle()
+            figures = await ack_run(env, dut, config, seed)
+            env.log.info("run: %s, seed %d took %d cycles", config, seed, cycle() - start)
+            results.append((config, seed, figures))
+
+    await run_checked(env, body(), 60_000 * len(runs), name)
+    late = []
+    for config, seed, figures in results:
+        env.log.info(
+            "ACK %s seed %d: %s cycles to the record's last W beat (%s old-epoch jobs)",
+            config, seed, [f["to_last_w"] for f in figures], [f["old_jobs"] for f in figures],
+        )
+        late += [(config, seed, f["rep"], f["to_last_w"]) for f in figures if f["to_last_w"] > ACK_TARGET]
+    with_old = sum(1 for _, _, figures in results for f in figures if f["old_jobs"])
+    env.log.info("ACK %d acknowledgements, %d behind old-epoch jobs, %d over %d cycles; wall time %.0f s",
+                 sum(len(f) for _, _, f in results), with_old, len(late), ACK_TARGET, time.monotonic() - began)
+    assert with_old, "no COMMIT had an old-epoch job to wait for"
+    assert not late, "acknowledgements over the target: " + ", ".join(
+        f"{config} seed {seed} repeat {rep}: {cycles} cycles" for config, seed, rep, cycles in late
+    )
+
+
+@cocotb.test()
+async def test_commit_ack_under_load(dut):
+    """COMMITs of a scale and a window that keeps R, acknowledged within 256 cycles while rings 1 and 2 run jobs."""
+    await ack_test(dut, [("writes as reads", seed) for seed in ACK_SEEDS], "test_commit_ack_under_load")
+
+
+@cocotb.test()
+async def test_commit_ack_under_load_slow_writes(dut):
+    """The same with write responses of 20 to 120 cycles on m_axi_sys."""
+    await ack_test(dut, [("slow sys writes", seed) for seed in ACK_SEEDS], "test_commit_ack_under_load_slow_writes")
+
+
+async def bubble_run(env, dut, kind):
+    """Ring 0 runs two long jobs and one command while rings 1 and 2 get a job every 120 cycles.
+
+    Returns, per job of rings 1 and 2 in posting order, the cycles from the
+    acceptance of its doorbell write to the AR of its new K or V read, and the
+    register writes of the measurement relative to its start.
+    """
+    await fresh_run(env, 42, ((40, 40), (40, 40)), ((60, 60), (60, 60)), 0.0)
+    three = kind in ("shrink", "nop, three layers")
+    layers = [global_layer(), local_layer(4, 64)] + ([local_layer(0, 1024)] if three else [])
+    host = await start_host(env, 42, layers, 128, 256, (0, 1, 2))
+    monitor = SysMonitor(dut)
+    await open_all(host, [(1, 700, 0), (2, 40, 1), (3, 40, 2)])
+
+    # Shadow change of the command, made before the measurement
+    old_epoch = host.model.epoch
+    banks = {old_epoch: dict(host.model.layers)}
+    if kind == "scale":
+        await write_window(host, 1, local_layer(4, 64, sm_scale=0.0625))
+    elif kind == "shrink":
+        await write_window(host, 2, local_layer(0, 32))
+    if kind in ("scale", "shrink"):
+        banks[old_epoch + 1] = dict(host.model.shadow)
+    elif kind == "pool":
+        banks[old_epoch + 1] = banks[old_epoch]
+
+    slow = [post_job(host, 1, pos, 0, 0, 16, {old_epoch: banks[old_epoch]}) for pos in (700, 701)]
+    if kind in ("scale", "shrink"):
+        command = post_window_commit(host, 0)
+    elif kind == "pool":
+        command = post_pool_resize(host, 16, False)
+    else:
+        command = post_at(host, 0, lambda: host.post_raw(engine.OP_NOP, ring=0))
+    assert command.expected.status == engine.ST_OK, f"the model refuses the {kind}"
+    await ClockCycles(dut.clk_i, 200)
+
+    # Measurement: the host reads no register until the last round is rung
+    start = cycle()
+    await host.doorbell(0)
+    streamed = []
+    for round_ in range(BUBBLE_ROUNDS):
+        due = start + 20 + round_ * BUBBLE_PERIOD
+        if cycle() < due:
+            await ClockCycles(dut.clk_i, due - cycle())
+        streamed.append(post_job(host, 2, 40 + round_, 1, 1, 4, banks))
+        await host.doorbell(1)
+        streamed.append(post_job(host, 3, 40 + round_, 0, 2, 4, banks))
+        await host.doorbell(2)
+    end = cycle()
+    writes = [(at - start, address) for at, address in monitor.register_writes if start <= at <= end]
+
+    await collect_unchecked(host, counts_of(slow + [command] + streamed))
+    await wait_remap(host)
+    await check_done(host, slow + [command] + streamed)
+    accepted = [monitor.doorbell_accepted(s.ring, s.doorbell_cycle) for s in streamed]
+    dispatch = [dispatch_cycle(host, monitor, s) - begin for s, begin in zip(streamed, accepted)]
+    fetched = monitor.descriptor_read(0, command.job["index"])["last_r"]
+    done = monitor.records()[command.tag]["aw"]
+    during = [index for index, s in enumerate(streamed) if fetched <= dispatch_cycle(host, monitor, s) < done]
+    epochs = [s.record.epoch for s in streamed]
+    env.log.info("BUBBLE %s: command read at cycle %d, its record at %d, %d of %d jobs dispatched meanwhile, "
+                 "job epochs %s", kind, fetched, done, len(during), len(streamed), epochs)
+    await check_tables(host, [1, 2, 3], f"after the {kind}")
+    monitor.stop()
+    await close_all(host, [(1, 0), (2, 1), (3, 2)])
+    await finish_resize(env, host, rings=(0, 1, 2))
+    host.check_counts()
+    return {"dispatch": dispatch, "writes": writes, "during": during, "wait": done - fetched}
+
+
+@cocotb.test()
+async def test_epoch_change_no_bubble_under_load(dut):
+    """A scale COMMIT, a POOL_RESIZE and a shrink add at most 8 cycles to the dispatch of other rings' jobs."""
+    env = make_env(dut, 42)
+    result = {}
+    began = time.monotonic()
+
+    async def body():
+        for kind in ("nop", "scale", "pool", "nop, three layers", "shrink"):
+            env.log.info("run: %s on ring 0", kind)
+            result[kind] = await bubble_run(env, dut, kind)
+
+    await run_checked(env, body(), 400_000, "test_epoch_change_no_bubble_under_load")
+    names = [f"ring {1 + index % 2} job {index // 2}" for index in range(2 * BUBBLE_ROUNDS)]
+    failures = []
+    for kind, reference in (("scale", "nop"), ("pool", "nop"), ("shrink", "nop, three layers")):
+        run, base = result[kind], result[reference]
+        growth = [a - b for a, b in zip(run["dispatch"], base["dispatch"])]
+        env.log.info("BUBBLE %s: doorbell to new K or V read per job %s", kind, run["dispatch"])
+        env.log.info("BUBBLE %s: the same with a NOP              %s", reference, base["dispatch"])
+        env.log.info("BUBBLE %s: growth per job %s, largest %d (limit %d), command open %d cycles",
+                     kind, growth, max(growth), BUBBLE_SLACK, run["wait"])
+        if run["writes"] != base["writes"]:
+            failures.append(f"{kind}: register writes of the measurement differ from the NOP run")
+        if not run["during"]:
+            failures.append(f"{kind}: no job of rings 1 and 2 was dispatched while the command waited")
+        failures += [
+            f"{kind}: {names[index]} took {run['dispatch'][index]} cycles against {base['dispatch'][index]} (+{grown})"
+            for index, grown in enumerate(growth) if grown > BUBBLE_SLACK
+        ]
+    env.log.info("BUBBLE wall time %.0f s", time.monotonic() - began)
+    assert not failures, "; ".join(failures)
