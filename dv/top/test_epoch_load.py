@@ -317,7 +317,7 @@ async def test_epoch_change_no_bubble_under_load(dut):
             result[kind] = await bubble_run(env, dut, kind)
 
     await run_checked(env, body(), 400_000, "test_epoch_change_no_bubble_under_load")
-    names = [f"ring {1 + index % 2} job {index // 2}" for index in range(2 * BUBBLE_ROUNDS)]
+    names = [f"ring {1 + index % 2} job {index // 2 + 1}" for index in range(2 * BUBBLE_ROUNDS)]
     failures = []
     for kind, reference in (("scale", "nop"), ("pool", "nop"), ("shrink", "nop, three layers")):
         run, base = result[kind], result[reference]
