@@ -2,7 +2,9 @@
 
 # Times are in picoseconds, the unit of the ASAP7 libraries
 set clock_period 2500
-set io_max_share 0.4
+# Each side of a port gets half the clock, so a path that crosses from one
+# block into another fits in one period whatever the split
+set io_max_share 0.5
 
 # Clock insertion delay taken for every unit's registers, the soonest of
 # the 240 to 490 ps seen at the slow corner in earlier unit layouts. It is
@@ -27,16 +29,16 @@ set io_max [expr {$clock_period * $io_max_share}]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
-# Latest input, 40% of the clock spent in the launching unit
+# Latest input, half the clock spent in the launching block
 set_input_delay -max $io_max -clock clk_io $inputs
 # Earliest input, a register output with no logic, its clock-to-output not credited
 set_input_delay -min 0 -clock clk_io $inputs
-# Latest output, 40% of the clock left to the capturing unit
+# Latest output, half the clock left to the capturing block
 set_output_delay -max $io_max -clock clk_io $outputs
 # Earliest output, a register input with its hold time taken as zero
 set_output_delay -min 0 -clock clk_io $outputs
 
-# The reset input only clears the two flip-flops of the reset synchronizer,
-# and its release is retimed there, so it has no timing to meet. The
-# synchronized reset that leaves those flip-flops is timed as usual.
-set_false_path -from [get_ports rst_ni]
+# Check recovery and removal at the asynchronous clears. A block's rst_ni
+# comes from the register of the reset synchronizer and clears its
+# registers directly, so it is timed like any other input.
+set ::sta_recovery_removal_checks_enabled 1
