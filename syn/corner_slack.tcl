@@ -1,5 +1,8 @@
 # Worst setup and hold slack of the routed block at each corner
 
+# Check recovery and removal at the clears, which the written SDC does not carry
+set ::sta_recovery_removal_checks_enabled 1
+
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -16,12 +19,30 @@ proc port_arrival {delay corner} {
   return [format %.2f [sta::time_sta_ui [$start arrival]]]
 }
 
-# Write one line a check and corner, in picoseconds. The port lines show
+# Worst slack at the asynchronous clears of the registers, recovery for
+# max and removal for min. A block with no such pin, or no path to one,
+# gives none, which the check refuses.
+proc clear_slack {delay corner} {
+  set pins [all_registers -async_pins]
+  if {[llength $pins] == 0} {
+    return "none"
+  }
+  set ends [find_timing_paths -to $pins -path_delay $delay -corner $corner]
+  if {[llength $ends] == 0} {
+    return "none"
+  }
+  return [format %.2f [sta::time_sta_ui [[lindex $ends 0] slack]]]
+}
+
+# Write one line a check and corner, in picoseconds. Setup and hold
+# include recovery and removal, which also get lines of their own. The port lines show
 # that the neighbours' clock latency reached the routed timing.
 set report [open $::env(REPORTS_DIR)/6_corner_slack.txt w]
 foreach corner {WC BC} {
   puts $report "setup $corner [format %.2f [worst_slack -max -corner $corner]]"
   puts $report "hold $corner [format %.2f [worst_slack -min -corner $corner]]"
+  puts $report "recovery $corner [clear_slack max $corner]"
+  puts $report "removal $corner [clear_slack min $corner]"
   puts $report "port_early $corner [port_arrival min $corner]"
   puts $report "port_late $corner [port_arrival max $corner]"
 }
