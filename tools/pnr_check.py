@@ -28,7 +28,8 @@ FIGURES = [
 
 
 # Lines that the corner report must give, each (name, key, rule, limit):
-# setup and hold slack at each corner, the earliest arrival at an input port
+# setup and hold slack at each corner, recovery and removal slack at the
+# registers' clears, the earliest arrival at an input port
 # (the minimum input delay is zero, so only the neighbours' clock latency
 # makes it positive) and the macro pins left off the routing grid
 CORNER_CHECKS = [
@@ -36,6 +37,10 @@ CORNER_CHECKS = [
     ("setup", "BC", ">=", 0.0),
     ("hold", "WC", ">=", 0.0),
     ("hold", "BC", ">=", 0.0),
+    ("recovery", "WC", ">=", 0.0),
+    ("recovery", "BC", ">=", 0.0),
+    ("removal", "WC", ">=", 0.0),
+    ("removal", "BC", ">=", 0.0),
     ("port_early", "WC", ">", 0.0),
     ("port_early", "BC", ">", 0.0),
     ("macro_pins", "off_grid", "<=", 0),

@@ -19,6 +19,8 @@ SYN_MACRO_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_SDC ?= syn/constraints.sdc
+# Exceptions read after SYN_SDC for the full top only
+SYN_SDC_TOP ?= syn/constraints_top.sdc
 SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= 2
 SYN_ALLOW_MISS ?= 0
@@ -45,7 +47,8 @@ syn_unit_files = $(SYN_COMMON) rtl/units/arn_$(1).sv $(wildcard rtl/units/arn_$(
 
 # Synthesis of one module: $(1) top, $(2) sources, $(3) output folder,
 # $(4) the folder for the stages that guide the equivalence checker, if any,
-# $(5) the configuration (a CFG_* name of the package), if not the default.
+# $(5) the configuration (a CFG_* name of the package), if not the default,
+# $(6) the exceptions of the full top, if any.
 # The run fails when the tool fails, when its result line is missing,
 # and, unless SYN_ALLOW_MISS=1, when the clock is missed.
 define syn_run
@@ -55,7 +58,7 @@ define syn_run
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME names no flow installation"; exit 1; }
 	SYN_CELL_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_EFFORT=$(SYN_EFFORT) SYN_THREADS=$(SYN_THREADS) \
-	  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) SYN_STAGES=$(4) SYN_CFG=$(5) \
+	  SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) SYN_STAGES=$(4) SYN_CFG=$(5) SYN_SDC_TOP=$(6) \
 	  gatesyn tools/synth.tcl $(1) $(3) $(SYN_SDC) $(2) \
 	  > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
 	@grep -h -e 'FLOW-040' -e 'FLOW-046' $(3)/synth.log | sed 's/^Note: //' > $(3)/summary.txt
@@ -70,7 +73,7 @@ endef
 .PHONY: synth $(addprefix synth-,$(SYN_UNITS))
 
 synth:
-	$(call syn_run,$(SYN_TOP),$(SYN_FILES),$(BUILD)/syn/$(SYN_TOP),,$(SYN_CFG))
+	$(call syn_run,$(SYN_TOP),$(SYN_FILES),$(BUILD)/syn/$(SYN_TOP),,$(SYN_CFG),$(SYN_SDC_TOP))
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	$(call syn_run,arn_$*,$(call syn_unit_files,$*),$(BUILD)/syn/arn_$*,$(SYN_UNIT_STAGES),$(call syn_cfg_of,$*))

@@ -32,6 +32,10 @@ if {[info exists ::env(SYN_CFG)] && $::env(SYN_CFG) ne ""} {
 read_rtl -top $top -ignore_assertions {*}$params $sources
 set_reset_inputs rst_ni
 read_sdc $sdc_file
+if {[info exists ::env(SYN_SDC_TOP)] && $::env(SYN_SDC_TOP) ne ""} {
+  puts "synth: exceptions of the full top from $::env(SYN_SDC_TOP)"
+  read_sdc $::env(SYN_SDC_TOP)
+}
 
 # Write the inner stages that guide the equivalence checker when asked
 puts "synth: building $top"
@@ -48,5 +52,11 @@ report_estimate > $out_dir/estimate.txt
 report_checks -path_count 1 > $out_dir/worst_path.txt
 report_checks -path_count 1 -from [all_registers] -to [all_registers] > $out_dir/worst_register_path.txt
 report_checks -path_count 1000 -slack_max 100 -format end > $out_dir/near_paths.txt
+set inputs [all_inputs -no_clocks]
+set registers [all_registers]
+set outputs [all_outputs]
+report_checks -path_count 1 -from $inputs -to $registers > $out_dir/port_to_register.txt
+report_checks -path_count 1 -from $registers -to $outputs > $out_dir/register_to_port.txt
+report_checks -path_count 1 -from $inputs -to $outputs > $out_dir/port_to_port.txt
 report_cell_usage > $out_dir/cells.txt
 puts "synth: $top done"
