@@ -85,4 +85,5 @@ units/arn_mrg_wr.sv
 units/arn_mrg_rec.sv
 units/arn_mrg_fac.sv
 units/arn_mrg.sv
+top/arn_sys.sv
 top/arn_top.sv

@@ -10,7 +10,8 @@ module arn_sys_mux #(
     parameter int unsigned RD_N = arn_pkg::SYS_RD_CLIENTS,
     parameter int unsigned WR_N = arn_pkg::SYS_WR_CLIENTS,
     parameter logic [RD_N-1:0] RD_LOW_PRIO = '0,
-    parameter logic [RD_N-1:0] RD_HELD = '0
+    parameter logic [RD_N-1:0] RD_HELD = '0,
+    parameter logic [RD_N-1:0] RD_LEADS = '0
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -29,8 +30,28 @@ module arn_sys_mux #(
   localparam int unsigned WR_IDX_W = $clog2(WR_N > 1 ? WR_N : 2);
   localparam int unsigned W_ORDER_DEPTH = 4;
 
-  // Read address arbitration, low-priority clients only when no other asks
+  // Client read addresses, each behind a skid so that ar_ready is a register
   logic [RD_N-1:0] ar_ask;
+  logic [RD_N-1:0] ar_take;
+  sys_ax_t [RD_N-1:0] ar_client;
+
+  for (genvar i = 0; i < RD_N; i++) begin : g_ar_in
+    arn_skid #(
+        .T(sys_ax_t)
+    ) u_ar_in (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (rd_req_i[i].ar_valid),
+        .in_ready_o (rd_rsp_o[i].ar_ready),
+        .in_data_i  (rd_req_i[i].ar),
+        .out_valid_o(ar_ask[i]),
+        .out_ready_i(ar_take[i]),
+        .out_data_o (ar_client[i])
+    );
+  end
+
+  // Read address arbitration, low-priority clients only when no other asks
+  logic ar_hold;
   logic [RD_N-1:0] ar_req;
   logic [RD_N-1:0] ar_req_hi;
   logic [RD_N-1:0] ar_pick;
@@ -39,12 +60,11 @@ module arn_sys_mux #(
   logic ar_in_ready;
   sys_axi_ax_t ar_in;
 
-  for (genvar i = 0; i < RD_N; i++) begin : g_ar_req
-    assign ar_ask[i] = rd_req_i[i].ar_valid;
-  end
-
-  // Keep the held clients off the port while the hold is asserted
-  assign ar_req = ar_ask & ~(RD_HELD & {RD_N{rd_hold_i}});
+  // Keep the held clients off the port while the hold is asserted, and
+  // also while a lead client's read still waits here. The hold falls once
+  // the lead's read has left its own port, which is before it is granted.
+  assign ar_hold = rd_hold_i || ((ar_ask & RD_LEADS) != '0);
+  assign ar_req = ar_ask & ~(RD_HELD & {RD_N{ar_hold}});
   assign ar_req_hi = ar_req & ~RD_LOW_PRIO;
   assign ar_pick = (ar_req_hi != '0) ? ar_req_hi : ar_req;
 
@@ -62,11 +82,13 @@ module arn_sys_mux #(
   always_comb begin
     ar_in = '0;
     ar_in.id = SYS_ID_W'(ar_idx);
-    ar_in.addr = rd_req_i[ar_idx].ar.addr;
-    ar_in.len = rd_req_i[ar_idx].ar.len;
+    ar_in.addr = ar_client[ar_idx].addr;
+    ar_in.len = ar_client[ar_idx].len;
     ar_in.size = 3'd4;
     ar_in.burst = BURST_INCR;
   end
+
+  assign ar_take = ar_grant & {RD_N{ar_in_ready}};
 
   arn_skid #(
       .T(sys_axi_ax_t)
@@ -81,24 +103,74 @@ module arn_sys_mux #(
       .out_data_o (axi_req_o.ar)
   );
 
-  // Read data routed by ID
-  logic [RD_IDX_W-1:0] r_idx;
-  assign r_idx = RD_IDX_W'(axi_rsp_i.r.id);
+  // Register read data, then route it by ID
+  logic r_valid;
+  logic r_ready;
+  sys_axi_r_t r_beat;
 
+  arn_skid #(
+      .T(sys_axi_r_t)
+  ) u_r_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (axi_rsp_i.r_valid),
+      .in_ready_o (axi_req_o.r_ready),
+      .in_data_i  (axi_rsp_i.r),
+      .out_valid_o(r_valid),
+      .out_ready_i(r_ready),
+      .out_data_o (r_beat)
+  );
+
+  logic [RD_IDX_W-1:0] r_idx;
   logic [RD_N-1:0] r_ready_sel;
+  assign r_idx = RD_IDX_W'(r_beat.id);
 
   for (genvar i = 0; i < RD_N; i++) begin : g_rd_rsp
     assign r_ready_sel[i] = (r_idx == RD_IDX_W'(i)) && rd_req_i[i].r_ready;
-    assign rd_rsp_o[i].ar_ready = ar_in_ready && ar_grant[i];
-    assign rd_rsp_o[i].r_valid = axi_rsp_i.r_valid && (r_idx == RD_IDX_W'(i));
-    assign rd_rsp_o[i].r.data = axi_rsp_i.r.data;
-    assign rd_rsp_o[i].r.resp = axi_rsp_i.r.resp;
-    assign rd_rsp_o[i].r.last = axi_rsp_i.r.last;
+    assign rd_rsp_o[i].r_valid = r_valid && (r_idx == RD_IDX_W'(i));
+    assign rd_rsp_o[i].r.data = r_beat.data;
+    assign rd_rsp_o[i].r.resp = r_beat.resp;
+    assign rd_rsp_o[i].r.last = r_beat.last;
   end
-  assign axi_req_o.r_ready = |r_ready_sel;
+  assign r_ready = |r_ready_sel;
+
+  // Client write addresses and data, each behind a skid
+  logic [WR_N-1:0] aw_ask;
+  logic [WR_N-1:0] aw_client_take;
+  sys_ax_t [WR_N-1:0] aw_client;
+  logic [WR_N-1:0] w_ask;
+  logic [WR_N-1:0] w_take;
+  sys_w_t [WR_N-1:0] w_client;
+
+  for (genvar i = 0; i < WR_N; i++) begin : g_wr_in
+    arn_skid #(
+        .T(sys_ax_t)
+    ) u_aw_in (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wr_req_i[i].aw_valid),
+        .in_ready_o (wr_rsp_o[i].aw_ready),
+        .in_data_i  (wr_req_i[i].aw),
+        .out_valid_o(aw_ask[i]),
+        .out_ready_i(aw_client_take[i]),
+        .out_data_o (aw_client[i])
+    );
+
+    arn_skid #(
+        .T(sys_w_t)
+    ) u_w_in (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wr_req_i[i].w_valid),
+        .in_ready_o (wr_rsp_o[i].w_ready),
+        .in_data_i  (wr_req_i[i].w),
+        .out_valid_o(w_ask[i]),
+        .out_ready_i(w_take[i]),
+        .out_data_o (w_client[i])
+    );
+  end
 
   // Write address arbitration
-  logic [WR_N-1:0] aw_req;
   logic [WR_N-1:0] aw_grant;
   logic [WR_IDX_W-1:0] aw_idx;
   logic aw_in_ready;
@@ -106,16 +178,12 @@ module arn_sys_mux #(
   logic order_ready;
   sys_axi_ax_t aw_in;
 
-  for (genvar i = 0; i < WR_N; i++) begin : g_aw_req
-    assign aw_req[i] = wr_req_i[i].aw_valid;
-  end
-
   arn_rr_arb #(
       .N(WR_N)
   ) u_aw_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (aw_req),
+      .req_i      (aw_ask),
       .advance_i  (aw_take),
       .grant_o    (aw_grant),
       .grant_idx_o(aw_idx)
@@ -124,20 +192,21 @@ module arn_sys_mux #(
   always_comb begin
     aw_in = '0;
     aw_in.id = SYS_ID_W'(aw_idx);
-    aw_in.addr = wr_req_i[aw_idx].aw.addr;
-    aw_in.len = wr_req_i[aw_idx].aw.len;
+    aw_in.addr = aw_client[aw_idx].addr;
+    aw_in.len = aw_client[aw_idx].len;
     aw_in.size = 3'd4;
     aw_in.burst = BURST_INCR;
   end
 
-  assign aw_take = (aw_req != '0) && aw_in_ready && order_ready;
+  assign aw_take = (aw_ask != '0) && aw_in_ready && order_ready;
+  assign aw_client_take = aw_grant & {WR_N{aw_take}};
 
   arn_skid #(
       .T(sys_axi_ax_t)
   ) u_aw_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (aw_req != '0 && order_ready),
+      .in_valid_i (aw_ask != '0 && order_ready),
       .in_ready_o (aw_in_ready),
       .in_data_i  (aw_in),
       .out_valid_o(axi_req_o.aw_valid),
@@ -166,24 +235,42 @@ module arn_sys_mux #(
       .count_o    ()
   );
 
-  assign axi_req_o.w_valid = w_idx_valid && wr_req_i[w_idx].w_valid;
-  assign axi_req_o.w = wr_req_i[w_idx].w;
-  assign w_done = axi_req_o.w_valid && axi_rsp_i.w_ready && wr_req_i[w_idx].w.last;
+  assign axi_req_o.w_valid = w_idx_valid && w_ask[w_idx];
+  assign axi_req_o.w = w_client[w_idx];
+  assign w_done = axi_req_o.w_valid && axi_rsp_i.w_ready && w_client[w_idx].last;
 
-  // Write responses routed by ID
+  for (genvar i = 0; i < WR_N; i++) begin : g_w_take
+    assign w_take[i] = w_idx_valid && (w_idx == WR_IDX_W'(i)) && axi_rsp_i.w_ready;
+  end
+
+  // Register write responses, then route them by ID
+  logic b_valid;
+  logic b_ready;
+  sys_axi_b_t b_beat;
+
+  arn_skid #(
+      .T(sys_axi_b_t)
+  ) u_b_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (axi_rsp_i.b_valid),
+      .in_ready_o (axi_req_o.b_ready),
+      .in_data_i  (axi_rsp_i.b),
+      .out_valid_o(b_valid),
+      .out_ready_i(b_ready),
+      .out_data_o (b_beat)
+  );
+
   logic [WR_IDX_W-1:0] b_idx;
-  assign b_idx = WR_IDX_W'(axi_rsp_i.b.id);
-
   logic [WR_N-1:0] b_ready_sel;
+  assign b_idx = WR_IDX_W'(b_beat.id);
 
   for (genvar i = 0; i < WR_N; i++) begin : g_wr_rsp
     assign b_ready_sel[i] = (b_idx == WR_IDX_W'(i)) && wr_req_i[i].b_ready;
-    assign wr_rsp_o[i].aw_ready = aw_take && aw_grant[i];
-    assign wr_rsp_o[i].w_ready = w_idx_valid && (w_idx == WR_IDX_W'(i)) && axi_rsp_i.w_ready;
-    assign wr_rsp_o[i].b_valid = axi_rsp_i.b_valid && (b_idx == WR_IDX_W'(i));
-    assign wr_rsp_o[i].b_resp = axi_rsp_i.b.resp;
+    assign wr_rsp_o[i].b_valid = b_valid && (b_idx == WR_IDX_W'(i));
+    assign wr_rsp_o[i].b_resp = b_beat.resp;
   end
-  assign axi_req_o.b_ready = |b_ready_sel;
+  assign b_ready = |b_ready_sel;
 
 `ifndef SYNTHESIS
   a_r_id_known :
@@ -195,10 +282,16 @@ module arn_sys_mux #(
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(axi_req_o.ar));
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(axi_req_o.w));
   for (genvar i = 0; i < RD_N; i++) begin : g_held_check
     if (RD_HELD[i]) begin : g_held
       a_held_waits :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_i |-> !rd_rsp_o[i].ar_ready);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ((ar_ask & RD_LEADS) != '0) |-> !ar_take[i]);
+      a_held_waits_hold :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_i |-> !ar_take[i]);
     end
   end
 `endif

@@ -302,10 +302,7 @@ module arn_top #(
   // Query prefetch yields to app and bt, and both wait for a job's table reads
   logic table_hold;
 
-  arn_sys_mux #(
-      .RD_LOW_PRIO(SYS_RD_CLIENTS'(1) << SYS_RD_QK),
-      .RD_HELD    ((SYS_RD_CLIENTS'(1) << SYS_RD_QK) | (SYS_RD_CLIENTS'(1) << SYS_RD_APP))
-  ) u_sys_mux (
+  arn_sys u_sys (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
       .rd_hold_i(table_hold),
