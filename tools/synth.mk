@@ -41,9 +41,12 @@ syn_cfg_flag = $(if $(call syn_cfg_of,$(1)),-G CFG=arn_pkg::$(call syn_cfg_of,$(
 # Whole design, and one unit with its own parts and the shared helpers
 SYN_TOP ?= arn_top
 SYN_FILES ?= $(addprefix rtl/,$(shell cat rtl/arn.f))
-SYN_UNITS = csr cmd bt alloc hz app fch qk smx pv mrg
+# The glue block sys (arn_sys, the m_axi_sys multiplexer at the top's
+# settings) is synthesized and laid out like a unit.
+SYN_UNITS = csr cmd bt alloc hz app fch qk smx pv mrg sys
+SYN_GLUE = sys
 SYN_COMMON = rtl/pkg/arn_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/units/arn_fp_*.sv)
-syn_unit_files = $(SYN_COMMON) rtl/units/arn_$(1).sv $(wildcard rtl/units/arn_$(1)_*.sv)
+syn_unit_files = $(SYN_COMMON) $(if $(filter $(1),$(SYN_GLUE)),rtl/top/arn_$(1).sv,rtl/units/arn_$(1).sv $(wildcard rtl/units/arn_$(1)_*.sv))
 
 # Synthesis of one module: $(1) top, $(2) sources, $(3) output folder,
 # $(4) the folder for the stages that guide the equivalence checker, if any,
