@@ -74,7 +74,10 @@ at other sizes only.
 Constraints
 ===========
 
-Every unit is timed against the same constraints, ``syn/constraints.sdc``.
+Every unit, and the glue block ``arn_sys``, is timed against the same
+constraints, ``syn/constraints.sdc``. The port budgets of two neighbouring
+blocks add up to one clock, so a path that leaves one block and is captured in
+the next fits in one period when both blocks pass.
 
 .. list-table::
    :header-rows: 1
@@ -89,13 +92,36 @@ Every unit is timed against the same constraints, ``syn/constraints.sdc``.
    * - Reference of the port delays
      - A virtual clock 240 ps behind the clock edge, so that a port sees a
        neighbour's register behind the same tree
-   * - Latest input and output delay
-     - 40% of the clock, spent in the neighbouring unit
+   * - Latest input delay
+     - 50% of the clock, spent in the launching block
+   * - Latest output delay
+     - 50% of the clock, left to the capturing block
    * - Earliest input and output delay
      - 0
    * - ``rst_ni``
-     - A false path, because it only clears the two flip-flops of the reset
-       synchronizer, whose output is timed as usual
+     - Timed like any other input, with recovery and removal checked at the
+       registers' asynchronous clears
+
+A block's ``rst_ni`` is the output of the reset synchronizer in ``arn_top``,
+and it clears the block's registers directly. Its recovery check at the slow
+corner and its removal check at the fast corner show that every register
+leaves reset on the same edge. A path that starts and ends in one block has no
+exception. A path from an input straight to an output has no budget at all, so
+every such path is a failure to be removed from the RTL.
+
+``make synth`` of the full top reads ``syn/constraints_top.sdc`` after the
+common file. It holds the one exception of the design, a false path from the
+top's ``rst_ni``, which reaches only the two flip-flops of the reset
+synchronizer. No other block reads that file, because in every other block
+``rst_ni`` is the synchronized reset.
+
+The glue between the units is the ``m_axi_sys`` multiplexer, which ``arn_top``
+holds as the block ``arn_sys``. Every client's AR, AW and W enter it through a
+skid buffer, and R and B leave it through a register slice, so no path crosses
+it from one unit to another or to the top's ports without a register. It is
+synthesized and laid out like a unit (``make synth-sys``, ``make pnr
+PNR_UNIT=sys``). Its registers add two cycles to a sys read (the client skid
+and the R slice) and two to a write's response (the AW skid and the B slice).
 
 The fast corner's trees are shorter (about 110 to 170 ps), so after routing the
 outputs lose hold slack against the one latency of the virtual clock. To pass
@@ -143,7 +169,9 @@ open layout flow, and the tool commands that run it are in the tools folder.
      - A unit's own settings (the hold margins above, and a lower placement
        density for ``arn_fch``)
    * - ``syn/constraints.sdc``
-     - The constraints above
+     - The constraints above, for every unit and for ``arn_sys``
+   * - ``syn/constraints_top.sdc``
+     - The false path on the top's ``rst_ni``, read for ``make synth`` only
    * - ``syn/place_macros.tcl``
      - Moves each register-file macro so that its M4 pins' inner edges lie on
        M5 tracks
@@ -154,14 +182,22 @@ open layout flow, and the tool commands that run it are in the tools folder.
      - The macro and track lookups that the two hooks and the corner report
        share
    * - ``syn/corner_slack.tcl``
-     - Worst setup and hold slack of the routed block at each corner
+     - Worst setup, hold, recovery and removal slack of the routed block at
+       each corner
+
+Synthesis leaves ``rst_ni`` unbuffered, one net to every asynchronous clear of
+the block. The flow puts a buffer on the input port, and because the net is
+timed its repair after placement builds a buffer tree on it (in ``arn_hz``, 666
+clears behind a tree of more than 20 buffers). The recovery and removal
+checks of the routed block then judge that tree at both corners.
 
 You run the flow for one unit and then its equivalence check, for example::
 
    make pnr PNR_UNIT=fch SYN_THREADS=3
    make eqcheck PNR_UNIT=fch SYN_THREADS=3
 
-``make pnr`` fails on negative setup or hold slack at either corner, on any
+``make pnr`` fails on negative setup, hold, recovery or removal slack at either
+corner (setup and hold include the two reset checks), on any
 router DRC or antenna violation, on an unrouted signal net, on a macro pin off
 the M4 or M5 tracks, and on a missing or unparsed report line. The tools
 folder's README lists every check. ``make eqcheck`` passes only on a proof. The
