@@ -103,8 +103,18 @@ module arn_sys_mux #(
       .out_data_o (axi_req_o.ar)
   );
 
+  // Open R and B on the first edge after reset. A slice's empty skid would
+  // otherwise show ready in reset, which the port rules forbid.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   // Register read data, then route it by ID
   logic r_valid;
+  logic r_in_ready;
   logic r_ready;
   sys_axi_r_t r_beat;
 
@@ -113,13 +123,15 @@ module arn_sys_mux #(
   ) u_r_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (axi_rsp_i.r_valid),
-      .in_ready_o (axi_req_o.r_ready),
+      .in_valid_i (axi_rsp_i.r_valid && live_q),
+      .in_ready_o (r_in_ready),
       .in_data_i  (axi_rsp_i.r),
       .out_valid_o(r_valid),
       .out_ready_i(r_ready),
       .out_data_o (r_beat)
   );
+
+  assign axi_req_o.r_ready = r_in_ready && live_q;
 
   logic [RD_IDX_W-1:0] r_idx;
   logic [RD_N-1:0] r_ready_sel;
@@ -246,6 +258,7 @@ module arn_sys_mux #(
   // Register write responses, then route them by ID
   logic b_valid;
   logic b_ready;
+  logic b_in_ready;
   sys_axi_b_t b_beat;
 
   arn_skid #(
@@ -253,13 +266,15 @@ module arn_sys_mux #(
   ) u_b_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (axi_rsp_i.b_valid),
-      .in_ready_o (axi_req_o.b_ready),
+      .in_valid_i (axi_rsp_i.b_valid && live_q),
+      .in_ready_o (b_in_ready),
       .in_data_i  (axi_rsp_i.b),
       .out_valid_o(b_valid),
       .out_ready_i(b_ready),
       .out_data_o (b_beat)
   );
+
+  assign axi_req_o.b_ready = b_in_ready && live_q;
 
   logic [WR_IDX_W-1:0] b_idx;
   logic [WR_N-1:0] b_ready_sel;
