@@ -78,6 +78,15 @@ module arn_app #(
   // Hold every ready low until reset has been released
   logic live_q;
 
+  // Take the global settings through a register. They change only while the
+  // engine is idle, and the copy keeps the page arithmetic off the port.
+  arn_pkg::glb_cfg_t glb_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) glb_cfg_q <= '0;
+    else glb_cfg_q <= glb_cfg_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) live_q <= 1'b0;
     else live_q <= 1'b1;
@@ -112,7 +121,25 @@ module arn_app #(
   sys_rd_req_t row_rd_req;
   sys_rd_rsp_t row_rd_rsp;
 
-  assign job_multi = (job_i.chunk > CHUNK_LEN_W'(1));
+  // Take jobs through a skid, so that job_ready_o comes from a register
+  logic job_valid;
+  logic job_ready;
+  arn_pkg::job_t job;
+
+  arn_skid #(
+      .T(arn_pkg::job_t)
+  ) u_job_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid_i),
+      .in_ready_o (job_ready_o),
+      .in_data_i  (job_i),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_ready),
+      .out_data_o (job)
+  );
+
+  assign job_multi = (job.chunk > CHUNK_LEN_W'(1));
 
   // New K and V rows, read and converted into the row buffers
   arn_app_rd #(
@@ -123,9 +150,9 @@ module arn_app #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .live_i      (live_q),
-      .job_valid_i (job_valid_i),
-      .job_ready_o (job_ready_o),
-      .job_i       (job_i),
+      .job_valid_i (job_valid),
+      .job_ready_o (job_ready),
+      .job_i       (job),
       .job_read_i  (!job_multi),
       .buf_free_i  (live_q && !taken_q[alloc_ptr_q] && (!job_multi || seg_job_ready)),
       .alloc_ptr_i (alloc_ptr_q),
@@ -168,22 +195,40 @@ module arn_app #(
   logic seg_take;
   gate_t [GATES-1:0] gate_q;
 
+  // Take row requests through a skid, so that req_ready_o comes from a register
+  logic req_valid;
+  logic req_ready;
+  arn_pkg::app_req_t req;
+
+  arn_skid #(
+      .T(arn_pkg::app_req_t)
+  ) u_req_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (req_valid_i),
+      .in_ready_o (req_ready_o),
+      .in_data_i  (req_i),
+      .out_valid_o(req_valid),
+      .out_ready_i(req_ready),
+      .out_data_o (req)
+  );
+
   // A chunk job's segments go to the segment path, each with a gate entry of its own
   assign req_slot = slot_q[req_ptr_q];
   assign req_chunk = chunk_q[req_ptr_q];
   assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] &&
       (req_chunk ? seg_req_ready : !gate_q[req_slot].valid);
-  assign copy_wanted = req_i.copy && !req_i.drop;
-  assign req_ready_o = req_free && (!copy_wanted || cq_in_ready);
-  assign req_fire = req_valid_i && req_ready_o;
+  assign copy_wanted = req.copy && !req.drop;
+  assign req_ready = req_free && (!copy_wanted || cq_in_ready);
+  assign req_fire = req_valid && req_ready;
   assign seg_take = req_fire && req_chunk;
 
   // Queue copies in job order
   assign cq_in.slot = req_slot;
-  assign cq_in.src = req_i.copy_src;
-  assign cq_in.dst = req_i.page;
-  assign cq_in.rows = req_i.copy_rows;
-  assign cq_in.fmt = req_i.fmt;
+  assign cq_in.src = req.copy_src;
+  assign cq_in.dst = req.page;
+  assign cq_in.rows = req.copy_rows;
+  assign cq_in.fmt = req.fmt;
   assign cq_in.seg = req_chunk;
 
   arn_fifo #(
@@ -267,9 +312,9 @@ module arn_app #(
   logic req_fp8;
 
   assign req_fp8 = buf_fp8[req_ptr_q];
-  assign page_part = glb_cfg_i.kv_base[ADDR_W-1:PAGE_SHIFT] +
-      (glb_cfg_i.page_16k ? PAGE_PART_W'({req_i.page, 1'b0}) : PAGE_PART_W'(req_i.page));
-  assign row_part = req_fp8 ? PAGE_SHIFT'({req_i.row, 7'b0}) : PAGE_SHIFT'({req_i.row, 8'b0});
+  assign page_part = glb_cfg_q.kv_base[ADDR_W-1:PAGE_SHIFT] +
+      (glb_cfg_q.page_16k ? PAGE_PART_W'({req.page, 1'b0}) : PAGE_PART_W'(req.page));
+  assign row_part = req_fp8 ? PAGE_SHIFT'({req.row, 7'b0}) : PAGE_SHIFT'({req.row, 8'b0});
   assign req_row_addr = {page_part, row_part};
   assign k_row_addr = row_addr_q[wr_ptr_q];
 
@@ -343,7 +388,7 @@ module arn_app #(
         asked_q[alloc_ptr_q] <= 1'b0;
         landed_q[alloc_ptr_q] <= 1'b0;
         chunk_q[alloc_ptr_q] <= job_multi;
-        slot_q[alloc_ptr_q] <= job_i.slot;
+        slot_q[alloc_ptr_q] <= job.slot;
         alloc_ptr_q <= alloc_ptr_q + BUF_W'(1);
       end
 
@@ -352,9 +397,9 @@ module arn_app #(
         rd_err_q[landed_buf] <= landed_err;
       end
 
-      if (req_fire && (!req_chunk || req_i.last)) begin
+      if (req_fire && (!req_chunk || req.last)) begin
         asked_q[req_ptr_q] <= 1'b1;
-        drop_q[req_ptr_q] <= req_i.drop;
+        drop_q[req_ptr_q] <= req.drop;
         row_addr_q[req_ptr_q] <= req_row_addr;
         req_ptr_q <= req_ptr_q + BUF_W'(1);
       end
@@ -450,11 +495,11 @@ module arn_app #(
         end
 
         // Enter the gate at acceptance, with the rows below the new one for a copy
-        if (req_fire && !req_chunk && !req_i.drop && (req_slot == JOB_W'(i))) begin
+        if (req_fire && !req_chunk && !req.drop && (req_slot == JOB_W'(i))) begin
           gate_q[i].valid <= 1'b1;
-          gate_q[i].page  <= req_i.page;
-          gate_q[i].row   <= req_i.row;
-          gate_q[i].lo    <= copy_wanted ? '0 : req_i.row;
+          gate_q[i].page  <= req.page;
+          gate_q[i].row   <= req.row;
+          gate_q[i].lo    <= copy_wanted ? '0 : req.row;
         end
         if (req_fire && copy_wanted && (req_slot == JOB_W'(i))) begin
           cp_wait_q[i] <= 1'b1;
@@ -586,7 +631,7 @@ module arn_app #(
   ) u_copy (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .glb_cfg_i        (glb_cfg_i),
+      .glb_cfg_i        (glb_cfg_q),
       .start_valid_i    (copy_start),
       .start_ready_o    (copy_idle),
       .start_slot_i     (cq_head.slot),
@@ -641,13 +686,13 @@ module arn_app #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .live_i        (live_q),
-      .glb_cfg_i     (glb_cfg_i),
+      .glb_cfg_i     (glb_cfg_q),
       .job_valid_i   (job_fire && job_multi),
       .job_ready_o   (seg_job_ready),
-      .job_i         (job_i),
+      .job_i         (job),
       .req_take_i    (seg_take),
       .req_ready_o   (seg_req_ready),
-      .req_i         (req_i),
+      .req_i         (req),
       .gate_free_i   (gate_free),
       .gate_idx_i    (gate_free_idx),
       .gate_take_o   (seg_gate_take),
@@ -699,6 +744,9 @@ module arn_app #(
   end
 
   // Share the sys read port, row reads first
+  sys_rd_req_t share_rd_req;
+  sys_rd_rsp_t share_rd_rsp;
+
   arn_app_rd_share #(
       .sys_rd_req_t(sys_rd_req_t),
       .sys_rd_rsp_t(sys_rd_rsp_t)
@@ -709,9 +757,47 @@ module arn_app #(
       .row_rsp_o(row_rd_rsp),
       .seg_req_i(seg_rd_req),
       .seg_rsp_o(seg_rd_rsp),
-      .sys_req_o(sys_rd_req_o),
-      .sys_rsp_i(sys_rd_rsp_i)
+      .sys_req_o(share_rd_req),
+      .sys_rsp_i(share_rd_rsp)
   );
+
+  // Register the sys read port both ways, so that no path crosses the unit
+  logic share_ar_ready;
+  logic share_r_valid;
+  sys_r_t share_r;
+
+  arn_skid #(
+      .T(sys_ax_t)
+  ) u_sys_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (share_rd_req.ar_valid),
+      .in_ready_o (share_ar_ready),
+      .in_data_i  (share_rd_req.ar),
+      .out_valid_o(sys_rd_req_o.ar_valid),
+      .out_ready_i(sys_rd_rsp_i.ar_ready),
+      .out_data_o (sys_rd_req_o.ar)
+  );
+
+  arn_skid #(
+      .T(sys_r_t)
+  ) u_sys_r (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sys_rd_rsp_i.r_valid),
+      .in_ready_o (sys_rd_req_o.r_ready),
+      .in_data_i  (sys_rd_rsp_i.r),
+      .out_valid_o(share_r_valid),
+      .out_ready_i(share_rd_req.r_ready),
+      .out_data_o (share_r)
+  );
+
+  always_comb begin
+    share_rd_rsp = '0;
+    share_rd_rsp.ar_ready = share_ar_ready;
+    share_rd_rsp.r_valid = share_r_valid;
+    share_rd_rsp.r = share_r;
+  end
 
   // Unused fields
   logic unused;
@@ -739,7 +825,7 @@ module arn_app #(
       sts_o
   ));
   a_req_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> req_i.job == req_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> req.job == req_slot);
   a_k_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       k_b_valid && !copy_b_mine[0] && !seg_b_mine[0] |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
@@ -762,16 +848,16 @@ module arn_app #(
   a_aw_page_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       kv0_wr_req_o.aw_valid && !copy_own[0] && !seg_own[0] |->
-      PAGE_ID_W'((kv0_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> (glb_cfg_i.page_16k ? 14 : 13)) ==
+      PAGE_ID_W'((kv0_wr_req_o.aw.addr - glb_cfg_q.kv_base) >> (glb_cfg_q.page_16k ? 14 : 13)) ==
       gate_q[JOB_W'(kv0_wr_req_o.aw.id)].page);
   a_aw_page_v :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       kv1_wr_req_o.aw_valid && !copy_own[1] && !seg_own[1] |->
-      PAGE_ID_W'((kv1_wr_req_o.aw.addr - glb_cfg_i.kv_base) >> (glb_cfg_i.page_16k ? 14 : 13)) ==
+      PAGE_ID_W'((kv1_wr_req_o.aw.addr - glb_cfg_q.kv_base) >> (glb_cfg_q.page_16k ? 14 : 13)) ==
       gate_q[JOB_W'(kv1_wr_req_o.aw.id)].page);
   a_copy_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && copy_wanted |-> (req_i.copy_rows == req_i.row) && (req_i.row != '0));
+      req_valid && copy_wanted |-> (req.copy_rows == req.row) && (req.row != '0));
   // A queued copy stays at the head until the copier takes it, and belongs to a waiting job
   a_copy_start_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start && !copy_idle |=>
@@ -799,7 +885,7 @@ module arn_app #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_own != '0) |-> !launch);
   a_req_fmt :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_fire && !req_chunk |-> (req_i.fmt == FMT_FP8) == req_fp8);
+      req_fire && !req_chunk |-> (req.fmt == FMT_FP8) == req_fp8);
   // A port carries the bursts of one writer at a time
   a_port_owner_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
