@@ -47,8 +47,8 @@ module arn_mrg_cvt #(
     inf_sign_q <= {inf_sign_q[INF_STAGES-2:0], inf_sign};
   end
 
-  // Take the magnitude
-  logic [ACC_W-1:0] mag1_q;
+  // Register the accumulator as it comes
+  logic [ACC_W-1:0] acc1_q;
   logic sign1_q;
   logic nan1_q;
   logic zero1_q;
@@ -58,13 +58,18 @@ module arn_mrg_cvt #(
   (* keep *) logic [MANT_W-1:0] fm1_q;
 
   always_ff @(posedge clk_i) begin
-    mag1_q  <= acc_i[ACC_W-1] ? (~acc_i + ACC_W'(1)) : acc_i;
+    acc1_q  <= acc_i;
     sign1_q <= acc_i[ACC_W-1] ^ f_sign_i;
     nan1_q  <= (exp_i == EXP_NAN) || f_nan_i || special_nan;
     zero1_q <= f_zero_i;
     exp1_q  <= E_W'(exp_i) + E_W'(f_exp_i) + E_W'(ACC_W - 1);
     fm1_q   <= f_mant_i;
   end
+
+  // Take the magnitude after the register. The accumulator comes straight
+  // from the port, and its carry chain does not fit in the input's half clock.
+  logic [ACC_W-1:0] mag1;
+  assign mag1 = acc1_q[ACC_W-1] ? (~acc1_q + ACC_W'(1)) : acc1_q;
 
   // Normalize the accumulator
   logic [LZC_W-1:0] lzc;
@@ -82,17 +87,17 @@ module arn_mrg_cvt #(
   always_comb begin
     lzc = LZC_W'(ACC_W);
     for (int i = 0; i < ACC_W; i++) begin
-      if (mag1_q[i]) lzc = LZC_W'(ACC_W - 1 - i);
+      if (mag1[i]) lzc = LZC_W'(ACC_W - 1 - i);
     end
   end
 
-  assign shifted = mag1_q << lzc;
+  assign shifted = mag1 << lzc;
 
   always_ff @(posedge clk_i) begin
     norm2_q <= shifted[ACC_W-1-:NORM_W];
     sign2_q <= sign1_q;
     nan2_q  <= nan1_q;
-    zero2_q <= zero1_q || (mag1_q == '0);
+    zero2_q <= zero1_q || (acc1_q == '0);
     exp2_q  <= exp1_q - E_W'(lzc);
     fm2_q   <= fm1_q;
   end
