@@ -20,7 +20,7 @@ module arn_fch_store #(
     output logic                           landed_valid_o,
     output logic [     arn_pkg::STG_W-1:0] landed_stg_o,
     output logic [              REF_W-1:0] landed_ref_o,
-    // Read port with fixed latency, closed while rd_hold_o is set
+    // Read port with fixed latency, closed in the cycle after rd_hold_o is set
     output logic                           rd_hold_o,
     input  logic                           rd_en_i,
     input  logic [             ADDR_W-1:0] rd_addr_i,
@@ -133,6 +133,7 @@ module arn_fch_store #(
   // stop two cycles after the fill reaches HOLD_LEVEL, and a word lands at most every cycle, so
   // the fill stays at or below HOLD_LEVEL + 2.
   logic [FILL_W-1:0] fill;
+  logic hold_next;
   logic hold_q;
 
   always_comb begin
@@ -144,10 +145,13 @@ module arn_fch_store #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hold_q <= 1'b0;
-    else hold_q <= (fill >= FILL_W'(HOLD_LEVEL)) || ((queue_valid_q & aged) != '0);
+    else hold_q <= hold_next;
   end
 
-  assign rd_hold_o = hold_q;
+  // Give the hold a cycle ahead, so that the reader takes it from a register
+  // and no path runs from this port through the reader back to rd_en_i
+  assign hold_next = (fill >= FILL_W'(HOLD_LEVEL)) || ((queue_valid_q & aged) != '0);
+  assign rd_hold_o = hold_next;
 
   // Report each word once it is in the store
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,7 +210,7 @@ module arn_fch_store #(
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= FILL_W'(HOLD_LEVEL + 2));
   a_hold_respected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_o |-> !rd_en_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !rd_en_i);
   a_no_read_write_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_we & ~bank_en) == '0);
 

@@ -647,7 +647,7 @@ module arn_pv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (shift_phase || add_now) |-> !offered[s5_ctl_q.bank]);
   a_hold_no_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) v_rd_hold_i |-> !v_rd_en_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(v_rd_hold_i) |-> !v_rd_en_o);
   a_one_shift :
   assert property (@(posedge clk_i) disable iff (!rst_ni) shift_phase |=> !shift_phase);
   a_prob_hold :

@@ -52,6 +52,13 @@ module arn_pv_in #(
   logic [STG_W-1:0] rd1_stg_q;
   logic [STG_W-1:0] rd2_stg_q;
   logic issue;
+  logic v_hold_q;
+
+  // Take the store's hold, which it gives a cycle ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) v_hold_q <= 1'b0;
+    else v_hold_q <= v_rd_hold_i;
+  end
   logic room;
   logic bank_ok;
   logic reads;
@@ -86,7 +93,7 @@ module arn_pv_in #(
   // A new pass waits for its bank to come back from mrg
   assign bank_ok = (in_q.kind != TK_JOB_START) || !busy_q[next_bank_q];
   assign reads = (in_q.kind == TK_TOKEN) && !in_q.skip;
-  assign issue = in_valid && room && bank_ok && !(reads && v_rd_hold_i);
+  assign issue = in_valid && room && bank_ok && !(reads && v_hold_q);
   assign start_issue = issue && (in_q.kind == TK_JOB_START);
   assign prob_ready_o = run_q && in_ready;
 

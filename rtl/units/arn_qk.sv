@@ -185,6 +185,13 @@ module arn_qk #(
   logic [HEAD_CNT_W-1:0] pass_heads;
   logic tok_in_read;
   logic emit;
+  logic k_hold_q;
+
+  // Take the store's hold, which it gives a cycle ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) k_hold_q <= 1'b0;
+    else k_hold_q <= k_rd_hold_i;
+  end
   meta_t emit_meta;
   logic [ROW_W-1:0] row_start;
   logic [ROW_W-1:0] row_stop;
@@ -243,7 +250,7 @@ module arn_qk #(
       end
       ST_RUN: begin
         // Key reads wait while the store drains its landing queue
-        if (slot_head_valid && credit_q != '0 && (slot_head.end_mark || !k_rd_hold_i)) begin
+        if (slot_head_valid && credit_q != '0 && (slot_head.end_mark || !k_hold_q)) begin
           emit = 1'b1;
           if (slot_head.end_mark) begin
             emit_meta.kind   = TK_END;
@@ -616,7 +623,7 @@ module arn_qk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_head_valid && !slot_head.end_mark |-> slot_head.word_lo <= slot_head.word_hi);
   a_hold_no_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) k_rd_hold_i |-> !k_rd_en_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_hold_q |-> !k_rd_en_o);
   a_fill_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_q |-> !tok_in_read);
 `endif
