@@ -220,9 +220,9 @@ module arn_qk_smx_tb
   assign part_max = part.max;
   assign part_sum = part.sum;
 
-  // Check that waiting beats hold, and that no key is read while the store holds reads
+  // Check that waiting beats hold, and that no key is read in the cycle after a hold
   a_hold_no_read :
-  assert property (@(posedge dut_clk) disable iff (!dut_rst_n) k_hold |-> !k_rd_en);
+  assert property (@(posedge dut_clk) disable iff (!dut_rst_n) $past(k_hold) |-> !k_rd_en);
   a_score_hold :
   assert property (@(posedge dut_clk) disable iff (!dut_rst_n)
       score_valid && !score_ready |=> score_valid && $stable(
