@@ -1,6 +1,7 @@
 pkg/arn_pkg.sv
 common/arn_fifo.sv
 common/arn_skid.sv
+common/arn_pass_slice.sv
 common/arn_rr_arb.sv
 common/arn_reset_sync.sv
 common/arn_ram_sp.sv

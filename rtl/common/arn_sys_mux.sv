@@ -60,10 +60,20 @@ module arn_sys_mux #(
   logic ar_in_ready;
   sys_axi_ax_t ar_in;
 
-  // Keep the held clients off the port while the hold is asserted, and
-  // also while a lead client's read still waits here. The hold falls once
-  // the lead's read has left its own port, which is before it is granted.
-  assign ar_hold = rd_hold_i || ((ar_ask & RD_LEADS) != '0);
+  // Keep the held clients off the port while the hold was asserted in the
+  // previous cycle, and while a lead client's read still waits here. A
+  // client's read reaches the arbiter a cycle after its own port, so the
+  // registered hold meets it in the same relation as at that port, and no
+  // path runs from the hold input to m_axi_sys. The hold falls once the
+  // lead's read has left its own port, which is before it is granted.
+  logic hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= rd_hold_i;
+  end
+
+  assign ar_hold = hold_q || ((ar_ask & RD_LEADS) != '0);
   assign ar_req = ar_ask & ~(RD_HELD & {RD_N{ar_hold}});
   assign ar_req_hi = ar_req & ~RD_LOW_PRIO;
   assign ar_pick = (ar_req_hi != '0) ? ar_req_hi : ar_req;
@@ -90,9 +100,10 @@ module arn_sys_mux #(
 
   assign ar_take = ar_grant & {RD_N{ar_in_ready}};
 
-  arn_skid #(
+  // Offer the granted read on the port in the cycle of its grant
+  arn_pass_slice #(
       .T(sys_axi_ax_t)
-  ) u_ar_skid (
+  ) u_ar_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (ar_req != '0),
@@ -213,9 +224,9 @@ module arn_sys_mux #(
   assign aw_take = (aw_ask != '0) && aw_in_ready && order_ready;
   assign aw_client_take = aw_grant & {WR_N{aw_take}};
 
-  arn_skid #(
+  arn_pass_slice #(
       .T(sys_axi_ax_t)
-  ) u_aw_skid (
+  ) u_aw_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (aw_ask != '0 && order_ready),
@@ -306,7 +317,7 @@ module arn_sys_mux #(
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           ((ar_ask & RD_LEADS) != '0) |-> !ar_take[i]);
       a_held_waits_hold :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hold_i |-> !ar_take[i]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !ar_take[i]);
     end
   end
 `endif
