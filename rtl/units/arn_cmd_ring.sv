@@ -126,7 +126,9 @@ module arn_cmd_ring #(
           halted_q[r] <= 1'b0;
           halt_code_q[r] <= '0;
         end
-        irq_q[r] <= (cq_tail_q[r] != ring_cfg_i[r].cq_head);
+        // Hold the interrupt low through a reset, because CQ_HEAD is already zero here while
+        // CQ_TAIL is cleared only at this edge
+        irq_q[r] <= (cq_tail_q[r] != ring_cfg_i[r].cq_head) && !ring_cfg_i[r].reset_req;
       end
     end
   end
@@ -221,6 +223,11 @@ module arn_cmd_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> credit_ok_o[take_ring_i]);
   a_take_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> !take_q);
+  for (genvar r = 0; r < RINGS; r++) begin : g_irq_reset
+    a_irq_low_after_reset :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ring_cfg_i[r].reset_req |=> !irq_q[r] && (cq_tail_q[r] == '0));
+  end
   a_records_within_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cpl_valid_i |-> RING_IDX_W'(cq_tail_q[cpl_ring_i] - ring_cfg_i[cpl_ring_i].cq_head) <
