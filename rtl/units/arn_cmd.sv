@@ -178,6 +178,7 @@ module arn_cmd #(
   // Output queues
   logic bt_push;
   logic bt_room;
+  logic marker_room;
   bt_req_t bt_in;
   logic job_push;
   logic job_room;
@@ -197,6 +198,7 @@ module arn_cmd #(
       .rst_ni           (rst_ni),
       .bt_push_i        (bt_push),
       .bt_room_o        (bt_room),
+      .marker_room_o    (marker_room),
       .bt_i             (bt_in),
       .job_push_i       (job_push),
       .job_room_o       (job_room),
@@ -577,6 +579,7 @@ module arn_cmd #(
       .alloc_rsp_ready_o (ctl_alloc_rsp_ready),
       .alloc_rsp_i       (alloc_rsp_i),
       .bt_room_i         (bt_room),
+      .marker_room_i     (marker_room),
       .bt_push_o         (ctl_bt_push),
       .bt_o              (ctl_bt),
       .rec_room_i        (rec_room),

@@ -72,6 +72,7 @@ module arn_cmd_ctl #(
     input  arn_pkg::alloc_rsp_t                                              alloc_rsp_i,
     // Queue pushes
     input  logic                                                             bt_room_i,
+    input  logic                                                             marker_room_i,
     output logic                                                             bt_push_o,
     output arn_pkg::bt_req_t                                                 bt_o,
     input  logic                                                             rec_room_i,
@@ -257,7 +258,8 @@ module arn_cmd_ctl #(
 
   assign open_send = (state_q == S_OPEN) && bt_room_i && ctrl_room_i;
   assign close_send = (state_q == S_CLOSE_SEND) && bt_room_i && ctrl_room_i;
-  assign flip_send = (state_q == S_FLIP) && bt_room_i;
+  // Queue an epoch marker only for a ring-length change, the one case that bt acts on
+  assign flip_send = (state_q == S_FLIP) && ((layers_q == '0) || marker_room_i);
   assign ctrl_apply = (state_q == S_CTRL) && rec_room_i;
   assign ack_send = (state_q == S_ACK) && rec_room_i;
   assign rec_send = (state_q == S_REC) && rec_room_i;
@@ -274,7 +276,7 @@ module arn_cmd_ctl #(
 
   assign ctrl_send_o = open_send || close_send || fork_send;
   assign ctrl_pop_o = ctrl_apply;
-  assign bt_push_o = open_send || close_send || flip_send || fork_send;
+  assign bt_push_o = open_send || close_send || (flip_send && (layers_q != '0)) || fork_send;
   assign rec_push_o = rec_send || ctrl_apply || ack_send || fork_fail_send;
 
   // Write the table base of a new sequence, for OPEN or for a FORK's child
@@ -828,6 +830,12 @@ module arn_cmd_ctl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && is_epoch_change(
       start_desc_i.opcode
   ) |-> !commit_active_o);
+  a_marker_own_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flip_send && (layers_q != '0) |-> marker_room_i && bt_push_o && (bt_o.op == BT_FLIP));
+  a_no_marker_without_layers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bt_push_o |-> bt_o.op != BT_FLIP || layers_q != '0);
   a_idle_while_job_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_busy_i |-> state_q == S_IDLE);
 `endif

@@ -9,6 +9,7 @@ module arn_cmd_out #(
     // Pushes from the admission sequencer
     input  logic                bt_push_i,
     output logic                bt_room_o,
+    output logic                marker_room_o,
     input  arn_pkg::bt_req_t    bt_i,
     input  logic                job_push_i,
     output logic                job_room_o,
@@ -53,6 +54,9 @@ module arn_cmd_out #(
   logic mrg_room;
   logic ctrl_in_ready;
   logic [OUT_CNT_W-1:0] bt_count;
+  logic marker_push;
+  logic marker_pop;
+  logic marker_q;
   logic [OUT_CNT_W-1:0] app_count;
   logic [OUT_CNT_W-1:0] qk_count;
   logic [OUT_CNT_W-1:0] mrg_count;
@@ -62,6 +66,46 @@ module arn_cmd_out #(
   // A job goes to all three job queues in one step
   assign job_room_o = app_room && qk_room && mrg_room;
 
+  // Keep a place of its own for the epoch marker
+  // A marker that waited for the place of a job would hold that job, and every later job of
+  // other rings, for as long as the block-table stage takes for a job. The marker therefore
+  // waits in its own register with the count of queued requests ahead of it, and leaves when
+  // they have left. At most one marker waits at a time.
+  bt_req_t marker_data_q;
+  logic [OUT_CNT_W-1:0] marker_ahead_q;
+  logic marker_out;
+  logic bt_fifo_valid;
+  logic bt_fifo_ready;
+  logic bt_fifo_push;
+  bt_req_t bt_fifo_data;
+
+  assign marker_push = bt_push_i && (bt_i.op == BT_FLIP);
+  assign marker_out = marker_q && (marker_ahead_q == '0);
+  assign marker_pop = marker_out && bt_ready_i;
+  assign marker_room_o = !marker_q;
+  assign bt_fifo_push = bt_push_i && !marker_push;
+  assign bt_fifo_ready = bt_ready_i && !marker_out;
+  assign bt_valid_o = marker_out || bt_fifo_valid;
+  assign bt_req_o = marker_out ? marker_data_q : bt_fifo_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_q <= 1'b0;
+      marker_ahead_q <= '0;
+      marker_data_q <= '0;
+    end else begin
+      if (marker_push) begin
+        marker_q <= 1'b1;
+        marker_ahead_q <= bt_count - OUT_CNT_W'(bt_fifo_valid && bt_fifo_ready);
+        marker_data_q <= bt_i;
+      end else if (marker_pop) begin
+        marker_q <= 1'b0;
+      end else if (marker_q && bt_fifo_valid && bt_fifo_ready) begin
+        marker_ahead_q <= marker_ahead_q - 1'b1;
+      end
+    end
+  end
+
   arn_fifo #(
       .T    (bt_req_t),
       .DEPTH(OUT_DEPTH)
@@ -69,12 +113,12 @@ module arn_cmd_out #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (bt_push_i),
+      .in_valid_i (bt_fifo_push),
       .in_ready_o (bt_room_o),
       .in_data_i  (bt_i),
-      .out_valid_o(bt_valid_o),
-      .out_ready_i(bt_ready_i),
-      .out_data_o (bt_req_o),
+      .out_valid_o(bt_fifo_valid),
+      .out_ready_i(bt_fifo_ready),
+      .out_data_o (bt_fifo_data),
       .count_o    (bt_count)
   );
 
@@ -180,7 +224,7 @@ module arn_cmd_out #(
   end
 
   assign ctrl_room_o = (ctrl_pending_q < CTRL_CNT_W'(CTRL_DEPTH));
-  assign idle_o = (bt_count == '0) && (app_count == '0) && (qk_count == '0) &&
+  assign idle_o = (bt_count == '0) && !marker_q && (app_count == '0) && (qk_count == '0) &&
       (mrg_count == '0) && (rec_count == '0) && (ctrl_pending_q == '0);
 
 `ifndef SYNTHESIS
@@ -190,8 +234,7 @@ module arn_cmd_out #(
   a_job_queues_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push_i |-> job_room_o && bt_room_o);
   a_push_with_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (bt_push_i |-> bt_room_o) and (rec_push_i |-> rec_room_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push_i |-> rec_room_o);
   a_job_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (job_count_q[0] <= OUT_CNT_W'(OUT_DEPTH)) && (job_count_q[1] <= OUT_CNT_W'(OUT_DEPTH)) &&
@@ -205,6 +248,13 @@ module arn_cmd_out #(
   )) and(mrg_valid_o && !mrg_ready_i |=> mrg_valid_o && $stable(
       mrg_job_o
   )));
+  a_marker_own_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (bt_push_i && (bt_i.op != BT_FLIP) |-> bt_room_o) and (marker_push |-> marker_room_o));
+  a_marker_behind_its_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_q |-> marker_ahead_q <= bt_count);
+  a_marker_holds_no_job_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_push |-> !bt_fifo_push);
   a_pop_only_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_pop_i |-> ctrl_valid_o);
 `endif
