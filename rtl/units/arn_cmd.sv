@@ -238,7 +238,13 @@ module arn_cmd #(
   logic job_take;
   logic ctl_take;
   logic job_busy;
+  logic job_checking;
   logic ctl_busy;
+  logic ctl_admit_ok;
+  logic flip_hold;
+  logic take_q;
+  logic ctl_free;
+  logic job_free;
   logic ctl_claim;
   logic [RING_W-1:0] ctl_ring;
   logic [RINGS-1:0] parked;
@@ -295,8 +301,8 @@ module arn_cmd #(
     assign head_seq2[r] = head[r].seq2[SEQ_W-1:0];
   end
 
-  // Look up the sequence of whichever path holds a command. The two never hold one at the same
-  // time, and the select is a register.
+  // Look up the sequence of the job path while it holds a job. The sequencer reads the flags
+  // only in its decode, which never overlaps a job, and the select is a register.
   assign ctx_seq = job_busy ? job_seq : ctl_seq;
 
   arn_cmd_ctx #(
@@ -407,6 +413,19 @@ module arn_cmd #(
     end
   end
 
+  // Offer a head only to a path that can take it now
+  // Takes stay two cycles apart for the credit count. A job of another ring is admitted beside
+  // an epoch change or an acknowledgement in progress, and the sequencer's own ring waits, so
+  // that a commit stays a barrier on its ring. Every other control step, and a control command
+  // from a head, still needs both paths idle.
+  assign ctl_free = !job_busy && !ctl_busy && !ctl_claim && !take_q;
+  assign job_free = !job_busy && !take_q && (ctl_busy ? ctl_admit_ok : !ctl_claim);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) take_q <= 1'b0;
+    else take_q <= adm_take;
+  end
+
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       logic held;
@@ -417,7 +436,9 @@ module arn_cmd #(
       eligible[r] = head_valid[r] && pool_ready_q && !parked[r] && credit_ok[r] &&
           !ring_cfg_q[r].reset_req && !held &&
           !(is_epoch_change(head[r].opcode) && commit_active) &&
-          !(is_seq_control(head[r].opcode) && fence);
+          !(is_seq_control(head[r].opcode) && fence) &&
+          (is_control(head[r].opcode) ?
+           ctl_free : (job_free && !(ctl_busy && (ctl_ring == RING_W'(r)))));
       weights[r] = ring_cfg_q[r].weight;
     end
   end
@@ -434,9 +455,8 @@ module arn_cmd #(
       .grant_o      (adm_ring)
   );
 
-  // Take a head only while both paths are idle and no completion or parked step is ready.
-  // Control commands go to the sequencer, and jobs, NOPs and unknown opcodes to the job path.
-  assign adm_take = !job_busy && !ctl_busy && !ctl_claim && adm_valid;
+  // Send control commands to the sequencer, and jobs, NOPs and unknown opcodes to the job path
+  assign adm_take = adm_valid;
   assign ctl_take = adm_take && is_control(head[adm_ring].opcode);
   assign job_take = adm_take && !is_control(head[adm_ring].opcode);
 
@@ -448,6 +468,9 @@ module arn_cmd #(
   logic job_alloc_valid;
   logic job_alloc_rsp_ready;
   logic job_alloc_wait;
+  logic ctl_alloc_wait;
+  logic job_bt_room;
+  logic job_rec_room;
   alloc_req_t job_alloc;
   bt_req_t job_bt;
   logic job_rec_push;
@@ -467,6 +490,7 @@ module arn_cmd #(
       .start_desc_i     (head[adm_ring]),
       .start_index_i    (take_index[adm_ring]),
       .busy_o           (job_busy),
+      .checking_o       (job_checking),
       .alloc_wait_o     (job_alloc_wait),
       .ring_o           (job_ring),
       .epoch_bank_o     (job_epoch_bank),
@@ -485,18 +509,20 @@ module arn_cmd #(
       .snap_rsp_valid_i (snap_rsp_valid_i),
       .snap_rsp_i       (snap_rsp_i),
       .epoch_i          (epoch_i),
+      .flip_hold_i      (flip_hold),
+      .alloc_free_i     (!ctl_alloc_wait),
       .alloc_req_valid_o(job_alloc_valid),
       .alloc_req_ready_i(alloc_req_ready_i),
       .alloc_req_o      (job_alloc),
       .alloc_rsp_valid_i(alloc_rsp_valid_i),
       .alloc_rsp_ready_o(job_alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp_i),
-      .bt_room_i        (bt_room),
+      .bt_room_i        (job_bt_room),
       .job_room_i       (job_room),
       .dispatch_o       (dispatch),
       .bt_o             (job_bt),
       .job_o            (job_in),
-      .rec_room_i       (rec_room),
+      .rec_room_i       (job_rec_room),
       .rec_push_o       (job_rec_push),
       .rec_o            (job_rec)
   );
@@ -504,7 +530,6 @@ module arn_cmd #(
   // Control-command sequencer
   logic ctl_alloc_valid;
   logic ctl_alloc_rsp_ready;
-  logic ctl_alloc_wait;
   alloc_req_t ctl_alloc;
   logic ctl_bt_push;
   bt_req_t ctl_bt;
@@ -523,9 +548,11 @@ module arn_cmd #(
       .start_i           (ctl_take),
       .start_ring_i      (adm_ring),
       .start_desc_i      (head[adm_ring]),
-      .job_busy_i        (job_busy),
+      .job_checking_i    (job_checking),
       .claim_o           (ctl_claim),
       .busy_o            (ctl_busy),
+      .admit_ok_o        (ctl_admit_ok),
+      .flip_hold_o       (flip_hold),
       .alloc_wait_o      (ctl_alloc_wait),
       .ring_o            (ctl_ring),
       .parked_o          (parked),
@@ -573,7 +600,7 @@ module arn_cmd #(
       .seq_need_i        (seq_need_i),
       .hz_epoch_busy_i   (hz_epoch_busy_i),
       .alloc_req_valid_o (ctl_alloc_valid),
-      .alloc_req_ready_i (alloc_req_ready_i),
+      .alloc_req_ready_i (alloc_req_ready_i && !job_alloc_wait),
       .alloc_req_o       (ctl_alloc),
       .alloc_rsp_valid_i (alloc_rsp_valid_i),
       .alloc_rsp_ready_o (ctl_alloc_rsp_ready),
@@ -593,15 +620,20 @@ module arn_cmd #(
   );
 
   // Shared ports
-  // Only the path that holds a command drives them, so the selects are the registered busy flags
-  assign alloc_req_o = job_busy ? job_alloc : ctl_alloc;
-  assign alloc_req_valid_o = job_alloc_valid || ctl_alloc_valid;
+  // The job path asks for pages only while the sequencer holds no request, and the sequencer's
+  // requests wait while the job path holds one, so the allocator select is a register. The
+  // sequencer goes first on the block-table and record queues, and the job path takes the
+  // next cycle.
+  assign job_bt_room = bt_room && !ctl_bt_push;
+  assign job_rec_room = rec_room && !ctl_rec_push;
+  assign alloc_req_o = job_alloc_wait ? job_alloc : ctl_alloc;
+  assign alloc_req_valid_o = job_alloc_valid || (ctl_alloc_valid && !job_alloc_wait);
   assign alloc_rsp_ready_o = job_alloc_rsp_ready || ctl_alloc_rsp_ready;
   assign bt_push = dispatch || ctl_bt_push;
-  assign bt_in = job_busy ? job_bt : ctl_bt;
+  assign bt_in = ctl_bt_push ? ctl_bt : job_bt;
   assign job_push = dispatch;
   assign rec_push = job_rec_push || ctl_rec_push;
-  assign rec_in = job_busy ? job_rec : ctl_rec;
+  assign rec_in = ctl_rec_push ? ctl_rec : job_rec;
 
   // Count records owed on the bypass path per ring. A control command holds its ring until
   // its record, and every record ahead of it on that path, has been written.
@@ -612,7 +644,7 @@ module arn_cmd #(
   logic [RING_W-1:0] rec_ring;
   logic rec_done;
 
-  assign rec_ring = job_busy ? job_ring : ctl_ring;
+  assign rec_ring = ctl_rec_push ? ctl_ring : job_ring;
   assign rec_done = cpl_done_valid_i && !cpl_done_i.has_job;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -689,8 +721,20 @@ module arn_cmd #(
   a_alloc_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i |-> job_alloc_wait || ctl_alloc_wait);
-  a_one_path_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(job_busy && ctl_busy));
+  a_paths_overlap_only_beside_epoch_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> !ctl_busy || ctl_admit_ok);
+  a_one_alloc_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(job_alloc_valid && ctl_alloc_valid && !job_alloc_wait) && !(job_alloc_wait && ctl_alloc_rsp_ready));
+  a_control_step_clear_of_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_busy && job_busy |-> !job_checking ||
+      ctl_admit_ok);
+  a_own_ring_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_take && ctl_busy |-> adm_ring != ctl_ring);
+  a_job_in_queue_epoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch |-> job_in.epoch == epoch_i && !flip_hold);
   a_one_bt_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch && ctl_bt_push));
   a_one_record_push :
@@ -701,6 +745,11 @@ module arn_cmd #(
   )] != '0);
   a_parked_ring_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adm_take |-> !parked[adm_ring]);
+  a_takes_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adm_take |=> !adm_take);
+  a_record_queue_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_rec_push |-> !job_rec_push && (rec_in == ctl_rec));
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !bt_valid_o && !rec_valid_o && !snap_req_valid_o);
 `endif

@@ -11,9 +11,11 @@ module arn_cmd_ctl #(
     input  logic                                                             start_i,
     input  logic                 [  arn_pkg::RING_W-1:0]                     start_ring_i,
     input  arn_pkg::desc_t                                                   start_desc_i,
-    input  logic                                                             job_busy_i,
+    input  logic                                                             job_checking_i,
     output logic                                                             claim_o,
     output logic                                                             busy_o,
+    output logic                                                             admit_ok_o,
+    output logic                                                             flip_hold_o,
     output logic                                                             alloc_wait_o,
     output logic                 [  arn_pkg::RING_W-1:0]                     ring_o,
     // Ring holds
@@ -178,8 +180,10 @@ module arn_cmd_ctl #(
   logic step_go;
 
   // Completions and parked steps go ahead of the next command at the ring heads
+  // A step waits only while a job is being checked, because a completion changes the sequence
+  // flags that the check reads. A job that waits for room holds nothing that a step needs.
   assign claim_o = ctrl_valid_i || close_valid || ack_valid || fence_take;
-  assign step_go = (state_q == S_IDLE) && !job_busy_i;
+  assign step_go = (state_q == S_IDLE) && !job_checking_i;
 
   // Sequencer
   logic close_send;
@@ -761,6 +765,15 @@ module arn_cmd_ctl #(
   assign busy_o = (state_q != S_IDLE);
   assign ring_o = cur_ring_q;
 
+  // Admit jobs of other rings through an epoch change and an acknowledgement
+  // These steps read no sequence flag. A job that meets the flip takes a new snapshot, and none
+  // is dispatched while the flip waits for its marker's place.
+  assign admit_ok_o = (state_q == S_COMMIT_REQ) || (state_q == S_COMMIT_RSP) ||
+      (state_q == S_FLIP) || (state_q == S_GROW_REQ) || (state_q == S_GROW_RSP) ||
+      (state_q == S_GO) || (state_q == S_MOVE_REQ) || (state_q == S_MOVE_RSP) ||
+      (state_q == S_ACK) || (state_q == S_REC);
+  assign flip_hold_o = (state_q == S_FLIP);
+
   // Fields that other units act on
   logic unused_fields;
   assign unused_fields = ^{alloc_rsp_i.released, alloc_rsp_i.pages, ctrl_i.seq, ctrl_i.opcode,
@@ -830,14 +843,15 @@ module arn_cmd_ctl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && is_epoch_change(
       start_desc_i.opcode
   ) |-> !commit_active_o);
+  a_step_clear_of_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == S_IDLE) && job_checking_i |=> state_q == S_IDLE);
   a_marker_own_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flip_send && (layers_q != '0) |-> marker_room_i && bt_push_o && (bt_o.op == BT_FLIP));
   a_no_marker_without_layers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bt_push_o |-> bt_o.op != BT_FLIP || layers_q != '0);
-  a_idle_while_job_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_busy_i |-> state_q == S_IDLE);
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module arn_cmd_job #(
     input  arn_pkg::desc_t                                start_desc_i,
     input  logic                [arn_pkg::RING_IDX_W-1:0] start_index_i,
     output logic                                          busy_o,
+    output logic                                          checking_o,
     output logic                                          alloc_wait_o,
     output logic                [    arn_pkg::RING_W-1:0] ring_o,
     output logic                                          epoch_bank_o,
@@ -33,7 +34,9 @@ module arn_cmd_job #(
     input  logic                                          snap_rsp_valid_i,
     input  arn_pkg::snap_rsp_t                            snap_rsp_i,
     input  logic                [   arn_pkg::EPOCH_W-1:0] epoch_i,
+    input  logic                                          flip_hold_i,
     // Admission pages
+    input  logic                                          alloc_free_i,
     output logic                                          alloc_req_valid_o,
     input  logic                                          alloc_req_ready_i,
     output arn_pkg::alloc_req_t                           alloc_req_o,
@@ -95,6 +98,8 @@ module arn_cmd_job #(
   logic [ADM_CNT_W-1:0] new_pages;
   logic [ADM_CNT_W-1:0] new_q;
   logic spare_q;
+  logic again_q;
+  logic epoch_current;
 
   assign cur_seq = cur_q.seq[SEQ_W-1:0];
   assign seq_in_range = (cur_q.seq < 16'(SEQS));
@@ -172,8 +177,13 @@ module arn_cmd_job #(
     else if (faulted_i) check_status = ST_SEQ_FAULTED;
   end
 
-  assign dispatch_o = (state_q == S_DISPATCH) && bt_room_i && job_room_i;
-  assign rec_send   = (state_q == S_REC) && rec_room_i;
+  // Dispatch only under the epoch of the queue position
+  // A flip between the snapshot and the dispatch sends the job back for a new snapshot, so that
+  // it lands after the epoch marker with the new epoch. Its checks and pages stand, because the
+  // commit check refuses any change of them while the sequence is open.
+  assign epoch_current = (epoch_q == epoch_i) && !flip_hold_i;
+  assign dispatch_o = (state_q == S_DISPATCH) && epoch_current && bt_room_i && job_room_i;
+  assign rec_send = (state_q == S_REC) && rec_room_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,6 +198,7 @@ module arn_cmd_job #(
       adm_q <= '0;
       new_q <= '0;
       spare_q <= 1'b0;
+      again_q <= 1'b0;
     end else begin
       unique case (state_q)
         S_IDLE: begin
@@ -225,7 +236,8 @@ module arn_cmd_job #(
         S_SNAP_WAIT: begin
           if (snap_rsp_valid_i) begin
             snap_q  <= snap_rsp_i;
-            state_q <= S_CHECK;
+            again_q <= 1'b0;
+            state_q <= again_q ? S_DISPATCH : S_CHECK;
           end
         end
 
@@ -237,7 +249,7 @@ module arn_cmd_job #(
 
         // Wait for a job slot, then ask for the new pages and the spare in one request
         S_WAIT_SLOT: begin
-          if (slot_free_any_i) begin
+          if (slot_free_any_i && (alloc_free_i || ((new_q == '0) && !need_spare))) begin
             spare_q <= need_spare;
             state_q <= ((new_q != '0) || need_spare) ? S_ALLOC_REQ : S_DISPATCH;
           end
@@ -265,7 +277,12 @@ module arn_cmd_job #(
         end
 
         S_DISPATCH: begin
-          if (dispatch_o) state_q <= S_IDLE;
+          if (dispatch_o) begin
+            state_q <= S_IDLE;
+          end else if (epoch_q != epoch_i) begin
+            again_q <= 1'b1;
+            state_q <= S_SNAP_REQ;
+          end
         end
 
         S_REC: begin
@@ -336,6 +353,8 @@ module arn_cmd_job #(
   end
 
   assign busy_o = (state_q != S_IDLE);
+  assign checking_o = !again_q && ((state_q == S_DECODE) || (state_q == S_SNAP_REQ) ||
+                                   (state_q == S_SNAP_WAIT) || (state_q == S_CHECK));
   assign alloc_wait_o = (state_q == S_ALLOC_REQ) || (state_q == S_ALLOC_RSP);
   assign rec_push_o = rec_send;
   assign ring_o = ring_q;
@@ -368,6 +387,19 @@ module arn_cmd_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_req_valid_o && !alloc_req_ready_i |=> alloc_req_valid_o && $stable(
       alloc_req_o
+  ));
+  a_dispatch_in_epoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_o |-> job_o.epoch == epoch_i && !flip_hold_i);
+  a_snapshot_again_keeps_pages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      again_q && (state_q == S_SNAP_WAIT) && snap_rsp_valid_i |->
+      (snap_rsp_i.snap.kind == snap_q.snap.kind) && (snap_rsp_i.snap.sinks == snap_q.snap.sinks));
+  a_alloc_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      alloc_wait_o
+  ) |-> $past(
+      alloc_free_i
   ));
   a_chunk_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
