@@ -127,6 +127,8 @@ module arn_csr #(
   area_e rd_area;
   logic wr_shadow_target;
 
+  // Pass ring writes through a commit check
+  // No ring register takes part in the check, so a doorbell must not wait for it.
   arn_csr_bus #(
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
@@ -141,7 +143,7 @@ module arn_csr #(
       .wr_strb_o    (wr_strb),
       .wr_scale_i   (wr_area == AREA_SCALE),
       .wr_shadow_i  (wr_shadow_target),
-      .commit_hold_i(commit_hold),
+      .commit_hold_i(commit_hold && (wr_area != AREA_RING)),
       .commit_take_i(commit_take),
       .shadow_lock_i(shadow_lock),
       .act_free_i   (act_free),
@@ -607,7 +609,11 @@ module arn_csr #(
   a_free_held_until_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_cycles_q < 6'd32);
   a_resize_not_with_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resize_flip |-> !wr_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resize_flip |-> !wr_now || (wr_area == AREA_RING));
+  a_commit_passes_ring_writes_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_hold && wr_now |-> wr_area == AREA_RING);
   a_ring_reset_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_reset_q != '0 |=> ring_reset_q == '0 || $changed(
