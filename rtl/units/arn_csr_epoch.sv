@@ -410,8 +410,9 @@ module arn_csr_epoch #(
   assign commit_take_o = commit_take;
   assign commit_busy_o = copy_busy_q || (cm_state_q != CM_IDLE);
 
-  // Host writes pause through the check and the flip, and shadow writes are dropped while a
-  // window change is held, so the shadow that passed the check is the one that flips
+  // Host writes other than ring writes pause through the check and the flip, and shadow writes
+  // are dropped while a window change is held, so the shadow that passed the check is the one
+  // that flips
   assign commit_hold_o = (cm_state_q == CM_CHECK) || (cm_state_q == CM_RESP);
   assign shadow_lock_o = copy_busy_q || (cm_state_q == CM_HELD);
   assign resize_flip_o = (cm_state_q == CM_CHECK) && commit_resize_q;
