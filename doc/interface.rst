@@ -2091,11 +2091,12 @@ the ring owes no record, write ``RING_CTRL.RESET``, program the ring again and s
 Interrupts
 ==========
 
-``CQ_TAIL`` advances within 3 cycles after the B response of the record, and never
+``CQ_TAIL`` advances within 4 cycles after the B response of the record, and never
 before it. ``irq_ring[i]`` is the registered value of ``CQ_TAIL`` != ``CQ_HEAD``
 for ring ``i``, so it follows a change of either index one cycle later. It
-therefore rises within 4 cycles after the B response of the record, and it falls
-when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. ``irq_error`` is the
+therefore rises within 5 cycles after the B response of the record, and it falls
+when you write ``CQ_HEAD`` equal to ``CQ_TAIL``. A ``RING_CTRL.RESET`` of a ring
+that holds no unconsumed record leaves ``irq_ring[i]`` low throughout. ``irq_error`` is the
 registered value of ``(ERR_STATUS & ERR_ENABLE)`` != 0. Both are level signals.
 
 
