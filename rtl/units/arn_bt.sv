@@ -100,17 +100,17 @@ module arn_bt #(
     else live_q <= 1'b1;
   end
 
-  // Work queue, which passes a request straight through when it is empty
+  // Work queue
+  // Every request waits here for a cycle. A request that went straight to the lookup side would
+  // leave no budget for the paths from req_i to the job queue and to table_hold_o.
   logic req_in_ready;
-  logic req_q_valid;
-  bt_req_t req_q_out;
   logic req_valid;
   logic req_pop;
+  logic req_take;
   bt_req_t req;
 
   assign req_ready_o = req_in_ready && live_q;
-  assign req_valid = req_q_valid || (req_valid_i && live_q);
-  assign req = req_q_valid ? req_q_out : req_i;
+  assign req_take = req_valid_i && req_ready_o;
 
   arn_fifo #(
       .T    (bt_req_t),
@@ -119,14 +119,25 @@ module arn_bt #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (req_valid_i && live_q && !(req_pop && !req_q_valid)),
+      .in_valid_i (req_valid_i && live_q),
       .in_ready_o (req_in_ready),
       .in_data_i  (req_i),
-      .out_valid_o(req_q_valid),
-      .out_ready_i(req_pop && req_q_valid),
-      .out_data_o (req_q_out),
+      .out_valid_o(req_valid),
+      .out_ready_i(req_pop),
+      .out_data_o (req),
       .count_o    ()
   );
+
+  // Raise the read hold in the cycle after a job arrives
+  // A job that reaches the lookup side a cycle later starts its own hold only then, and its
+  // registered copy would come too late for a new K read that the append unit offers two
+  // cycles after the job's dispatch.
+  logic hold_arm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_arm_q <= 1'b0;
+    else hold_arm_q <= req_take && (req_i.op == BT_JOB);
+  end
 
   // Cache access ports of the two clients
   logic job_acc_valid;
@@ -347,6 +358,7 @@ module arn_bt #(
       .step_seq_i     (step_acc_seq),
       .step_layer_i   (step_acc_layer),
       .step_kv_head_i (step_acc_kv_head),
+      .hold_arm_i     (hold_arm_q),
       .table_hold_o   (table_hold_o)
   );
 
@@ -817,6 +829,15 @@ module arn_bt #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) markers_q != 2'd3);
   a_remap_busy_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending != '0) |-> remap_busy_o);
+  // A job that starts at once holds the reads from the cycle after its arrival, without a gap
+  // until its start is registered. The append unit offers the job's new K read two cycles after
+  // the arrival at the earliest, and it reaches the multiplexer's arbiter a cycle later, when the
+  // multiplexer's registered hold is already set.
+  a_hold_ahead_of_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_take && (req_i.op == BT_JOB) ##1 job_go && sub.first |-> table_hold_o ##1 table_hold_o);
+  a_hold_after_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && sub.first |=> table_hold_o);
 `endif
 
 endmodule

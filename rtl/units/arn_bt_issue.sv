@@ -69,6 +69,7 @@ module arn_bt_issue #(
     input  logic               [   arn_pkg::LAYER_W-1:0] step_layer_i,
     input  logic               [     arn_pkg::KVH_W-1:0] step_kv_head_i,
     // Holds the job's query and new K and V reads behind its table reads
+    input  logic                                         hold_arm_i,
     output logic                                         table_hold_o
 );
 
@@ -324,7 +325,9 @@ module arn_bt_issue #(
   end
 
   // Keep the hold until the last lookup's fill address is on the port
-  assign table_hold_o = hold_now || (hold_tail_q != '0);
+  // Only registers drive the hold, so it leaves bt a cycle after hold_now. The arrival flag
+  // covers the cycle in which a job that arrived in the previous cycle starts.
+  assign table_hold_o = hold_arm_i || (hold_tail_q != '0);
 
   // Mark the first access of each job, which the cache takes as the job's start. The later
   // parts of a chunk read their own entry writes as the second pass of one token does.
