@@ -109,23 +109,32 @@ module arn_bt #(
   logic req_take;
   bt_req_t req;
 
-  assign req_ready_o = req_in_ready && live_q;
+  // Give each queued window-change marker a place beside the jobs' places, so that a marker
+  // waiting behind a long job never takes the place that a job of another ring needs
+  localparam int unsigned REQ_SLOTS = REQ_DEPTH + 2;
+  localparam int unsigned REQ_CNT_W = $clog2(REQ_SLOTS + 1);
+
+  logic [REQ_CNT_W-1:0] req_count;
+  logic [1:0] markers_q;
+
+  assign req_ready_o = req_in_ready && live_q &&
+      (req_count < REQ_CNT_W'(REQ_DEPTH) + REQ_CNT_W'(markers_q));
   assign req_take = req_valid_i && req_ready_o;
 
   arn_fifo #(
       .T    (bt_req_t),
-      .DEPTH(REQ_DEPTH)
+      .DEPTH(REQ_SLOTS)
   ) u_req_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (req_valid_i && live_q),
+      .in_valid_i (req_take),
       .in_ready_o (req_in_ready),
       .in_data_i  (req_i),
       .out_valid_o(req_valid),
       .out_ready_i(req_pop),
       .out_data_o (req),
-      .count_o    ()
+      .count_o    (req_count)
   );
 
   // Raise the read hold in the cycle after a job arrives
@@ -641,7 +650,6 @@ module arn_bt #(
   assign lcfg_req_layer_o = walk_busy ? walk_lcfg_req_layer : sweep_lcfg_req_layer;
 
   // Count a window change from the cycle its marker enters the queue
-  logic [1:0] markers_q;
   logic marker_in;
   logic marker_out;
   logic sweep_busy;
@@ -806,6 +814,9 @@ module arn_bt #(
       slide |-> (looked_q == '0) && !hz_reg_valid_o);
   a_looked_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) look_done |-> (looked_q != '0) || look_fire);
+  a_markers_keep_job_places :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(req_count) <= REQ_DEPTH + 32'(markers_q)) && (32'(markers_q) <= 32'(req_count)));
   a_req_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i && !req_ready_o |=> req_valid_i && $stable(
