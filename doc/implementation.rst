@@ -302,13 +302,16 @@ Full-size synthesis
 ===================
 
 ``make synth`` synthesizes the whole top at the default configuration at the
-ASAP7 slow corner. It gives 3,123,636 cells (437,077 registers) and meets
-400 MHz by the synthesis estimate with 129 ps to spare, the latest path running
-into the value array's products. Before the estimate's repair its worst slack is
--163.6 ps and its total negative slack -83,491 ps. Of the 1,000 worst endpoints
-that ``near_paths.txt`` lists, 996 are accumulator and product registers of
-``arn_pv``, and the others are in ``arn_mrg`` (-72.8 ps) and ``arn_bt``
-(-37.2 ps). The run took 11 min 33 s with two threads.
+ASAP7 slow corner, with the top's own exception of ``syn/constraints_top.sdc``.
+It gives 3,526,185 cells (517,306 registers) and meets 400 MHz by the synthesis
+estimate with 30 ps to spare, the latest path running from the block-table
+stage's global settings into its remap table. Before the estimate's repair its
+worst slack is -294.4 ps and its total negative slack -55,872 ps. Of the 1,000
+worst endpoints that ``near_paths.txt`` lists, 723 are in ``arn_fch`` (the K
+port's tag table, at the default configuration, from its registered read beat),
+124 in ``arn_bt`` (-178.5 ps, its job queue), 90 in ``arn_pv`` (-80.1 ps), 29 in
+``arn_mrg`` (-195.5 ps, the reciprocal's first stage) and 26 in ``arn_app``.
+The run took 11 min 54 s with two threads.
 
 The netlist is written to ``<build>/syn/arn_top``. A run that misses the clock
 fails unless you give ``SYN_ALLOW_MISS=1``, and ``SYN_CFG=<name>`` synthesizes
@@ -327,7 +330,7 @@ is used as it is.
 
 At the simulation configuration the netlist has 3,111,394 cells (436,887
 registers) and meets the clock with 107 ps to spare by the synthesis estimate.
-The results of its run on this release's final RTL are these.
+The results below are those of its run on the RTL of release 1.0. It was not run on the current RTL.
 
 .. list-table::
    :header-rows: 1

@@ -92,9 +92,10 @@ from the specification, the difference is listed under Known issues.
 This is release 1.0: every feature of the requirements is built and runs at the top level, no data corruption or hang is known, and `make pnr` passes for every unit. Its misses are listed under Known issues.
 
 Chunked prefill, the first item of the requirements' later work, is built and
-tested at the top level on this tree. It has not yet been through synthesis of
-the full top, layout, the gate-level check, new mutants or a formal proof, so
-the layout table below is that of release 1.0.
+tested at the top level on this tree, and every unit and the sys glue block of
+this tree passes `make pnr` and `make eqcheck`. `make gate` was not run on it,
+no mutant has been drawn over the chunk lines, and the formal property of the
+design review's P5 is not written.
 
 ## Results
 
@@ -109,19 +110,20 @@ the same size (161 keys) is measured beside it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,391 warm, 1,600 cold (missed), 1,596 and 1,805 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,302 warm, 1,356 and 1,357 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
-| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,500 warm, 1,711 cold (missed), 1,705 and 1,916 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,291 warm, 1,407 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,396 warm, 1,606 cold (missed), 1,602 and 1,812 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,309 warm, 1,363 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
+| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,505 warm (missed), 1,717 cold (missed), 1,711 and 1,923 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,298 warm, 1,414 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
 | Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units), and every accuracy summary of the run gives 100% | `make test` |
-| Worst output error | at most 4 ulps | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
+| Worst output error | within 4 times the bound above, the largest \|V\| taken after `V_SCALE` | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-verilator-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
 | KV read utilization of chunks, FP8, 4 sequences (2 local with W = 1,024 and S = 4, 2 global) running chunks of 16 tokens at 4 query heads, read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make test` (`test_chunk_kv_rate_short`) |
-| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 59 cycles behind old-epoch jobs and under output traffic on the other rings | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`) |
-| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 10, POOL_RESIZE to global 22 and to local 21, window grow 10, window shrink 10 cycles (57 to 72 cycles to the record's B response) | `make test` (`test_r11_ack_every_change`) |
+| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 57 cycles behind old-epoch jobs and under output traffic on the other rings, and 12 to 61 cycles under load on rings 1 and 2 (random latency and 10% backpressure, two seeds at two write-response settings, 16 acknowledgements) | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`, `test_commit_ack_under_load`, `_slow_writes`) |
+| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 65, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 10 cycles | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
 | Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,966 cycles | `make test` (`test_resize_no_bubble`) |
+| Dispatch bubble of a scale COMMIT, a POOL_RESIZE and a window shrink behind two 16-head jobs, for jobs of two other rings | at most 8 cycles more than with a NOP | 0, 4 and 1 cycles | `make test` (`test_epoch_change_no_bubble_under_load`) |
 | Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 93 cycles during the remap against 96 before the COMMIT, doorbell to record at most 669 cycles against 481 | `make test` (`test_s5_shrink_bubble`) |
 | Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,945 against 1,311 cycles without the FORK (+634), FP8 1,743 against 1,330 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
@@ -167,28 +169,32 @@ of each stage and fails if any stage failed. `CI_JOBS=<n>` and
 
 ## Synthesis and layout
 
-Each unit is laid out on its own at the configuration of its row (see the
+Each unit, and the glue block `arn_sys` that holds the `m_axi_sys`
+multiplexer, is laid out on its own at the configuration of its row (see the
 implementation guide, section "Configurations"), and its routed netlist is
-proved equal to its RTL at that configuration. Slack is given at the slow (WC)
-and fast (BC) corners. Every run has no unrouted net, no antenna violation and
-no macro pin off the grid, and passes every check of the layout flow. Every
-row was run on the final RTL, `make pnr` with `SYN_THREADS=3` and `make eqcheck`
-with `SYN_THREADS=2`, and with `EQ_WALL=1200` for `arn_bt` and `EQ_WALL=900` for
-`arn_pv` and `arn_mrg`.
+proved equal to its RTL at that configuration. Every port has half the clock on
+each side, and the reset input is timed, so recovery and removal are checked.
+Slack is given at the slow (WC) and fast (BC) corners. Every run has no unrouted
+net, no antenna violation and no macro pin off the grid, and passes every check
+of the layout flow. Every row was run on this tree with `make pnr
+PNR_UNIT=<unit> SYN_THREADS=2` and `make eqcheck PNR_UNIT=<unit>
+SYN_THREADS=2`, with `EQ_WALL=1200` for `arn_bt` and `EQ_WALL=900` for `arn_pv`
+and `arn_mrg`.
 
-| Unit | Configuration | Cells (synthesis) | Cells placed, macros, area | Setup WC, BC | Hold WC, BC | Router DRC | Equivalence | Make target |
-|---|---|---|---|---|---|---|---|---|
-| `arn_hz` | default | 15,265 | 17,166, none, 2,147 um^2 | 285.42 ps, 793.44 ps | 75.59 ps, 14.39 ps | 0 | proved | `make pnr PNR_UNIT=hz`, `make eqcheck PNR_UNIT=hz` |
-| `arn_alloc` | default | 10,588 | 44,925, 48, 165,628 um^2 | 330.92 ps, 862.51 ps | 69.13 ps, 29.68 ps | 0 | proved | `make pnr PNR_UNIT=alloc`, `make eqcheck PNR_UNIT=alloc` |
-| `arn_csr` | `CFG_LAYOUT_CSR` | 22,226 | 33,193, 2, 4,745 um^2 | 820.75 ps, 1,053.58 ps | 61.70 ps, 7.95 ps | 0 | proved | `make pnr PNR_UNIT=csr`, `make eqcheck PNR_UNIT=csr` |
-| `arn_cmd` | `CFG_LAYOUT` | 37,474 | 66,884, 13, 11,668 um^2 | 513.65 ps, 946.46 ps | 70.04 ps, 12.86 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=cmd`, `make eqcheck PNR_UNIT=cmd` |
-| `arn_bt` | `CFG_LAYOUT` | 64,664 | 77,521, 3, 14,462 um^2 | 41.59 ps, 279.54 ps | 66.78 ps, 6.13 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=bt`, `make eqcheck PNR_UNIT=bt` |
-| `arn_app` | `CFG_LAYOUT` | 45,491 | 64,051, 32, 17,062 um^2 | 153.44 ps, 340.11 ps | 69.18 ps, 3.69 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=app`, `make eqcheck PNR_UNIT=app` |
-| `arn_fch` | `CFG_LAYOUT_FCH` | 157,939 | 236,383, 80, 131,257 um^2 | 278.50 ps, 792.86 ps | 86.31 ps, 24.37 ps | 0 | proved | `make pnr PNR_UNIT=fch`, `make eqcheck PNR_UNIT=fch` |
-| `arn_qk` | `CFG_LAYOUT` | 36,271 | 43,088, none, 5,730 um^2 | 185.05 ps, 346.40 ps | 68.60 ps, 18.92 ps | 0 | proved | `make pnr PNR_UNIT=qk`, `make eqcheck PNR_UNIT=qk` |
-| `arn_smx` | default | 161,234 | 193,464, none, 25,259 um^2 | 667.59 ps, 1,032.26 ps | 85.10 ps, 6.88 ps | 0 | proved | `make pnr PNR_UNIT=smx`, `make eqcheck PNR_UNIT=smx` |
-| `arn_pv` | `CFG_LAYOUT` | 35,198 | 42,359, none, 5,275 um^2 | 198.91 ps, 352.29 ps | 51.92 ps, 4.92 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=pv`, `make eqcheck PNR_UNIT=pv` |
-| `arn_mrg` | `CFG_LAYOUT` | 65,757 | 79,904, none, 10,752 um^2 | 183.09 ps, 812.67 ps | 64.49 ps, 18.59 ps | 0 | proved, with an x of the reference taken as a don't-care | `make pnr PNR_UNIT=mrg`, `make eqcheck PNR_UNIT=mrg` |
+| Unit | Configuration | Cells (synthesis) | Cells placed, macros, area | Setup WC, BC | Hold WC, BC | Recovery WC, removal BC | Router DRC | Equivalence | Layout check |
+|---|---|---|---|---|---|---|---|---|---|
+| `arn_hz` | default | 15,563 | 17,471, none, 2,172 um^2 | 206.65 ps, 619.73 ps | 53.04 ps, 14.64 ps | 695.94 ps, 172.54 ps | 0 | proved | pass |
+| `arn_alloc` | default | 13,310 | 49,287, 48, 165,904 um^2 | 368.14 ps, 719.50 ps | 83.17 ps, 9.14 ps | 368.14 ps, 222.70 ps | 0 | proved | pass |
+| `arn_csr` | `CFG_LAYOUT_CSR` | 22,510 | 33,200, 2, 4,768 um^2 | 500.87 ps, 775.79 ps | 61.62 ps, 6.01 ps | 850.93 ps, 156.09 ps | 0 | proved | pass |
+| `arn_cmd` | `CFG_LAYOUT` | 40,941 | 71,944, 15, 12,977 um^2 | 193.73 ps, 615.71 ps | 66.87 ps, 8.67 ps | 496.51 ps, 166.14 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_bt` | `CFG_LAYOUT` | 72,020 | 84,303, 3, 15,530 um^2 | 175.66 ps, 783.16 ps | 65.29 ps, 6.58 ps | 625.23 ps, 202.31 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_app` | `CFG_LAYOUT` | 88,662 | 124,207, 48, 28,980 um^2 | 97.02 ps, 622.04 ps | 76.21 ps, 29.13 ps | 389.47 ps, 184.05 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_fch` | `CFG_LAYOUT_FCH` | 158,559 | 240,337, 80, 131,577 um^2 | 148.34 ps, 625.16 ps | 80.33 ps, 26.49 ps | 158.48 ps, 304.98 ps | 0 | proved | pass |
+| `arn_qk` | `CFG_LAYOUT` | 46,147 | 56,052, none, 7,516 um^2 | 517.18 ps, 846.75 ps | 53.18 ps, 18.14 ps | 891.58 ps, 151.31 ps | 0 | proved | pass |
+| `arn_smx` | default | 166,544 | 198,675, none, 26,081 um^2 | 387.31 ps, 736.33 ps | 74.06 ps, 7.92 ps | 552.47 ps, 208.57 ps | 0 | proved | pass |
+| `arn_pv` | `CFG_LAYOUT` | 40,339 | 47,124, none, 5,958 um^2 | 524.67 ps, 798.55 ps | 45.67 ps, 0.83 ps | 868.80 ps, 149.24 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_mrg` | `CFG_LAYOUT` | 66,719 | 81,035, none, 11,011 um^2 | 187.68 ps, 716.08 ps | 57.93 ps, 18.74 ps | 626.30 ps, 169.71 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_sys` | default | 6,258 | 10,692, none, 1,231 um^2 | 542.94 ps, 908.79 ps | 40.77 ps, 11.94 ps | 1,034.19 ps, 140.77 ps | 0 | proved | pass |
 
 The implementation guide gives the synthesis of the whole top, the timing work
 of each unit and the constraints, and `tools/README.rst` describes the tools.
@@ -212,17 +218,18 @@ of each unit and the constraints, and `tools/README.rst` describes the tools.
 Failing tests and cover bins, listed in `dv/known_issues.txt`, where they do not fail CI:
 
 - `test_latency_cold` and `test_local_latency_cold` miss the 1,500-cycle target in BF16 (see Results), because the descriptor, block-table and first page-read round trips and the page and output transfers of a cold job come close to the target on their own, as the interface specification's section "Performance targets" sets out. The FP8 cold cases pass.
+- `test_latency_warm` misses the same target by 5 cycles (1,505). It met it with no margin before the `m_axi_sys` multiplexer registered every client's requests, its read data and its write responses, and the block-table stage every request, which the half-clock port budgets need. The requirement's own case, the local job, passes at 1,396 cycles.
 - No fixed seed of the random mix reaches the bins `random.abort_outcome[ran]` and `random.error[page_read]` on this tree. The cause was not analysed beyond the changed pipeline timing of the chunk work, and directed tests still run both cases.
 - `test_cow_other_sequences_run` fails because compute and records follow dispatch order by design, so while a copy-on-write waits for its source the records of other sequences' later jobs are held back, although their page data lands on time.
 
 Missed targets, and checks not met or not run:
 
-- The target of no negative path before the synthesis estimate's repair is missed in `arn_pv` and `arn_mrg` after two attempts each, and in `arn_alloc` after one, whose remaining path needs the free stack to defer its pushes. The estimate meets 400 MHz in every run. With chunked prefill, `arn_pv` registers its products ahead of their alignment and adds its accumulators in carry-select segments, and its worst path before the repair is -104.2 ps (the exponent maximum, `make synth-pv SYN_CFG=CFG_DEFAULT`, the better of two attempts; -292.3 ps in the first).
-- `arn_fch`, `arn_mrg`, `arn_bt` and `arn_smx` are laid out past the layout rule's 40,000 cells a block, because the fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, no smaller layout configuration of `arn_bt` was tried, and `arn_smx` passes whole. Every unit passes every layout check at both corners and has an equivalence proof.
+- The target of no negative path before the synthesis estimate's repair is missed in `arn_bt` (-17.3 ps, the walker's request into its slot registers), `arn_app` (-41 ps, the copy beat into its read count) and `arn_fch` (-13 ps, a read beat into the V port's context copy) under the half-clock port budgets (`make synth-<unit>`, one attempt each). The estimate meets 400 MHz in every unit, and every layout passes at both corners. The pre-repair figures of `arn_pv`, `arn_mrg` and `arn_alloc` under these budgets were not recorded.
+- `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
 - `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
-- Chunked prefill has not been through `make synth`, `make pnr`, `make eqcheck` or `make gate`, so the layout table above is that of release 1.0. No mutant has been drawn over its lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
+- `make gate` was not run on this tree, so the gate-level results in the implementation guide are those of release 1.0. No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
 - The full chunk read-rate case, `top_chunk_perf_long`, was not run. Only its short case in `make test` was measured.
-- A rehearsal of `.ci/run` with chunked prefill, on a clean clone with an empty HOME and all 8 cores, ran lint in 33 s, `make test` in 1,489 s (every suite passed but for the three listed tests), `make formal` in 148 s and `make mutants` in 511 s, with coverage of 91.9% of lines and 95.0% of branches. It failed on the two cover bins above and on mutant 32, whose proof did not read the command unit's new sizing module. Both were fixed after it, and only `make coverage` and mutant 32 were rerun, and passed. No rehearsal on two cores was run.
+- CIREHEARSAL
 - No rehearsal of CI on all 8 cores was run on the release 1.0 tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
@@ -259,10 +266,12 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A copy's 1 KB write bursts go out one at a time after the B responses of the job's own append, which is most of the time that a copy adds to its job (see Results).
 - Records are written in dispatch order, so a slow copy source delays the records of other sequences' later jobs, and dispatch stops when the merge unit's 16 job entries are taken. The append of a copying job can wait for one burst of its own copy.
 - Reads of different words of the reference counts run at half rate, because the count RAM is single-port.
-- The read hold from the block-table stage into the sys read arbiter stays combinational, because a registered hold lets a new K or V read pass a cold job's table reads.
-- A job's hold of the sys reads also applies to warm jobs, which need no table read, so the warm FP8 cases take up to about 20 cycles longer than without it.
+- The block-table stage drives the read hold from registers, raised in the cycle after a job arrives, and the sys multiplexer registers it again, so that no path runs through either block from port to port. The hold still drops while the translation cache stalls, as before, and after a stall of more than two cycles it returns a cycle later than before, so by reasoning a query or new K or V read could then pass its job's table read. No test reaches that case.
+- A job's hold of the sys reads also applies to warm jobs, which need no table read, so warm jobs take up to about 20 cycles longer than without it. The cache does not report hits early enough to skip it.
+- A chunk whose new K or V read, or copy-source read, fails can still write output rows of its passes, which the interface specification allows (section "Errors"). No test looks at those outputs.
+- Control commands (COMMIT, POOL_RESIZE, OPEN, CLOSE, FORK, ABORT) are taken from a ring head only while both the job and the control paths of the command unit are idle, so a COMMIT can wait in admission behind a job that waits for queue room. Its acknowledgement bound still holds, because that job runs in the old epoch.
 - The equivalence proofs of `arn_cmd`, `arn_bt`, `arn_app`, `arn_pv` and `arn_mrg` let the netlist give any value where the reference holds an x from a read past the end of an array, so they do not show what those reads give.
-- The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Seven units repair hold to 40 or 45 ps to pass, and `arn_app`, `arn_smx` and `arn_pv` keep under 7 ps of hold slack there.
+- The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Eight units repair hold to 40 or 45 ps to pass, and `arn_pv` keeps 0.83 ps, `arn_csr` 6.01 ps and `arn_bt` 6.58 ps of hold slack there.
 - The via blockages over the macros stay in the routed database that the layout check reads, so the router's violation count leaves out the supply vias that meet them. Only `arn_app` and `arn_fch` were checked with the blockages deleted, because the same check of `arn_bt` ran out of memory.
 - Mutant 19 (the length of the table cache's line fills) survives the top-level smoke tests, because only the interleaved-beat tests see the wrong table entries that follow.
 - Some arithmetic concatenates literal zeros for a shift or a zero extension (`arn_app_copy`, `arn_app_cvt`, `arn_cmd_heads`), and the register images in `arn_csr` and `arn_fch_port` are built by concatenation.
