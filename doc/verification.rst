@@ -62,6 +62,9 @@ changes the random seed.
        ``top_random_union``
      - The random command mix, one suite a full seed, the three seeds of the
        global BF16 mix, and the check that the seeds together reached every case
+   * - ``top_epoch_load``
+     - Acknowledgements of commits, and the dispatch bubble of a commit, a
+       POOL_RESIZE and a window shrink, while other rings run jobs under load
    * - ``top_perf``
      - The KV read rate on six sequences
    * - ``top_chunk``
