@@ -195,23 +195,16 @@ module arn_app #(
   logic seg_take;
   gate_t [GATES-1:0] gate_q;
 
-  // Take row requests through a skid, so that req_ready_o comes from a register
+  // Row requests are taken straight from bt, because bt sends the job's page list on only
+  // after this handshake, and the read gate must be entered by then. The ready therefore
+  // reads no field of the request and waits for copy-queue room whether or not it copies.
   logic req_valid;
   logic req_ready;
   arn_pkg::app_req_t req;
 
-  arn_skid #(
-      .T(arn_pkg::app_req_t)
-  ) u_req_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (req_valid_i),
-      .in_ready_o (req_ready_o),
-      .in_data_i  (req_i),
-      .out_valid_o(req_valid),
-      .out_ready_i(req_ready),
-      .out_data_o (req)
-  );
+  assign req_valid = req_valid_i;
+  assign req = req_i;
+  assign req_ready_o = req_ready;
 
   // A chunk job's segments go to the segment path, each with a gate entry of its own
   assign req_slot = slot_q[req_ptr_q];
@@ -219,7 +212,7 @@ module arn_app #(
   assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] &&
       (req_chunk ? seg_req_ready : !gate_q[req_slot].valid);
   assign copy_wanted = req.copy && !req.drop;
-  assign req_ready = req_free && (!copy_wanted || cq_in_ready);
+  assign req_ready = req_free && cq_in_ready;
   assign req_fire = req_valid && req_ready;
   assign seg_take = req_fire && req_chunk;
 

@@ -97,7 +97,8 @@ module arn_app_seg #(
       CNT_W'(req_hi[ROW_W-1:3]) - CNT_W'(req_i.row[ROW_W-1:3]) + CNT_W'(1) :
       CNT_W'(req_hi[ROW_W-1:2]) - CNT_W'(req_i.row[ROW_W-1:2]) + CNT_W'(1);
 
-  assign req_ready_o = live_i && !valid_q[alloc_ptr_q] && (req_i.drop || gate_free_i);
+  // Read no field of the request, so that no path runs from req_i to the ready
+  assign req_ready_o = live_i && !valid_q[alloc_ptr_q] && gate_free_i;
 
   // Enter the rows of the segment, and for a copy the rows below it, in the gate
   assign gate_take_o = req_take_i && !req_i.drop;
