@@ -100,7 +100,7 @@ module arn_app #(
   logic [BUFS-1:0] drop_q;
   logic [BUFS-1:0] chunk_q;
   logic [BUFS-1:0][JOB_W-1:0] slot_q;
-  logic [BUFS-1:0][ADDR_W-1:0] row_addr_q;
+  logic [BUFS-1:0][PAGE_ID_W-1:0] row_page_q;
   logic [BUF_W-1:0] alloc_ptr_q;
   logic [BUF_W-1:0] req_ptr_q;
   logic [BUF_W-1:0] wr_ptr_q;
@@ -294,22 +294,25 @@ module arn_app #(
   // A chunk job passes the write head once its last segment is accepted
   assign chunk_pass = head_ready && chunk_q[wr_ptr_q];
 
-  // Form the row address at acceptance. KV_BASE is a multiple of 16 KB and a row lies below
-  // 8 KB, so only the page part is added and the row bits are placed beside it.
+  // Keep the page and the row bits at acceptance, and form the row address from them at the
+  // write head, so that the page sum stays off the request port. KV_BASE is a multiple of
+  // 16 KB and a row lies below 8 KB, so only the page part is added and the row bits are
+  // placed beside it.
   localparam int unsigned PAGE_SHIFT = 13;
   localparam int unsigned PAGE_PART_W = ADDR_W - PAGE_SHIFT;
 
   logic [PAGE_PART_W-1:0] page_part;
   logic [PAGE_SHIFT-1:0] row_part;
-  logic [ADDR_W-1:0] req_row_addr;
+  logic [PAGE_ID_W-1:0] head_page;
+  logic [BUFS-1:0][PAGE_SHIFT-1:0] row_bits_q;
   logic req_fp8;
 
   assign req_fp8 = buf_fp8[req_ptr_q];
-  assign page_part = glb_cfg_q.kv_base[ADDR_W-1:PAGE_SHIFT] +
-      (glb_cfg_q.page_16k ? PAGE_PART_W'({req.page, 1'b0}) : PAGE_PART_W'(req.page));
   assign row_part = req_fp8 ? PAGE_SHIFT'({req.row, 7'b0}) : PAGE_SHIFT'({req.row, 8'b0});
-  assign req_row_addr = {page_part, row_part};
-  assign k_row_addr = row_addr_q[wr_ptr_q];
+  assign head_page = row_page_q[wr_ptr_q];
+  assign page_part = glb_cfg_q.kv_base[ADDR_W-1:PAGE_SHIFT] +
+      (glb_cfg_q.page_16k ? PAGE_PART_W'({head_page, 1'b0}) : PAGE_PART_W'(head_page));
+  assign k_row_addr = {page_part, row_bits_q[wr_ptr_q]};
 
   arn_app_wr #(
       .kv_wr_req_t(kv_wr_req_t),
@@ -369,7 +372,8 @@ module arn_app #(
       drop_q <= '0;
       chunk_q <= '0;
       slot_q <= '0;
-      row_addr_q <= '0;
+      row_page_q <= '0;
+      row_bits_q <= '0;
       alloc_ptr_q <= '0;
       req_ptr_q <= '0;
       wr_ptr_q <= '0;
@@ -393,7 +397,8 @@ module arn_app #(
       if (req_fire && (!req_chunk || req.last)) begin
         asked_q[req_ptr_q] <= 1'b1;
         drop_q[req_ptr_q] <= req.drop;
-        row_addr_q[req_ptr_q] <= req_row_addr;
+        row_page_q[req_ptr_q] <= req.page;
+        row_bits_q[req_ptr_q] <= row_part;
         req_ptr_q <= req_ptr_q + BUF_W'(1);
       end
 
