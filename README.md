@@ -188,7 +188,7 @@ and `arn_mrg`.
 | `arn_csr` | `CFG_LAYOUT_CSR` | 22,510 | 33,200, 2, 4,768 um^2 | 500.87 ps, 775.79 ps | 61.62 ps, 6.01 ps | 850.93 ps, 156.09 ps | 0 | proved | pass |
 | `arn_cmd` | `CFG_LAYOUT` | 40,941 | 71,944, 15, 12,977 um^2 | 193.73 ps, 615.71 ps | 66.87 ps, 8.67 ps | 496.51 ps, 166.14 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
 | `arn_bt` | `CFG_LAYOUT` | 72,020 | 84,303, 3, 15,530 um^2 | 175.66 ps, 783.16 ps | 65.29 ps, 6.58 ps | 625.23 ps, 202.31 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
-| `arn_app` | `CFG_LAYOUT` | 88,662 | 124,207, 48, 28,980 um^2 | 97.02 ps, 622.04 ps | 76.21 ps, 29.13 ps | 389.47 ps, 184.05 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_app` | `CFG_LAYOUT` | 87,712 | 120,429, 48, 28,615 um^2 | 228.29 ps, 672.82 ps | 63.60 ps, 15.02 ps | 559.08 ps, 169.79 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
 | `arn_fch` | `CFG_LAYOUT_FCH` | 158,559 | 240,337, 80, 131,577 um^2 | 148.34 ps, 625.16 ps | 80.33 ps, 26.49 ps | 158.48 ps, 304.98 ps | 0 | proved | pass |
 | `arn_qk` | `CFG_LAYOUT` | 46,147 | 56,052, none, 7,516 um^2 | 517.18 ps, 846.75 ps | 53.18 ps, 18.14 ps | 891.58 ps, 151.31 ps | 0 | proved | pass |
 | `arn_smx` | default | 166,544 | 198,675, none, 26,081 um^2 | 387.31 ps, 736.33 ps | 74.06 ps, 7.92 ps | 552.47 ps, 208.57 ps | 0 | proved | pass |
@@ -224,7 +224,7 @@ Failing tests and cover bins, listed in `dv/known_issues.txt`, where they do not
 
 Missed targets, and checks not met or not run:
 
-- The target of no negative path before the synthesis estimate's repair is missed in `arn_bt` (-17.3 ps, the walker's request into its slot registers), `arn_app` (-41 ps, the copy beat into its read count) and `arn_fch` (-13 ps, a read beat into the V port's context copy) under the half-clock port budgets (`make synth-<unit>`, one attempt each). The estimate meets 400 MHz in every unit, and every layout passes at both corners. The pre-repair figures of `arn_pv`, `arn_mrg` and `arn_alloc` under these budgets were not recorded.
+- The target of no negative path before the synthesis estimate's repair is missed in `arn_bt` (-17.3 ps, the walker's request into its slot registers), `arn_app` (-38 ps, inside its FP8 conversion) and `arn_fch` (-13 ps, a read beat into the V port's context copy) under the half-clock port budgets (`make synth-<unit>`, one attempt each). The estimate meets 400 MHz in every unit, and every layout passes at both corners. The pre-repair figures of `arn_pv`, `arn_mrg` and `arn_alloc` under these budgets were not recorded.
 - `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
 - `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - `make gate` was not run on this tree, so the gate-level results in the implementation guide are those of release 1.0. No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
