@@ -125,7 +125,7 @@ and the R slice) and two to a write's response (the AW skid and the B slice).
 
 The fast corner's trees are shorter (about 110 to 170 ps), so after routing the
 outputs lose hold slack against the one latency of the virtual clock. To pass
-at the fast corner, seven units repair hold to a larger margin than the 20 ps
+at the fast corner, eight units repair hold to a larger margin than the 20 ps
 of the common settings.
 
 .. list-table::
@@ -135,10 +135,10 @@ of the common settings.
    * - Units
      - Hold margin
      - Set in
-   * - ``arn_hz``, ``arn_alloc``, ``arn_csr``, ``arn_pv``
+   * - ``arn_hz``, ``arn_csr``, ``arn_pv``, ``arn_sys``
      - 20 ps
      - ``syn/config.mk``
-   * - ``arn_app``, ``arn_fch``, ``arn_qk``, ``arn_mrg``, ``arn_cmd``, ``arn_bt``
+   * - ``arn_alloc``, ``arn_app``, ``arn_fch``, ``arn_qk``, ``arn_mrg``, ``arn_cmd``, ``arn_bt``
      - 40 ps
      - ``syn/arn_<unit>.mk``
    * - ``arn_smx``
