@@ -102,8 +102,10 @@ design review's P5 is not written.
 Each figure below was measured by the make target named beside it, on the
 simulation configuration (pools of 2,048 pages, every other size at its
 default). The `make test` figures come from its Verilator runs in a rehearsal of
-`.ci/run` on this release's final tree. The `make sim-verilator-top_perf_long` figure was
-measured on the final tree. The requirement's latency case
+`.ci/run` on this tree before the append unit's row address moved to its write
+head (runs of the latency, copy and chunk suites after that change gave the same
+figures, the FP8 cold cases one cycle faster, as this table shows). The `make sim-verilator-top_perf_long` figure is
+that of release 1.0 and was not measured again. The requirement's latency case
 is a local job with one sink page and 128 window tokens (S = 4, W = 128, t = 160
 or 161, 8 heads) at 200-cycle read and write-response latency. A global job of
 the same size (161 keys) is measured beside it.
@@ -111,21 +113,21 @@ the same size (161 keys) is measured beside it.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,396 warm, 1,606 cold (missed), 1,602 and 1,812 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,309 warm, 1,363 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,309 warm, 1,362 and 1,363 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
 | Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,505 warm (missed), 1,717 cold (missed), 1,711 and 1,923 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,298 warm, 1,414 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,298 warm, 1,413 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
 | Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units), and every accuracy summary of the run gives 100% | `make test` |
 | Worst output error | within 4 times the bound above, the largest \|V\| taken after `V_SCALE` | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-verilator-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
 | KV read utilization of chunks, FP8, 4 sequences (2 local with W = 1,024 and S = 4, 2 global) running chunks of 16 tokens at 4 query heads, read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make test` (`test_chunk_kv_rate_short`) |
-| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 57 cycles behind old-epoch jobs and under output traffic on the other rings, and 12 to 61 cycles under load on rings 1 and 2 (random latency and 10% backpressure, two seeds at two write-response settings, 16 acknowledgements) | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`, `test_commit_ack_under_load`, `_slow_writes`) |
+| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 20 cycles idle, 12 to 73 cycles behind old-epoch jobs and under output traffic on the other rings, and 12 to 72 cycles under load on rings 1 and 2 (random latency and 10% backpressure, two seeds at two write-response settings, 16 acknowledgements) | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`, `test_commit_ack_under_load`, `_slow_writes`) |
 | Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 65, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 10 cycles | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
 | Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,966 cycles | `make test` (`test_resize_no_bubble`) |
 | Dispatch bubble of a scale COMMIT, a POOL_RESIZE and a window shrink behind two 16-head jobs, for jobs of two other rings | at most 8 cycles more than with a NOP | 0, 4 and 1 cycles | `make test` (`test_epoch_change_no_bubble_under_load`) |
 | Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 93 cycles during the remap against 96 before the COMMIT, doorbell to record at most 669 cycles against 481 | `make test` (`test_s5_shrink_bubble`) |
-| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,945 against 1,311 cycles without the FORK (+634), FP8 1,743 against 1,330 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
+| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,951 against 1,318 cycles without the FORK (+633), FP8 1,750 against 1,337 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
 The interface specification's section "Performance targets" says how each
 figure is measured. With 10% of cycles paused, the KV read ports carry at most
@@ -229,7 +231,7 @@ Missed targets, and checks not met or not run:
 - `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - `make gate` was not run on this tree, so the gate-level results in the implementation guide are those of release 1.0. No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
 - The full chunk read-rate case, `top_chunk_perf_long`, was not run. Only its short case in `make test` was measured.
-- CIREHEARSAL
+- A rehearsal of `.ci/run` on a clean clone with an empty HOME and all 8 cores, on this tree before the append unit's row address moved to its write head, passed in about 38 minutes while a layout ran beside it: lint 31 s, `make test` 1,707 s (every suite passed but for the four listed tests), `make formal` 156 s, `make mutants` 571 s, coverage 92.0% of lines and 95.0% of branches. No rehearsal on two cores was run, and the full CI time on 8 cores is now past the half-hour aim.
 - No rehearsal of CI on all 8 cores was run on the release 1.0 tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
