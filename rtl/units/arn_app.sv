@@ -198,30 +198,22 @@ module arn_app #(
   // Row requests are taken straight from bt, because bt sends the job's page list on only
   // after this handshake, and the read gate must be entered by then. The ready therefore
   // reads no field of the request and waits for copy-queue room whether or not it copies.
-  logic req_valid;
-  logic req_ready;
-  arn_pkg::app_req_t req;
-
-  assign req_valid = req_valid_i;
-  assign req = req_i;
-  assign req_ready_o = req_ready;
-
   // A chunk job's segments go to the segment path, each with a gate entry of its own
   assign req_slot = slot_q[req_ptr_q];
   assign req_chunk = chunk_q[req_ptr_q];
   assign req_free = live_q && taken_q[req_ptr_q] && !asked_q[req_ptr_q] &&
       (req_chunk ? seg_req_ready : !gate_q[req_slot].valid);
-  assign copy_wanted = req.copy && !req.drop;
-  assign req_ready = req_free && cq_in_ready;
-  assign req_fire = req_valid && req_ready;
+  assign copy_wanted = req_i.copy && !req_i.drop;
+  assign req_ready_o = req_free && cq_in_ready;
+  assign req_fire = req_valid_i && req_ready_o;
   assign seg_take = req_fire && req_chunk;
 
   // Queue copies in job order
   assign cq_in.slot = req_slot;
-  assign cq_in.src = req.copy_src;
-  assign cq_in.dst = req.page;
-  assign cq_in.rows = req.copy_rows;
-  assign cq_in.fmt = req.fmt;
+  assign cq_in.src = req_i.copy_src;
+  assign cq_in.dst = req_i.page;
+  assign cq_in.rows = req_i.copy_rows;
+  assign cq_in.fmt = req_i.fmt;
   assign cq_in.seg = req_chunk;
 
   arn_fifo #(
@@ -308,7 +300,7 @@ module arn_app #(
   logic req_fp8;
 
   assign req_fp8 = buf_fp8[req_ptr_q];
-  assign row_part = req_fp8 ? PAGE_SHIFT'({req.row, 7'b0}) : PAGE_SHIFT'({req.row, 8'b0});
+  assign row_part = req_fp8 ? PAGE_SHIFT'({req_i.row, 7'b0}) : PAGE_SHIFT'({req_i.row, 8'b0});
   assign head_page = row_page_q[wr_ptr_q];
   assign page_part = glb_cfg_q.kv_base[ADDR_W-1:PAGE_SHIFT] +
       (glb_cfg_q.page_16k ? PAGE_PART_W'({head_page, 1'b0}) : PAGE_PART_W'(head_page));
@@ -394,10 +386,10 @@ module arn_app #(
         rd_err_q[landed_buf] <= landed_err;
       end
 
-      if (req_fire && (!req_chunk || req.last)) begin
+      if (req_fire && (!req_chunk || req_i.last)) begin
         asked_q[req_ptr_q] <= 1'b1;
-        drop_q[req_ptr_q] <= req.drop;
-        row_page_q[req_ptr_q] <= req.page;
+        drop_q[req_ptr_q] <= req_i.drop;
+        row_page_q[req_ptr_q] <= req_i.page;
         row_bits_q[req_ptr_q] <= row_part;
         req_ptr_q <= req_ptr_q + BUF_W'(1);
       end
@@ -493,11 +485,11 @@ module arn_app #(
         end
 
         // Enter the gate at acceptance, with the rows below the new one for a copy
-        if (req_fire && !req_chunk && !req.drop && (req_slot == JOB_W'(i))) begin
+        if (req_fire && !req_chunk && !req_i.drop && (req_slot == JOB_W'(i))) begin
           gate_q[i].valid <= 1'b1;
-          gate_q[i].page  <= req.page;
-          gate_q[i].row   <= req.row;
-          gate_q[i].lo    <= copy_wanted ? '0 : req.row;
+          gate_q[i].page  <= req_i.page;
+          gate_q[i].row   <= req_i.row;
+          gate_q[i].lo    <= copy_wanted ? '0 : req_i.row;
         end
         if (req_fire && copy_wanted && (req_slot == JOB_W'(i))) begin
           cp_wait_q[i] <= 1'b1;
@@ -690,7 +682,7 @@ module arn_app #(
       .job_i         (job),
       .req_take_i    (seg_take),
       .req_ready_o   (seg_req_ready),
-      .req_i         (req),
+      .req_i         (req_i),
       .gate_free_i   (gate_free),
       .gate_idx_i    (gate_free_idx),
       .gate_take_o   (seg_gate_take),
@@ -823,7 +815,7 @@ module arn_app #(
       sts_o
   ));
   a_req_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> req.job == req_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> req_i.job == req_slot);
   a_k_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       k_b_valid && !copy_b_mine[0] && !seg_b_mine[0] |-> writing_q[k_b_id] && !k_done_q[k_b_id]);
@@ -855,7 +847,7 @@ module arn_app #(
       gate_q[JOB_W'(kv1_wr_req_o.aw.id)].page);
   a_copy_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid && copy_wanted |-> (req.copy_rows == req.row) && (req.row != '0));
+      req_valid_i && copy_wanted |-> (req_i.copy_rows == req_i.row) && (req_i.row != '0));
   // A queued copy stays at the head until the copier takes it, and belongs to a waiting job
   a_copy_start_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start && !copy_idle |=>
@@ -883,7 +875,7 @@ module arn_app #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_own != '0) |-> !launch);
   a_req_fmt :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_fire && !req_chunk |-> (req.fmt == FMT_FP8) == req_fp8);
+      req_fire && !req_chunk |-> (req_i.fmt == FMT_FP8) == req_fp8);
   // A port carries the bursts of one writer at a time
   a_port_owner_k :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
