@@ -293,9 +293,13 @@ gives.
      - ``make synth-mrg SYN_CFG=CFG_DEFAULT``
 
 The remaining path of ``arn_alloc`` needs the free stack to defer its pushes.
-The read hold from the block-table stage into the sys read arbiter stays
-combinational, because a registered hold lets a new K or V read pass a cold
-job's table reads, which ``test_cold_table_reads_lead`` rules out.
+The read hold into the sys read arbiter is driven from registers in the
+block-table stage and registered again in the sys multiplexer, so no path runs
+through either block from port to port. It is raised for a job that the stage
+starts at once, and keeps that job's query and new K and V reads behind its
+first table reads, which ``test_cold_table_reads_lead`` checks in the cold
+latency case. The reads of a job that waits behind another request in the stage
+are not held and may go first.
 
 
 Full-size synthesis

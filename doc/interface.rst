@@ -262,10 +262,9 @@ transfer to complete.
      - Full strobes, bursts of at most 64 beats
 
 Beats on ``m_axi_sys`` are 16 B (``AxSIZE`` 4). Query reads have the lowest
-priority among the reads. A one-token job issues the block-table reads that it
-needs ahead of its query reads and its new K and V reads. The header line and the
-entry lines of a local table are issued together, and none waits for the data
-of another.
+priority among the reads. Whether a job's block-table reads go ahead of its
+query and new K and V reads is free. The header line and the entry lines of a
+local table are issued together, and none waits for the data of another.
 
 .. list-table:: Use of ``m_axi_kv0`` and ``m_axi_kv1``
    :header-rows: 1

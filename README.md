@@ -268,7 +268,7 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A copy's 1 KB write bursts go out one at a time after the B responses of the job's own append, which is most of the time that a copy adds to its job (see Results).
 - Records are written in dispatch order, so a slow copy source delays the records of other sequences' later jobs, and dispatch stops when the merge unit's 16 job entries are taken. The append of a copying job can wait for one burst of its own copy.
 - Reads of different words of the reference counts run at half rate, because the count RAM is single-port.
-- The block-table stage drives the read hold from registers, raised in the cycle after a job arrives, and the sys multiplexer registers it again, so that no path runs through either block from port to port. The hold still drops while the translation cache stalls, as before, and after a stall of more than two cycles it returns a cycle later than before, so by reasoning a query or new K or V read could then pass its job's table read. No test reaches that case.
+- The sys read hold keeps a job's query and new K and V reads behind its table reads only for a job that the block-table stage starts at once, and not through a stall of the translation cache; the reads of other jobs may go first, which the interface specification leaves free.
 - A job's hold of the sys reads also applies to warm jobs, which need no table read, so warm jobs take up to about 20 cycles longer than without it. The cache does not report hits early enough to skip it.
 - A chunk whose new K or V read, or copy-source read, fails can still write output rows of its passes, which the interface specification allows (section "Errors"). No test looks at those outputs.
 - Control commands (COMMIT, POOL_RESIZE, OPEN, CLOSE, FORK, ABORT) are taken from a ring head only while both the job and the control paths of the command unit are idle, so a COMMIT can wait in admission behind a job that waits for queue room. Its acknowledgement bound still holds, because that job runs in the old epoch.
