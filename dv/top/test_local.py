@@ -19,6 +19,8 @@ from tb_env import Env, PortSettings, cycle, check_cold, evict_tables
 EVICTING_SEQS = range(150, 182)
 SM_SCALE = 1.0 / np.sqrt(128.0)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=SM_SCALE)
+# Cold BF16 local figure of the previous release's results, which a slower tree must not exceed
+COLD_LATENCY_RELEASED = 1600
 
 
 def local_layer(sinks, window, kv_heads=1, sm_scale=SM_SCALE, fmt=0):
@@ -881,6 +883,17 @@ async def test_local_latency_cold(dut):
     env, latency = await measure_local_latency(dut, 51, False)
     env.log.info("LATENCY cold local BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold local job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_local_latency_cold_no_slower_than_release(dut):
+    """The cold BF16 local job of test_local_latency_cold takes at most the 1,600 cycles of the previous release."""
+    env, latency = await measure_local_latency(dut, 51, False)
+    env.log.info("LATENCY cold local BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (released figure %d)",
+                 latency["record"], latency["irq"], COLD_LATENCY_RELEASED)
+    assert latency["record"] <= COLD_LATENCY_RELEASED, (
+        f"cold local job latency {latency['record']} cycles exceeds the released {COLD_LATENCY_RELEASED}"
+    )
 
 
 @cocotb.test()

@@ -15,6 +15,8 @@ from tb_env import Env, PortSettings, cycle, check_cold, evict_tables
 # Sequences whose tables push a cold job's lines out of the translation cache
 EVICTING_SEQS = range(150, 182)
 GLOBAL_LAYER = LayerConfig(kind=0, fmt=0, kv_heads=1, sinks=0, window=1, sm_scale=1.0 / np.sqrt(128.0))
+# Cold BF16 global figure of the previous release's results, which a slower tree must not exceed
+COLD_LATENCY_RELEASED = 1711
 
 
 def make_env(dut, seed, sys=((20, 60), (20, 60)), kv=((20, 60), (20, 60)), pause=(0.0, 0.0)):
@@ -770,3 +772,14 @@ async def test_latency_cold(dut):
     env, latency = await measure_latency(dut, 17, False)
     env.log.info("LATENCY cold BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (target 1500)", latency["record"], latency["irq"])
     assert latency["record"] <= 1500, f"cold job latency {latency['record']} cycles exceeds 1500"
+
+
+@cocotb.test()
+async def test_latency_cold_no_slower_than_release(dut):
+    """The cold BF16 global job of test_latency_cold takes at most the 1,711 cycles of the previous release."""
+    env, latency = await measure_latency(dut, 17, False)
+    env.log.info("LATENCY cold BF16 t=160 8 heads: record last W %d cycles, irq %d cycles (released figure %d)",
+                 latency["record"], latency["irq"], COLD_LATENCY_RELEASED)
+    assert latency["record"] <= COLD_LATENCY_RELEASED, (
+        f"cold job latency {latency['record']} cycles exceeds the released {COLD_LATENCY_RELEASED}"
+    )
