@@ -242,9 +242,13 @@ Second review
      - ``test_s5_large_shrink`` (``W`` = 32,768 to 128 on a sequence of 32,830
        tokens, other sequences opened behind the COMMIT), ``test_s5_shrink_bubble``
        (``W`` = 8,192 to 128 while three open sequences stream jobs, dispatch
-       and job latency against the same stream before the COMMIT) and ``test_resize_no_bubble`` (doorbell to new K
+       and job latency against the same stream before the COMMIT), ``test_resize_no_bubble`` (doorbell to new K
        or V read on three rings with a window shrink and with a POOL_RESIZE
-       waiting on ring 0, against a NOP, at most 8 cycles more)
+       waiting on ring 0, against a NOP, at most 8 cycles more), and
+       ``test_shrink_remap_no_bubble_other_layers`` and
+       ``test_shrink_remap_no_bubble_under_load`` (the same bound against a NOP
+       for jobs of layers 0 and 1 while the walker remaps four rings of 22 pages
+       in layer 2)
    * - S6
      - A job of a shared sequence copies its tail page, and the reads of the copy
        source are slow. The block-table stage waits for the copy to finish, so

@@ -64,7 +64,8 @@ changes the random seed.
        global BF16 mix, and the check that the seeds together reached every case
    * - ``top_epoch_load``
      - Acknowledgements of commits, and the dispatch bubble of a commit, a
-       POOL_RESIZE and a window shrink, while other rings run jobs under load
+       POOL_RESIZE and a window shrink while other rings run jobs under load,
+       and of jobs of other layers while a shrink remaps four long rings
    * - ``top_perf``
      - The KV read rate on six sequences
    * - ``top_chunk``

@@ -8,6 +8,8 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles
 
+import cover
+import host as host_module
 from model import engine, local
 from model.engine import LayerConfig
 from tb_env import Latency, cycle
@@ -16,6 +18,7 @@ from test_resize import (
     ACK_TARGET,
     BUBBLE_SLACK,
     RING_LOG2,
+    STATUS_REMAP_BUSY,
     ResizeHost,
     ack_figure,
     check_done,
@@ -50,6 +53,14 @@ ACK_CONFIGS = {
 
 BUBBLE_PERIOD = 120
 BUBBLE_ROUNDS = 10
+
+# Four sequences of 700 tokens give the walker four rings of 22 pages in layer 2
+REMAP_SEQS = (1, 4, 5, 6)
+REMAP_PERIOD = 300
+REMAP_ROUNDS = 14
+REMAP_LOCAL_SIZE = 320
+# STATUS is read this many cycles ahead of each round's doorbells, in both runs alike
+SAMPLE_LEAD = 20
 
 
 def local_fp8(sinks, window, sm_scale=SM_SCALE):
@@ -234,19 +245,45 @@ async def test_commit_ack_under_load_slow_writes(dut):
     await ack_test(dut, [("slow sys writes", seed) for seed in ACK_SEEDS], "test_commit_ack_under_load_slow_writes")
 
 
-async def bubble_run(env, dut, kind):
-    """Ring 0 runs two long jobs and one command while rings 1 and 2 get a job every 120 cycles.
+async def remap_sample(host, due):
+    """Read STATUS at a cycle (or at once if it has passed); returns the cycle and whether REMAP_BUSY was set."""
+    if cycle() < due:
+        await ClockCycles(host.env.dut.clk_i, due - cycle())
+    read = cycle()
+    status = await host.read_reg(host_module.REG_STATUS)
+    return read, bool(status & STATUS_REMAP_BUSY)
+
+
+def table_traffic(host, monitor, seqs, layer, since):
+    """Cycles of the sys reads and writes at or after a cycle that touch the tables of a layer of the given sequences."""
+    tables = [host.table_address(seq, layer, 0) for seq in seqs]
+    size = 1 << host.bt_log2
+
+    def touches(burst):
+        return any(low < burst["address"] + 16 * burst["beats"] and burst["address"] < low + size for low in tables)
+
+    reads = [burst["ar"] for burst in monitor.reads if burst["ar"] >= since and touches(burst)]
+    writes = [burst["aw"] for burst in monitor.writes if burst["aw"] >= since and touches(burst)]
+    return sorted(reads + writes)
+
+
+async def bubble_run(env, dut, kind, long_seqs=(1,), slow_jobs=True, period=BUBBLE_PERIOD, rounds=BUBBLE_ROUNDS,
+                     local_size=256, sample_remap=False):
+    """Ring 0 runs one command, behind two long jobs if slow_jobs, while rings 1 and 2 get a job every period cycles.
 
     Returns, per job of rings 1 and 2 in posting order, the cycles from the
     acceptance of its doorbell write to the AR of its new K or V read, and the
-    register writes of the measurement relative to its start.
+    register writes of the measurement relative to its start. With
+    sample_remap, STATUS is also read ahead of every round and once after the
+    last, and the rounds between two reads that both saw REMAP_BUSY are listed.
     """
     await fresh_run(env, 42, ((40, 40), (40, 40)), ((60, 60), (60, 60)), 0.0)
     three = kind in ("shrink", "nop, three layers")
     layers = [global_layer(), local_layer(4, 64)] + ([local_layer(0, 1024)] if three else [])
-    host = await start_host(env, 42, layers, 128, 256, (0, 1, 2))
+    host = await start_host(env, 42, layers, 128, local_size, (0, 1, 2))
     monitor = SysMonitor(dut)
-    await open_all(host, [(1, 700, 0), (2, 40, 1), (3, 40, 2)])
+    others = [(2, 1), (3, 2)]
+    await open_all(host, [(seq, 700, 0) for seq in long_seqs] + [(seq, 40, ring) for seq, ring in others])
 
     # Shadow change of the command, made before the measurement
     old_epoch = host.model.epoch
@@ -260,7 +297,9 @@ async def bubble_run(env, dut, kind):
     elif kind == "pool":
         banks[old_epoch + 1] = banks[old_epoch]
 
-    slow = [post_job(host, 1, pos, 0, 0, 16, {old_epoch: banks[old_epoch]}) for pos in (700, 701)]
+    slow = []
+    if slow_jobs:
+        slow = [post_job(host, 1, pos, 0, 0, 16, {old_epoch: banks[old_epoch]}) for pos in (700, 701)]
     if kind in ("scale", "shrink"):
         command = post_window_commit(host, 0)
     elif kind == "pool":
@@ -270,20 +309,26 @@ async def bubble_run(env, dut, kind):
     assert command.expected.status == engine.ST_OK, f"the model refuses the {kind}"
     await ClockCycles(dut.clk_i, 200)
 
-    # Measurement: the host reads no register until the last round is rung
+    # Measurement: the host reads no register until the last round is rung, other than STATUS when sampling
     start = cycle()
     await host.doorbell(0)
     streamed = []
-    for round_ in range(BUBBLE_ROUNDS):
-        due = start + 20 + round_ * BUBBLE_PERIOD
+    samples = []
+    for round_ in range(rounds):
+        due = start + 20 + round_ * period
+        if sample_remap:
+            samples.append(await remap_sample(host, due - SAMPLE_LEAD))
         if cycle() < due:
             await ClockCycles(dut.clk_i, due - cycle())
         streamed.append(post_job(host, 2, 40 + round_, 1, 1, 4, banks))
         await host.doorbell(1)
         streamed.append(post_job(host, 3, 40 + round_, 0, 2, 4, banks))
         await host.doorbell(2)
+    if sample_remap:
+        samples.append(await remap_sample(host, start + 20 + rounds * period - SAMPLE_LEAD))
     end = cycle()
     writes = [(at - start, address) for at, address in monitor.register_writes if start <= at <= end]
+    remap_rounds = [round_ for round_ in range(rounds) if samples and samples[round_][1] and samples[round_ + 1][1]]
 
     await collect_unchecked(host, counts_of(slow + [command] + streamed))
     await wait_remap(host)
@@ -296,12 +341,55 @@ async def bubble_run(env, dut, kind):
     epochs = [s.record.epoch for s in streamed]
     env.log.info("BUBBLE %s: command read at cycle %d, its record at %d, %d of %d jobs dispatched meanwhile, "
                  "job epochs %s", kind, fetched, done, len(during), len(streamed), epochs)
-    await check_tables(host, [1, 2, 3], f"after the {kind}")
+    walker = []
+    if sample_remap:
+        # Take the remap's own table traffic from the port, as the walker is not visible otherwise
+        traffic = table_traffic(host, monitor, long_seqs, 2, start)
+        if traffic:
+            walker = [index for index, begin in enumerate(accepted)
+                      if begin <= traffic[-1] and begin + dispatch[index] >= traffic[0]]
+        env.log.info("BUBBLE %s: REMAP_BUSY read at cycles %s after the start: %s; rounds under the remap %s",
+                     kind, [at - start for at, _ in samples], [int(busy) for _, busy in samples], remap_rounds)
+        env.log.info("BUBBLE %s: %d sys bursts on the layer-2 tables of sequences %s from cycle %s to %s after the "
+                     "start, %d jobs measured meanwhile", kind, len(traffic), list(long_seqs),
+                     traffic[0] - start if traffic else None, traffic[-1] - start if traffic else None, len(walker))
+    long_plan = [(seq, 0) for seq in long_seqs] + others
+    await check_tables(host, [seq for seq, _ in long_plan], f"after the {kind}")
     monitor.stop()
-    await close_all(host, [(1, 0), (2, 1), (3, 2)])
+    await close_all(host, long_plan)
     await finish_resize(env, host, rings=(0, 1, 2))
     host.check_counts()
-    return {"dispatch": dispatch, "writes": writes, "during": during, "wait": done - fetched}
+    return {
+        "dispatch": dispatch,
+        "writes": writes,
+        "during": during,
+        "wait": done - fetched,
+        "samples": [(at - start, busy) for at, busy in samples],
+        "remap_rounds": remap_rounds,
+        "walker": walker,
+    }
+
+
+def bubble_failures(env, result, kind, reference, names):
+    """Log a run's figures beside its NOP run's and list every job that grew by more than the bound."""
+    run, base = result[kind], result[reference]
+    growth = [a - b for a, b in zip(run["dispatch"], base["dispatch"])]
+    env.log.info("BUBBLE %s: doorbell to new K or V read per job %s", kind, run["dispatch"])
+    env.log.info("BUBBLE %s: the same with a NOP              %s", reference, base["dispatch"])
+    env.log.info("BUBBLE %s: growth per job %s, largest %d (limit %d), command open %d cycles",
+                 kind, growth, max(growth), BUBBLE_SLACK, run["wait"])
+    failures = []
+    if run["writes"] != base["writes"]:
+        failures.append(f"{kind}: register writes of the measurement differ from the NOP run")
+    failures += [
+        f"{kind}: {names[index]} took {run['dispatch'][index]} cycles against {base['dispatch'][index]} (+{grown})"
+        for index, grown in enumerate(growth) if grown > BUBBLE_SLACK
+    ]
+    return failures
+
+
+def job_names(rounds):
+    return [f"ring {1 + index % 2} job {index // 2 + 1}" for index in range(2 * rounds)]
 
 
 @cocotb.test()
@@ -317,22 +405,65 @@ async def test_epoch_change_no_bubble_under_load(dut):
             result[kind] = await bubble_run(env, dut, kind)
 
     await run_checked(env, body(), 400_000, "test_epoch_change_no_bubble_under_load")
-    names = [f"ring {1 + index % 2} job {index // 2 + 1}" for index in range(2 * BUBBLE_ROUNDS)]
+    names = job_names(BUBBLE_ROUNDS)
     failures = []
     for kind, reference in (("scale", "nop"), ("pool", "nop"), ("shrink", "nop, three layers")):
-        run, base = result[kind], result[reference]
-        growth = [a - b for a, b in zip(run["dispatch"], base["dispatch"])]
-        env.log.info("BUBBLE %s: doorbell to new K or V read per job %s", kind, run["dispatch"])
-        env.log.info("BUBBLE %s: the same with a NOP              %s", reference, base["dispatch"])
-        env.log.info("BUBBLE %s: growth per job %s, largest %d (limit %d), command open %d cycles",
-                     kind, growth, max(growth), BUBBLE_SLACK, run["wait"])
-        if run["writes"] != base["writes"]:
-            failures.append(f"{kind}: register writes of the measurement differ from the NOP run")
-        if not run["during"]:
+        if not result[kind]["during"]:
             failures.append(f"{kind}: no job of rings 1 and 2 was dispatched while the command waited")
-        failures += [
-            f"{kind}: {names[index]} took {run['dispatch'][index]} cycles against {base['dispatch'][index]} (+{grown})"
-            for index, grown in enumerate(growth) if grown > BUBBLE_SLACK
-        ]
+        failures += bubble_failures(env, result, kind, reference, names)
     env.log.info("BUBBLE wall time %.0f s", time.monotonic() - began)
     assert not failures, "; ".join(failures)
+
+
+async def remap_bubble_test(dut, name, rounds, least_rounds, least_jobs, cycles, **stream):
+    """A shrink of layer 2 on four long rings against a NOP, with REMAP_BUSY read around every round."""
+    env = make_env(dut, 42)
+    result = {}
+    began = time.monotonic()
+
+    async def body():
+        for kind in ("nop, three layers", "shrink"):
+            env.log.info("run: %s on ring 0", kind)
+            run_began = time.monotonic()
+            result[kind] = await bubble_run(env, dut, kind, long_seqs=REMAP_SEQS, rounds=rounds,
+                                            local_size=REMAP_LOCAL_SIZE, sample_remap=True, **stream)
+            env.log.info("run: %s took %.0f s", kind, time.monotonic() - run_began)
+
+    await run_checked(env, body(), cycles, name)
+    run, base = result["shrink"], result["nop, three layers"]
+    names = job_names(rounds)
+    failures = bubble_failures(env, result, "shrink", "nop, three layers", names)
+    for round_ in range(rounds):
+        env.log.info("BUBBLE round %2d: ring 1 %3d against %3d, ring 2 %3d against %3d%s", round_,
+                     run["dispatch"][2 * round_], base["dispatch"][2 * round_],
+                     run["dispatch"][2 * round_ + 1], base["dispatch"][2 * round_ + 1],
+                     ", under the remap" if round_ in run["remap_rounds"] else "")
+    if [at for at, _ in run["samples"]] != [at for at, _ in base["samples"]]:
+        failures.append("shrink: STATUS was read at other cycles than in the NOP run")
+    if any(busy for _, busy in base["samples"]):
+        failures.append("nop, three layers: REMAP_BUSY was set in the run without a window change")
+    if len(run["remap_rounds"]) < least_rounds:
+        failures.append(f"shrink: only rounds {run['remap_rounds']} ran with REMAP_BUSY set throughout, "
+                        f"fewer than {least_rounds}")
+    if base["walker"]:
+        failures.append("nop, three layers: the layer-2 tables were read or written during the measurement")
+    if len(run["walker"]) < least_jobs:
+        failures.append(f"shrink: {len(run['walker'])} jobs were measured while the remap read and wrote the "
+                        f"layer-2 tables, fewer than {least_jobs}")
+    cover.sample_remap_other_layers(2 * len(run["remap_rounds"]))
+    env.log.info("BUBBLE %s: %d of %d rounds under the remap; wall time %.0f s",
+                 name, len(run["remap_rounds"]), rounds, time.monotonic() - began)
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def test_shrink_remap_no_bubble_other_layers(dut):
+    """Jobs of layers 0 and 1 while a shrink of layer 2 remaps four rings of 22 pages, at most 8 cycles over a NOP."""
+    await remap_bubble_test(dut, "test_shrink_remap_no_bubble_other_layers", REMAP_ROUNDS, REMAP_ROUNDS // 2,
+                            REMAP_ROUNDS, 60_000, slow_jobs=False, period=REMAP_PERIOD)
+
+
+@cocotb.test()
+async def test_shrink_remap_no_bubble_under_load(dut):
+    """The load of the bubble test with four rings of 22 pages in layer 2 remapped after a shrink to W = 32."""
+    await remap_bubble_test(dut, "test_shrink_remap_no_bubble_under_load", BUBBLE_ROUNDS, 1, 2, 100_000)
