@@ -238,8 +238,16 @@ module arn_sys_mux #(
   );
 
   // Lock W to the order of address grants
-  logic [WR_IDX_W-1:0] w_idx;
-  logic w_idx_valid;
+  // The burst granted in this cycle sends its data at once when no earlier burst still owes
+  // beats, so that its first W beat is offered beside its address. Its data is selected by the
+  // grant, apart from the queued bursts' data, which is selected by a register.
+  logic [WR_IDX_W-1:0] order_idx;
+  logic order_valid;
+  logic order_push;
+  logic order_pop;
+  logic w_lead;
+  sys_w_t w_queued;
+  sys_w_t w_granted;
   logic w_done;
 
   arn_fifo #(
@@ -249,21 +257,29 @@ module arn_sys_mux #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (aw_take),
+      .in_valid_i (order_push),
       .in_ready_o (order_ready),
       .in_data_i  (aw_idx),
-      .out_valid_o(w_idx_valid),
-      .out_ready_i(w_done),
-      .out_data_o (w_idx),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_idx),
       .count_o    ()
   );
 
-  assign axi_req_o.w_valid = w_idx_valid && w_ask[w_idx];
-  assign axi_req_o.w = w_client[w_idx];
-  assign w_done = axi_req_o.w_valid && axi_rsp_i.w_ready && w_client[w_idx].last;
+  assign w_lead = !order_valid && aw_take;
+  assign w_queued = w_client[order_idx];
+  assign w_granted = w_client[aw_idx];
+  assign axi_req_o.w_valid = order_valid ? w_ask[order_idx] : (w_lead && w_ask[aw_idx]);
+  assign axi_req_o.w = order_valid ? w_queued : w_granted;
+  assign w_done = axi_req_o.w_valid && axi_rsp_i.w_ready && axi_req_o.w.last;
+
+  // Queue the granted burst unless it ends in its own grant cycle
+  assign order_push = aw_take && !(w_lead && w_done);
+  assign order_pop = w_done && order_valid;
 
   for (genvar i = 0; i < WR_N; i++) begin : g_w_take
-    assign w_take[i] = w_idx_valid && (w_idx == WR_IDX_W'(i)) && axi_rsp_i.w_ready;
+    assign w_take[i] = axi_rsp_i.w_ready &&
+        (order_valid ? (order_idx == WR_IDX_W'(i)) : (w_lead && (aw_idx == WR_IDX_W'(i))));
   end
 
   // Register write responses, then route them by ID
