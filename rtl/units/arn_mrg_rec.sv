@@ -76,6 +76,12 @@ module arn_mrg_rec #(
   );
 
   // One fence per job, so this FIFO never holds more than the completion FIFO
+  // A fence that finds the FIFO empty is used in its own cycle and queued only if its job's
+  // record is not picked then.
+  logic bdone_q_valid;
+  logic bdone_q_err;
+  logic bdone_push;
+
   arn_fifo #(
       .T    (logic),
       .DEPTH(CPL_DEPTH)
@@ -83,14 +89,18 @@ module arn_mrg_rec #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (fence_done_i),
+      .in_valid_i (bdone_push),
       .in_ready_o (bdone_room),
       .in_data_i  (fence_err_i),
-      .out_valid_o(bdone_valid),
-      .out_ready_i(bdone_pop),
-      .out_data_o (bdone_err),
+      .out_valid_o(bdone_q_valid),
+      .out_ready_i(bdone_pop && bdone_q_valid),
+      .out_data_o (bdone_q_err),
       .count_o    ()
   );
+
+  assign bdone_valid = bdone_q_valid || fence_done_i;
+  assign bdone_err   = bdone_q_valid ? bdone_q_err : fence_err_i;
+  assign bdone_push  = fence_done_i && !(bdone_pop && !bdone_q_valid);
 
   // Pick the next record and its ring slot
   logic rq_valid_q;

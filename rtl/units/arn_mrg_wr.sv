@@ -147,21 +147,36 @@ module arn_mrg_wr #(
   logic [ADDR_W-1:0] aw_addr_q;
   logic [SYS_LEN_W-1:0] aw_len_q;
   cpl_rec_t rec_q;
+  logic idle;
+  logic burst_end;
+  logic want_rec;
+  logic want_out;
+  logic want_fence;
   logic start_rec;
   logic start_out;
   logic start_fence;
+  logic launch_rec;
+  logic launch_out;
   logic aw_fire;
   logic w_fire;
   logic w_last;
 
-  // Records go first at a burst boundary
-  assign start_rec = (state_q == WR_IDLE) && rec_valid_i && tag_in_ready;
-  assign start_out = (state_q == WR_IDLE) && !start_rec && bq_valid && !bq_head.fence &&
-      tag_in_ready;
-  assign start_fence = (state_q == WR_IDLE) && !start_rec && bq_valid && bq_head.fence &&
-      tag_in_ready;
+  // Start the next burst in the cycle that ends the last one, and records first at a boundary
+  assign idle = (state_q == WR_IDLE);
+  assign burst_end = !idle && w_fire && w_last && (!aw_pending_q || aw_fire);
+  assign want_rec = rec_valid_i && tag_in_ready;
+  assign want_out = !want_rec && bq_valid && !bq_head.fence && tag_in_ready;
+  assign want_fence = !want_rec && bq_valid && bq_head.fence && tag_in_ready;
+  assign start_rec = (idle || burst_end) && want_rec;
+  assign start_out = (idle || burst_end) && want_out;
+  assign start_fence = (idle || burst_end) && want_fence;
   assign rec_ready_o = start_rec;
   assign bq_pop = start_out || start_fence;
+
+  // A start from idle offers its address at once, because it reads registers only. A start at
+  // the end of a burst waits a cycle, so that no port path runs from w_ready to the address.
+  assign launch_rec = idle && want_rec;
+  assign launch_out = idle && want_out;
 
   assign tag_push = start_rec || start_out || start_fence;
   always_comb begin
@@ -172,7 +187,7 @@ module arn_mrg_wr #(
   assign aw_fire  = sys_wr_req_o.aw_valid && sys_wr_rsp_i.aw_ready;
   assign w_fire   = sys_wr_req_o.w_valid && sys_wr_rsp_i.w_ready;
   assign w_last   = (state_q == WR_REC) ? rec_beat_q : (beats_left_q == SYS_LEN_W'(1));
-  assign beat_pop = (state_q == WR_OUT) && w_fire;
+  assign beat_pop = ((state_q == WR_OUT) || launch_out) && w_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,27 +196,23 @@ module arn_mrg_wr #(
       beats_left_q <= '0;
       rec_beat_q <= 1'b0;
     end else begin
-      case (state_q)
-        WR_IDLE: begin
-          if (start_rec) begin
-            state_q <= WR_REC;
-            aw_pending_q <= 1'b1;
-            rec_beat_q <= 1'b0;
-          end else if (start_out) begin
-            state_q <= WR_OUT;
-            aw_pending_q <= 1'b1;
-            beats_left_q <= bq_head.len + SYS_LEN_W'(1);
-          end
+      if (!idle) begin
+        if (aw_fire) aw_pending_q <= 1'b0;
+        if (w_fire) begin
+          beats_left_q <= beats_left_q - SYS_LEN_W'(1);
+          rec_beat_q   <= 1'b1;
         end
-        default: begin
-          if (aw_fire) aw_pending_q <= 1'b0;
-          if (w_fire) begin
-            beats_left_q <= beats_left_q - SYS_LEN_W'(1);
-            rec_beat_q   <= 1'b1;
-          end
-          if (w_fire && w_last && (!aw_pending_q || aw_fire)) state_q <= WR_IDLE;
-        end
-      endcase
+        if (burst_end) state_q <= WR_IDLE;
+      end
+      if (start_rec) begin
+        state_q <= WR_REC;
+        aw_pending_q <= !(launch_rec && aw_fire);
+        rec_beat_q <= launch_rec && w_fire;
+      end else if (start_out) begin
+        state_q <= WR_OUT;
+        aw_pending_q <= !(launch_out && aw_fire);
+        beats_left_q <= bq_head.len + SYS_LEN_W'(1) - SYS_LEN_W'(launch_out && w_fire);
+      end
     end
   end
 
@@ -220,47 +231,52 @@ module arn_mrg_wr #(
   // Hold the last W beat of a burst until its address is out
   always_comb begin
     sys_wr_req_o = '0;
-    sys_wr_req_o.aw_valid = (state_q != WR_IDLE) && aw_pending_q;
-    sys_wr_req_o.aw.addr = aw_addr_q;
-    sys_wr_req_o.aw.len = aw_len_q;
-    if (state_q == WR_REC) begin
-      sys_wr_req_o.w_valid = !(rec_beat_q && aw_pending_q);
-      sys_wr_req_o.w.data  = rec_beat_q ? rec_q[2*SYS_DATA_W-1:SYS_DATA_W] : rec_q[SYS_DATA_W-1:0];
+    if (idle) begin
+      sys_wr_req_o.aw_valid = launch_rec || launch_out;
+      sys_wr_req_o.aw.addr = launch_rec ? rec_addr_i : bq_head.addr;
+      sys_wr_req_o.aw.len = launch_rec ? SYS_LEN_W'(REC_BEATS - 1) : bq_head.len;
+      sys_wr_req_o.w_valid = launch_rec ||
+          (launch_out && beat_out_valid && (bq_head.len != SYS_LEN_W'(0)));
+      sys_wr_req_o.w.data = launch_rec ? rec_data_i[SYS_DATA_W-1:0] : beat_head;
     end else begin
-      sys_wr_req_o.w_valid = (state_q == WR_OUT) && beat_out_valid &&
-          !((beats_left_q == SYS_LEN_W'(1)) && aw_pending_q);
-      sys_wr_req_o.w.data = beat_head;
+      sys_wr_req_o.aw_valid = aw_pending_q;
+      sys_wr_req_o.aw.addr  = aw_addr_q;
+      sys_wr_req_o.aw.len   = aw_len_q;
+      if (state_q == WR_REC) begin
+        sys_wr_req_o.w_valid = !(rec_beat_q && aw_pending_q);
+        sys_wr_req_o.w.data = rec_beat_q ? rec_q[2*SYS_DATA_W-1:SYS_DATA_W] : rec_q[SYS_DATA_W-1:0];
+      end else begin
+        sys_wr_req_o.w_valid = beat_out_valid && !((beats_left_q == SYS_LEN_W'(1)) && aw_pending_q);
+        sys_wr_req_o.w.data = beat_head;
+      end
+      sys_wr_req_o.w.last = w_last;
     end
     sys_wr_req_o.w.strb  = '1;
-    sys_wr_req_o.w.last  = w_last;
     sys_wr_req_o.b_ready = tag_valid && (tag_head.kind != TAG_FENCE);
   end
 
   // Write responses in issue order
+  // A fence at the head reports its job at once, so that the job's record can be picked in the
+  // same cycle. No B is taken while a fence is at the head.
   logic err_acc_q;
   logic b_fire;
-  logic fence_done_q;
-  logic fence_err_q;
+  logic fence_head;
   logic rec_done_q;
   logic rec_err_q;
   rec_info_t rec_info_q;
 
-  assign b_fire  = sys_wr_rsp_i.b_valid && sys_wr_req_o.b_ready;
-  assign tag_pop = b_fire || (tag_valid && (tag_head.kind == TAG_FENCE));
+  assign b_fire = sys_wr_rsp_i.b_valid && sys_wr_req_o.b_ready;
+  assign fence_head = tag_valid && (tag_head.kind == TAG_FENCE);
+  assign tag_pop = b_fire || fence_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_acc_q <= 1'b0;
-      fence_done_q <= 1'b0;
-      fence_err_q <= 1'b0;
+      err_acc_q  <= 1'b0;
       rec_done_q <= 1'b0;
-      rec_err_q <= 1'b0;
+      rec_err_q  <= 1'b0;
     end else begin
-      fence_done_q <= 1'b0;
-      rec_done_q   <= 1'b0;
-      if (tag_valid && (tag_head.kind == TAG_FENCE)) begin
-        fence_done_q <= 1'b1;
-        fence_err_q <= err_acc_q;
+      rec_done_q <= 1'b0;
+      if (fence_head) begin
         err_acc_q <= 1'b0;
       end else if (b_fire && (tag_head.kind == TAG_BURST)) begin
         err_acc_q <= err_acc_q || (sys_wr_rsp_i.b_resp != RESP_OKAY);
@@ -275,8 +291,8 @@ module arn_mrg_wr #(
     if (b_fire && (tag_head.kind == TAG_REC)) rec_info_q <= tag_head.info;
   end
 
-  assign fence_done_o = fence_done_q;
-  assign fence_err_o = fence_err_q;
+  assign fence_done_o = fence_head;
+  assign fence_err_o = err_acc_q;
   assign rec_done_o = rec_done_q;
   assign rec_err_o = rec_err_q;
   assign rec_done_info_o = rec_info_q;
@@ -295,8 +311,10 @@ module arn_mrg_wr #(
       sys_wr_req_o.w
   ));
   a_w_in_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_wr_req_o.w_valid |-> !idle || launch_rec || launch_out);
+  a_launch_not_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_wr_req_o.w_valid |-> (state_q != WR_IDLE));
+      idle && sys_wr_req_o.w_valid |-> !sys_wr_req_o.w.last);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_wr_rsp_i.b_valid |-> tag_valid);
   a_no_4k_cross :
