@@ -211,12 +211,16 @@ module arn_cmd_job #(
           end
         end
 
-        // Sort the command, with the table base now out of the context RAM
+        // Sort the command, with the table base now out of the context RAM, and ask for a
+        // job's snapshot at once
         S_DECODE: begin
           base_q   <= base_rdata_i;
           status_q <= ST_OK;
           unique case (cur_q.opcode)
-            OP_JOB: state_q <= S_SNAP_REQ;
+            OP_JOB: begin
+              if (snap_req_ready_i) epoch_q <= epoch_i;
+              state_q <= snap_req_ready_i ? S_SNAP_WAIT : S_SNAP_REQ;
+            end
             OP_NOP: state_q <= S_REC;
             default: begin
               status_q <= ST_BAD_OPCODE;
@@ -241,10 +245,18 @@ module arn_cmd_job #(
           end
         end
 
+        // Go on to the pages or the dispatch at once when a slot is free
         S_CHECK: begin
           status_q <= check_status;
           new_q <= new_pages;
-          state_q <= (check_status == ST_OK) ? S_WAIT_SLOT : S_REC;
+          spare_q <= need_spare;
+          if (check_status != ST_OK) begin
+            state_q <= S_REC;
+          end else if (slot_free_any_i && (alloc_free_i || ((new_pages == '0) && !need_spare))) begin
+            state_q <= ((new_pages != '0) || need_spare) ? S_ALLOC_REQ : S_DISPATCH;
+          end else begin
+            state_q <= S_WAIT_SLOT;
+          end
         end
 
         // Wait for a job slot, then ask for the new pages and the spare in one request
@@ -294,11 +306,14 @@ module arn_cmd_job #(
     end
   end
 
-  assign snap_req_valid_o   = (state_q == S_SNAP_REQ);
-  assign snap_req_o.layer   = cur_q.layer[LAYER_W-1:0];
+  // Ask for a job's snapshot from its decode on
+  assign snap_req_valid_o = (state_q == S_SNAP_REQ) ||
+      ((state_q == S_DECODE) && (cur_q.opcode == OP_JOB));
+
+  assign snap_req_o.layer = cur_q.layer[LAYER_W-1:0];
   assign snap_req_o.kv_head = cur_q.kv_head[KVH_W-1:0];
-  assign alloc_req_valid_o  = (state_q == S_ALLOC_REQ);
-  assign alloc_rsp_ready_o  = (state_q == S_ALLOC_RSP);
+  assign alloc_req_valid_o = (state_q == S_ALLOC_REQ);
+  assign alloc_rsp_ready_o = (state_q == S_ALLOC_RSP);
 
   // Job header
   always_comb begin
