@@ -531,8 +531,6 @@ module arn_csr_epoch #(
   layer_cfg_t snap_s1_cfg_q;
   logic snap_s1_layer_ok_q;
   logic snap_s1_head_ok_q;
-  logic snap_rsp_valid_q;
-  snap_rsp_t snap_rsp_q;
   logic lcfg_rsp_valid_q;
   layer_cfg_t lcfg_rsp_q;
   layer_cfg_t snap_cfg;
@@ -558,15 +556,13 @@ module arn_csr_epoch #(
     else if (copy_issue) act_raddr = {copy_layer_q, copy_head};
   end
 
-  // Stage one reads the bank, stage two joins the scale pair
+  // Read the bank in stage one, and answer from its registers and the read scale pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_s1_valid_q  <= 1'b0;
-      snap_rsp_valid_q <= 1'b0;
       lcfg_rsp_valid_q <= 1'b0;
     end else begin
       snap_s1_valid_q  <= snap_take;
-      snap_rsp_valid_q <= snap_s1_valid_q;
       lcfg_rsp_valid_q <= lcfg_req_valid_i && lcfg_req_ready_o;
     end
   end
@@ -577,24 +573,25 @@ module arn_csr_epoch #(
       snap_s1_layer_ok_q <= (LAYER_CNT_W'(snap_req_i.layer) < num_layers_active_q);
       snap_s1_head_ok_q <= ({1'b0, snap_req_i.kv_head} < snap_cfg.kv_heads);
     end
-    if (snap_s1_valid_q) begin
-      snap_rsp_q.layer_ok <= snap_s1_layer_ok_q;
-      snap_rsp_q.head_ok <= snap_s1_head_ok_q;
-      snap_rsp_q.snap.kind <= snap_s1_cfg_q.kind;
-      snap_rsp_q.snap.fmt <= snap_s1_cfg_q.fmt;
-      snap_rsp_q.snap.kv_heads <= snap_s1_cfg_q.kv_heads;
-      snap_rsp_q.snap.sinks <= snap_s1_cfg_q.sinks;
-      snap_rsp_q.snap.window <= snap_s1_cfg_q.window;
-      snap_rsp_q.snap.sm_scale <= snap_s1_cfg_q.sm_scale;
-      // A BF16 layer runs with unit scales whatever the table holds
-      snap_rsp_q.snap.k_scale <= (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[31:0];
-      snap_rsp_q.snap.v_scale <= (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[63:32];
-    end
     if (lcfg_req_valid_i && lcfg_req_ready_o) lcfg_rsp_q <= lcfg_cfg;
   end
 
-  assign snap_rsp_valid_o = snap_rsp_valid_q;
-  assign snap_rsp_o = snap_rsp_q;
+  always_comb begin
+    snap_rsp_o = '0;
+    snap_rsp_o.layer_ok = snap_s1_layer_ok_q;
+    snap_rsp_o.head_ok = snap_s1_head_ok_q;
+    snap_rsp_o.snap.kind = snap_s1_cfg_q.kind;
+    snap_rsp_o.snap.fmt = snap_s1_cfg_q.fmt;
+    snap_rsp_o.snap.kv_heads = snap_s1_cfg_q.kv_heads;
+    snap_rsp_o.snap.sinks = snap_s1_cfg_q.sinks;
+    snap_rsp_o.snap.window = snap_s1_cfg_q.window;
+    snap_rsp_o.snap.sm_scale = snap_s1_cfg_q.sm_scale;
+    // A BF16 layer runs with unit scales whatever the table holds
+    snap_rsp_o.snap.k_scale = (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[31:0];
+    snap_rsp_o.snap.v_scale = (snap_s1_cfg_q.fmt == FMT_BF16) ? FP32_ONE : act_rdata[63:32];
+  end
+
+  assign snap_rsp_valid_o = snap_s1_valid_q;
   assign lcfg_req_ready_o = alive_i;
   assign lcfg_rsp_valid_o = lcfg_rsp_valid_q;
   assign lcfg_rsp_o = lcfg_rsp_q;
@@ -637,7 +634,7 @@ module arn_csr_epoch #(
   a_shadow_port_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(scale_we_i && copy_wr_q));
   a_snap_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_take |-> ##2 snap_rsp_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_take |-> ##1 snap_rsp_valid_o);
   a_epoch_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
       epoch_q
