@@ -121,7 +121,10 @@ skid buffer, and R and B leave it through a register slice, so no path crosses
 it from one unit to another or to the top's ports without a register. It is
 synthesized and laid out like a unit (``make synth-sys``, ``make pnr
 PNR_UNIT=sys``). Its registers add two cycles to a sys read (the client skid
-and the R slice) and two to a write's response (the AW skid and the B slice).
+and the R slice) and two to a write's response (the AW skid and the B slice). A
+granted address goes out on the port in the cycle of its grant, and the first W
+beat of a burst goes with it when no earlier burst still owes beats, so W adds
+no cycle of its own.
 
 The fast corner's trees are shorter (about 110 to 170 ps), so after routing the
 outputs lose hold slack against the one latency of the virtual clock. To pass
@@ -293,9 +296,6 @@ gives.
      - ``make synth-mrg SYN_CFG=CFG_DEFAULT``
 
 The remaining path of ``arn_alloc`` needs the free stack to defer its pushes.
-The read hold from the block-table stage into the sys read arbiter stays
-combinational, because a registered hold lets a new K or V read pass a cold
-job's table reads, which ``test_cold_table_reads_lead`` rules out.
 
 
 Full-size synthesis
