@@ -104,7 +104,10 @@ simulation configuration (pools of 2,048 pages, every other size at its
 default). The `make test` figures come from its Verilator runs in a rehearsal of
 `.ci/run` on this tree before the append unit's row address moved to its write
 head (runs of the latency, copy and chunk suites after that change gave the same
-figures, the FP8 cold cases one cycle faster, as this table shows). The `make sim-verilator-top_perf_long` figure is
+figures, the FP8 cold cases one cycle faster). The four latency rows were
+measured again by the same tests in `make sim-verilator-top_2`, `top_local` and
+`top_fp8` after the sys write path and the record, snapshot and admission steps
+were shortened. The other rows were not measured again after that change. The `make sim-verilator-top_perf_long` figure is
 that of release 1.0 and was not measured again. The requirement's latency case
 is a local job with one sink page and 128 window tokens (S = 4, W = 128, t = 160
 or 161, 8 heads) at 200-cycle read and write-response latency. A global job of
@@ -112,10 +115,10 @@ the same size (161 keys) is measured beside it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,396 warm, 1,606 cold (missed), 1,602 and 1,812 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,309 warm, 1,362 and 1,363 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
-| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,505 warm (missed), 1,717 cold (missed), 1,711 and 1,923 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
-| The same in FP8 | at most 1,500 cycles | 1,298 warm, 1,413 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
+| Latency of the local case, doorbell to the record's last W beat, BF16, warm and cold translation cache | at most 1,500 cycles | 1,385 warm, 1,595 cold (missed), 1,591 and 1,801 to the interrupt. The cold case evicts the job's table lines first and checks the table read on `m_axi_sys` | `make test` (`test_local_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,298 warm, 1,351 and 1,352 cold (in `top_fp8` and `top_local`) | `make test` (`test_fp8_latency_local_warm`, `_cold`) |
+| Latency of a global job of 161 keys, BF16, warm and cold | at most 1,500 cycles | 1,494 warm, 1,706 cold (missed), 1,700 and 1,912 to the interrupt | `make test` (`test_latency_warm`, `_cold`) |
+| The same in FP8 | at most 1,500 cycles | 1,287 warm, 1,402 cold | `make test` (`test_fp8_latency_warm`, `_cold`) |
 | Outputs within 1 BF16 ulp or 2^-12 of max \|V\| | at least 99.9% | every checked job of `make test` meets it (a test fails on any job below 99.9% or with an output beyond 4 units), and every accuracy summary of the run gives 100% | `make test` |
 | Worst output error | within 4 times the bound above, the largest \|V\| taken after `V_SCALE` | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-verilator-top_perf_long` (`test_kv_rate_full`) |
@@ -220,7 +223,6 @@ of each unit and the constraints, and `tools/README.rst` describes the tools.
 Failing tests and cover bins, listed in `dv/known_issues.txt`, where they do not fail CI:
 
 - `test_latency_cold` and `test_local_latency_cold` miss the 1,500-cycle target in BF16 (see Results), because the descriptor, block-table and first page-read round trips and the page and output transfers of a cold job come close to the target on their own, as the interface specification's section "Performance targets" sets out. The FP8 cold cases pass.
-- `test_latency_warm` misses the same target by 5 cycles (1,505). It met it with no margin before the `m_axi_sys` multiplexer registered every client's requests, its read data and its write responses, and the block-table stage every request, which the half-clock port budgets need. The requirement's own case, the local job, passes at 1,396 cycles.
 - No fixed seed of the random mix reaches the bins `random.abort_outcome[ran]` and `random.error[page_read]` on this tree. The cause was not analysed beyond the changed pipeline timing of the chunk work, and directed tests still run both cases.
 - `test_cow_other_sequences_run` fails because compute and records follow dispatch order by design, so while a copy-on-write waits for its source the records of other sequences' later jobs are held back, although their page data lands on time.
 
