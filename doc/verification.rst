@@ -260,9 +260,10 @@ Mutants
 ``make mutants`` runs the drawn mutants of ``dv/mutants.tsv``, which are
 deliberate test bugs, each applied to a copy of the tree and never to the
 product. It runs the rows of the units that the Makefile's ``MUTANT_UNITS``
-lists, and ``MUTANT_IDS`` adds rows by id. The table has 28 rows, and all of
+lists, and ``MUTANT_IDS`` adds rows by id. The table has 27 rows, and all of
 them run in CI. ``arn_hz``, ``arn_fch`` and ``arn_smx`` drew no row. Rows 3 and
-4 left the table when chunked prefill rewrote their lines, and their
+4 left the table when chunked prefill rewrote their lines, and row 12 when the
+merge unit's write engine began to start its bursts back to back. Their
 replacements have not been drawn yet.
 
 The table follows these rules.
