@@ -1674,10 +1674,10 @@ are not touched.
 * After a shrink, jobs use the ring length in the table header with their new
   ``W``. The remap and the page releases are done by a background walker, one table
   per step. A job whose table is being remapped waits for that step, and so does
-  the walk of a CLOSE, ABORT or FORK of its sequence. A step of a long ring
-  pauses after every 32 entries that it reads or writes, so that up to four jobs
-  of other tables in layers that are not being remapped run inside it. Jobs of
-  layers that are being remapped and control commands wait for the whole step.
+  the walk of a CLOSE, ABORT or FORK of its sequence. Jobs of other tables in
+  layers that are not being remapped run beside a step, and their table lookups
+  go ahead of the step's. Jobs of layers that are being remapped and control
+  commands wait for the whole step.
   The walker starts on a layer only after every job of the old epoch has
   completed. The committed count of a ring drops by
   ``R_old`` - ``R_new`` when the ring is remapped. The walker does not lay out a

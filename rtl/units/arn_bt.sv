@@ -169,11 +169,14 @@ module arn_bt #(
   bt_entry_t walk_acc_data;
   logic [USER_W-1:0] walk_acc_user;
   logic walk_res_ready;
+  logic job_acc_ready;
+  logic step_acc_ready;
 
   logic acc_valid;
   logic acc_ready;
   logic acc_write;
   logic acc_start;
+  logic acc_client;
   logic [SEQ_W-1:0] acc_seq;
   logic [LAYER_W-1:0] acc_layer;
   logic [KVH_W-1:0] acc_kv_head;
@@ -188,10 +191,15 @@ module arn_bt #(
   logic [USER_W-1:0] res_user;
   logic cache_idle;
   logic cache_wr_idle;
+  logic cache_wr_queue_empty;
   logic cache_wr_err;
   logic cache_wr_err_clear;
   logic cache_wr_done;
   logic cache_wr_done_err;
+  logic res_step;
+  logic cache_wr_done_step;
+  logic job_wr_done;
+  logic step_wr_done;
   logic gen_bump;
 
   // Walker
@@ -236,9 +244,6 @@ module arn_bt #(
   logic step_busy;
   logic [RING_LEN_W-1:0] step_ring_len;
   logic [STATUS_W-1:0] step_status;
-  logic step_paused;
-  logic step_owns;
-  logic step_yield;
   logic job_go;
   logic step_acc_valid;
   logic step_acc_write;
@@ -253,6 +258,9 @@ module arn_bt #(
   logic step_alloc_req_valid;
   alloc_req_t step_alloc_req;
   logic step_alloc_rsp_ready;
+  logic alloc_step;
+  logic answer_valid;
+  logic answer_step;
   logic walk_lcfg_req_valid;
   logic [LAYER_W-1:0] walk_lcfg_req_layer;
   logic sweep_lcfg_req_valid;
@@ -333,7 +341,7 @@ module arn_bt #(
       .dec_entry_i    (dec_entry),
       .dec_header_i   (dec_header),
       .acc_valid_o    (job_acc_valid),
-      .acc_ready_i    (acc_ready),
+      .acc_ready_i    (job_acc_ready),
       .acc_write_o    (job_acc_write),
       .acc_start_o    (job_acc_start),
       .acc_seq_o      (job_acc_seq),
@@ -345,7 +353,7 @@ module arn_bt #(
       .acc_user_o     (job_acc_user),
       .cache_idle_i   (cache_idle),
       .cache_wr_idle_i(cache_wr_idle),
-      .wr_done_i      (cache_wr_done),
+      .wr_done_i      (job_wr_done),
       .wr_done_err_i  (cache_wr_done_err),
       .note_valid_o   (note_valid),
       .note_seq_o     (note_seq),
@@ -357,10 +365,7 @@ module arn_bt #(
       .sweep_want_i   (sweep_want),
       .step_start_o   (step_start),
       .step_job_o     (step_job),
-      .step_owns_o    (step_owns),
-      .yield_o        (step_yield),
       .step_busy_i    (step_busy),
-      .step_paused_i  (step_paused),
       .step_done_i    (step_done),
       .step_ring_len_i(step_ring_len),
       .step_status_i  (step_status),
@@ -429,7 +434,7 @@ module arn_bt #(
       .job_rows_i       (job_sub.rows),
       .job_tok_i        (job_sub.tok),
       .job_app_last_i   (job_sub.app_last),
-      .res_valid_i      (res_valid && !walk_busy && !step_owns),
+      .res_valid_i      (res_valid && !walk_busy && !res_step),
       .res_ready_o      (emit_res_ready),
       .res_entry_i      (res_entry),
       .res_err_i        (res_err),
@@ -439,15 +444,15 @@ module arn_bt #(
       .dec_write_o      (dec_write),
       .dec_entry_o      (dec_entry),
       .dec_header_o     (dec_header),
-      .wr_done_i        (cache_wr_done && !walk_busy && !step_owns),
+      .wr_done_i        (job_wr_done),
       .wr_done_err_i    (cache_wr_done_err),
       .sts_valid_o      (sts_valid_o),
       .sts_ready_i      (sts_ready_i),
       .sts_o            (sts_o),
       .alloc_req_valid_o(emit_alloc_req_valid),
-      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !step_owns),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !alloc_step),
       .alloc_req_o      (emit_alloc_req),
-      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && !step_owns),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && answer_valid && !answer_step),
       .alloc_rsp_ready_o(emit_alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp_i),
       .hz_reg_valid_o   (hz_reg_valid_o),
@@ -462,21 +467,99 @@ module arn_bt #(
       .slide_o          (slide)
   );
 
-  // Allocator, shared with the walker and the table step
+  // Share the allocator between the emission side and a walker step
+  // The emission side goes first. It has at most one request unanswered, so the step finds the
+  // port free within a few cycles. An offer that waits keeps its turn.
+  localparam int unsigned ANSWER_DEPTH = 8;
+
+  logic alloc_stuck_q;
+  logic alloc_stuck_step_q;
+  logic alloc_fire;
+  logic answer_in_ready;
+  logic answer_pop;
+
+  assign alloc_step = alloc_stuck_q ? alloc_stuck_step_q : !emit_alloc_req_valid;
+  assign alloc_fire = alloc_req_valid_o && alloc_req_ready_i && !walk_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_stuck_q <= 1'b0;
+      alloc_stuck_step_q <= 1'b0;
+    end else begin
+      alloc_stuck_q <= alloc_req_valid_o && !alloc_req_ready_i && !walk_busy;
+      alloc_stuck_step_q <= alloc_step;
+    end
+  end
+
+  // Note who asked, because the allocator answers in request order
+  assign answer_pop = alloc_rsp_valid_i && alloc_rsp_ready_o && !walk_busy;
+
+  arn_fifo #(
+      .T    (logic),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answer_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (alloc_fire),
+      .in_ready_o (answer_in_ready),
+      .in_data_i  (alloc_step),
+      .out_valid_o(answer_valid),
+      .out_ready_i(answer_pop),
+      .out_data_o (answer_step),
+      .count_o    ()
+  );
+
   always_comb begin
     alloc_req_valid_o = walk_alloc_req_valid;
     alloc_req_o = walk_alloc_req;
     alloc_rsp_ready_o = live_q && walk_alloc_rsp_ready;
-    if (!walk_busy && step_owns) begin
-      alloc_req_valid_o = step_alloc_req_valid;
-      alloc_req_o = step_alloc_req;
-      alloc_rsp_ready_o = live_q && step_alloc_rsp_ready;
-    end else if (!walk_busy) begin
-      alloc_req_valid_o = emit_alloc_req_valid;
-      alloc_req_o = emit_alloc_req;
-      alloc_rsp_ready_o = live_q && emit_alloc_rsp_ready;
+    if (!walk_busy) begin
+      alloc_req_valid_o = alloc_step ? step_alloc_req_valid : emit_alloc_req_valid;
+      alloc_req_o = alloc_step ? step_alloc_req : emit_alloc_req;
+      alloc_rsp_ready_o = live_q && answer_valid &&
+          (answer_step ? step_alloc_rsp_ready : emit_alloc_rsp_ready);
     end
   end
+
+  // Share the cache port between the lookup side and a walker step
+  // The lookup side goes first, because a job's first lookups hold its query and new K and V
+  // reads. The step takes every cycle that the lookup side leaves, and a step offer that has
+  // waited STEP_WAIT_MAX cycles goes next, so that a stream of jobs never stalls the remap. An
+  // offer that the cache does not take keeps the port. Each access carries its client, so that
+  // results and write responses return to the side that made it.
+  localparam int unsigned STEP_WAIT_MAX = 15;
+  localparam int unsigned STEP_WAIT_W = $clog2(STEP_WAIT_MAX + 1);
+
+  logic port_step;
+  logic job_blocked;
+  logic port_stuck_q;
+  logic port_stuck_step_q;
+  logic [STEP_WAIT_W-1:0] step_wait_q;
+
+  assign job_blocked = port_stuck_q ? port_stuck_step_q : (32'(step_wait_q) >= STEP_WAIT_MAX);
+  assign port_step = job_blocked || !job_acc_valid;
+  assign step_acc_ready = acc_ready && !walk_busy && port_step;
+  assign job_acc_ready = acc_ready && !job_blocked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_stuck_q <= 1'b0;
+      port_stuck_step_q <= 1'b0;
+      step_wait_q <= '0;
+    end else begin
+      port_stuck_q <= acc_valid && !acc_ready && !walk_busy;
+      port_stuck_step_q <= port_step;
+      if (!step_acc_valid || step_acc_ready) begin
+        step_wait_q <= '0;
+      end else if (32'(step_wait_q) < STEP_WAIT_MAX) begin
+        step_wait_q <= step_wait_q + STEP_WAIT_W'(1);
+      end
+    end
+  end
+
+  assign job_wr_done  = cache_wr_done && !walk_busy && !cache_wr_done_step;
+  assign step_wr_done = cache_wr_done && !walk_busy && cache_wr_done_step;
 
   // Cache access and result steering
   always_comb begin
@@ -489,8 +572,7 @@ module arn_bt #(
       acc_table = walk_acc_table;
       acc_data = walk_acc_data;
       acc_user = walk_acc_user;
-      res_ready = walk_res_ready;
-    end else if (step_owns) begin
+    end else if (port_step) begin
       acc_valid = step_acc_valid;
       acc_write = step_acc_write;
       acc_layer = step_acc_layer;
@@ -499,7 +581,6 @@ module arn_bt #(
       acc_table = step_acc_table;
       acc_data = step_acc_data;
       acc_user = step_acc_user;
-      res_ready = step_res_ready;
     end else begin
       acc_valid = job_acc_valid;
       acc_write = job_acc_write;
@@ -509,12 +590,13 @@ module arn_bt #(
       acc_table = job_acc_table;
       acc_data = job_acc_data;
       acc_user = job_acc_user;
-      res_ready = emit_res_ready;
     end
   end
 
-  assign acc_seq   = walk_busy ? walk_acc_seq : (step_owns ? step_acc_seq : job_acc_seq);
-  assign acc_start = !walk_busy && !step_owns && job_acc_start;
+  assign res_ready = walk_busy ? walk_res_ready : (res_step ? step_res_ready : emit_res_ready);
+  assign acc_seq = walk_busy ? walk_acc_seq : (port_step ? step_acc_seq : job_acc_seq);
+  assign acc_start = !walk_busy && !port_step && job_acc_start;
+  assign acc_client = !walk_busy && port_step;
 
   arn_bt_cache #(
       .CFG         (CFG),
@@ -524,36 +606,40 @@ module arn_bt #(
       .sys_wr_rsp_t(sys_wr_rsp_t),
       .USER_W      (USER_W)
   ) u_cache (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .drop_i        (gen_bump),
-      .drop_seq_i    ((req.op == BT_FORK) ? req.seq2 : req.job.seq),
-      .acc_valid_i   (acc_valid),
-      .acc_ready_o   (acc_ready),
-      .acc_write_i   (acc_write),
-      .acc_start_i   (acc_start),
-      .acc_seq_i     (acc_seq),
-      .acc_layer_i   (acc_layer),
-      .acc_kv_head_i (acc_kv_head),
-      .acc_lpage_i   (acc_lpage),
-      .acc_table_i   (acc_table),
-      .acc_data_i    (acc_data),
-      .acc_user_i    (acc_user),
-      .res_valid_o   (res_valid),
-      .res_ready_i   (res_ready),
-      .res_entry_o   (res_entry),
-      .res_err_o     (res_err),
-      .res_user_o    (res_user),
-      .idle_o        (cache_idle),
-      .wr_idle_o     (cache_wr_idle),
-      .wr_err_o      (cache_wr_err),
-      .wr_err_clear_i(cache_wr_err_clear),
-      .wr_done_o     (cache_wr_done),
-      .wr_done_err_o (cache_wr_done_err),
-      .sys_rd_req_o  (sys_rd_req_o),
-      .sys_rd_rsp_i  (sys_rd_rsp_i),
-      .sys_wr_req_o  (sys_wr_req_o),
-      .sys_wr_rsp_i  (sys_wr_rsp_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drop_i          (gen_bump),
+      .drop_seq_i      ((req.op == BT_FORK) ? req.seq2 : req.job.seq),
+      .acc_valid_i     (acc_valid),
+      .acc_ready_o     (acc_ready),
+      .acc_write_i     (acc_write),
+      .acc_start_i     (acc_start),
+      .acc_client_i    (acc_client),
+      .acc_seq_i       (acc_seq),
+      .acc_layer_i     (acc_layer),
+      .acc_kv_head_i   (acc_kv_head),
+      .acc_lpage_i     (acc_lpage),
+      .acc_table_i     (acc_table),
+      .acc_data_i      (acc_data),
+      .acc_user_i      (acc_user),
+      .res_valid_o     (res_valid),
+      .res_ready_i     (res_ready),
+      .res_entry_o     (res_entry),
+      .res_err_o       (res_err),
+      .res_user_o      (res_user),
+      .res_client_o    (res_step),
+      .idle_o          (cache_idle),
+      .wr_idle_o       (cache_wr_idle),
+      .wr_queue_empty_o(cache_wr_queue_empty),
+      .wr_err_o        (cache_wr_err),
+      .wr_err_clear_i  (cache_wr_err_clear),
+      .wr_done_o       (cache_wr_done),
+      .wr_done_err_o   (cache_wr_done_err),
+      .wr_done_client_o(cache_wr_done_step),
+      .sys_rd_req_o    (sys_rd_req_o),
+      .sys_rd_rsp_i    (sys_rd_rsp_i),
+      .sys_wr_req_o    (sys_wr_req_o),
+      .sys_wr_rsp_i    (sys_wr_rsp_i)
   );
 
   arn_bt_walk #(
@@ -721,6 +807,16 @@ module arn_bt #(
   assign step_layer = step_job ? req.job.layer : sweep_layer;
   assign step_len = step_job ? req_ring_len : sweep_ring_len;
 
+  // Register the table address of the queue head, to keep its adder off the path into the step
+  // A job's own step starts at least a cycle after the job reaches the head, which holds it
+  // until the step is done.
+  logic [ADDR_W-1:0] req_table_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) req_table_q <= '0;
+    else req_table_q <= req_table;
+  end
+
   arn_bt_remap #(
       .USER_W(USER_W)
   ) u_remap (
@@ -730,7 +826,7 @@ module arn_bt #(
       .seq_i            (step_job ? req.job.seq : sweep_seq),
       .layer_i          (step_layer),
       .kv_head_i        (step_job ? req.job.kv_head : sweep_kv_head),
-      .table_i          (step_job ? req_table : sweep_table),
+      .table_i          (step_job ? req_table_q : sweep_table),
       .ring_len_i       (step_len),
       .counted_len_i    (step_job ? '0 : sweep_counted_len),
       .grow_only_i      (step_job),
@@ -742,10 +838,8 @@ module arn_bt #(
       .done_o           (step_done),
       .ring_len_o       (step_ring_len),
       .status_o         (step_status),
-      .yield_i          (step_yield),
-      .paused_o         (step_paused),
       .acc_valid_o      (step_acc_valid),
-      .acc_ready_i      (acc_ready),
+      .acc_ready_i      (step_acc_ready),
       .acc_write_o      (step_acc_write),
       .acc_seq_o        (step_acc_seq),
       .acc_layer_o      (step_acc_layer),
@@ -754,19 +848,18 @@ module arn_bt #(
       .acc_table_o      (step_acc_table),
       .acc_data_o       (step_acc_data),
       .acc_user_o       (step_acc_user),
-      .res_valid_i      (res_valid && step_owns && !walk_busy),
+      .res_valid_i      (res_valid && !walk_busy && res_step),
       .res_ready_o      (step_res_ready),
       .res_entry_i      (res_entry),
       .res_err_i        (res_err),
       .res_user_i       (res_user),
-      .cache_idle_i     (cache_idle),
-      .cache_wr_idle_i  (cache_wr_idle),
-      .wr_done_i        (cache_wr_done && step_owns && !walk_busy),
+      .wr_queue_empty_i (cache_wr_queue_empty),
+      .wr_done_i        (step_wr_done),
       .wr_done_err_i    (cache_wr_done_err),
       .alloc_req_valid_o(step_alloc_req_valid),
-      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && alloc_step),
       .alloc_req_o      (step_alloc_req),
-      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && step_owns),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && answer_valid && answer_step),
       .alloc_rsp_ready_o(step_alloc_rsp_ready),
       .alloc_rsp_i      (alloc_rsp_i)
   );
@@ -799,12 +892,25 @@ module arn_bt #(
   logic look_fire;
   logic look_done;
 
-  assign look_fire = acc_valid && acc_ready && !acc_write && !walk_busy && !step_owns;
-  assign look_done = res_valid && res_ready && !walk_busy && !step_owns;
+  assign look_fire = acc_valid && acc_ready && !acc_write && !walk_busy && !acc_client;
+  assign look_done = res_valid && res_ready && !walk_busy && !res_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) looked_q <= '0;
     else looked_q <= looked_q + 8'(look_fire) - 8'(look_done);
+  end
+
+  // Count the reads of the walker step whose results are still to come
+  logic [7:0] step_reads_q;
+  logic step_read_fire;
+  logic step_read_done;
+
+  assign step_read_fire = acc_valid && acc_ready && !acc_write && !walk_busy && acc_client;
+  assign step_read_done = res_valid && res_ready && !walk_busy && res_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) step_reads_q <= '0;
+    else step_reads_q <= step_reads_q + 8'(step_read_fire) - 8'(step_read_done);
   end
 
   // A slide posts the write that displaces its ring page, whose release follows the write's
@@ -831,13 +937,31 @@ module arn_bt #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_busy |-> emit_idle && !job_valid);
   a_no_result_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_busy |-> !walk_acc_valid);
-  a_step_owns_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !step_owns |-> !step_acc_valid);
+  a_step_idle_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !step_busy || walk_busy |-> !step_acc_valid && !step_alloc_req_valid);
+  a_port_client :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_valid && !walk_busy |-> (acc_client ? step_acc_valid : job_acc_valid));
+  a_step_results_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid && !walk_busy && res_step |-> step_busy && (step_reads_q != '0));
+  a_job_results_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid && !walk_busy && !res_step |-> looked_q != '0);
+  a_answer_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> answer_in_ready);
+  a_answer_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_rsp_valid_i && !walk_busy |-> answer_valid);
   a_lcfg_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(walk_lcfg_req_valid && sweep_lcfg_req_valid));
   a_markers_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) markers_q != 2'd3);
+  a_step_table_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_start && step_job |-> req_table_q == req_table);
   a_remap_busy_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending != '0) |-> remap_busy_o);
   // A job that starts at once holds the reads from the cycle after its arrival, without a gap

@@ -18,6 +18,7 @@ module arn_bt_cache #(
     output logic                                      acc_ready_o,
     input  logic                                      acc_write_i,
     input  logic                                      acc_start_i,
+    input  logic                                      acc_client_i,
     input  logic               [  arn_pkg::SEQ_W-1:0] acc_seq_i,
     input  logic               [arn_pkg::LAYER_W-1:0] acc_layer_i,
     input  logic               [  arn_pkg::KVH_W-1:0] acc_kv_head_i,
@@ -31,13 +32,16 @@ module arn_bt_cache #(
     output arn_pkg::bt_entry_t                        res_entry_o,
     output logic                                      res_err_o,
     output logic               [          USER_W-1:0] res_user_o,
+    output logic                                      res_client_o,
     // State
     output logic                                      idle_o,
     output logic                                      wr_idle_o,
+    output logic                                      wr_queue_empty_o,
     output logic                                      wr_err_o,
     input  logic                                      wr_err_clear_i,
     output logic                                      wr_done_o,
     output logic                                      wr_done_err_o,
+    output logic                                      wr_done_client_o,
     // Fills and entry writes
     output sys_rd_req_t                               sys_rd_req_o,
     input  sys_rd_rsp_t                               sys_rd_rsp_i,
@@ -82,6 +86,7 @@ module arn_bt_cache #(
   typedef struct packed {
     logic               write;
     logic               start;
+    logic               client;
     logic [SEQ_W-1:0]   seq;
     logic [LAYER_W-1:0] layer;
     logic [KVH_W-1:0]   kv_head;
@@ -97,6 +102,7 @@ module arn_bt_cache #(
     logic [1:0]        bank;
     logic              hold;
     logic [MARK_W-1:0] mark;
+    logic              client;
     logic [USER_W-1:0] user;
   } wait_t;
 
@@ -109,6 +115,7 @@ module arn_bt_cache #(
   typedef struct packed {
     bt_entry_t         entry;
     logic              err;
+    logic              client;
     logic [USER_W-1:0] user;
   } res_t;
 
@@ -128,6 +135,7 @@ module arn_bt_cache #(
 
   assign acc_in.write = acc_write_i;
   assign acc_in.start = acc_start_i;
+  assign acc_in.client = acc_client_i;
   assign acc_in.seq = acc_seq_i;
   assign acc_in.layer = acc_layer_i;
   assign acc_in.kv_head = acc_kv_head_i;
@@ -353,12 +361,13 @@ module arn_bt_cache #(
   logic wait_pop;
   logic [$clog2(WAIT_DEPTH+1)-1:0] wait_count;
 
-  assign wait_in.idx  = s1_idx;
-  assign wait_in.word = s1.lpage[3:2];
-  assign wait_in.bank = s1.lpage[1:0];
-  assign wait_in.hold = s1_hold;
-  assign wait_in.mark = s1_mark;
-  assign wait_in.user = s1.user;
+  assign wait_in.idx    = s1_idx;
+  assign wait_in.word   = s1.lpage[3:2];
+  assign wait_in.bank   = s1.lpage[1:0];
+  assign wait_in.hold   = s1_hold;
+  assign wait_in.mark   = s1_mark;
+  assign wait_in.client = s1.client;
+  assign wait_in.user   = s1.user;
 
   arn_fifo #(
       .T    (wait_t),
@@ -412,6 +421,7 @@ module arn_bt_cache #(
   logic r1_valid_q;
   logic r1_err_q;
   logic [1:0] r1_bank_q;
+  logic r1_client_q;
   logic [USER_W-1:0] r1_user_q;
   logic res_in_ready;
   res_t res_in;
@@ -456,19 +466,22 @@ module arn_bt_cache #(
 
   always_ff @(posedge clk_i) begin
     if (wait_pop) begin
-      r1_err_q  <= head_beat_err;
-      r1_bank_q <= wait_head.bank;
-      r1_user_q <= wait_head.user;
+      r1_err_q    <= head_beat_err;
+      r1_bank_q   <= wait_head.bank;
+      r1_client_q <= wait_head.client;
+      r1_user_q   <= wait_head.user;
     end else if (rd_en) begin
-      r1_err_q  <= 1'b0;
-      r1_bank_q <= s1.lpage[1:0];
-      r1_user_q <= s1.user;
+      r1_err_q    <= 1'b0;
+      r1_bank_q   <= s1.lpage[1:0];
+      r1_client_q <= s1.client;
+      r1_user_q   <= s1.user;
     end
   end
 
-  assign res_in.entry = bank_rdata[r1_bank_q];
-  assign res_in.err   = r1_err_q;
-  assign res_in.user  = r1_user_q;
+  assign res_in.entry  = bank_rdata[r1_bank_q];
+  assign res_in.err    = r1_err_q;
+  assign res_in.client = r1_client_q;
+  assign res_in.user   = r1_user_q;
 
   // Hand a fresh result straight on when none waits, else queue it
   logic res_q_valid;
@@ -497,9 +510,10 @@ module arn_bt_cache #(
       .count_o    (res_count)
   );
 
-  assign res_entry_o = res_out.entry;
-  assign res_err_o   = res_out.err;
-  assign res_user_o  = res_out.user;
+  assign res_entry_o  = res_out.entry;
+  assign res_err_o    = res_out.err;
+  assign res_user_o   = res_out.user;
+  assign res_client_o = res_out.client;
 
   // Entry writes on the sys write client, one strobed beat each
   wr_t wq_in;
@@ -513,6 +527,7 @@ module arn_bt_cache #(
   logic b_fire;
   logic wline_valid;
   logic [IDX_W-1:0] wline_idx;
+  logic wline_client;
   logic [$clog2(WR_DEPTH+1)-1:0] wline_count;
   logic wr_err_q;
 
@@ -536,9 +551,9 @@ module arn_bt_cache #(
       .count_o    ()
   );
 
-  // Lines with writes awaiting their response, in issue order
+  // Lines and clients of the writes awaiting their response, in issue order
   arn_fifo #(
-      .T    (logic [IDX_W-1:0]),
+      .T    (logic [IDX_W:0]),
       .DEPTH(WR_DEPTH)
   ) u_wline_fifo (
       .clk_i      (clk_i),
@@ -546,10 +561,10 @@ module arn_bt_cache #(
       .flush_i    (1'b0),
       .in_valid_i (s1_wr_go),
       .in_ready_o (wline_in_ready),
-      .in_data_i  (s1_idx),
+      .in_data_i  ({s1.client, s1_idx}),
       .out_valid_o(wline_valid),
       .out_ready_i(b_fire),
-      .out_data_o (wline_idx),
+      .out_data_o ({wline_client, wline_idx}),
       .count_o    (wline_count)
   );
 
@@ -559,6 +574,7 @@ module arn_bt_cache #(
   assign b_fire  = sys_wr_rsp_i.b_valid && live_q;
   assign wr_done_o = b_fire;
   assign wr_done_err_o = (sys_wr_rsp_i.b_resp != RESP_OKAY);
+  assign wr_done_client_o = wline_client;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -692,6 +708,7 @@ module arn_bt_cache #(
   assign idle_o = !s1_valid && !wait_valid && !r1_valid_q && !res_q_valid && !fill_valid &&
       !ar_valid_q;
   assign wr_idle_o = !wline_valid && !wq_valid;
+  assign wr_queue_empty_o = !wq_valid;
 
   // Unused fields
   logic unused;

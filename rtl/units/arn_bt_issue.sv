@@ -58,10 +58,7 @@ module arn_bt_issue #(
     input  logic                                         sweep_want_i,
     output logic                                         step_start_o,
     output logic                                         step_job_o,
-    output logic                                         step_owns_o,
-    output logic                                         yield_o,
     input  logic                                         step_busy_i,
-    input  logic                                         step_paused_i,
     input  logic                                         step_done_i,
     input  logic               [                   10:0] step_ring_len_i,
     input  logic               [  arn_pkg::STATUS_W-1:0] step_status_i,
@@ -81,6 +78,7 @@ module arn_bt_issue #(
   localparam int unsigned HOLD_LOOKUPS = 16;
   localparam int unsigned HOLD_CNT_W = $clog2(HOLD_LOOKUPS + 1);
   localparam int unsigned HOLD_TAIL = 2;
+  localparam int unsigned JOB_WR_W = 6;
 
   typedef enum logic [3:0] {
     I_IDLE,
@@ -94,8 +92,7 @@ module arn_bt_issue #(
     I_LOCAL_WAIT,
     I_HEADER,
     I_STEP_WAIT,
-    I_STEP,
-    I_STEP_RESUME
+    I_STEP
   } issue_state_e;
 
   // Current job
@@ -130,12 +127,8 @@ module arn_bt_issue #(
   logic sweep_pick;
   logic job_check;
   logic step_start;
-  logic step_owns;
-  logic yield_q;
-  logic parked_q;
-  logic [STEP_CNT_W-1:0] park_jobs_q;
-  logic park_ok;
-  logic park_take;
+  logic step_first;
+  logic pass_ok;
   logic job_go;
 
   // Run a walker step when idle or after a few jobs
@@ -145,22 +138,27 @@ module arn_bt_issue #(
   assign req_cont = req_valid_i && (req_op_i == BT_JOB) && !req_first_i;
   assign job_check = (req_op_i == BT_JOB) && req_job_i.local_job && pending_i[req_job_i.layer] &&
       !checked_q && req_first_i;
-  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !checked_q && !req_cont &&
-      (!req_valid_i || (32'(since_step_q) >= STEP_EVERY));
-  assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want_i) && !job_valid_i &&
-      emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
+  assign sweep_pick = (issue_q == I_IDLE) && sweep_want_i && !step_busy_i && !checked_q &&
+      !req_cont && (!req_valid_i || (32'(since_step_q) >= STEP_EVERY));
+  assign step_start = (issue_q == I_STEP_WAIT) && (step_job_q || sweep_want_i) && !step_first &&
+      !job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
 
-  // Let jobs of other tables pass a long step
+  // Serve work that arrives while a walker step waits for earlier jobs to drain, as if it had
+  // come before the pick, until STEP_EVERY jobs have gone since the last step
+  assign step_first = !step_job_q && req_valid_i && (32'(since_step_q) < STEP_EVERY);
+
+  // Let jobs of other tables run beside a walker step
+  // A walker step runs in the background and shares the cache and the allocator with them. Jobs
+  // of its own table or of a layer still being remapped, control commands and the flip marker
+  // wait until it is done.
   logic same_table;
 
-  assign step_owns = step_busy_i && !step_paused_i;
   assign same_table = (req_job_i.seq == step_seq_i) && (req_job_i.layer == step_layer_i) &&
       (req_job_i.kv_head == step_kv_head_i);
-  assign park_ok = req_valid_i && (req_op_i == BT_JOB) &&
+  assign pass_ok = req_valid_i && (req_op_i == BT_JOB) &&
       !(req_job_i.local_job && pending_i[req_job_i.layer]) && !same_table;
-  assign park_take = park_ok && (32'(park_jobs_q) < STEP_EVERY);
   assign job_go = (issue_q == I_IDLE) && req_valid_i && (req_op_i == BT_JOB) && job_in_ready_i &&
-      (parked_q ? park_take : (!sweep_pick && !job_check));
+      (step_busy_i ? pass_ok : (!sweep_pick && !job_check));
 
   // Local entry sequence
   logic local_start;
@@ -288,9 +286,10 @@ module arn_bt_issue #(
     req_pop = 1'b0;
     walk_start = 1'b0;
     if ((issue_q == I_IDLE) && req_valid_i && !sweep_pick) begin
-      req_pop = job_go || ((req_op_i == BT_FLIP) && !parked_q);
+      req_pop = job_go || ((req_op_i == BT_FLIP) && !step_busy_i);
     end else if (issue_q == I_CTRL_WAIT) begin
-      walk_start = !job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i;
+      walk_start = !job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i && !walk_busy_i &&
+          !step_busy_i;
       req_pop = walk_start;
     end
   end
@@ -353,6 +352,19 @@ module arn_bt_issue #(
     else if (wr_done_i) entry_err_q <= wr_done_err_i;
   end
 
+  // Count the jobs' entry writes until they are answered
+  // A job waits for these alone, because a walker step's writes may be in flight beside them.
+  logic [JOB_WR_W-1:0] job_writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_writes_q <= '0;
+    end else begin
+      job_writes_q <= job_writes_q + JOB_WR_W'(issue_acc_fire && job_acc_write) -
+          JOB_WR_W'(wr_done_i);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= I_IDLE;
@@ -372,28 +384,27 @@ module arn_bt_issue #(
       cur_len_valid_q <= 1'b0;
       cur_len_q <= '0;
       since_step_q <= '0;
-      yield_q <= 1'b0;
-      parked_q <= 1'b0;
-      park_jobs_q <= '0;
     end else begin
+      // Count the jobs since the walker's last step
+      if (step_done_i && !step_job_q) begin
+        since_step_q <= '0;
+      end else if (job_go && !step_busy_i && (32'(since_step_q) < STEP_EVERY)) begin
+        since_step_q <= since_step_q + STEP_CNT_W'(1);
+      end
+
       unique case (issue_q)
         I_IDLE: begin
-          if (parked_q) begin
-            if (!park_take) issue_q <= I_STEP_RESUME;
-          end else if (sweep_pick) begin
+          if (sweep_pick) begin
             step_job_q <= 1'b0;
             issue_q <= I_STEP_WAIT;
-          end else if (req_valid_i) begin
+          end else if (req_valid_i && !step_busy_i) begin
             if ((req_op_i == BT_JOB) && job_check) begin
               // Check the table length on a pending layer
               step_job_q <= 1'b1;
               issue_q <= I_STEP_WAIT;
-            end else if (req_op_i == BT_JOB) begin
-              if (32'(since_step_q) < STEP_EVERY)
-                since_step_q <= since_step_q + STEP_CNT_W'(job_go);
             end else if (req_op_i == BT_FLIP) begin
               flip_q <= !flip_q;
-            end else begin
+            end else if (req_op_i != BT_JOB) begin
               issue_q <= I_CTRL_WAIT;
             end
           end
@@ -414,7 +425,6 @@ module arn_bt_issue #(
             step_q <= '0;
             pass_q <= 1'b0;
             issue_q <= req_job_i.local_job ? I_LOCAL_START : I_RUN;
-            if (parked_q) park_jobs_q <= park_jobs_q + STEP_CNT_W'(1);
           end
         end
 
@@ -464,7 +474,7 @@ module arn_bt_issue #(
 
         // Move NEWEST only once the new ring entry has been written
         I_ENTRY_WAIT: begin
-          if (cache_idle_i && cache_wr_idle_i) begin
+          if (job_writes_q == '0) begin
             if (!entry_err_q) begin
               issue_q <= I_HEADER;
             end else if (cur_q.two_pass) begin
@@ -487,38 +497,19 @@ module arn_bt_issue #(
           if (walk_start) issue_q <= I_WALK;
         end
 
-        // Resume the step once the passing jobs drain
-        I_STEP_RESUME: begin
-          if (!job_valid_i && emit_idle_i && cache_idle_i && cache_wr_idle_i) begin
-            parked_q <= 1'b0;
-            yield_q  <= 1'b0;
-            issue_q  <= I_STEP;
-          end
-        end
-
-        // Start the step once earlier jobs drain
+        // Start the step once earlier jobs drain, and leave a walker step in the background
         I_STEP_WAIT: begin
-          if (!step_job_q && !sweep_want_i) issue_q <= I_IDLE;
-          else if (step_start) issue_q <= I_STEP;
+          if (!step_job_q && (!sweep_want_i || step_first)) issue_q <= I_IDLE;
+          else if (step_start) issue_q <= step_job_q ? I_STEP : I_IDLE;
         end
 
+        // Take the ring length that the job's own step leaves
         I_STEP: begin
-          if (!step_done_i && !yield_q && park_ok) yield_q <= 1'b1;
-          if (!step_done_i && yield_q && step_paused_i) begin
-            parked_q <= 1'b1;
-            park_jobs_q <= '0;
-            issue_q <= I_IDLE;
-          end
           if (step_done_i) begin
-            yield_q <= 1'b0;
             issue_q <= I_IDLE;
-            if (step_job_q) begin
-              checked_q <= 1'b1;
-              checked_len_q <= step_ring_len_i;
-              checked_status_q <= step_status_i;
-            end else begin
-              since_step_q <= '0;
-            end
+            checked_q <= 1'b1;
+            checked_len_q <= step_ring_len_i;
+            checked_status_q <= step_status_i;
           end
         end
 
@@ -555,8 +546,6 @@ module arn_bt_issue #(
   assign walk_start_o = walk_start;
   assign step_start_o = step_start;
   assign step_job_o = step_job_q;
-  assign step_owns_o = step_owns;
-  assign yield_o = yield_q;
   assign acc_valid_o = job_acc_valid;
   assign acc_write_o = job_acc_write;
   assign acc_start_o = opening_q;
@@ -595,19 +584,27 @@ module arn_bt_issue #(
       (local_tail_lpage == cur_q.last));
   a_entry_wait_local :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_q == I_ENTRY_WAIT) |-> cur_q.local_job && !cur_q.sink && !walk_busy_i && !step_owns);
+      (issue_q == I_ENTRY_WAIT) |-> cur_q.local_job && !cur_q.sink && !walk_busy_i &&
+      !(step_busy_i && step_job_q));
   a_one_entry_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_q == I_HEADER) |-> cur_q.local_job && !cur_q.sink);
   a_step_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_owns |-> !job_valid_i && !walk_busy_i && (issue_q == I_STEP));
+      step_busy_i && step_job_q |-> !job_valid_i && !walk_busy_i && (issue_q == I_STEP));
+  a_step_not_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_busy_i |-> !walk_busy_i);
   a_no_command_under_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> !step_busy_i && !parked_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> !step_busy_i);
+  a_no_flip_under_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flip_take_o |-> !step_busy_i);
   a_pass_other_table :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && parked_q |-> !same_table);
-  a_parked_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) parked_q |-> step_busy_i && step_paused_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_go && step_busy_i |-> !same_table && !(req_job_i.local_job && pending_i[req_job_i.layer]));
+  a_pass_walker_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_go && step_busy_i |-> !step_job_q);
+  a_job_write_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> job_writes_q != '0);
   a_step_after_jobs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_start |-> emit_idle_i && cache_wr_idle_i);

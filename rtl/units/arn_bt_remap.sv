@@ -23,9 +23,6 @@ module arn_bt_remap #(
     output logic                                       done_o,
     output logic                [                10:0] ring_len_o,
     output logic                [arn_pkg::STATUS_W-1:0] status_o,
-    // Pause between chunks while jobs of other tables pass
-    input  logic                                       yield_i,
-    output logic                                       paused_o,
     // Translation cache
     output logic                                       acc_valid_o,
     input  logic                                       acc_ready_i,
@@ -42,8 +39,7 @@ module arn_bt_remap #(
     input  arn_pkg::bt_entry_t                         res_entry_i,
     input  logic                                       res_err_i,
     input  logic                [          USER_W-1:0] res_user_i,
-    input  logic                                       cache_idle_i,
-    input  logic                                       cache_wr_idle_i,
+    input  logic                                       wr_queue_empty_i,
     // Entry write responses of the step, in order
     input  logic                                       wr_done_i,
     input  logic                                       wr_done_err_i,
@@ -67,9 +63,9 @@ module arn_bt_remap #(
   // Keep three cache lines of reads in flight, so a long ring is read at the fill rate
   localparam int unsigned WINDOW = 48;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
-  localparam int unsigned CHUNK = 32;
-  localparam int unsigned CHUNK_W = $clog2(CHUNK + 1);
   localparam int unsigned WR_DEPTH = 32;
+  // Leave four of the cache's sixteen unanswered writes to jobs of other tables
+  localparam int unsigned WR_SHARE = 12;
 
   typedef enum logic [3:0] {
     M_IDLE,
@@ -86,15 +82,6 @@ module arn_bt_remap #(
   } remap_state_e;
 
   remap_state_e state_q;
-
-  // Pause after a chunk once nothing is in flight
-  logic pause_q;
-  logic paused_q;
-  logic [CHUNK_W-1:0] chunk_q;
-  logic long_phase;
-
-  assign long_phase = (state_q == M_SCAN) || (state_q == M_TAKE) || (state_q == M_UNDO) ||
-      (state_q == M_PLACE);
 
   // Table
   logic [SEQ_W-1:0] seq_q;
@@ -172,7 +159,7 @@ module arn_bt_remap #(
   assign acc_fire = acc_valid_o && acc_ready_i;
   assign res_fire = res_valid_i && res_ready_o;
   assign scan_read = (state_q == M_SCAN) && (issued_q < (RING_LEN_W + 1)'(old_len_q)) &&
-      (out_q < OUT_W'(WINDOW)) && !pause_q;
+      (out_q < OUT_W'(WINDOW));
 
   // Scan results
   logic r1_valid_q;
@@ -324,8 +311,10 @@ module arn_bt_remap #(
     end
   end
 
-  assign it_go = walk_phase && (it_q < it_end) && (!w_valid_q || w_done) && !pause_q &&
-      ((state_q == M_UNDO) || room) && !((state_q == M_TAKE) && stop_q);
+  // Step on only while the cache has sent every queued write, so that a step write never waits at
+  // the head of the cache's input for the sys write port while a job's lookup waits behind it
+  assign it_go = walk_phase && (it_q < it_end) && (!w_valid_q || w_done) &&
+      ((state_q == M_UNDO) || (room && wr_queue_empty_i)) && !((state_q == M_TAKE) && stop_q);
 
   always_comb begin
     keep_en = 1'b0;
@@ -384,7 +373,7 @@ module arn_bt_remap #(
         acc_data_o.page = k_page;
       end
       M_HEADER: begin
-        acc_valid_o = !pause_q && !hdr_sent_q;
+        acc_valid_o = !hdr_sent_q;
         acc_write_o = 1'b1;
         acc_data_o  = bt_entry_t'(new_header);
       end
@@ -400,7 +389,8 @@ module arn_bt_remap #(
 
   // Note each write as it goes, and release pages on the responses
   arn_bt_remap_wr #(
-      .WR_DEPTH(WR_DEPTH)
+      .WR_DEPTH(WR_DEPTH),
+      .WR_SHARE(WR_SHARE)
   ) u_wr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -422,7 +412,7 @@ module arn_bt_remap #(
       .fail_pop_i       (fail_pop),
       .fail_valid_o     (fail_valid),
       .fail_dist_o      (fail_dist),
-      .unres_i          ((state_q == M_UNRES) && !pause_q),
+      .unres_i          (state_q == M_UNRES),
       .unres_amount_i   (RES_W'(old_len_q - new_len_q)),
       .rel_valid_o      (rel_valid),
       .answers_idle_o   (answers_idle),
@@ -437,39 +427,13 @@ module arn_bt_remap #(
 
   assign alloc_fire = alloc_req_valid_o && alloc_req_ready_i;
 
+  // Count only the step's own reads, writes and allocator answers, because jobs of other tables
+  // share the cache and the allocator with it
   logic writes_idle;
   logic quiet;
 
-  assign writes_idle = !w_valid_q && noted_idle && cache_wr_idle_i;
-  assign quiet = (out_q == '0) && !r1_valid_q && !rel_valid && answers_idle && writes_idle &&
-      cache_idle_i;
-
-  logic chunk_full;
-
-  assign chunk_full = (32'(chunk_q) >= CHUNK);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pause_q  <= 1'b0;
-      paused_q <= 1'b0;
-      chunk_q  <= '0;
-    end else begin
-      if (!yield_i || !busy_o) begin
-        pause_q  <= 1'b0;
-        paused_q <= 1'b0;
-      end else begin
-        // Never take back an access that is on offer
-        if (long_phase && chunk_full && !(acc_valid_o && !acc_ready_i)) pause_q <= 1'b1;
-        if (pause_q && quiet) paused_q <= 1'b1;
-      end
-
-      // Count the accesses since the step started or last resumed
-      if (start_i || (pause_q && !yield_i)) chunk_q <= '0;
-      else if (acc_fire && long_phase && !chunk_full) chunk_q <= chunk_q + CHUNK_W'(1);
-    end
-  end
-
-  assign paused_o = paused_q;
+  assign writes_idle = !w_valid_q && noted_idle;
+  assign quiet = (out_q == '0) && !r1_valid_q && !rel_valid && answers_idle && writes_idle;
 
   // Step
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -747,11 +711,14 @@ module arn_bt_remap #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == M_UNRES) && skipped_q |-> (old_len_q == counted_len_q) && !hdr_sent_q &&
       (taken_q == '0) && !top_seen_q);
-  a_quiet_while_paused :
+  a_done_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      paused_q |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && answers_idle);
-  a_pause_only_asked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) paused_q |-> $past(yield_i));
+      done_o |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && answers_idle &&
+      noted_idle && !w_valid_q && !rel_valid);
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !busy_o |-> !acc_valid_o && !alloc_req_valid_o && (out_q == '0) && answers_idle &&
+      noted_idle);
   a_answers_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_rsp_valid_i && busy_o |-> !answers_idle);

@@ -1,7 +1,8 @@
 // Entry-write bookkeeping and page releases of a ring remap
 
 module arn_bt_remap_wr #(
-    parameter int unsigned WR_DEPTH = 32
+    parameter int unsigned WR_DEPTH = 32,
+    parameter int unsigned WR_SHARE = WR_DEPTH
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -73,8 +74,10 @@ module arn_bt_remap_wr #(
   logic fail_push;
   logic fail_in_ready;
 
-  // Keep room for the release that each write's response may ask for
-  assign room_o = (32'(wr_count) + 32'(rel_count) + 32'd2) <= WR_DEPTH;
+  // Keep room for the release that each write's response may ask for, and keep to the step's
+  // share of the cache's unanswered writes
+  assign room_o = ((32'(wr_count) + 32'(rel_count) + 32'd2) <= WR_DEPTH) &&
+      ((32'(wr_count) + 32'd2) <= WR_SHARE);
   assign noted_idle_o = (wr_count == '0);
   assign rel_in_ready_o = rel_in_ready;
 
