@@ -258,7 +258,8 @@ Weaknesses found by reasoning or probes, with no failing test:
 - An entry written into a translation-cache line while the line fills reads back as a read error if its own beat of the fill fails, until the line is read again.
 - A table with an invalid header whose remap failed is not counted exactly in the committed count after a later window change the other way.
 - A remap clears each kept ring page that moves before it writes the page into its new slot, so a step writes up to `R_old` + `R_new` entries. After a failed clear it releases the kept pages that it had already taken out of the table.
-- During a remap, every job of a layer being remapped and every control command waits for the whole walker step, and each such job first waits for the block-table stage to empty. Only jobs of other layers run inside a paused step.
+- During a remap, every job of a layer being remapped and every control command waits for the whole walker step, and each such job first waits for the block-table stage to empty. Only jobs of other layers run beside a step.
+- A walker step's table reads share `m_axi_sys` with the descriptor and query reads of jobs of other layers, and its lines can evict theirs from the direct-mapped translation cache, so a job that runs beside a step can find its descriptor read data behind the step's fill beats and its table lines evicted.
 - A shrink returns its reservation at the end of the table's step, not at its start, and a failed remap write is reported but not retried.
 - A COMMIT taken within about 68 cycles of a write of a layer's kind, head count or window, or of `NUM_LAYERS`, waits for the grow sum before its check.
 - The pool mover carries single IDs only in cycles with no allocation, and an allocation borrows owed IDs only when enough are owed for all of it.
