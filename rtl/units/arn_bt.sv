@@ -259,6 +259,7 @@ module arn_bt #(
   alloc_req_t step_alloc_req;
   logic step_alloc_rsp_ready;
   logic alloc_step;
+  logic answer_in_ready;
   logic answer_valid;
   logic answer_step;
   logic walk_lcfg_req_valid;
@@ -450,7 +451,7 @@ module arn_bt #(
       .sts_ready_i      (sts_ready_i),
       .sts_o            (sts_o),
       .alloc_req_valid_o(emit_alloc_req_valid),
-      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !alloc_step),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && !alloc_step && answer_in_ready),
       .alloc_req_o      (emit_alloc_req),
       .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && answer_valid && !answer_step),
       .alloc_rsp_ready_o(emit_alloc_rsp_ready),
@@ -469,13 +470,13 @@ module arn_bt #(
 
   // Share the allocator between the emission side and a walker step
   // The emission side goes first. It has at most one request unanswered, so the step finds the
-  // port free within a few cycles. An offer that waits keeps its turn.
+  // port free within a few cycles. An offer that waits keeps its turn, and a request goes out
+  // only while the queue of askers has room.
   localparam int unsigned ANSWER_DEPTH = 8;
 
   logic alloc_stuck_q;
   logic alloc_stuck_step_q;
   logic alloc_fire;
-  logic answer_in_ready;
   logic answer_pop;
 
   assign alloc_step = alloc_stuck_q ? alloc_stuck_step_q : !emit_alloc_req_valid;
@@ -515,7 +516,8 @@ module arn_bt #(
     alloc_req_o = walk_alloc_req;
     alloc_rsp_ready_o = live_q && walk_alloc_rsp_ready;
     if (!walk_busy) begin
-      alloc_req_valid_o = alloc_step ? step_alloc_req_valid : emit_alloc_req_valid;
+      alloc_req_valid_o = (alloc_step ? step_alloc_req_valid : emit_alloc_req_valid) &&
+          answer_in_ready;
       alloc_req_o = alloc_step ? step_alloc_req : emit_alloc_req;
       alloc_rsp_ready_o = live_q && answer_valid &&
           (answer_step ? step_alloc_rsp_ready : emit_alloc_rsp_ready);
@@ -857,7 +859,7 @@ module arn_bt #(
       .wr_done_i        (step_wr_done),
       .wr_done_err_i    (cache_wr_done_err),
       .alloc_req_valid_o(step_alloc_req_valid),
-      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && alloc_step),
+      .alloc_req_ready_i(alloc_req_ready_i && !walk_busy && alloc_step && answer_in_ready),
       .alloc_req_o      (step_alloc_req),
       .alloc_rsp_valid_i(alloc_rsp_valid_i && !walk_busy && answer_valid && answer_step),
       .alloc_rsp_ready_o(step_alloc_rsp_ready),
