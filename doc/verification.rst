@@ -261,11 +261,12 @@ Mutants
 ``make mutants`` runs the drawn mutants of ``dv/mutants.tsv``, which are
 deliberate test bugs, each applied to a copy of the tree and never to the
 product. It runs the rows of the units that the Makefile's ``MUTANT_UNITS``
-lists, and ``MUTANT_IDS`` adds rows by id. The table has 27 rows, and all of
+lists, and ``MUTANT_IDS`` adds rows by id. The table has 28 rows, and all of
 them run in CI. ``arn_hz``, ``arn_fch`` and ``arn_smx`` drew no row. Rows 3 and
-4 left the table when chunked prefill rewrote their lines, and row 12 when the
-merge unit's write engine began to start its bursts back to back. Their
-replacements have not been drawn yet.
+4 left the table when chunked prefill rewrote their lines, and their
+replacements have not been drawn yet. Row 12 left it when the merge unit's
+write engine began to start its bursts back to back, and row 36 was drawn in
+its place.
 
 The table follows these rules.
 
@@ -283,7 +284,7 @@ The table follows these rules.
   column.
 * A row whose line is rewritten or moved to another file, or whose mutant does
   not build, is moved to ``dv/mutants_removed.tsv``, and ``python3
-  dv/scripts/mutants.py draw`` draws a row in its place. Five rows have been
+  dv/scripts/mutants.py draw`` draws a row in its place. Six rows have been
   replaced so.
 * A mutant that survives its test must be proved equivalent or waived with its
   reason in ``dv/mutant_waivers.txt``. A row whose proof record matches runs no
