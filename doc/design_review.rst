@@ -238,7 +238,9 @@ Second review
      - Target miss
      - After a shrink, jobs use the ring length in the table header with their new
        ``W``, which needs no page outside the old ring. The background walker does
-       the remap and the page releases in short steps that yield to jobs.
+       the remap and the page releases one table a step, in the background, and
+       jobs of other tables take the translation cache and the allocator ahead of
+       the step's accesses while it runs.
      - ``test_s5_large_shrink`` (``W`` = 32,768 to 128 on a sequence of 32,830
        tokens, other sequences opened behind the COMMIT), ``test_s5_shrink_bubble``
        (``W`` = 8,192 to 128 while three open sequences stream jobs, dispatch
