@@ -205,9 +205,9 @@ router DRC or antenna violation, on an unrouted signal net, on a macro pin off
 the M4 or M5 tracks, and on a missing or unparsed report line. The tools
 folder's README lists every check. ``make eqcheck`` passes only on a proof. The
 README's table gives the command of each unit with the thread count and time
-limit (``EQ_WALL``) that it was run with. The unit runs of the final RTL took 7 min 37 s (``arn_hz``) to 26 min 20 s
-(``arn_fch``) each, two at a time on a machine loaded by other runs, and the
-proofs 19 s to 3 min 4 s.
+limit (``EQ_WALL``) that it was run with. The unit runs of this tree took 1 min 46 s
+(``arn_sys``) to 8 min 22 s (``arn_fch``) each, two at a time on a machine
+loaded by other runs, and the proofs 2 s to 54 s.
 
 Reading the layout results
 --------------------------

@@ -190,16 +190,16 @@ and `arn_mrg`.
 |---|---|---|---|---|---|---|---|---|---|
 | `arn_hz` | default | 15,563 | 17,471, none, 2,172 um^2 | 206.65 ps, 619.73 ps | 53.04 ps, 14.64 ps | 695.94 ps, 172.54 ps | 0 | proved | pass |
 | `arn_alloc` | default | 13,310 | 49,287, 48, 165,904 um^2 | 368.14 ps, 719.50 ps | 83.17 ps, 9.14 ps | 368.14 ps, 222.70 ps | 0 | proved | pass |
-| `arn_csr` | `CFG_LAYOUT_CSR` | 22,510 | 33,200, 2, 4,768 um^2 | 500.87 ps, 775.79 ps | 61.62 ps, 6.01 ps | 850.93 ps, 156.09 ps | 0 | proved | pass |
-| `arn_cmd` | `CFG_LAYOUT` | 40,941 | 71,944, 15, 12,977 um^2 | 193.73 ps, 615.71 ps | 66.87 ps, 8.67 ps | 496.51 ps, 166.14 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
-| `arn_bt` | `CFG_LAYOUT` | 72,020 | 84,303, 3, 15,530 um^2 | 175.66 ps, 783.16 ps | 65.29 ps, 6.58 ps | 625.23 ps, 202.31 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_csr` | `CFG_LAYOUT_CSR` | 22,160 | 32,750, 2, 4,705 um^2 | 634.94 ps, 842.71 ps | 57.26 ps, 8.02 ps | 835.74 ps, 160.19 ps | 0 | proved | pass |
+| `arn_cmd` | `CFG_LAYOUT` | 40,724 | 73,724, 15, 12,995 um^2 | 207.23 ps, 628.18 ps | 67.53 ps, 6.63 ps | 622.01 ps, 147.11 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_bt` | `CFG_LAYOUT` | 72,676 | 86,348, 3, 15,679 um^2 | 186.84 ps, 777.80 ps | 62.96 ps, 7.34 ps | 730.87 ps, 167.41 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
 | `arn_app` | `CFG_LAYOUT` | 87,712 | 120,429, 48, 28,615 um^2 | 228.29 ps, 672.82 ps | 63.60 ps, 15.02 ps | 559.08 ps, 169.79 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
 | `arn_fch` | `CFG_LAYOUT_FCH` | 158,559 | 240,337, 80, 131,577 um^2 | 148.34 ps, 625.16 ps | 80.33 ps, 26.49 ps | 158.48 ps, 304.98 ps | 0 | proved | pass |
 | `arn_qk` | `CFG_LAYOUT` | 46,147 | 56,052, none, 7,516 um^2 | 517.18 ps, 846.75 ps | 53.18 ps, 18.14 ps | 891.58 ps, 151.31 ps | 0 | proved | pass |
 | `arn_smx` | default | 166,544 | 198,675, none, 26,081 um^2 | 387.31 ps, 736.33 ps | 74.06 ps, 7.92 ps | 552.47 ps, 208.57 ps | 0 | proved | pass |
 | `arn_pv` | `CFG_LAYOUT` | 40,339 | 47,124, none, 5,958 um^2 | 524.67 ps, 798.55 ps | 45.67 ps, 0.83 ps | 868.80 ps, 149.24 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
-| `arn_mrg` | `CFG_LAYOUT` | 66,719 | 81,035, none, 11,011 um^2 | 187.68 ps, 716.08 ps | 57.93 ps, 18.74 ps | 626.30 ps, 169.71 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
-| `arn_sys` | default | 6,258 | 10,692, none, 1,231 um^2 | 542.94 ps, 908.79 ps | 40.77 ps, 11.94 ps | 1,034.19 ps, 140.77 ps | 0 | proved | pass |
+| `arn_mrg` | `CFG_LAYOUT` | 67,206 | 81,382, none, 11,003 um^2 | 138.91 ps, 720.66 ps | 70.21 ps, 14.77 ps | 686.90 ps, 161.58 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_sys` | default | 6,078 | 10,453, none, 1,216 um^2 | 466.50 ps, 816.72 ps | 33.32 ps, 14.26 ps | 1,120.57 ps, 131.85 ps | 0 | proved | pass |
 
 The implementation guide gives the synthesis of the whole top, the timing work
 of each unit and the constraints, and `tools/README.rst` describes the tools.
@@ -228,7 +228,7 @@ Failing tests and cover bins, listed in `dv/known_issues.txt`, where they do not
 
 Missed targets, and checks not met or not run:
 
-- The target of no negative path before the synthesis estimate's repair is missed in `arn_bt` (-17.3 ps, the walker's request into its slot registers), `arn_app` (-38 ps, inside its FP8 conversion) and `arn_fch` (-13 ps, a read beat into the V port's context copy) under the half-clock port budgets (`make synth-<unit>`, one attempt each). The estimate meets 400 MHz in every unit, and every layout passes at both corners. The pre-repair figures of `arn_pv`, `arn_mrg` and `arn_alloc` under these budgets were not recorded.
+- The target of no negative path before the synthesis estimate's repair is missed, by the synthesis step of `make pnr PNR_UNIT=<unit>` on this tree (`near_paths.txt`, one attempt each), in `arn_mrg` (-282.4 ps, into its output converter), `arn_fch` (-255.9 ps, the K port's tag count from its registered read beat), `arn_alloc` (-209.8 ps, from its picked request into the request stage), `arn_bt` (-137.1 ps, the job queue's head into the lookup side's table address), `arn_app` (-94.1 ps, inside its FP8 conversion) and `arn_cmd` (-9.9 ps, its control sequencer's state). `arn_hz`, `arn_csr`, `arn_qk`, `arn_smx`, `arn_pv` and `arn_sys` have none. The estimate meets 400 MHz in every unit, and every layout passes at both corners.
 - `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
 - `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - `make gate` was not run on this tree, so the gate-level results in the implementation guide are those of release 1.0. No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
@@ -276,7 +276,7 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A chunk whose new K or V read, or copy-source read, fails can still write output rows of its passes, which the interface specification allows (section "Errors"). No test looks at those outputs.
 - Control commands (COMMIT, POOL_RESIZE, OPEN, CLOSE, FORK, ABORT) are taken from a ring head only while both the job and the control paths of the command unit are idle, so a COMMIT can wait in admission behind a job that waits for queue room. Its acknowledgement bound still holds, because that job runs in the old epoch.
 - The equivalence proofs of `arn_cmd`, `arn_bt`, `arn_app`, `arn_pv` and `arn_mrg` let the netlist give any value where the reference holds an x from a read past the end of an array, so they do not show what those reads give.
-- The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Eight units repair hold to 40 or 45 ps to pass, and `arn_pv` keeps 0.83 ps, `arn_csr` 6.01 ps and `arn_bt` 6.58 ps of hold slack there.
+- The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Eight units repair hold to 40 or 45 ps to pass, and `arn_pv` keeps 0.83 ps, `arn_cmd` 6.63 ps and `arn_bt` 7.34 ps of hold slack there.
 - The via blockages over the macros stay in the routed database that the layout check reads, so the router's violation count leaves out the supply vias that meet them. Only `arn_app` and `arn_fch` were checked with the blockages deleted, because the same check of `arn_bt` ran out of memory.
 - Mutant 19 (the length of the table cache's line fills) survives the top-level smoke tests, because only the interleaved-beat tests see the wrong table entries that follow.
 - Some arithmetic concatenates literal zeros for a shift or a zero extension (`arn_app_copy`, `arn_app_cvt`, `arn_cmd_heads`), and the register images in `arn_csr` and `arn_fch_port` are built by concatenation.
