@@ -310,15 +310,17 @@ Full-size synthesis
 
 ``make synth`` synthesizes the whole top at the default configuration at the
 ASAP7 slow corner, with the top's own exception of ``syn/constraints_top.sdc``.
-It gives 3,526,185 cells (517,306 registers) and meets 400 MHz by the synthesis
-estimate with 30 ps to spare, the latest path running from the block-table
-stage's global settings into its remap table. Before the estimate's repair its
-worst slack is -294.4 ps and its total negative slack -55,872 ps. Of the 1,000
-worst endpoints that ``near_paths.txt`` lists, 723 are in ``arn_fch`` (the K
-port's tag table, at the default configuration, from its registered read beat),
-124 in ``arn_bt`` (-178.5 ps, its job queue), 90 in ``arn_pv`` (-80.1 ps), 29 in
-``arn_mrg`` (-195.5 ps, the reciprocal's first stage) and 26 in ``arn_app``.
-The run took 11 min 54 s with two threads.
+It gives 3,531,841 cells (515,326 registers) and meets 400 MHz by the synthesis
+estimate with 99 ps to spare, the latest path running inside the value
+accumulator from a significand register to a product register. Before the
+estimate's repair its worst slack is -223.6 ps and its total negative slack
+-33,118 ps. Of the 1,000 worst endpoints that ``near_paths.txt`` lists, 925 are
+in ``arn_fch`` (the tag tables of both KV ports, at the default configuration,
+from their registered read beats), 27 in ``arn_bt`` (-70.6 ps, its job queue),
+20 in ``arn_app`` (-94.9 ps, its FP8 conversion), 15 in ``arn_mrg`` (-145.8 ps,
+the reciprocal's first stage), 8 in ``arn_pv`` (-22.8 ps) and 5 in ``arn_qk``
+(-84.3 ps, the query pass generator). The run took 17 min 8 s with two threads,
+beside other runs.
 
 The netlist is written to ``<build>/syn/arn_top``. A run that misses the clock
 fails unless you give ``SYN_ALLOW_MISS=1``, and ``SYN_CFG=<name>`` synthesizes
