@@ -337,9 +337,9 @@ tells you how to run it and how the two tests work. You must delete the netlist
 in the build folder after a change of the RTL, because a netlist that is present
 is used as it is.
 
-At the simulation configuration the netlist has 3,111,394 cells (436,887
-registers) and meets the clock with 107 ps to spare by the synthesis estimate.
-The results below are those of its run on the RTL of release 1.0. It was not run on the current RTL.
+At the simulation configuration the netlist of this tree has 3,527,342 cells
+(515,063 registers) and meets the clock with 64 ps to spare by the synthesis
+estimate. ``make gate`` on it gave:
 
 .. list-table::
    :header-rows: 1
@@ -349,17 +349,18 @@ The results below are those of its run on the RTL of release 1.0. It was not run
      - Result
    * - ``test_gate_global_and_local``
      - On the RTL, every record, output, table and pool counter matched the
-       reference model over 2,468 cycles, with every output within 1 ulp. On the
-       netlist, driven with the recorded inputs, 2,070,574 output bits that the
-       RTL held at 0 or 1 were compared over 2,469 cycles and none differed
-       (28 s, 4.6 GB)
+       reference model over 2,477 cycles, with every output within 1 ulp. On the
+       netlist, driven with the recorded inputs, 2,091,337 output bits that the
+       RTL held at 0 or 1 were compared over 2,478 cycles and none differed
+       (68 s, 6.5 GB)
    * - Reset test
      - With every register unknown and reset held over 10 rising edges, none of
        the 25 control outputs (every VALID and READY, ``irq_ring`` and
        ``irq_error``) was unknown or out of its idle value at 1,016 samples
-       through reset, 1,000 idle cycles and two register reads (12 s)
+       through reset, 1,000 idle cycles and two register reads (16 s)
 
-The run took 11 min 37 s, most of it the synthesis. The cocotb test does not run
+The run took 16 min 38 s with two synthesis threads, most of it the synthesis,
+beside other runs. The cocotb test does not run
 on the netlist itself, because the simulator's build of the netlist with its VPI
 grew past 17 GB without finishing, so the check against the model goes through
 the RTL's recording. Note that the netlist carries none of the RTL's assertions.

@@ -102,13 +102,9 @@ design review's P5 is not written.
 Each figure below was measured by the make target named beside it, on the
 simulation configuration (pools of 2,048 pages, every other size at its
 default). The `make test` figures come from its Verilator runs in a rehearsal of
-`.ci/run` on this tree before the append unit's row address moved to its write
-head (runs of the latency, copy and chunk suites after that change gave the same
-figures, the FP8 cold cases one cycle faster). The four latency rows were
-measured again by the same tests in `make sim-verilator-top_2`, `top_local` and
-`top_fp8` after the sys write path and the record, snapshot and admission steps
-were shortened. The other rows were not measured again after that change. The `make sim-verilator-top_perf_long` figure is
-that of release 1.0 and was not measured again. The requirement's latency case
+`.ci/run` on this tree, before the random mix began to post a window COMMIT on
+every ring at the end of each full seed. The `make sim-verilator-top_perf_long`
+figure is that of release 1.0 and was not measured again. The requirement's latency case
 is a local job with one sink page and 128 window tokens (S = 4, W = 128, t = 160
 or 161, 8 heads) at 200-cycle read and write-response latency. A global job of
 the same size (161 keys) is measured beside it.
@@ -123,14 +119,15 @@ the same size (161 keys) is measured beside it.
 | Worst output error | within 4 times the bound above, the largest \|V\| taken after `V_SCALE` | 0.50 ulp, the largest of every accuracy summary of the run | `make test` |
 | KV read utilization, FP8 decode of 32 sequences (16 local with W = 1,024 and S = 4, 16 global up to t = 4,093), read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make sim-verilator-top_perf_long` (`test_kv_rate_full`) |
 | The same, 6 sequences and 12 jobs | at least 85% of 128 B/cycle | 89.9% (115.0 B/cycle) | `make test` (`test_kv_rate_short`) |
-| KV read utilization of chunks, FP8, 4 sequences (2 local with W = 1,024 and S = 4, 2 global) running chunks of 16 tokens at 4 query heads, read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.2 B/cycle) | `make test` (`test_chunk_kv_rate_short`) |
-| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 20 cycles idle, 12 to 73 cycles behind old-epoch jobs and under output traffic on the other rings, and 12 to 72 cycles under load on rings 1 and 2 (random latency and 10% backpressure, two seeds at two write-response settings, 16 acknowledgements) | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`, `test_commit_ack_under_load`, `_slow_writes`) |
-| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 65, POOL_RESIZE to global 22 and to local 21, window grow 12, window shrink 10 cycles | `make test` (`test_r11_ack_every_change`) |
+| KV read utilization of chunks, FP8, 4 sequences (2 local with W = 1,024 and S = 4, 2 global) running chunks of 16 tokens at 4 query heads, read latency 100 to 400 cycles, 10% backpressure | at least 85% of 128 B/cycle | 90.0% (115.1 B/cycle) | `make test` (`test_chunk_kv_rate_short`) |
+| Commit acknowledgement after the last old-epoch job | at most 256 cycles | 18 cycles idle, 10 to 39 cycles behind old-epoch jobs and under output traffic on the other rings, and 10 to 34 cycles under load on rings 1 and 2 (random latency and 10% backpressure, two seeds at two write-response settings, 16 acknowledgements) | `make test` (`test_commit_ack_idle`, `test_commit_ack_output_traffic`, `test_commit_ack_under_load`, `_slow_writes`) |
+| Acknowledgement of each kind of epoch change behind old-epoch jobs on three rings | at most 256 cycles | scale COMMIT 16, POOL_RESIZE to global 39 and to local 11, window grow 24, window shrink 10 cycles | `make test` (`test_r11_ack_every_change`) |
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
-| Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,966 cycles | `make test` (`test_resize_no_bubble`) |
-| Dispatch bubble of a scale COMMIT, a POOL_RESIZE and a window shrink behind two 16-head jobs, for jobs of two other rings | at most 8 cycles more than with a NOP | 0, 4 and 1 cycles | `make test` (`test_epoch_change_no_bubble_under_load`) |
-| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 93 cycles during the remap against 96 before the COMMIT, doorbell to record at most 669 cycles against 481 | `make test` (`test_s5_shrink_bubble`) |
-| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,951 against 1,318 cycles without the FORK (+633), FP8 1,750 against 1,337 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
+| Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,961 cycles | `make test` (`test_resize_no_bubble`) |
+| Dispatch bubble of a scale COMMIT, a POOL_RESIZE and a window shrink behind two 16-head jobs, for jobs of two other rings | at most 8 cycles more than with a NOP | 0, 0 and 0 cycles | `make test` (`test_epoch_change_no_bubble_under_load`) |
+| Jobs of layers 0 and 1 on two other rings while a shrink of layer 2 (W = 1,024 to 32) remaps four rings of 22 pages, alone and behind two 16-head jobs | at most 8 cycles more than with a NOP | at most +6 cycles alone (28 jobs during the remap's table traffic, 13 of 14 rounds with `REMAP_BUSY` set throughout) and 0 behind the 16-head jobs | `make test` (`test_shrink_remap_no_bubble_other_layers`, `_under_load`) |
+| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 96 cycles during the remap against 95 before the COMMIT, doorbell to record at most 592 cycles against 493 | `make test` (`test_s5_shrink_bubble`) |
+| Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,940 against 1,307 cycles without the FORK (+633), FP8 1,739 against 1,326 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
 The interface specification's section "Performance targets" says how each
 figure is measured. With 10% of cycles paused, the KV read ports carry at most
