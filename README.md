@@ -92,9 +92,10 @@ from the specification, the difference is listed under Known issues.
 This is release 1.0: every feature of the requirements is built and runs at the top level, no data corruption or hang is known, and `make pnr` passes for every unit. Its misses are listed under Known issues.
 
 Chunked prefill, the first item of the requirements' later work, is built and
-tested at the top level on this tree, and every unit and the sys glue block of
-this tree passes `make pnr` and `make eqcheck`. `make gate` was not run on it,
-no mutant has been drawn over the chunk lines, and the formal property of the
+tested at the top level on this tree. Every unit and the sys glue block of this
+tree passes `make pnr` and `make eqcheck`, `make synth` of the full top meets
+400 MHz by the synthesis estimate, and `make gate` passes on its netlist. No
+mutant has been drawn over the chunk lines, and the formal property of the
 design review's P5 is not written.
 
 ## Results
@@ -228,7 +229,7 @@ Missed targets, and checks not met or not run:
 - The target of no negative path before the synthesis estimate's repair is missed, by the synthesis step of `make pnr PNR_UNIT=<unit>` on this tree (`near_paths.txt`, one attempt each), in `arn_mrg` (-282.4 ps, into its output converter), `arn_fch` (-255.9 ps, the K port's tag count from its registered read beat), `arn_alloc` (-209.8 ps, from its picked request into the request stage), `arn_bt` (-137.1 ps, the job queue's head into the lookup side's table address), `arn_app` (-94.1 ps, inside its FP8 conversion) and `arn_cmd` (-9.9 ps, its control sequencer's state). `arn_hz`, `arn_csr`, `arn_qk`, `arn_smx`, `arn_pv` and `arn_sys` have none. The estimate meets 400 MHz in every unit, and every layout passes at both corners.
 - `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
 - `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
-- `make gate` was not run on this tree, so the gate-level results in the implementation guide are those of release 1.0. No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
+- No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
 - The full chunk read-rate case, `top_chunk_perf_long`, was not run. Only its short case in `make test` was measured.
 - A rehearsal of `.ci/run` on a clean clone with an empty HOME and all 8 cores, on this tree before the append unit's row address moved to its write head, passed in about 38 minutes while a layout ran beside it: lint 31 s, `make test` 1,707 s (every suite passed but for the four listed tests), `make formal` 156 s, `make mutants` 571 s, coverage 92.0% of lines and 95.0% of branches. No rehearsal on two cores was run, and the full CI time on 8 cores is now past the half-hour aim.
 - No rehearsal of CI on all 8 cores was run on the release 1.0 tree. A two-core rehearsal passed in 41 min 28 s.
@@ -259,6 +260,7 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A remap clears each kept ring page that moves before it writes the page into its new slot, so a step writes up to `R_old` + `R_new` entries. After a failed clear it releases the kept pages that it had already taken out of the table.
 - During a remap, every job of a layer being remapped and every control command waits for the whole walker step, and each such job first waits for the block-table stage to empty. Only jobs of other layers run beside a step.
 - A walker step's table reads share `m_axi_sys` with the descriptor and query reads of jobs of other layers, and its lines can evict theirs from the direct-mapped translation cache, so a job that runs beside a step can find its descriptor read data behind the step's fill beats and its table lines evicted.
+- A walker step starts only once the block-table stage has drained, and a job that arrives during that wait after the four that go first waits for the drain too. A step sends its entry writes only while the translation cache's write queue is empty, so a busy sys write port lengthens a remap. The total time of a remap beside such traffic was not measured.
 - A shrink returns its reservation at the end of the table's step, not at its start, and a failed remap write is reported but not retried.
 - A COMMIT taken within about 68 cycles of a write of a layer's kind, head count or window, or of `NUM_LAYERS`, waits for the grow sum before its check.
 - The pool mover carries single IDs only in cycles with no allocation, and an allocation borrows owed IDs only when enough are owed for all of it.
