@@ -436,8 +436,9 @@ whole page over the doorbell-to-record window.
 The random mix requires its cases of its full seeds together, because the
 design's timing decides which seed reaches which case. The cases that the mix
 posts on purpose at the end of each full seed (a FORK of a faulted parent, a job
-rung after its sequence's ABORT record, a busy CLOSE, a POOL_RESIZE and a busy
-FORK on every ring, an error job of each layer kind on every ring) are still
+rung after its sequence's ABORT record, a busy CLOSE, a POOL_RESIZE, a window
+COMMIT and a busy FORK on every ring, an error job of each layer kind on every
+ring) are still
 reached by some seeds only, where the seed's state leaves no room for them.
 ``test_random_union_of_seeds`` checks every command on every ring over the seeds
 together. After each control command, once every command has its record and no

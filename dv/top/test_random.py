@@ -1034,9 +1034,10 @@ class RandomRun:
         await self.host.doorbell(ring)
         return True
 
-    async def post_commit_window(self, goal_only=False):
+    async def post_commit_window(self, goal_only=False, ring=None):
         """Change the window of a local layer with sequences open; jobs wait until every ring is remapped."""
-        ring = self.rng.randrange(4)
+        if ring is None:
+            ring = self.rng.randrange(4)
         if self.commit_ring is not None or self.controls or self.error_pending or not self.ring_room(ring):
             return False
         host = self.host
@@ -1787,8 +1788,10 @@ class RandomRun:
             self.env.log.info("error job of %s on ring %d: %s after %d tries at the end", cell[0], ring, cell in self.error_cells, tries)
 
     async def reach_ring_cells(self):
-        """Post a POOL_RESIZE and a FORK of a busy sequence on every ring that has had none."""
-        for op, post in (("pool_resize", self.post_pool_resize), ("fork_busy", self.post_fork_busy)):
+        """Post a POOL_RESIZE, a window COMMIT and a FORK of a busy sequence on every ring that has had none."""
+        window = lambda ring: self.post_commit_window(ring=ring)
+        for op, post in (("pool_resize", self.post_pool_resize), ("commit_window", window),
+                         ("fork_busy", self.post_fork_busy)):
             if op not in self.mix:
                 continue
             for ring in range(4):
