@@ -218,10 +218,9 @@ of each unit and the constraints, and `tools/README.rst` describes the tools.
 
 ## Known issues
 
-Failing tests and cover bins, listed in `dv/known_issues.txt`, where they do not fail CI:
+Failing tests, listed in `dv/known_issues.txt`, where they do not fail CI:
 
 - `test_latency_cold` and `test_local_latency_cold` miss the 1,500-cycle target in BF16 (see Results), because the descriptor, block-table and first page-read round trips and the page and output transfers of a cold job come close to the target on their own, as the interface specification's section "Performance targets" sets out. The FP8 cold cases pass.
-- No fixed seed of the random mix reaches the bins `random.abort_outcome[ran]` and `random.error[page_read]` on this tree. The cause was not analysed beyond the changed pipeline timing of the chunk work, and directed tests still run both cases.
 - `test_cow_other_sequences_run` fails because compute and records follow dispatch order by design, so while a copy-on-write waits for its source the records of other sequences' later jobs are held back, although their page data lands on time.
 
 Missed targets, and checks not met or not run:
