@@ -103,8 +103,7 @@ design review's P5 is not written.
 Each figure below was measured by the make target named beside it, on the
 simulation configuration (pools of 2,048 pages, every other size at its
 default). The `make test` figures come from its Verilator runs in a rehearsal of
-`.ci/run` on this tree, before the random mix began to post a window COMMIT on
-every ring at the end of each full seed. The `make sim-verilator-top_perf_long`
+`.ci/run` on this tree. The `make sim-verilator-top_perf_long`
 figure is that of release 1.0 and was not measured again. The requirement's latency case
 is a local job with one sink page and 128 window tokens (S = 4, W = 128, t = 160
 or 161, 8 heads) at 200-cycle read and write-response latency. A global job of
@@ -227,10 +226,9 @@ Missed targets, and checks not met or not run:
 
 - The target of no negative path before the synthesis estimate's repair is missed, by the synthesis step of `make pnr PNR_UNIT=<unit>` on this tree (`near_paths.txt`, one attempt each), in `arn_mrg` (-282.4 ps, into its output converter), `arn_fch` (-255.9 ps, the K port's tag count from its registered read beat), `arn_alloc` (-209.8 ps, from its picked request into the request stage), `arn_bt` (-137.1 ps, the job queue's head into the lookup side's table address), `arn_app` (-94.1 ps, inside its FP8 conversion) and `arn_cmd` (-9.9 ps, its control sequencer's state). `arn_hz`, `arn_csr`, `arn_qk`, `arn_smx`, `arn_pv` and `arn_sys` have none. The estimate meets 400 MHz in every unit, and every layout passes at both corners.
 - `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
-- `top_local_long` and `top_perf_long` were run on the final tree only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
+- The long suites outside CI (`top_local_long`, `top_perf_long`, `top_resize_long`, `top_gaps_long` and `top_chunk_perf_long`) were not run on this tree. On release 1.0, `top_local_long` and `top_perf_long` ran only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
-- The full chunk read-rate case, `top_chunk_perf_long`, was not run. Only its short case in `make test` was measured.
-- A rehearsal of `.ci/run` on a clean clone with an empty HOME and all 8 cores, on this tree before the append unit's row address moved to its write head, passed in about 38 minutes while a layout ran beside it: lint 31 s, `make test` 1,707 s (every suite passed but for the four listed tests), `make formal` 156 s, `make mutants` 571 s, coverage 92.0% of lines and 95.0% of branches. No rehearsal on two cores was run, and the full CI time on 8 cores is now past the half-hour aim.
+- A rehearsal of `.ci/run` on a clean clone of this tree with an empty HOME and all 8 cores, with nothing else running, passed in 29 min 11 s: lint 36 s, `make test` 1,706 s (every test passed but for the three listed ones), `make formal` 172 s, `make mutants` 796 s, coverage 91.9% of lines and 94.9% of branches and all 332 cover-point bins. That is within the half-hour aim by 49 s. No rehearsal on two cores was run on this tree. `make regress` (the simulator's run of every suite) was not run on this tree.
 - No rehearsal of CI on all 8 cores was run on the release 1.0 tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
