@@ -63,6 +63,8 @@ module arn_bt #(
   import arn_pkg::*;
 
   localparam int unsigned USER_W = $bits(bt_lookup_t);
+  // Reads that a walker step keeps unanswered, three lines of the translation cache
+  localparam int unsigned STEP_READS = 48;
   localparam int unsigned RING_LEN_W = 11;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 4;
@@ -177,6 +179,7 @@ module arn_bt #(
   logic acc_write;
   logic acc_start;
   logic acc_client;
+  logic acc_aside;
   logic [SEQ_W-1:0] acc_seq;
   logic [LAYER_W-1:0] acc_layer;
   logic [KVH_W-1:0] acc_kv_head;
@@ -599,6 +602,9 @@ module arn_bt #(
   assign acc_seq = walk_busy ? walk_acc_seq : (port_step ? step_acc_seq : job_acc_seq);
   assign acc_start = !walk_busy && !port_step && job_acc_start;
   assign acc_client = !walk_busy && port_step;
+  // A background walker step keeps to the cache's walker lines; a job's own step fills the lines
+  // that the job reads next
+  assign acc_aside = !walk_busy && port_step && !step_job;
 
   arn_bt_cache #(
       .CFG         (CFG),
@@ -606,17 +612,20 @@ module arn_bt #(
       .sys_rd_rsp_t(sys_rd_rsp_t),
       .sys_wr_req_t(sys_wr_req_t),
       .sys_wr_rsp_t(sys_wr_rsp_t),
-      .USER_W      (USER_W)
+      .USER_W      (USER_W),
+      .ASIDE_READS (STEP_READS)
   ) u_cache (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .drop_i          (gen_bump),
       .drop_seq_i      ((req.op == BT_FORK) ? req.seq2 : req.job.seq),
+      .aside_flush_i   (step_start),
       .acc_valid_i     (acc_valid),
       .acc_ready_o     (acc_ready),
       .acc_write_i     (acc_write),
       .acc_start_i     (acc_start),
       .acc_client_i    (acc_client),
+      .acc_aside_i     (acc_aside),
       .acc_seq_i       (acc_seq),
       .acc_layer_i     (acc_layer),
       .acc_kv_head_i   (acc_kv_head),
@@ -820,7 +829,8 @@ module arn_bt #(
   end
 
   arn_bt_remap #(
-      .USER_W(USER_W)
+      .USER_W(USER_W),
+      .WINDOW(STEP_READS)
   ) u_remap (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

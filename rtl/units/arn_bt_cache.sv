@@ -6,19 +6,26 @@ module arn_bt_cache #(
     parameter type sys_rd_rsp_t = arn_pkg::sys_rd_rsp_t,
     parameter type sys_wr_req_t = arn_pkg::sys_wr_req_t,
     parameter type sys_wr_rsp_t = arn_pkg::sys_wr_rsp_t,
-    parameter int unsigned USER_W = 17
+    parameter int unsigned USER_W = 17,
+    // Reads that a background walker step keeps unanswered at most
+    parameter int unsigned ASIDE_READS = 48
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     // Drop every line of a sequence
     input  logic                                      drop_i,
     input  logic               [  arn_pkg::SEQ_W-1:0] drop_seq_i,
+    // Drop the walker lines as a walker step starts
+    input  logic                                      aside_flush_i,
     // Accesses
     input  logic                                      acc_valid_i,
     output logic                                      acc_ready_o,
     input  logic                                      acc_write_i,
     input  logic                                      acc_start_i,
     input  logic                                      acc_client_i,
+    // Access of a background walker step, which keeps to the walker lines unless its table line
+    // is in a shared line, and whose read result carries no user field
+    input  logic                                      acc_aside_i,
     input  logic               [  arn_pkg::SEQ_W-1:0] acc_seq_i,
     input  logic               [arn_pkg::LAYER_W-1:0] acc_layer_i,
     input  logic               [  arn_pkg::KVH_W-1:0] acc_kv_head_i,
@@ -53,18 +60,23 @@ module arn_bt_cache #(
 
   localparam int unsigned LINE_ENTRIES = 16;
   localparam int unsigned BEATS = 4;
-  localparam int unsigned BANKS = 4;
   localparam int unsigned LINES = CFG.TC_ENTRIES / LINE_ENTRIES;
-  localparam int unsigned IDX_W = $clog2(LINES);
-  localparam int unsigned WORDS = LINES * BEATS;
-  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned HASH_W = $clog2(LINES);
+  // Walker lines follow the shared lines, so a walker step never evicts a line that a job has
+  // filled. The other unanswered reads of a step span at most five table lines (four, and the
+  // first line of the table at the ring's wrap) and its unanswered writes three, so with six
+  // lines, any of which takes any table line, a new table line finds one that nothing waits on,
+  // or one whose fill ends within its last beats.
+  localparam int unsigned ASIDE_LINES = 6;
+  localparam int unsigned SIDE_W = $clog2(ASIDE_LINES);
+  localparam int unsigned ALL_LINES = LINES + ASIDE_LINES;
+  localparam int unsigned IDX_W = $clog2(ALL_LINES);
   localparam int unsigned LNUM_W = LPAGE_W - 4;
   localparam int unsigned LADDR_W = ADDR_W - 6;
   localparam int unsigned PIN_W = 7;
   localparam int unsigned WAIT_DEPTH = 64;
   localparam int unsigned FILL_DEPTH = 8;
   localparam int unsigned WR_DEPTH = 16;
-  localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned RES_DEPTH = 4;
   localparam int unsigned WRP_W = $clog2(WR_DEPTH + 1);
   localparam int unsigned MARK_W = $clog2(WR_DEPTH) + 2;
@@ -87,6 +99,7 @@ module arn_bt_cache #(
     logic               write;
     logic               start;
     logic               client;
+    logic               aside;
     logic [SEQ_W-1:0]   seq;
     logic [LAYER_W-1:0] layer;
     logic [KVH_W-1:0]   kv_head;
@@ -106,11 +119,13 @@ module arn_bt_cache #(
     logic [USER_W-1:0] user;
   } wait_t;
 
+  // A read of a background walker step, which waits apart from the jobs' reads. A step's results
+  // carry no user field, because a step takes its results in order.
   typedef struct packed {
-    logic [ADDR_W-1:0]     addr;
-    bt_entry_t             data;
-    logic [SYS_STRB_W-1:0] strb;
-  } wr_t;
+    logic [IDX_W-1:0] idx;
+    logic [1:0]       word;
+    logic [1:0]       bank;
+  } side_wait_t;
 
   typedef struct packed {
     bt_entry_t         entry;
@@ -118,6 +133,11 @@ module arn_bt_cache #(
     logic              client;
     logic [USER_W-1:0] user;
   } res_t;
+
+  // Walker lines take the indices from LINES on
+  function automatic logic is_side(logic [IDX_W-1:0] idx);
+    return (32'(idx) >= LINES);
+  endfunction
 
   // Registered input
   acc_t acc_in;
@@ -136,6 +156,7 @@ module arn_bt_cache #(
   assign acc_in.write = acc_write_i;
   assign acc_in.start = acc_start_i;
   assign acc_in.client = acc_client_i;
+  assign acc_in.aside = acc_aside_i;
   assign acc_in.seq = acc_seq_i;
   assign acc_in.layer = acc_layer_i;
   assign acc_in.kv_head = acc_kv_head_i;
@@ -159,37 +180,77 @@ module arn_bt_cache #(
   );
 
   // Line state
-  line_state_e [LINES-1:0] state_q;
-  tag_t [LINES-1:0] tag_q;
-  logic [LINES-1:0][PIN_W-1:0] pins_q;
-  logic [LINES-1:0][WRP_W-1:0] wr_pend_q;
-  logic [LINES-1:0][LINE_ENTRIES-1:0] mask_q;
-  logic [LINES-1:0] stale_q;
-  logic [LINES-1:0][BEATS-1:0] beat_err_q;
+  line_state_e [ALL_LINES-1:0] state_q;
+  tag_t [ALL_LINES-1:0] tag_q;
+  logic [ALL_LINES-1:0][PIN_W-1:0] pins_q;
+  logic [ALL_LINES-1:0][WRP_W-1:0] wr_pend_q;
+  logic [ALL_LINES-1:0][LINE_ENTRIES-1:0] mask_q;
+  logic [ALL_LINES-1:0] stale_q;
+  logic [ALL_LINES-1:0][BEATS-1:0] beat_err_q;
 
   // Form index and tag
   tag_t s1_tag;
   logic [IDX_W-1:0] s1_idx;
+  logic [HASH_W-1:0] s1_hash;
+  logic [IDX_W-1:0] s1_home;
+  logic [IDX_W-1:0] s1_side;
   logic [LNUM_W-1:0] s1_lnum;
+  logic s1_home_hit;
+  logic s1_on_side;
 
   assign s1_lnum = s1.lpage[LPAGE_W-1:4];
   assign s1_tag.seq = s1.seq;
   assign s1_tag.layer = s1.layer;
   assign s1_tag.kv_head = s1.kv_head;
   assign s1_tag.lnum = s1_lnum;
-  assign s1_idx = IDX_W'(s1_lnum) ^ IDX_W'(s1.seq) ^ IDX_W'({s1.layer, 1'b0}) ^
-      IDX_W'({s1.kv_head, 2'b00});
+  assign s1_hash = HASH_W'(s1_lnum) ^ HASH_W'(s1.seq) ^ HASH_W'({s1.layer, 1'b0}) ^
+      HASH_W'({s1.kv_head, 2'b00});
+  assign s1_home = IDX_W'(s1_hash);
+
+  // A walker step's access takes the shared line that holds its table line, so a table line is
+  // never in two lines, and otherwise the walker line that holds it, or else an empty walker line,
+  // or else the first that nothing waits on
+  logic [ASIDE_LINES-1:0] side_match;
+  logic [ASIDE_LINES-1:0] side_empty;
+  logic [ASIDE_LINES-1:0] side_free;
+  logic [SIDE_W-1:0] side_pick;
+
+  for (genvar j = 0; j < ASIDE_LINES; j++) begin : g_side_pick
+    assign side_match[j] = (state_q[LINES+j] != LN_INV) && (tag_q[LINES+j] == s1_tag);
+    assign side_empty[j] = (state_q[LINES+j] == LN_INV) && (pins_q[LINES+j] == '0) &&
+        (wr_pend_q[LINES+j] == '0);
+    assign side_free[j] = (state_q[LINES+j] != LN_PEND) && (pins_q[LINES+j] == '0) &&
+        (wr_pend_q[LINES+j] == '0);
+  end
+
+  always_comb begin
+    side_pick = '0;
+    for (int j = ASIDE_LINES - 1; j >= 0; j--) begin
+      if (side_free[j]) side_pick = SIDE_W'(j);
+    end
+    for (int j = ASIDE_LINES - 1; j >= 0; j--) begin
+      if (side_empty[j]) side_pick = SIDE_W'(j);
+    end
+    for (int j = 0; j < ASIDE_LINES; j++) begin
+      if (side_match[j]) side_pick = SIDE_W'(j);
+    end
+  end
+
+  assign s1_side = IDX_W'(LINES) + IDX_W'(side_pick);
+  assign s1_home_hit = (state_q[s1_home] != LN_INV) && (tag_q[s1_home] == s1_tag);
+  assign s1_on_side = s1.aside && !s1_home_hit;
+  assign s1_idx = s1_on_side ? s1_side : s1_home;
 
   // Lines that an earlier job has written
   logic [MARK_W-1:0] wr_sent_q;
   logic [MARK_W-1:0] wr_back_q;
   logic [MARK_W-1:0] start_mark_q;
-  logic [LINES-1:0] older_q;
-  logic [LINES-1:0] line_busy;
+  logic [ALL_LINES-1:0] older_q;
+  logic [ALL_LINES-1:0] line_busy;
   logic s1_hold;
   logic [MARK_W-1:0] s1_mark;
 
-  for (genvar i = 0; i < LINES; i++) begin : g_line_busy
+  for (genvar i = 0; i < ALL_LINES; i++) begin : g_line_busy
     assign line_busy[i] = (wr_pend_q[i] != '0);
   end
 
@@ -209,9 +270,10 @@ module arn_bt_cache #(
   logic s1_rd_go;
   logic s1_wr_go;
   logic wait_in_ready;
+  logic side_in_ready;
+  logic flush_q;
   logic fill_in_ready;
-  logic wq_in_ready;
-  logic wline_in_ready;
+  logic wr_in_ready;
   logic ar_valid_q;
   logic ar_free;
   logic s1_resources;
@@ -219,17 +281,19 @@ module arn_bt_cache #(
 
   assign s1_state = state_q[s1_idx];
   assign s1_beat_err = beat_err_q[s1_idx][s1.lpage[3:2]];
-  assign s1_hit = (s1_state != LN_INV) && (tag_q[s1_idx] == s1_tag);
+  assign s1_hit = s1_on_side ? (side_match != '0) : s1_home_hit;
   assign s1_evictable = (pins_q[s1_idx] == '0) && (wr_pend_q[s1_idx] == '0) &&
       (s1_state != LN_PEND);
   // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
   // flight waits for its fill and takes that beat's outcome.
   assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || stale_q[s1_idx];
   // An entry write waits while a fill beat lands, so the bank write ports never collide
-  assign s1_resources = s1.write ? (wq_in_ready && wline_in_ready && !sys_rd_rsp_i.r_valid &&
+  // A walker line is used only once the lines of the last step are dropped
+  assign s1_resources = s1.write ? (wr_in_ready && !sys_rd_rsp_i.r_valid &&
                                     (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)))
-                                 : (wait_in_ready && (pins_q[s1_idx] != '1));
-  assign s1_go = s1_valid && s1_resources &&
+                                 : ((s1.aside ? side_in_ready : wait_in_ready) &&
+                                    (pins_q[s1_idx] != '1));
+  assign s1_go = s1_valid && s1_resources && !(s1_on_side && flush_q) &&
       (!s1_need_fill || (s1_evictable && fill_in_ready && ar_free));
   assign s1_alloc = s1_go && s1_need_fill;
   assign s1_rd_go = s1_go && !s1.write;
@@ -310,49 +374,38 @@ module arn_bt_cache #(
     end
   end
 
-  // Entry banks, one 32-bit entry of each beat per bank
-  logic [BANKS-1:0] bank_we;
-  logic [BANKS-1:0][WORD_W-1:0] bank_waddr;
-  logic [BANKS-1:0][31:0] bank_wdata;
-  logic [BANKS-1:0][31:0] bank_rdata;
+  // Entry banks of the shared and the walker lines
   logic rd_en;
-  logic [WORD_W-1:0] rd_addr;
-  logic [WORD_W-1:0] fill_word;
-  logic [WORD_W-1:0] upd_word;
-  logic [3:0] fill_mask;
+  logic [IDX_W-1:0] rd_idx;
+  logic [3:0] rd_entry;
+  bt_entry_t rd_data;
+  logic [3:0] fill_keep;
 
-  assign fill_word = {fill_idx, beat_q};
-  assign upd_word  = {s1_idx, s1.lpage[3:2]};
-  assign fill_mask = mask_q[fill_idx][beat_q*4+:4];
+  // Keep the bytes of a failed beat out of the line, and the entries written during the fill
+  assign fill_keep = beat_ok ? ~mask_q[fill_idx][beat_q*4+:4] : 4'b0;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    always_comb begin
-      bank_we[b] = 1'b0;
-      bank_waddr[b] = fill_word;
-      bank_wdata[b] = sys_rd_rsp_i.r.data[b*32+:32];
-      // Keep the bytes of a failed beat out of the line, and the entries written during the fill
-      if (r_fire) begin
-        bank_we[b] = !fill_mask[b] && beat_ok;
-      end else if (s1_wr_go && (s1.lpage[1:0] == 2'(b))) begin
-        bank_we[b] = 1'b1;
-        bank_waddr[b] = upd_word;
-        bank_wdata[b] = s1.data;
-      end
-    end
-
-    arn_ram_1r1w #(
-        .WORDS(WORDS),
-        .WIDTH(32)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .we_i   (bank_we[b]),
-        .waddr_i(bank_waddr[b]),
-        .wdata_i(bank_wdata[b]),
-        .re_i   (rd_en),
-        .raddr_i(rd_addr),
-        .rdata_o(bank_rdata[b])
-    );
-  end
+  arn_bt_cache_data #(
+      .LINES      (LINES),
+      .ASIDE_LINES(ASIDE_LINES),
+      .IDX_W      (IDX_W),
+      .DATA_W     ($bits(sys_rd_rsp_i.r.data))
+  ) u_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .fill_i     (r_fire),
+      .fill_idx_i (fill_idx),
+      .fill_beat_i(beat_q),
+      .fill_keep_i(fill_keep),
+      .fill_data_i(sys_rd_rsp_i.r.data),
+      .upd_i      (s1_wr_go),
+      .upd_idx_i  (s1_idx),
+      .upd_entry_i(s1.lpage[3:0]),
+      .upd_data_i (s1.data),
+      .rd_i       (rd_en),
+      .rd_idx_i   (rd_idx),
+      .rd_entry_i (rd_entry),
+      .rd_data_o  (rd_data)
+  );
 
   // Waiting reads, in access order
   wait_t wait_in;
@@ -376,7 +429,7 @@ module arn_bt_cache #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (s1_rd_go && !s1_direct),
+      .in_valid_i (s1_rd_go && !s1_direct && !s1.aside),
       .in_ready_o (wait_in_ready),
       .in_data_i  (wait_in),
       .out_valid_o(wait_valid),
@@ -385,7 +438,36 @@ module arn_bt_cache #(
       .count_o    (wait_count)
   );
 
-  // Block address of each line, for a line read again under its waiting reads
+  // Reads of a background walker step, in access order, whether in a walker line or in a shared
+  // line. A step keeps at most ASIDE_READS reads unanswered, so a read never waits for room here.
+  side_wait_t side_in;
+  side_wait_t side_head;
+  logic side_valid;
+  logic side_pop;
+  logic [IDX_W-1:0] side_head_idx;
+
+  assign side_in.idx  = s1_idx;
+  assign side_in.word = s1.lpage[3:2];
+  assign side_in.bank = s1.lpage[1:0];
+  assign side_head_idx = side_head.idx;
+
+  arn_fifo #(
+      .T    (side_wait_t),
+      .DEPTH(ASIDE_READS)
+  ) u_side_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (s1_rd_go && s1.aside),
+      .in_ready_o (side_in_ready),
+      .in_data_i  (side_in),
+      .out_valid_o(side_valid),
+      .out_ready_i(side_pop),
+      .out_data_o (side_head),
+      .count_o    ()
+  );
+
+  // Block address of each shared line, for a line read again under its waiting reads
   logic [IDX_W-1:0] head_laddr_idx_q;
   logic head_laddr_live_q;
 
@@ -394,11 +476,11 @@ module arn_bt_cache #(
       .WIDTH(LADDR_W)
   ) u_line_addr (
       .clk_i  (clk_i),
-      .we_i   (s1_alloc),
-      .waddr_i(s1_idx),
+      .we_i   (s1_alloc && !s1_on_side),
+      .waddr_i(HASH_W'(s1_idx)),
       .wdata_i(s1_laddr),
       .re_i   (1'b1),
-      .raddr_i(wait_head.idx),
+      .raddr_i(HASH_W'(wait_head.idx)),
       .rdata_o(head_laddr)
   );
 
@@ -420,7 +502,6 @@ module arn_bt_cache #(
   logic [RES_CNT_W-1:0] res_count;
   logic r1_valid_q;
   logic r1_err_q;
-  logic [1:0] r1_bank_q;
   logic r1_client_q;
   logic [USER_W-1:0] r1_user_q;
   logic res_in_ready;
@@ -450,11 +531,35 @@ module arn_bt_cache #(
       (head_laddr_idx_q == wait_head.idx) &&
       (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
       fill_in_ready;
-  // A hit on a landed line with nothing waiting and no earlier job's write is read at once
+  // A hit on a landed shared line with nothing waiting and no earlier job's write is read at once
   assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill && !s1_hold &&
-      (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
-  assign rd_en = wait_pop || (s1_rd_go && s1_direct);
-  assign rd_addr = wait_pop ? {wait_head.idx, wait_head.word} : {s1_idx, s1.lpage[3:2]};
+      !s1.aside && (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
+
+  // A walker step's read takes the result stage in a cycle that the jobs' reads leave, so it
+  // never holds up a job's read
+  logic side_state_val;
+  logic side_landed;
+  logic side_beat_err;
+
+  assign side_state_val = (state_q[side_head_idx] == LN_VAL);
+  assign side_landed = fill_valid && (fill_idx == side_head_idx) && (side_head.word < beat_q);
+  assign side_beat_err = beat_err_q[side_head_idx][side_head.word];
+  assign side_pop = side_valid && (side_state_val || side_landed) && !wait_pop &&
+      !(s1_valid && !s1.write && s1_direct) && (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
+  assign rd_en = wait_pop || side_pop || (s1_rd_go && s1_direct);
+
+  always_comb begin
+    if (wait_pop) begin
+      rd_idx = wait_head.idx;
+      rd_entry = {wait_head.word, wait_head.bank};
+    end else if (side_pop) begin
+      rd_idx = side_head.idx;
+      rd_entry = {side_head.word, side_head.bank};
+    end else begin
+      rd_idx = s1_idx;
+      rd_entry = s1.lpage[3:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,18 +572,20 @@ module arn_bt_cache #(
   always_ff @(posedge clk_i) begin
     if (wait_pop) begin
       r1_err_q    <= head_beat_err;
-      r1_bank_q   <= wait_head.bank;
       r1_client_q <= wait_head.client;
       r1_user_q   <= wait_head.user;
+    end else if (side_pop) begin
+      r1_err_q    <= side_beat_err;
+      r1_client_q <= 1'b1;
+      r1_user_q   <= '0;
     end else if (rd_en) begin
       r1_err_q    <= 1'b0;
-      r1_bank_q   <= s1.lpage[1:0];
       r1_client_q <= s1.client;
       r1_user_q   <= s1.user;
     end
   end
 
-  assign res_in.entry  = bank_rdata[r1_bank_q];
+  assign res_in.entry  = rd_data;
   assign res_in.err    = r1_err_q;
   assign res_in.client = r1_client_q;
   assign res_in.user   = r1_user_q;
@@ -515,103 +622,41 @@ module arn_bt_cache #(
   assign res_user_o   = res_out.user;
   assign res_client_o = res_out.client;
 
-  // Entry writes on the sys write client, one strobed beat each
-  wr_t wq_in;
-  wr_t wq_head;
-  logic wq_valid;
-  logic wq_pop;
-  logic aw_done_q;
-  logic w_done_q;
-  logic aw_fire;
-  logic w_fire;
+  // Entry writes on the sys write client
   logic b_fire;
-  logic wline_valid;
   logic [IDX_W-1:0] wline_idx;
-  logic wline_client;
   logic [$clog2(WR_DEPTH+1)-1:0] wline_count;
-  logic wr_err_q;
 
-  assign wq_in.addr = {s1.table_addr[ADDR_W-1:4] + (ADDR_W - 4)'(s1.lpage[LPAGE_W-1:2]), 4'b0};
-  assign wq_in.data = s1.data;
-  assign wq_in.strb = SYS_STRB_W'(4'hF) << (4 * s1.lpage[1:0]);
-
-  arn_fifo #(
-      .T    (wr_t),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s1_wr_go),
-      .in_ready_o (wq_in_ready),
-      .in_data_i  (wq_in),
-      .out_valid_o(wq_valid),
-      .out_ready_i(wq_pop),
-      .out_data_o (wq_head),
-      .count_o    ()
+  arn_bt_cache_wr #(
+      .sys_wr_req_t(sys_wr_req_t),
+      .sys_wr_rsp_t(sys_wr_rsp_t),
+      .IDX_W       (IDX_W),
+      .WR_DEPTH    (WR_DEPTH)
+  ) u_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .live_i       (live_q),
+      .wr_valid_i   (s1_wr_go),
+      .wr_ready_o   (wr_in_ready),
+      .wr_table_i   (s1.table_addr),
+      .wr_lpage_i   (s1.lpage),
+      .wr_data_i    (s1.data),
+      .wr_client_i  (s1.client),
+      .wr_idx_i     (s1_idx),
+      .done_o       (b_fire),
+      .done_err_o   (wr_done_err_o),
+      .done_client_o(wr_done_client_o),
+      .done_idx_o   (wline_idx),
+      .pending_o    (wline_count),
+      .idle_o       (wr_idle_o),
+      .queue_empty_o(wr_queue_empty_o),
+      .err_o        (wr_err_o),
+      .err_clear_i  (wr_err_clear_i),
+      .sys_wr_req_o (sys_wr_req_o),
+      .sys_wr_rsp_i (sys_wr_rsp_i)
   );
 
-  // Lines and clients of the writes awaiting their response, in issue order
-  arn_fifo #(
-      .T    (logic [IDX_W:0]),
-      .DEPTH(WR_DEPTH)
-  ) u_wline_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s1_wr_go),
-      .in_ready_o (wline_in_ready),
-      .in_data_i  ({s1.client, s1_idx}),
-      .out_valid_o(wline_valid),
-      .out_ready_i(b_fire),
-      .out_data_o ({wline_client, wline_idx}),
-      .count_o    (wline_count)
-  );
-
-  assign aw_fire = wq_valid && !aw_done_q && sys_wr_rsp_i.aw_ready;
-  assign w_fire  = wq_valid && !w_done_q && sys_wr_rsp_i.w_ready;
-  assign wq_pop  = wq_valid && (aw_done_q || aw_fire) && (w_done_q || w_fire);
-  assign b_fire  = sys_wr_rsp_i.b_valid && live_q;
   assign wr_done_o = b_fire;
-  assign wr_done_err_o = (sys_wr_rsp_i.b_resp != RESP_OKAY);
-  assign wr_done_client_o = wline_client;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
-    end else if (wq_pop) begin
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
-    end else begin
-      if (aw_fire) aw_done_q <= 1'b1;
-      if (w_fire) w_done_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    sys_wr_req_o = '0;
-    sys_wr_req_o.aw_valid = wq_valid && !aw_done_q;
-    sys_wr_req_o.aw.addr = wq_head.addr;
-    sys_wr_req_o.aw.len = 8'd0;
-    sys_wr_req_o.w_valid = wq_valid && !w_done_q;
-    sys_wr_req_o.w.data = {BANKS{wq_head.data}};
-    sys_wr_req_o.w.strb = wq_head.strb;
-    sys_wr_req_o.w.last = 1'b1;
-    sys_wr_req_o.b_ready = live_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_err_q <= 1'b0;
-    end else if (b_fire && (sys_wr_rsp_i.b_resp != RESP_OKAY)) begin
-      wr_err_q <= 1'b1;
-    end else if (wr_err_clear_i) begin
-      wr_err_q <= 1'b0;
-    end
-  end
-
-  assign wr_err_o = wr_err_q;
 
   // Count the writes sent and answered, and mark the lines that a job finds written at its start
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -633,22 +678,40 @@ module arn_bt_cache #(
   end
 
   // Count pins and writes per line
-  logic [LINES-1:0] pin_up;
-  logic [LINES-1:0] pin_down;
-  logic [LINES-1:0] wr_up;
-  logic [LINES-1:0] wr_down;
+  logic [ALL_LINES-1:0] pin_up;
+  logic [ALL_LINES-1:0] pin_down;
+  logic [ALL_LINES-1:0] wr_up;
+  logic [ALL_LINES-1:0] wr_down;
 
-  for (genvar i = 0; i < LINES; i++) begin : g_line_evt
+  for (genvar i = 0; i < ALL_LINES; i++) begin : g_line_evt
     assign pin_up[i] = s1_rd_go && !s1_direct && (s1_idx == IDX_W'(i));
-    assign pin_down[i] = wait_pop && (wait_head.idx == IDX_W'(i));
+    assign pin_down[i] = (wait_pop && (wait_head.idx == IDX_W'(i))) ||
+        (side_pop && (side_head_idx == IDX_W'(i)));
     assign wr_up[i] = s1_wr_go && (s1_idx == IDX_W'(i));
     assign wr_down[i] = b_fire && (wline_idx == IDX_W'(i));
+  end
+
+  // Drop the walker lines of the last step once none of them fills, before the new step uses one.
+  // The last step's reads have all been answered and the stage has every entry write answered
+  // when a step starts, so no walker line has a read waiting or a write unanswered.
+  logic [ASIDE_LINES-1:0] side_filling;
+  logic flush_go;
+
+  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_filling
+    assign side_filling[i] = (state_q[LINES+i] == LN_PEND);
+  end
+
+  assign flush_go = (flush_q || aside_flush_i) && (side_filling == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_q <= 1'b0;
+    else flush_q <= (flush_q || aside_flush_i) && !flush_go;
   end
 
   // Update line state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned i = 0; i < LINES; i++) begin
+      for (int unsigned i = 0; i < ALL_LINES; i++) begin
         state_q[i] <= LN_INV;
         tag_q[i] <= '0;
         pins_q[i] <= '0;
@@ -658,7 +721,7 @@ module arn_bt_cache #(
         beat_err_q[i] <= '0;
       end
     end else begin
-      for (int unsigned i = 0; i < LINES; i++) begin
+      for (int unsigned i = 0; i < ALL_LINES; i++) begin
         pins_q[i] <= pins_q[i] + PIN_W'(pin_up[i]) - PIN_W'(pin_down[i]);
         wr_pend_q[i] <= wr_pend_q[i] + WRP_W'(wr_up[i]) - WRP_W'(wr_down[i]);
 
@@ -671,7 +734,7 @@ module arn_bt_cache #(
 
         // Read a line again from memory once an entry write to it has failed, whoever wrote it and
         // whether or not its fill has landed, so the line never keeps a value that memory lacks
-        if (b_fire && (sys_wr_rsp_i.b_resp != RESP_OKAY) && (wline_idx == IDX_W'(i))) begin
+        if (b_fire && wr_done_err_o && (wline_idx == IDX_W'(i))) begin
           stale_q[i] <= 1'b1;
         end
 
@@ -679,6 +742,10 @@ module arn_bt_cache #(
         // is read afresh. The walker drops only with no fill in flight, so no pending line is hit.
         if (drop_i && (tag_q[i].seq == drop_seq_i) && (state_q[i] != LN_PEND)) begin
           state_q[i] <= LN_INV;
+        end
+        if (flush_go && (i >= LINES)) begin
+          state_q[i] <= LN_INV;
+          stale_q[i] <= 1'b0;
         end
 
         // Clear the mark when the line is filled again
@@ -705,10 +772,8 @@ module arn_bt_cache #(
     end
   end
 
-  assign idle_o = !s1_valid && !wait_valid && !r1_valid_q && !res_q_valid && !fill_valid &&
-      !ar_valid_q;
-  assign wr_idle_o = !wline_valid && !wq_valid;
-  assign wr_queue_empty_o = !wq_valid;
+  assign idle_o = !s1_valid && !wait_valid && !side_valid && !r1_valid_q && !res_q_valid &&
+      !fill_valid && !ar_valid_q;
 
   // Unused fields
   logic unused;
@@ -738,8 +803,6 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> (sys_rd_rsp_i.r.last == fill_last));
   a_fill_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid |-> fill_state == LN_PEND);
-  a_b_has_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_wr_rsp_i.b_valid |-> wline_valid);
   a_stale_not_direct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !stale_q[s1_idx]);
   a_stale_head_waits :
@@ -761,13 +824,13 @@ module arn_bt_cache #(
   a_drop_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |-> idle_o);
   logic [SEQ_W-1:0] dropped_seq_q;
-  logic [LINES-1:0] dropped_live;
+  logic [ALL_LINES-1:0] dropped_live;
 
   always_ff @(posedge clk_i) begin
     if (drop_i) dropped_seq_q <= drop_seq_i;
   end
 
-  for (genvar i = 0; i < LINES; i++) begin : g_dropped
+  for (genvar i = 0; i < ALL_LINES; i++) begin : g_dropped
     assign dropped_live[i] = (state_q[i] != LN_INV) && (tag_q[i].seq == dropped_seq_q);
   end
 
@@ -775,7 +838,7 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |=> dropped_live == '0);
   // A failed fill beat writes no byte into the line, and each answer carries its own beat's outcome
   a_fail_beat_unwritten :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && !beat_ok |-> !(|bank_we));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && !beat_ok |-> (fill_keep == 4'b0));
   a_fail_beat_not_direct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_beat_err);
   a_fail_beat_answered :
@@ -805,12 +868,48 @@ module arn_bt_cache #(
       $stable(
       sys_rd_req_o.ar
   ));
-  a_aw_hold :
+  // A walker step's reads wait apart and are never held, a walker line of the last step is dropped
+  // with nothing waiting on it, and only a walker step uses one
+  logic [ASIDE_LINES-1:0] side_busy;
+
+  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_busy
+    assign side_busy[i] = (pins_q[LINES+i] != '0) || (wr_pend_q[LINES+i] != '0);
+  end
+
+  a_side_one_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && s1.aside |-> $onehot0(side_match));
+  logic [ASIDE_LINES-1:0] side_ending;
+
+  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_ending
+    assign side_ending[i] = (state_q[LINES+i] == LN_PEND) && (pins_q[LINES+i] == '0) &&
+        (wr_pend_q[LINES+i] == '0);
+  end
+
+  a_side_line_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_wr_req_o.aw_valid && !sys_wr_rsp_i.aw_ready |=> sys_wr_req_o.aw_valid &&
-      $stable(
-      sys_wr_req_o.aw
-  ));
+      s1_valid && s1_on_side && (side_match == '0) |-> (side_free | side_ending) != '0);
+  a_side_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid && s1.aside && !s1.write |-> side_in_ready);
+  a_side_head_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_valid |-> pins_q[side_head_idx] != '0);
+  a_side_head_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_valid |-> !stale_q[side_head_idx]);
+  a_side_pop_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_pop && !side_state_val |-> side_landed);
+  a_side_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_pop |-> !wait_pop && !(s1_rd_go && s1_direct));
+  a_side_only_aside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && !s1.aside |-> !is_side(s1_idx));
+  a_flush_between_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aside_flush_i |-> !(s1_valid && s1.aside) && !side_valid && (side_busy == '0));
+  a_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_go |-> side_busy == '0);
+  a_wait_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid |-> !is_side(wait_head.idx));
 `endif
 
 endmodule

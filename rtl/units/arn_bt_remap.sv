@@ -1,7 +1,9 @@
 // Ring remap of one local table
 
 module arn_bt_remap #(
-    parameter int unsigned USER_W = 29
+    parameter int unsigned USER_W = 29,
+    // Reads kept unanswered, three cache lines, so a long ring is read at the fill rate
+    parameter int unsigned WINDOW = 48
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -60,8 +62,6 @@ module arn_bt_remap #(
   localparam int unsigned KEEP_WORDS = 2048;
   localparam int unsigned KEEP_AW = $clog2(KEEP_WORDS);
   localparam int unsigned KEEP_W = PAGE_ID_W + 2;
-  // Keep three cache lines of reads in flight, so a long ring is read at the fill rate
-  localparam int unsigned WINDOW = 48;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
   localparam int unsigned WR_DEPTH = 32;
   // Leave four of the cache's sixteen unanswered writes to jobs of other tables
@@ -698,9 +698,9 @@ module arn_bt_remap #(
   a_result_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       res_valid_i && busy_o |-> (state_q == M_HEAD_RES) || (state_q == M_SCAN));
-  a_scan_order :
+  a_scan_answers_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == M_SCAN) && res_fire |-> 32'(res_user_i) >= RING_ENTRY);
+      (state_q == M_SCAN) && res_fire |-> (out_q != '0));
   a_slot_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_done |-> slot_value < new_len_q);
