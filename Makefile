@@ -16,7 +16,7 @@ RTL_FILES = $(addprefix rtl/,$(shell cat rtl/arn.f))
 # that make -j starts them first. The longest test modules are split into parts
 # (see SPLITS below), so that no suite holds up the end of a run
 SUITES = top_random_505 top_random_909 top_random_808 top_resize_pool top_local_1 top_local top_resize_pool_1 \
-  top_chunk_1 top_chunk_3 top_chunk_2 top_chunk top_chunk_errors_1 top_chunk_errors_2 top_chunk_errors top_chunk_perf top_random_chunk_1 top_random_chunk_2 top_fork top_accounting top_epoch_load top_epoch_load_2 top_epoch_load_1 top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
+  top_chunk_1 top_chunk_3 top_chunk_2 top_chunk top_chunk_errors_1 top_chunk_errors_2 top_chunk_errors top_chunk_perf top_random_chunk_1 top_random_chunk_2 top_fork top_accounting top_epoch_load top_epoch_load_2 top_epoch_load_1 top_epoch_load_3 top_cow top_fp8 top_resize_1 top_resize top top_local_2 top_epochs top_gaps top_errors_3 top_resize_3 \
   top_random_global top_random_606 top_resize_2 top_local_3 top_local_4 top_perf top_2 top_rings top_fp8_2 \
   top_1 top_resize_pool_2 top_epochs_1 top_gaps_1 top_errors top_random_404 top_errors_2 top_errors_1 \
   top_fp8_1 top_random_union unit_qk_smx unit_qk_smx_small unit_alloc_hz unit_csr unit_cmd
@@ -145,6 +145,7 @@ SPLIT_top_2 = test_latency_cold test_latency_cold_no_slower_than_release test_in
 SPLIT_top_epochs_1 = test_commit_ack_output_traffic
 SPLIT_top_epoch_load_1 = test_commit_ack_under_load_slow_writes
 SPLIT_top_epoch_load_2 = test_epoch_change_no_bubble_under_load
+SPLIT_top_epoch_load_3 = test_shrink_remap_no_bubble_shared_lines
 SPLIT_top_resize_pool_1 = test_m2_resize_back_and_forth
 SPLIT_top_resize_pool_2 = test_r11_ack_every_change
 SPLIT_top_chunk_1 = test_chunk_vs_tokens_global_fp8

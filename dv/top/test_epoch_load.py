@@ -83,8 +83,9 @@ async def fresh_run(env, seed, sys, kv, pause):
     env.irq_rise.clear()
 
 
-async def start_host(env, seed, layers, global_size, local_size, rings):
-    host = ResizeHost(env, global_size=global_size, local_size=local_size, seed=seed, ring_log2=RING_LOG2)
+async def start_host(env, seed, layers, global_size, local_size, rings, bt_log2=8):
+    host = ResizeHost(env, global_size=global_size, local_size=local_size, seed=seed, ring_log2=RING_LOG2,
+                      bt_log2=bt_log2)
     env.host = host
     await host.configure(layers)
     for ring in rings:
@@ -268,8 +269,11 @@ def table_traffic(host, monitor, seqs, layer, since):
 
 
 async def bubble_run(env, dut, kind, long_seqs=(1,), slow_jobs=True, period=BUBBLE_PERIOD, rounds=BUBBLE_ROUNDS,
-                     local_size=256, sample_remap=False):
+                     local_size=256, sample_remap=False, bt_log2=8, lead=20):
     """Ring 0 runs one command, behind two long jobs if slow_jobs, while rings 1 and 2 get a job every period cycles.
+
+    The first round is rung lead cycles after the command's doorbell, and the
+    tables are 2^bt_log2 bytes.
 
     Returns, per job of rings 1 and 2 in posting order, the cycles from the
     acceptance of its doorbell write to the AR of its new K or V read, and the
@@ -280,7 +284,7 @@ async def bubble_run(env, dut, kind, long_seqs=(1,), slow_jobs=True, period=BUBB
     await fresh_run(env, 42, ((40, 40), (40, 40)), ((60, 60), (60, 60)), 0.0)
     three = kind in ("shrink", "nop, three layers")
     layers = [global_layer(), local_layer(4, 64)] + ([local_layer(0, 1024)] if three else [])
-    host = await start_host(env, 42, layers, 128, local_size, (0, 1, 2))
+    host = await start_host(env, 42, layers, 128, local_size, (0, 1, 2), bt_log2=bt_log2)
     monitor = SysMonitor(dut)
     others = [(2, 1), (3, 2)]
     await open_all(host, [(seq, 700, 0) for seq in long_seqs] + [(seq, 40, ring) for seq, ring in others])
@@ -315,7 +319,7 @@ async def bubble_run(env, dut, kind, long_seqs=(1,), slow_jobs=True, period=BUBB
     streamed = []
     samples = []
     for round_ in range(rounds):
-        due = start + 20 + round_ * period
+        due = start + lead + round_ * period
         if sample_remap:
             samples.append(await remap_sample(host, due - SAMPLE_LEAD))
         if cycle() < due:
@@ -325,7 +329,7 @@ async def bubble_run(env, dut, kind, long_seqs=(1,), slow_jobs=True, period=BUBB
         streamed.append(post_job(host, 3, 40 + round_, 0, 2, 4, banks))
         await host.doorbell(2)
     if sample_remap:
-        samples.append(await remap_sample(host, start + 20 + rounds * period - SAMPLE_LEAD))
+        samples.append(await remap_sample(host, start + lead + rounds * period - SAMPLE_LEAD))
     end = cycle()
     writes = [(at - start, address) for at, address in monitor.register_writes if start <= at <= end]
     remap_rounds = [round_ for round_ in range(rounds) if samples and samples[round_][1] and samples[round_ + 1][1]]
@@ -353,6 +357,11 @@ async def bubble_run(env, dut, kind, long_seqs=(1,), slow_jobs=True, period=BUBB
         env.log.info("BUBBLE %s: %d sys bursts on the layer-2 tables of sequences %s from cycle %s to %s after the "
                      "start, %d jobs measured meanwhile", kind, len(traffic), list(long_seqs),
                      traffic[0] - start if traffic else None, traffic[-1] - start if traffic else None, len(walker))
+        # Table reads of the measured jobs during the measurement
+        own = {ring: [at - start for at in table_traffic(host, monitor, [seq], layer, start)]
+               for seq, layer, ring in ((2, 1, 1), (3, 0, 2))}
+        env.log.info("BUBBLE %s: sys bursts on the measured jobs' tables at cycles %s (ring 1) and %s (ring 2) "
+                     "after the start", kind, own[1], own[2])
     long_plan = [(seq, 0) for seq in long_seqs] + others
     await check_tables(host, [seq for seq, _ in long_plan], f"after the {kind}")
     monitor.stop()
@@ -467,3 +476,33 @@ async def test_shrink_remap_no_bubble_other_layers(dut):
 async def test_shrink_remap_no_bubble_under_load(dut):
     """The load of the bubble test with four rings of 22 pages in layer 2 remapped after a shrink to W = 32."""
     await remap_bubble_test(dut, "test_shrink_remap_no_bubble_under_load", BUBBLE_ROUNDS, 1, 2, 100_000)
+
+
+# Tables of 512 bytes, and the first round 200 cycles after the command's doorbell, at which the
+# walker's table lines of sequences 4, 5 and 6 and the measured jobs' table lines fall on the same
+# lines of the translation cache, and the walker's evictions reach the dispatch of a later round
+SHARED_BT_LOG2 = 9
+SHARED_LEAD = 200
+# Lines of 16 entries of the translation cache: TC_ENTRIES of 512 (default) and 64 (simulation)
+TC_LINES = (32, 4)
+
+
+def cache_line(seq, layer, kv_head, line, lines):
+    """Translation-cache line of a table line, by the implementation guide's index rule."""
+    return (line ^ seq ^ (layer << 1) ^ (kv_head << 2)) % lines
+
+
+@cocotb.test()
+async def test_shrink_remap_no_bubble_shared_lines(dut):
+    """The shrink of test_shrink_remap_no_bubble_other_layers with 512-byte tables and rounds 180 cycles later, where
+    the walker's lines share translation-cache lines with the measured jobs' lines: at most 8 cycles over a NOP."""
+    # Layer 2's old ring of 33 entries behind its 3 header entries spans table lines 0 to 2; the jobs of
+    # sequences 2 (layer 1) and 3 (layer 0) read table line 0 of their tables
+    for lines in TC_LINES:
+        walker = {cache_line(seq, 2, 0, line, lines) for seq in REMAP_SEQS for line in range(3)}
+        measured = {cache_line(2, 1, 0, 0, lines), cache_line(3, 0, 0, 0, lines)}
+        assert measured <= walker, (f"placement at {lines} lines: the walker's cache lines {sorted(walker)} "
+                                    f"do not cover the measured jobs' lines {sorted(measured)}")
+    await remap_bubble_test(dut, "test_shrink_remap_no_bubble_shared_lines", REMAP_ROUNDS, REMAP_ROUNDS // 2,
+                            REMAP_ROUNDS, 60_000, slow_jobs=False, period=REMAP_PERIOD, bt_log2=SHARED_BT_LOG2,
+                            lead=SHARED_LEAD)
