@@ -287,8 +287,8 @@ module arn_bt_cache #(
   // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
   // flight waits for its fill and takes that beat's outcome.
   assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || stale_q[s1_idx];
-  // An entry write waits while a fill beat lands, so the bank write ports never collide
-  // A walker line is used only once the lines of the last step are dropped
+  // An entry write waits while a fill beat lands, so the bank write ports never collide. A walker
+  // line is used only once the lines of the last step are dropped.
   assign s1_resources = s1.write ? (wr_in_ready && !sys_rd_rsp_i.r_valid &&
                                     (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)))
                                  : ((s1.aside ? side_in_ready : wait_in_ready) &&
