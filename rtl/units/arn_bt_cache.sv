@@ -127,6 +127,18 @@ module arn_bt_cache #(
     logic [1:0]       bank;
   } side_wait_t;
 
+  // What the access stage needs to know of one line
+  typedef struct packed {
+    line_state_e state;
+    logic        hit;
+    logic        beat_err;
+    logic        stale;
+    logic        unpinned;
+    logic        pins_full;
+    logic        unwritten;
+    logic        writes_full;
+  } line_view_t;
+
   typedef struct packed {
     bt_entry_t         entry;
     logic              err;
@@ -214,8 +226,18 @@ module arn_bt_cache #(
   logic [ASIDE_LINES-1:0] side_empty;
   logic [ASIDE_LINES-1:0] side_free;
   logic [SIDE_W-1:0] side_pick;
+  line_state_e [ASIDE_LINES-1:0] side_state;
+  logic [ASIDE_LINES-1:0][BEATS-1:0] side_beat_err_all;
+  logic [ASIDE_LINES-1:0] side_stale;
+  logic [ASIDE_LINES-1:0][PIN_W-1:0] side_pins;
+  logic [ASIDE_LINES-1:0][WRP_W-1:0] side_wr_pend;
 
   for (genvar j = 0; j < ASIDE_LINES; j++) begin : g_side_pick
+    assign side_state[j] = state_q[LINES+j];
+    assign side_beat_err_all[j] = beat_err_q[LINES+j];
+    assign side_stale[j] = stale_q[LINES+j];
+    assign side_pins[j] = pins_q[LINES+j];
+    assign side_wr_pend[j] = wr_pend_q[LINES+j];
     assign side_match[j] = (state_q[LINES+j] != LN_INV) && (tag_q[LINES+j] == s1_tag);
     assign side_empty[j] = (state_q[LINES+j] == LN_INV) && (pins_q[LINES+j] == '0) &&
         (wr_pend_q[LINES+j] == '0);
@@ -257,7 +279,7 @@ module arn_bt_cache #(
   // A job's read of a line with an earlier job's write unanswered waits until every write sent
   // before the job started is answered. A failed write has then made the line stale, so the read
   // is answered from memory. The job's own writes never hold its reads.
-  assign s1_hold = !s1.write && (s1.start ? line_busy[s1_idx] : older_q[s1_idx]);
+  assign s1_hold = !s1.write && (s1.start ? line_busy[s1_home] : older_q[s1_home]);
   assign s1_mark = s1.start ? wr_sent_q : start_mark_q;
 
   // Hit and fill decision
@@ -279,20 +301,43 @@ module arn_bt_cache #(
   logic s1_resources;
   logic s1_beat_err;
 
-  assign s1_state = state_q[s1_idx];
-  assign s1_beat_err = beat_err_q[s1_idx][s1.lpage[3:2]];
-  assign s1_hit = s1_on_side ? (side_match != '0) : s1_home_hit;
-  assign s1_evictable = (pins_q[s1_idx] == '0) && (wr_pend_q[s1_idx] == '0) &&
-      (s1_state != LN_PEND);
+  // Look at the shared line and at the picked walker line side by side, and choose once the
+  // shared line's tag is known
+  line_view_t home_view;
+  line_view_t side_view;
+  line_view_t s1_view;
+
+  assign home_view.state = state_q[s1_home];
+  assign home_view.hit = s1_home_hit;
+  assign home_view.beat_err = beat_err_q[s1_home][s1.lpage[3:2]];
+  assign home_view.stale = stale_q[s1_home];
+  assign home_view.unpinned = (pins_q[s1_home] == '0);
+  assign home_view.pins_full = (pins_q[s1_home] == '1);
+  assign home_view.unwritten = (wr_pend_q[s1_home] == '0);
+  assign home_view.writes_full = (wr_pend_q[s1_home] == WRP_W'(WR_DEPTH));
+
+  assign side_view.state = side_state[side_pick];
+  assign side_view.hit = (side_match != '0);
+  assign side_view.beat_err = side_beat_err_all[side_pick][s1.lpage[3:2]];
+  assign side_view.stale = side_stale[side_pick];
+  assign side_view.unpinned = (side_pins[side_pick] == '0);
+  assign side_view.pins_full = (side_pins[side_pick] == '1);
+  assign side_view.unwritten = (side_wr_pend[side_pick] == '0);
+  assign side_view.writes_full = (side_wr_pend[side_pick] == WRP_W'(WR_DEPTH));
+
+  assign s1_view = s1_on_side ? side_view : home_view;
+  assign s1_state = s1_view.state;
+  assign s1_beat_err = s1_view.beat_err;
+  assign s1_hit = s1_view.hit;
+  assign s1_evictable = s1_view.unpinned && s1_view.unwritten && (s1_view.state != LN_PEND);
   // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
   // flight waits for its fill and takes that beat's outcome.
-  assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || stale_q[s1_idx];
+  assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || s1_view.stale;
   // An entry write waits while a fill beat lands, so the bank write ports never collide. A walker
   // line is used only once the lines of the last step are dropped.
-  assign s1_resources = s1.write ? (wr_in_ready && !sys_rd_rsp_i.r_valid &&
-                                    (wr_pend_q[s1_idx] != WRP_W'(WR_DEPTH)))
+  assign s1_resources = s1.write ? (wr_in_ready && !sys_rd_rsp_i.r_valid && !s1_view.writes_full)
                                  : ((s1.aside ? side_in_ready : wait_in_ready) &&
-                                    (pins_q[s1_idx] != '1));
+                                    !s1_view.pins_full);
   assign s1_go = s1_valid && s1_resources && !(s1_on_side && flush_q) &&
       (!s1_need_fill || (s1_evictable && fill_in_ready && ar_free));
   assign s1_alloc = s1_go && s1_need_fill;
@@ -376,6 +421,9 @@ module arn_bt_cache #(
 
   // Entry banks of the shared and the walker lines
   logic rd_en;
+  logic main_rd;
+  logic side_rd;
+  logic s1_fresh_q;
   logic [IDX_W-1:0] rd_idx;
   logic [3:0] rd_entry;
   bt_entry_t rd_data;
@@ -401,7 +449,8 @@ module arn_bt_cache #(
       .upd_idx_i  (s1_idx),
       .upd_entry_i(s1.lpage[3:0]),
       .upd_data_i (s1.data),
-      .rd_i       (rd_en),
+      .rd_i       (main_rd),
+      .rd_side_i  (side_rd),
       .rd_idx_i   (rd_idx),
       .rd_entry_i (rd_entry),
       .rd_data_o  (rd_data)
@@ -532,11 +581,13 @@ module arn_bt_cache #(
       (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
       fill_in_ready;
   // A hit on a landed shared line with nothing waiting and no earlier job's write is read at once
-  assign s1_direct = !wait_valid && (s1_state == LN_VAL) && !s1_need_fill && !s1_hold &&
-      !s1.aside && (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
+  assign s1_direct = !s1.aside && !wait_valid && (state_q[s1_home] == LN_VAL) && s1_home_hit &&
+      !beat_err_q[s1_home][s1.lpage[3:2]] && !stale_q[s1_home] && !s1_hold && !side_pop &&
+      (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
 
-  // A walker step's read takes the result stage in a cycle that the jobs' reads leave, so it
-  // never holds up a job's read
+  // A walker step's read takes the result stage in a cycle that the jobs' reads leave. It gives way
+  // to a job's read only in that read's first cycle in the access stage, because a job's read that
+  // waits there may wait for a line that the walker's reads hold.
   logic side_state_val;
   logic side_landed;
   logic side_beat_err;
@@ -545,8 +596,15 @@ module arn_bt_cache #(
   assign side_landed = fill_valid && (fill_idx == side_head_idx) && (side_head.word < beat_q);
   assign side_beat_err = beat_err_q[side_head_idx][side_head.word];
   assign side_pop = side_valid && (side_state_val || side_landed) && !wait_pop &&
-      !(s1_valid && !s1.write && s1_direct) && (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
+      !(s1_valid && !s1.write && !s1.aside && s1_fresh_q) &&
+      (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || side_pop || (s1_rd_go && s1_direct);
+
+  // The shared banks read a job's entry in the access stage ahead of its hit check, and the
+  // result stage takes it only for a direct read
+  assign main_rd = wait_pop || (side_pop && !is_side(side_head.idx)) ||
+      (s1_valid && !s1.write && !s1.aside && !side_pop);
+  assign side_rd = side_pop && is_side(side_head.idx);
 
   always_comb begin
     if (wait_pop) begin
@@ -556,9 +614,15 @@ module arn_bt_cache #(
       rd_idx = side_head.idx;
       rd_entry = {side_head.word, side_head.bank};
     end else begin
-      rd_idx = s1_idx;
+      rd_idx = s1_home;
       rd_entry = s1.lpage[3:0];
     end
+  end
+
+  // A job's access is fresh in its first cycle in the access stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_fresh_q <= 1'b1;
+    else s1_fresh_q <= !s1_valid || s1_go;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -901,6 +965,10 @@ module arn_bt_cache #(
   a_side_one_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       side_pop |-> !wait_pop && !(s1_rd_go && s1_direct));
+  a_read_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_en |-> (main_rd && (rd_idx == (wait_pop ? wait_head.idx : side_pop ? side_head.idx : s1_idx))) ||
+      side_rd);
   a_side_only_aside :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && !s1.aside |-> !is_side(s1_idx));
   a_flush_between_steps :

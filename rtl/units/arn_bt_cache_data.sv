@@ -19,8 +19,9 @@ module arn_bt_cache_data #(
     input  logic               [IDX_W-1:0] upd_idx_i,
     input  logic               [      3:0] upd_entry_i,
     input  arn_pkg::bt_entry_t            upd_data_i,
-    // Entry read, answered a cycle later
+    // Entry read of a shared or a walker line, answered a cycle later
     input  logic                          rd_i,
+    input  logic                          rd_side_i,
     input  logic               [IDX_W-1:0] rd_idx_i,
     input  logic               [      3:0] rd_entry_i,
     output arn_pkg::bt_entry_t            rd_data_o
@@ -52,11 +53,8 @@ module arn_bt_cache_data #(
   logic [BANKS-1:0][31:0] bank_wdata;
   logic [BANKS-1:0][31:0] bank_rdata;
   logic [BANKS-1:0][31:0] side_rdata;
-  logic rd_side;
   logic rd_side_q;
   logic [1:0] rd_bank_q;
-
-  assign rd_side = is_side(rd_idx_i);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     // A fill beat writes every entry that no write has replaced meanwhile
@@ -83,7 +81,7 @@ module arn_bt_cache_data #(
         .we_i   (bank_we[b] && !is_side(bank_widx[b])),
         .waddr_i(WORD_W'({bank_widx[b], bank_wbeat[b]})),
         .wdata_i(bank_wdata[b]),
-        .re_i   (rd_i && !rd_side),
+        .re_i   (rd_i),
         .raddr_i(WORD_W'({rd_idx_i, rd_entry_i[3:2]})),
         .rdata_o(bank_rdata[b])
     );
@@ -96,7 +94,7 @@ module arn_bt_cache_data #(
         .we_i   (bank_we[b] && is_side(bank_widx[b])),
         .waddr_i(ASIDE_WORD_W'({side_slot(bank_widx[b]), bank_wbeat[b]})),
         .wdata_i(bank_wdata[b]),
-        .re_i   (rd_i && rd_side),
+        .re_i   (rd_side_i),
         .raddr_i(ASIDE_WORD_W'({side_slot(rd_idx_i), rd_entry_i[3:2]})),
         .rdata_o(side_rdata[b])
     );
@@ -104,8 +102,8 @@ module arn_bt_cache_data #(
 
   // Pick the answering bank
   always_ff @(posedge clk_i) begin
-    if (rd_i) begin
-      rd_side_q <= rd_side;
+    if (rd_i || rd_side_i) begin
+      rd_side_q <= rd_side_i;
       rd_bank_q <= rd_entry_i[1:0];
     end
   end
@@ -115,6 +113,10 @@ module arn_bt_cache_data #(
 `ifndef SYNTHESIS
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_i && upd_i));
+  a_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_i && rd_side_i));
+  a_side_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_side_i |-> is_side(rd_idx_i));
 `endif
 
 endmodule
