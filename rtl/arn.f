@@ -30,6 +30,7 @@ units/arn_bt_remap.sv
 units/arn_bt_sweep.sv
 units/arn_bt_local.sv
 units/arn_bt_reach.sv
+units/arn_bt_cache_fill.sv
 units/arn_bt_cache_wr.sv
 units/arn_bt_cache_data.sv
 units/arn_bt_cache.sv

@@ -63,11 +63,11 @@ module arn_bt_cache #(
   localparam int unsigned LINES = CFG.TC_ENTRIES / LINE_ENTRIES;
   localparam int unsigned HASH_W = $clog2(LINES);
   // Walker lines follow the shared lines, so a walker step never evicts a line that a job has
-  // filled. The other unanswered reads of a step span at most five table lines (four, and the
-  // first line of the table at the ring's wrap) and its unanswered writes three, so with six
-  // lines, any of which takes any table line, a new table line finds one that nothing waits on,
-  // or one whose fill ends within its last beats.
-  localparam int unsigned ASIDE_LINES = 6;
+  // filled. A step's reads come before its writes, and the other reads that it keeps unanswered
+  // span at most the table lines of ASIDE_READS - 1 running entries and the table's first line,
+  // where the scan wraps round the ring. One line more than that, any of which takes any table
+  // line, lets a new table line find one that nothing waits on, or one whose fill is ending.
+  localparam int unsigned ASIDE_LINES = (ASIDE_READS + LINE_ENTRIES - 3) / LINE_ENTRIES + 3;
   localparam int unsigned SIDE_W = $clog2(ASIDE_LINES);
   localparam int unsigned ALL_LINES = LINES + ASIDE_LINES;
   localparam int unsigned IDX_W = $clog2(ALL_LINES);
@@ -119,12 +119,12 @@ module arn_bt_cache #(
     logic [USER_W-1:0] user;
   } wait_t;
 
-  // A read of a background walker step, which waits apart from the jobs' reads. A step's results
-  // carry no user field, because a step takes its results in order.
+  // A read of a background walker step, which waits apart from the jobs' reads in a walker line.
+  // A step's results carry no user field, because a step takes its results in order.
   typedef struct packed {
-    logic [IDX_W-1:0] idx;
-    logic [1:0]       word;
-    logic [1:0]       bank;
+    logic [SIDE_W-1:0] slot;
+    logic [1:0]        word;
+    logic [1:0]        bank;
   } side_wait_t;
 
   // What the access stage needs to know of one line
@@ -209,6 +209,8 @@ module arn_bt_cache #(
   logic [LNUM_W-1:0] s1_lnum;
   logic s1_home_hit;
   logic s1_on_side;
+  logic home_drop;
+  logic s1_line;
 
   assign s1_lnum = s1.lpage[LPAGE_W-1:4];
   assign s1_tag.seq = s1.seq;
@@ -219,9 +221,9 @@ module arn_bt_cache #(
       HASH_W'({s1.kv_head, 2'b00});
   assign s1_home = IDX_W'(s1_hash);
 
-  // A walker step's access takes the shared line that holds its table line, so a table line is
-  // never in two lines, and otherwise the walker line that holds it, or else an empty walker line,
-  // or else the first that nothing waits on
+  // A walker step's access takes the walker line that holds its table line, or else an empty one,
+  // or else the first that nothing waits on. A shared line that holds its table line is dropped,
+  // so a table line is never in two lines.
   logic [ASIDE_LINES-1:0] side_match;
   logic [ASIDE_LINES-1:0] side_empty;
   logic [ASIDE_LINES-1:0] side_free;
@@ -260,8 +262,9 @@ module arn_bt_cache #(
 
   assign s1_side = IDX_W'(LINES) + IDX_W'(side_pick);
   assign s1_home_hit = (state_q[s1_home] != LN_INV) && (tag_q[s1_home] == s1_tag);
-  assign s1_on_side = s1.aside && !s1_home_hit;
+  assign s1_on_side = s1.aside;
   assign s1_idx = s1_on_side ? s1_side : s1_home;
+  assign home_drop = s1.aside && s1_home_hit;
 
   // Lines that an earlier job has written
   logic [MARK_W-1:0] wr_sent_q;
@@ -293,10 +296,13 @@ module arn_bt_cache #(
   logic s1_wr_go;
   logic wait_in_ready;
   logic side_in_ready;
-  logic flush_q;
+  side_wait_t side_in;
+  side_wait_t side_head;
+  logic side_valid;
+  logic side_pop;
+  logic [IDX_W-1:0] side_head_idx;
   logic fill_in_ready;
   logic wr_in_ready;
-  logic ar_valid_q;
   logic ar_free;
   logic s1_resources;
   logic s1_beat_err;
@@ -306,6 +312,7 @@ module arn_bt_cache #(
   line_view_t home_view;
   line_view_t side_view;
   line_view_t s1_view;
+  logic home_free;
 
   assign home_view.state = state_q[s1_home];
   assign home_view.hit = s1_home_hit;
@@ -330,33 +337,33 @@ module arn_bt_cache #(
   assign s1_beat_err = s1_view.beat_err;
   assign s1_hit = s1_view.hit;
   assign s1_evictable = s1_view.unpinned && s1_view.unwritten && (s1_view.state != LN_PEND);
+  assign home_free = home_view.unpinned && home_view.unwritten && (home_view.state != LN_PEND);
+  // A walker step's write to a table line that no walker line holds goes to memory alone, because
+  // the step reads nothing after its first write
+  assign s1_line = !(s1.aside && s1.write && !s1_hit);
   // An access to an entry whose beat failed in the last fill reads the line again. One on a line in
   // flight waits for its fill and takes that beat's outcome.
-  assign s1_need_fill = !s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || s1_view.stale;
-  // An entry write waits while a fill beat lands, so the bank write ports never collide. A walker
-  // line is used only once the lines of the last step are dropped.
-  assign s1_resources = s1.write ? (wr_in_ready && !sys_rd_rsp_i.r_valid && !s1_view.writes_full)
+  assign s1_need_fill = s1_line &&
+      (!s1_hit || ((s1_state == LN_VAL) && s1_beat_err) || s1_view.stale);
+  // An entry write waits while a fill beat lands, so the bank write ports never collide
+  assign s1_resources = s1.write ? (wr_in_ready && !sys_rd_rsp_i.r_valid &&
+                                    !(s1_line && s1_view.writes_full))
                                  : ((s1.aside ? side_in_ready : wait_in_ready) &&
                                     !s1_view.pins_full);
-  assign s1_go = s1_valid && s1_resources && !(s1_on_side && flush_q) &&
+  assign s1_go = s1_valid && s1_resources && !(home_drop && !home_free) &&
       (!s1_need_fill || (s1_evictable && fill_in_ready && ar_free));
   assign s1_alloc = s1_go && s1_need_fill;
   assign s1_rd_go = s1_go && !s1.write;
   assign s1_wr_go = s1_go && s1.write;
 
   // Line fills on the sys read client
-  logic [ADDR_W-1:0] ar_addr_q;
-  logic ar_fire;
   logic fill_valid;
   logic [IDX_W-1:0] fill_idx;
   logic [1:0] beat_q;
   logic r_fire;
   logic beat_ok;
   logic fill_last;
-
-  assign ar_fire = ar_valid_q && sys_rd_rsp_i.ar_ready;
-  assign ar_free = !ar_valid_q || sys_rd_rsp_i.ar_ready;
-
+  logic ar_pending;
   logic [LADDR_W-1:0] s1_laddr;
   logic [LADDR_W-1:0] head_laddr;
   logic refill_go;
@@ -366,63 +373,34 @@ module arn_bt_cache #(
   assign s1_laddr = LADDR_W'((s1.table_addr + ADDR_W'({s1_lnum, 6'b0})) >> 6);
   assign fill_go = s1_alloc || refill_go;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (fill_go) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_fire) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_alloc) ar_addr_q <= {s1_laddr, 6'b0};
-    else if (refill_go) ar_addr_q <= {head_laddr, 6'b0};
-  end
-
-  arn_fifo #(
-      .T    (logic [IDX_W-1:0]),
-      .DEPTH(FILL_DEPTH)
-  ) u_fill_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fill_go),
-      .in_ready_o (fill_in_ready),
-      .in_data_i  (fill_in_idx),
-      .out_valid_o(fill_valid),
-      .out_ready_i(fill_last),
-      .out_data_o (fill_idx),
-      .count_o    ()
+  arn_bt_cache_fill #(
+      .sys_rd_req_t(sys_rd_req_t),
+      .sys_rd_rsp_t(sys_rd_rsp_t),
+      .IDX_W       (IDX_W),
+      .DEPTH       (FILL_DEPTH)
+  ) u_fill (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .live_i      (live_q),
+      .fill_i      (fill_go),
+      .fill_idx_i  (fill_in_idx),
+      .fill_addr_i ({s1_alloc ? s1_laddr : head_laddr, 6'b0}),
+      .room_o      (fill_in_ready),
+      .ar_free_o   (ar_free),
+      .valid_o     (fill_valid),
+      .idx_o       (fill_idx),
+      .beat_o      (beat_q),
+      .beat_fire_o (r_fire),
+      .beat_ok_o   (beat_ok),
+      .last_o      (fill_last),
+      .ar_pending_o(ar_pending),
+      .sys_rd_req_o(sys_rd_req_o),
+      .sys_rd_rsp_i(sys_rd_rsp_i)
   );
-
-  logic r_ready;
-  assign r_ready = live_q;
-  assign r_fire = sys_rd_rsp_i.r_valid && r_ready;
-  assign fill_last = r_fire && (beat_q == 2'd3);
-  assign beat_ok = (sys_rd_rsp_i.r.resp == RESP_OKAY);
-
-  always_comb begin
-    sys_rd_req_o = '0;
-    sys_rd_req_o.ar_valid = ar_valid_q;
-    sys_rd_req_o.ar.addr = ar_addr_q;
-    sys_rd_req_o.ar.len = 8'(BEATS - 1);
-    sys_rd_req_o.r_ready = r_ready;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (r_fire) begin
-      beat_q <= beat_q + 2'd1;
-    end
-  end
 
   // Entry banks of the shared and the walker lines
   logic rd_en;
   logic main_rd;
-  logic side_rd;
   logic s1_fresh_q;
   logic [IDX_W-1:0] rd_idx;
   logic [3:0] rd_entry;
@@ -445,14 +423,16 @@ module arn_bt_cache #(
       .fill_beat_i(beat_q),
       .fill_keep_i(fill_keep),
       .fill_data_i(sys_rd_rsp_i.r.data),
-      .upd_i      (s1_wr_go),
+      .upd_i      (s1_wr_go && s1_line),
       .upd_idx_i  (s1_idx),
       .upd_entry_i(s1.lpage[3:0]),
       .upd_data_i (s1.data),
       .rd_i       (main_rd),
-      .rd_side_i  (side_rd),
       .rd_idx_i   (rd_idx),
       .rd_entry_i (rd_entry),
+      .side_rd_i  (side_pop),
+      .side_slot_i(side_head.slot),
+      .side_entry_i({side_head.word, side_head.bank}),
       .rd_data_o  (rd_data)
   );
 
@@ -487,18 +467,12 @@ module arn_bt_cache #(
       .count_o    (wait_count)
   );
 
-  // Reads of a background walker step, in access order, whether in a walker line or in a shared
-  // line. A step keeps at most ASIDE_READS reads unanswered, so a read never waits for room here.
-  side_wait_t side_in;
-  side_wait_t side_head;
-  logic side_valid;
-  logic side_pop;
-  logic [IDX_W-1:0] side_head_idx;
-
-  assign side_in.idx  = s1_idx;
+  // Reads of a background walker step, in access order. A step keeps at most ASIDE_READS reads
+  // unanswered, so a read never waits for room here.
+  assign side_in.slot = side_pick;
   assign side_in.word = s1.lpage[3:2];
   assign side_in.bank = s1.lpage[1:0];
-  assign side_head_idx = side_head.idx;
+  assign side_head_idx = IDX_W'(LINES) + IDX_W'(side_head.slot);
 
   arn_fifo #(
       .T    (side_wait_t),
@@ -600,24 +574,12 @@ module arn_bt_cache #(
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || side_pop || (s1_rd_go && s1_direct);
 
+
   // The shared banks read a job's entry in the access stage ahead of its hit check, and the
   // result stage takes it only for a direct read
-  assign main_rd = wait_pop || (side_pop && !is_side(side_head.idx)) ||
-      (s1_valid && !s1.write && !s1.aside && !side_pop);
-  assign side_rd = side_pop && is_side(side_head.idx);
-
-  always_comb begin
-    if (wait_pop) begin
-      rd_idx = wait_head.idx;
-      rd_entry = {wait_head.word, wait_head.bank};
-    end else if (side_pop) begin
-      rd_idx = side_head.idx;
-      rd_entry = {side_head.word, side_head.bank};
-    end else begin
-      rd_idx = s1_home;
-      rd_entry = s1.lpage[3:0];
-    end
-  end
+  assign main_rd = wait_pop || (s1_valid && !s1.write && !s1.aside);
+  assign rd_idx = wait_pop ? wait_head.idx : s1_home;
+  assign rd_entry = wait_pop ? {wait_head.word, wait_head.bank} : s1.lpage[3:0];
 
   // A job's access is fresh in its first cycle in the access stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -688,6 +650,7 @@ module arn_bt_cache #(
 
   // Entry writes on the sys write client
   logic b_fire;
+  logic wline_line;
   logic [IDX_W-1:0] wline_idx;
   logic [$clog2(WR_DEPTH+1)-1:0] wline_count;
 
@@ -706,10 +669,12 @@ module arn_bt_cache #(
       .wr_lpage_i   (s1.lpage),
       .wr_data_i    (s1.data),
       .wr_client_i  (s1.client),
+      .wr_line_i    (s1_line),
       .wr_idx_i     (s1_idx),
       .done_o       (b_fire),
       .done_err_o   (wr_done_err_o),
       .done_client_o(wr_done_client_o),
+      .done_line_o  (wline_line),
       .done_idx_o   (wline_idx),
       .pending_o    (wline_count),
       .idle_o       (wr_idle_o),
@@ -751,25 +716,8 @@ module arn_bt_cache #(
     assign pin_up[i] = s1_rd_go && !s1_direct && (s1_idx == IDX_W'(i));
     assign pin_down[i] = (wait_pop && (wait_head.idx == IDX_W'(i))) ||
         (side_pop && (side_head_idx == IDX_W'(i)));
-    assign wr_up[i] = s1_wr_go && (s1_idx == IDX_W'(i));
-    assign wr_down[i] = b_fire && (wline_idx == IDX_W'(i));
-  end
-
-  // Drop the walker lines of the last step once none of them fills, before the new step uses one.
-  // The last step's reads have all been answered and the stage has every entry write answered
-  // when a step starts, so no walker line has a read waiting or a write unanswered.
-  logic [ASIDE_LINES-1:0] side_filling;
-  logic flush_go;
-
-  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_filling
-    assign side_filling[i] = (state_q[LINES+i] == LN_PEND);
-  end
-
-  assign flush_go = (flush_q || aside_flush_i) && (side_filling == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_q <= 1'b0;
-    else flush_q <= (flush_q || aside_flush_i) && !flush_go;
+    assign wr_up[i] = s1_wr_go && s1_line && (s1_idx == IDX_W'(i));
+    assign wr_down[i] = b_fire && wline_line && (wline_idx == IDX_W'(i));
   end
 
   // Update line state
@@ -798,7 +746,7 @@ module arn_bt_cache #(
 
         // Read a line again from memory once an entry write to it has failed, whoever wrote it and
         // whether or not its fill has landed, so the line never keeps a value that memory lacks
-        if (b_fire && wr_done_err_o && (wline_idx == IDX_W'(i))) begin
+        if (b_fire && wr_done_err_o && wline_line && (wline_idx == IDX_W'(i))) begin
           stale_q[i] <= 1'b1;
         end
 
@@ -807,10 +755,13 @@ module arn_bt_cache #(
         if (drop_i && (tag_q[i].seq == drop_seq_i) && (state_q[i] != LN_PEND)) begin
           state_q[i] <= LN_INV;
         end
-        if (flush_go && (i >= LINES)) begin
+        // Drop the walker lines as a step starts, which it does with the cache idle, and a
+        // shared line that holds the table line of a walker step's access
+        if (aside_flush_i && (i >= LINES)) begin
           state_q[i] <= LN_INV;
           stale_q[i] <= 1'b0;
         end
+        if (s1_go && home_drop && (s1_home == IDX_W'(i))) state_q[i] <= LN_INV;
 
         // Clear the mark when the line is filled again
         if (s1_alloc && (s1_idx == IDX_W'(i))) stale_q[i] <= 1'b0;
@@ -837,7 +788,7 @@ module arn_bt_cache #(
   end
 
   assign idle_o = !s1_valid && !wait_valid && !side_valid && !r1_valid_q && !res_q_valid &&
-      !fill_valid && !ar_valid_q;
+      !fill_valid && !ar_pending;
 
   // Unused fields
   logic unused;
@@ -861,10 +812,6 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_push |-> res_in_ready);
   a_bank_port_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_fire && s1_wr_go));
-  a_beat_has_fill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rd_rsp_i.r_valid |-> fill_valid);
-  a_fill_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> (sys_rd_rsp_i.r.last == fill_last));
   a_fill_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid |-> fill_state == LN_PEND);
   a_stale_not_direct :
@@ -901,8 +848,6 @@ module arn_bt_cache #(
   a_no_line_after_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |=> dropped_live == '0);
   // A failed fill beat writes no byte into the line, and each answer carries its own beat's outcome
-  a_fail_beat_unwritten :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && !beat_ok |-> (fill_keep == 4'b0));
   a_fail_beat_not_direct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd_go && s1_direct |-> !s1_beat_err);
   a_fail_beat_answered :
@@ -926,32 +871,26 @@ module arn_bt_cache #(
   a_writes_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       MARK_W'(wline_count) == wr_sent_q - wr_back_q);
-  a_ar_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rd_req_o.ar_valid && !sys_rd_rsp_i.ar_ready |=> sys_rd_req_o.ar_valid &&
-      $stable(
-      sys_rd_req_o.ar
-  ));
-  // A walker step's reads wait apart and are never held, a walker line of the last step is dropped
-  // with nothing waiting on it, and only a walker step uses one
+  // A walker step keeps to the walker lines, finds a free one for a new table line, and finds no
+  // copy of its table line in a shared line that a walker line also holds
   logic [ASIDE_LINES-1:0] side_busy;
-
-  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_busy
-    assign side_busy[i] = (pins_q[LINES+i] != '0) || (wr_pend_q[LINES+i] != '0);
-  end
-
-  a_side_one_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && s1.aside |-> $onehot0(side_match));
   logic [ASIDE_LINES-1:0] side_ending;
 
-  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_ending
+  for (genvar i = 0; i < ASIDE_LINES; i++) begin : g_side_busy
+    assign side_busy[i] = (pins_q[LINES+i] != '0) || (wr_pend_q[LINES+i] != '0) ||
+        (state_q[LINES+i] == LN_PEND);
     assign side_ending[i] = (state_q[LINES+i] == LN_PEND) && (pins_q[LINES+i] == '0) &&
         (wr_pend_q[LINES+i] == '0);
   end
 
+  a_side_one_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid && s1.aside |-> $onehot0(side_match) && !(s1_home_hit && (side_match != '0)));
   a_side_line_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid && s1_on_side && (side_match == '0) |-> (side_free | side_ending) != '0);
+      s1_valid && s1.aside && s1_line && (side_match == '0) |-> (side_free | side_ending) != '0);
+  a_side_home_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && home_drop |-> home_free);
   a_side_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid && s1.aside && !s1.write |-> side_in_ready);
@@ -959,23 +898,13 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) side_valid |-> pins_q[side_head_idx] != '0);
   a_side_head_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) side_valid |-> !stale_q[side_head_idx]);
-  a_side_pop_landed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_pop && !side_state_val |-> side_landed);
-  a_side_one_reader :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_pop |-> !wait_pop && !(s1_rd_go && s1_direct));
-  a_read_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_en |-> (main_rd && (rd_idx == (wait_pop ? wait_head.idx : side_pop ? side_head.idx : s1_idx))) ||
-      side_rd);
-  a_side_only_aside :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && !s1.aside |-> !is_side(s1_idx));
+  a_side_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_pop |=> r1_err_q == $past(
+      side_beat_err
+  ));
   a_flush_between_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aside_flush_i |-> !(s1_valid && s1.aside) && !side_valid && (side_busy == '0));
-  a_flush_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_go |-> side_busy == '0);
+      aside_flush_i |-> !s1_valid && !side_valid && (side_busy == '0));
   a_wait_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid |-> !is_side(wait_head.idx));
 `endif

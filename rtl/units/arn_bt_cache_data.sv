@@ -19,11 +19,14 @@ module arn_bt_cache_data #(
     input  logic               [IDX_W-1:0] upd_idx_i,
     input  logic               [      3:0] upd_entry_i,
     input  arn_pkg::bt_entry_t            upd_data_i,
-    // Entry read of a shared or a walker line, answered a cycle later
+    // Entry reads of a shared and of a walker line, the latter answered a cycle later where both
+    // read in one cycle
     input  logic                          rd_i,
-    input  logic                          rd_side_i,
     input  logic               [IDX_W-1:0] rd_idx_i,
     input  logic               [      3:0] rd_entry_i,
+    input  logic                          side_rd_i,
+    input  logic  [$clog2(ASIDE_LINES)-1:0] side_slot_i,
+    input  logic               [      3:0] side_entry_i,
     output arn_pkg::bt_entry_t            rd_data_o
 );
 
@@ -94,16 +97,19 @@ module arn_bt_cache_data #(
         .we_i   (bank_we[b] && is_side(bank_widx[b])),
         .waddr_i(ASIDE_WORD_W'({side_slot(bank_widx[b]), bank_wbeat[b]})),
         .wdata_i(bank_wdata[b]),
-        .re_i   (rd_side_i),
-        .raddr_i(ASIDE_WORD_W'({side_slot(rd_idx_i), rd_entry_i[3:2]})),
+        .re_i   (side_rd_i),
+        .raddr_i(ASIDE_WORD_W'({side_slot_i, side_entry_i[3:2]})),
         .rdata_o(side_rdata[b])
     );
   end
 
   // Pick the answering bank
   always_ff @(posedge clk_i) begin
-    if (rd_i || rd_side_i) begin
-      rd_side_q <= rd_side_i;
+    if (side_rd_i) begin
+      rd_side_q <= 1'b1;
+      rd_bank_q <= side_entry_i[1:0];
+    end else if (rd_i) begin
+      rd_side_q <= 1'b0;
       rd_bank_q <= rd_entry_i[1:0];
     end
   end
@@ -113,10 +119,8 @@ module arn_bt_cache_data #(
 `ifndef SYNTHESIS
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_i && upd_i));
-  a_one_reader :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_i && rd_side_i));
-  a_side_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_side_i |-> is_side(rd_idx_i));
+  a_main_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_i |-> !is_side(rd_idx_i));
 `endif
 
 endmodule

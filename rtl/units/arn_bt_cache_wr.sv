@@ -16,11 +16,13 @@ module arn_bt_cache_wr #(
     input  logic                [arn_pkg::LPAGE_W-1:0] wr_lpage_i,
     input  arn_pkg::bt_entry_t                         wr_data_i,
     input  logic                                       wr_client_i,
+    input  logic                                       wr_line_i,
     input  logic                [           IDX_W-1:0] wr_idx_i,
     // Responses, in issue order
     output logic                                       done_o,
     output logic                                       done_err_o,
     output logic                                       done_client_o,
+    output logic                                       done_line_o,
     output logic                [           IDX_W-1:0] done_idx_o,
     output logic                [$clog2(WR_DEPTH+1)-1:0] pending_o,
     // State
@@ -82,7 +84,7 @@ module arn_bt_cache_wr #(
 
   // Lines and clients of the writes awaiting their response
   arn_fifo #(
-      .T    (logic [IDX_W:0]),
+      .T    (logic [IDX_W+1:0]),
       .DEPTH(WR_DEPTH)
   ) u_wline_fifo (
       .clk_i      (clk_i),
@@ -90,10 +92,10 @@ module arn_bt_cache_wr #(
       .flush_i    (1'b0),
       .in_valid_i (wr_valid_i),
       .in_ready_o (wline_in_ready),
-      .in_data_i  ({wr_client_i, wr_idx_i}),
+      .in_data_i  ({wr_client_i, wr_line_i, wr_idx_i}),
       .out_valid_o(wline_valid),
       .out_ready_i(b_fire),
-      .out_data_o ({done_client_o, done_idx_o}),
+      .out_data_o ({done_client_o, done_line_o, done_idx_o}),
       .count_o    (pending_o)
   );
 
