@@ -602,8 +602,8 @@ module arn_bt #(
   assign acc_seq = walk_busy ? walk_acc_seq : (port_step ? step_acc_seq : job_acc_seq);
   assign acc_start = !walk_busy && !port_step && job_acc_start;
   assign acc_client = !walk_busy && port_step;
-  // A background walker step keeps to the cache's walker lines; a job's own step fills the lines
-  // that the job reads next
+  // A background walker step keeps to the cache's walker lines. A job's own step fills the shared
+  // lines, which the job reads next.
   assign acc_aside = !walk_busy && port_step && !step_job;
 
   arn_bt_cache #(

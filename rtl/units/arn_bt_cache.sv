@@ -371,7 +371,7 @@ module arn_bt_cache #(
   logic [IDX_W-1:0] fill_in_idx;
 
   assign s1_laddr = LADDR_W'((s1.table_addr + ADDR_W'({s1_lnum, 6'b0})) >> 6);
-  assign fill_go = s1_alloc || refill_go;
+  assign fill_go  = s1_alloc || refill_go;
 
   arn_bt_cache_fill #(
       .sys_rd_req_t(sys_rd_req_t),
@@ -416,24 +416,24 @@ module arn_bt_cache #(
       .IDX_W      (IDX_W),
       .DATA_W     ($bits(sys_rd_rsp_i.r.data))
   ) u_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .fill_i     (r_fire),
-      .fill_idx_i (fill_idx),
-      .fill_beat_i(beat_q),
-      .fill_keep_i(fill_keep),
-      .fill_data_i(sys_rd_rsp_i.r.data),
-      .upd_i      (s1_wr_go && s1_line),
-      .upd_idx_i  (s1_idx),
-      .upd_entry_i(s1.lpage[3:0]),
-      .upd_data_i (s1.data),
-      .rd_i       (main_rd),
-      .rd_idx_i   (rd_idx),
-      .rd_entry_i (rd_entry),
-      .side_rd_i  (side_pop),
-      .side_slot_i(side_head.slot),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fill_i      (r_fire),
+      .fill_idx_i  (fill_idx),
+      .fill_beat_i (beat_q),
+      .fill_keep_i (fill_keep),
+      .fill_data_i (sys_rd_rsp_i.r.data),
+      .upd_i       (s1_wr_go && s1_line),
+      .upd_idx_i   (s1_idx),
+      .upd_entry_i (s1.lpage[3:0]),
+      .upd_data_i  (s1.data),
+      .rd_i        (main_rd),
+      .rd_idx_i    (rd_idx),
+      .rd_entry_i  (rd_entry),
+      .side_rd_i   (side_pop),
+      .side_slot_i (side_head.slot),
       .side_entry_i({side_head.word, side_head.bank}),
-      .rd_data_o  (rd_data)
+      .rd_data_o   (rd_data)
   );
 
   // Waiting reads, in access order
@@ -469,9 +469,9 @@ module arn_bt_cache #(
 
   // Reads of a background walker step, in access order. A step keeps at most ASIDE_READS reads
   // unanswered, so a read never waits for room here.
-  assign side_in.slot = side_pick;
-  assign side_in.word = s1.lpage[3:2];
-  assign side_in.bank = s1.lpage[1:0];
+  assign side_in.slot  = side_pick;
+  assign side_in.word  = s1.lpage[3:2];
+  assign side_in.bank  = s1.lpage[1:0];
   assign side_head_idx = IDX_W'(LINES) + IDX_W'(side_head.slot);
 
   arn_fifo #(
@@ -560,8 +560,8 @@ module arn_bt_cache #(
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
 
   // A walker step's read takes the result stage in a cycle that the jobs' reads leave. It gives way
-  // to a job's read only in that read's first cycle in the access stage, because a job's read that
-  // waits there may wait for a line that the walker's reads hold.
+  // to a job's read only in that read's first cycle in the access stage, so a job's read that waits
+  // there for a fill slot or for its line never holds the step back.
   logic side_state_val;
   logic side_landed;
   logic side_beat_err;
@@ -884,8 +884,9 @@ module arn_bt_cache #(
   end
 
   a_side_one_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid && s1.aside |-> $onehot0(side_match) && !(s1_home_hit && (side_match != '0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid && s1.aside |-> $onehot0(
+      side_match
+  ) && !(s1_home_hit && (side_match != '0)));
   a_side_line_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid && s1.aside && s1_line && (side_match == '0) |-> (side_free | side_ending) != '0);

@@ -6,28 +6,28 @@ module arn_bt_cache_data #(
     parameter int unsigned IDX_W = 6,
     parameter int unsigned DATA_W = 128
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Fill beat of a line
-    input  logic                          fill_i,
-    input  logic               [IDX_W-1:0] fill_idx_i,
-    input  logic               [      1:0] fill_beat_i,
-    input  logic               [      3:0] fill_keep_i,
-    input  logic               [DATA_W-1:0] fill_data_i,
+    input  logic                                         fill_i,
+    input  logic               [              IDX_W-1:0] fill_idx_i,
+    input  logic               [                    1:0] fill_beat_i,
+    input  logic               [                    3:0] fill_keep_i,
+    input  logic               [             DATA_W-1:0] fill_data_i,
     // Entry write
-    input  logic                          upd_i,
-    input  logic               [IDX_W-1:0] upd_idx_i,
-    input  logic               [      3:0] upd_entry_i,
-    input  arn_pkg::bt_entry_t            upd_data_i,
+    input  logic                                         upd_i,
+    input  logic               [              IDX_W-1:0] upd_idx_i,
+    input  logic               [                    3:0] upd_entry_i,
+    input  arn_pkg::bt_entry_t                           upd_data_i,
     // Entry reads of a shared and of a walker line, the latter answered a cycle later where both
     // read in one cycle
-    input  logic                          rd_i,
-    input  logic               [IDX_W-1:0] rd_idx_i,
-    input  logic               [      3:0] rd_entry_i,
-    input  logic                          side_rd_i,
-    input  logic  [$clog2(ASIDE_LINES)-1:0] side_slot_i,
-    input  logic               [      3:0] side_entry_i,
-    output arn_pkg::bt_entry_t            rd_data_o
+    input  logic                                         rd_i,
+    input  logic               [              IDX_W-1:0] rd_idx_i,
+    input  logic               [                    3:0] rd_entry_i,
+    input  logic                                         side_rd_i,
+    input  logic               [$clog2(ASIDE_LINES)-1:0] side_slot_i,
+    input  logic               [                    3:0] side_entry_i,
+    output arn_pkg::bt_entry_t                           rd_data_o
 );
 
   import arn_pkg::*;

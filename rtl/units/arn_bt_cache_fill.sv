@@ -6,26 +6,26 @@ module arn_bt_cache_fill #(
     parameter int unsigned IDX_W = 6,
     parameter int unsigned DEPTH = 8
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                live_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              live_i,
     // Line to fill
-    input  logic                                fill_i,
-    input  logic                [    IDX_W-1:0] fill_idx_i,
-    input  logic                [arn_pkg::ADDR_W-1:0] fill_addr_i,
-    output logic                                room_o,
-    output logic                                ar_free_o,
+    input  logic                              fill_i,
+    input  logic        [          IDX_W-1:0] fill_idx_i,
+    input  logic        [arn_pkg::ADDR_W-1:0] fill_addr_i,
+    output logic                              room_o,
+    output logic                              ar_free_o,
     // Beats as they land, in fill order
-    output logic                                valid_o,
-    output logic                [    IDX_W-1:0] idx_o,
-    output logic                [          1:0] beat_o,
-    output logic                                beat_fire_o,
-    output logic                                beat_ok_o,
-    output logic                                last_o,
-    output logic                                ar_pending_o,
+    output logic                              valid_o,
+    output logic        [          IDX_W-1:0] idx_o,
+    output logic        [                1:0] beat_o,
+    output logic                              beat_fire_o,
+    output logic                              beat_ok_o,
+    output logic                              last_o,
+    output logic                              ar_pending_o,
     // Sys read client
-    output sys_rd_req_t                         sys_rd_req_o,
-    input  sys_rd_rsp_t                         sys_rd_rsp_i
+    output sys_rd_req_t                       sys_rd_req_o,
+    input  sys_rd_rsp_t                       sys_rd_rsp_i
 );
 
   import arn_pkg::*;

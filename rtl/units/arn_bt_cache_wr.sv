@@ -6,33 +6,33 @@ module arn_bt_cache_wr #(
     parameter int unsigned IDX_W = 6,
     parameter int unsigned WR_DEPTH = 16
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       live_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        live_i,
     // Entry write of the access stage
-    input  logic                                       wr_valid_i,
-    output logic                                       wr_ready_o,
-    input  logic                [ arn_pkg::ADDR_W-1:0] wr_table_i,
-    input  logic                [arn_pkg::LPAGE_W-1:0] wr_lpage_i,
-    input  arn_pkg::bt_entry_t                         wr_data_i,
-    input  logic                                       wr_client_i,
-    input  logic                                       wr_line_i,
-    input  logic                [           IDX_W-1:0] wr_idx_i,
+    input  logic                                        wr_valid_i,
+    output logic                                        wr_ready_o,
+    input  logic               [   arn_pkg::ADDR_W-1:0] wr_table_i,
+    input  logic               [  arn_pkg::LPAGE_W-1:0] wr_lpage_i,
+    input  arn_pkg::bt_entry_t                          wr_data_i,
+    input  logic                                        wr_client_i,
+    input  logic                                        wr_line_i,
+    input  logic               [             IDX_W-1:0] wr_idx_i,
     // Responses, in issue order
-    output logic                                       done_o,
-    output logic                                       done_err_o,
-    output logic                                       done_client_o,
-    output logic                                       done_line_o,
-    output logic                [           IDX_W-1:0] done_idx_o,
-    output logic                [$clog2(WR_DEPTH+1)-1:0] pending_o,
+    output logic                                        done_o,
+    output logic                                        done_err_o,
+    output logic                                        done_client_o,
+    output logic                                        done_line_o,
+    output logic               [             IDX_W-1:0] done_idx_o,
+    output logic               [$clog2(WR_DEPTH+1)-1:0] pending_o,
     // State
-    output logic                                       idle_o,
-    output logic                                       queue_empty_o,
-    output logic                                       err_o,
-    input  logic                                       err_clear_i,
+    output logic                                        idle_o,
+    output logic                                        queue_empty_o,
+    output logic                                        err_o,
+    input  logic                                        err_clear_i,
     // Sys write client
-    output sys_wr_req_t                                sys_wr_req_o,
-    input  sys_wr_rsp_t                                sys_wr_rsp_i
+    output sys_wr_req_t                                 sys_wr_req_o,
+    input  sys_wr_rsp_t                                 sys_wr_rsp_i
 );
 
   import arn_pkg::*;
@@ -47,8 +47,8 @@ module arn_bt_cache_wr #(
   } wr_t;
 
   // One strobed beat a write
-  wr_t wq_in;
-  wr_t wq_head;
+  wr_t  wq_in;
+  wr_t  wq_head;
   logic wq_in_ready;
   logic wq_valid;
   logic wq_pop;
@@ -144,12 +144,12 @@ module arn_bt_cache_wr #(
   end
 
   assign err_o = err_q;
+  assign idle_o = !wline_valid && !wq_valid;
+  assign queue_empty_o = !wq_valid;
 
   // Unused fields
   logic unused;
   assign unused = ^wr_table_i[3:0];
-  assign idle_o = !wline_valid && !wq_valid;
-  assign queue_empty_o = !wq_valid;
 
 `ifndef SYNTHESIS
   a_in_room :
