@@ -240,17 +240,21 @@ Second review
        ``W``, which needs no page outside the old ring. The background walker does
        the remap and the page releases one table a step, in the background, and
        jobs of other tables take the translation cache and the allocator ahead of
-       the step's accesses while it runs.
+       the step's accesses while it runs. The step keeps to walker lines of its
+       own in the translation cache, so it never evicts or holds the lines of
+       those jobs, and its reads wait apart from theirs.
      - ``test_s5_large_shrink`` (``W`` = 32,768 to 128 on a sequence of 32,830
        tokens, other sequences opened behind the COMMIT), ``test_s5_shrink_bubble``
        (``W`` = 8,192 to 128 while three open sequences stream jobs, dispatch
        and job latency against the same stream before the COMMIT), ``test_resize_no_bubble`` (doorbell to new K
        or V read on three rings with a window shrink and with a POOL_RESIZE
        waiting on ring 0, against a NOP, at most 8 cycles more), and
-       ``test_shrink_remap_no_bubble_other_layers`` and
-       ``test_shrink_remap_no_bubble_under_load`` (the same bound against a NOP
+       ``test_shrink_remap_no_bubble_other_layers``,
+       ``test_shrink_remap_no_bubble_under_load`` and
+       ``test_shrink_remap_no_bubble_shared_lines`` (the same bound against a NOP
        for jobs of layers 0 and 1 while the walker remaps four rings of 22 pages
-       in layer 2)
+       in layer 2, the last with the walker's table lines on the jobs' cache
+       lines)
    * - S6
      - A job of a shared sequence copies its tail page, and the reads of the copy
        source are slow. The block-table stage waits for the copy to finish, so
