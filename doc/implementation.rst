@@ -305,22 +305,58 @@ latency case. The reads of a job that waits behind another request in the stage
 are not held and may go first.
 
 
+Translation cache
+=================
+
+The translation cache of ``arn_bt`` keeps ``TC_ENTRIES`` / 16 shared lines of
+16 table entries. Table line k of the table of sequence s, layer l and KV head h
+(entries 16k to 16k + 15) goes to shared line (k ^ s ^ (l << 1) ^ (h << 2))
+modulo the line count, so the lines of different tables can take each other's
+place. Entry writes go through to memory, and fill their line first where it is
+not held.
+
+A background walker step has six walker lines of its own beside the shared
+lines, and never uses a shared line. Each access of a step takes the walker line
+that holds its table line, or else an empty walker line, or else one that
+nothing waits on, and drops a shared line that holds the same table line. That
+shared line is always free to drop, because a step starts with the cache idle
+and the jobs of its table wait for it. A step's write to a table line that no
+walker line holds goes to memory alone, because a step reads nothing after its
+first write. A step keeps at most 48 reads unanswered, of which any 47 span at
+most five table lines (four, and the table's first line where the scan wraps
+round the ring), so a new table line finds a walker line that nothing waits on,
+or one whose fill is ending, which an assertion checks. The walker lines are
+dropped as each step starts, because the jobs of the step's table may have
+rewritten the table since the last step. A job's own grow step uses the shared
+lines, which the job reads next.
+
+A step's reads wait in a queue of their own and read the walker lines' own
+banks, so a job's read never waits behind a step's line fill. A step's result
+carries no user field. A step's read gives way to a job's read in that read's
+first cycle in the access stage, and goes ahead of a job's read that has stayed
+there, because such a read may be waiting for a fill slot or for its line. The
+access stage looks at the shared line and at the picked walker line side by
+side, so the walker lines put no second tag compare in series on its paths.
+``test_shrink_remap_no_bubble_shared_lines`` places the tables so that the
+walker's table lines fall on the measured jobs' shared lines at both the default
+(32 lines) and the simulation configuration (4 lines).
+
 Full-size synthesis
 ===================
 
 ``make synth`` synthesizes the whole top at the default configuration at the
 ASAP7 slow corner, with the top's own exception of ``syn/constraints_top.sdc``.
-It gives 3,531,841 cells (515,326 registers) and meets 400 MHz by the synthesis
-estimate with 99 ps to spare, the latest path running inside the value
-accumulator from a significand register to a product register. Before the
-estimate's repair its worst slack is -223.6 ps and its total negative slack
--33,118 ps. Of the 1,000 worst endpoints that ``near_paths.txt`` lists, 925 are
-in ``arn_fch`` (the tag tables of both KV ports, at the default configuration,
-from their registered read beats), 27 in ``arn_bt`` (-70.6 ps, its job queue),
-20 in ``arn_app`` (-94.9 ps, its FP8 conversion), 15 in ``arn_mrg`` (-145.8 ps,
-the reciprocal's first stage), 8 in ``arn_pv`` (-22.8 ps) and 5 in ``arn_qk``
-(-84.3 ps, the query pass generator). The run took 17 min 8 s with two threads,
-beside other runs.
+It gives 3,555,724 cells (519,424 registers) and meets 400 MHz by the synthesis
+estimate with 62 ps to spare, the latest path running in ``arn_bt`` from its
+registered table settings to the address of the OPEN walker's child table.
+Before the estimate's repair its worst slack is -162.5 ps and its total negative
+slack -2,275 ps. Of the 213 endpoints with less than 100 ps of slack that
+``near_paths.txt`` lists, 60 are in ``arn_mrg`` (-162.5 ps, the reciprocal's second stage),
+60 in ``arn_pv`` (-72.5 ps, from the significand stage), 52 in ``arn_app``
+(-40.9 ps, its FP8 conversion), 33 in ``arn_bt`` (-59.5 ps, the pass
+generator), 7 in ``arn_qk`` (-39.6 ps, the query pass generator) and one in
+``arn_cmd`` (+69.5 ps). The run took about 10 min 30 s with two threads, beside
+other runs.
 
 The netlist is written to ``<build>/syn/arn_top``. A run that misses the clock
 fails unless you give ``SYN_ALLOW_MISS=1``, and ``SYN_CFG=<name>`` synthesizes
