@@ -373,8 +373,8 @@ tells you how to run it and how the two tests work. You must delete the netlist
 in the build folder after a change of the RTL, because a netlist that is present
 is used as it is.
 
-At the simulation configuration the netlist of this tree has 3,527,342 cells
-(515,063 registers) and meets the clock with 64 ps to spare by the synthesis
+At the simulation configuration the netlist of this tree has 3,548,422 cells
+(519,202 registers) and meets the clock with 89 ps to spare by the synthesis
 estimate. ``make gate`` on it gave:
 
 .. list-table::
@@ -388,14 +388,14 @@ estimate. ``make gate`` on it gave:
        reference model over 2,477 cycles, with every output within 1 ulp. On the
        netlist, driven with the recorded inputs, 2,091,337 output bits that the
        RTL held at 0 or 1 were compared over 2,478 cycles and none differed
-       (68 s, 6.5 GB)
+       (73 s, 7.0 GB)
    * - Reset test
      - With every register unknown and reset held over 10 rising edges, none of
        the 25 control outputs (every VALID and READY, ``irq_ring`` and
        ``irq_error``) was unknown or out of its idle value at 1,016 samples
-       through reset, 1,000 idle cycles and two register reads (16 s)
+       through reset, 1,000 idle cycles and two register reads (13 s)
 
-The run took 16 min 38 s with two synthesis threads, most of it the synthesis,
+The run took about 13 min with two synthesis threads, most of it the synthesis,
 beside other runs. The cocotb test does not run
 on the netlist itself, because the simulator's build of the netlist with its VPI
 grew past 17 GB without finishing, so the check against the model goes through
