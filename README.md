@@ -125,8 +125,8 @@ the same size (161 keys) is measured beside it.
 | Dispatch bubble of a commit for other sequences | none | 0 cycles against the same traffic with a NOP in place of the COMMIT | `make test` (`test_commit_no_bubble`) |
 | Dispatch bubble of a window shrink and of a POOL_RESIZE | none | 0 cycles for both against a NOP, 18 of 21 jobs of the other rings dispatched while the change waited 3,961 cycles | `make test` (`test_resize_no_bubble`) |
 | Dispatch bubble of a scale COMMIT, a POOL_RESIZE and a window shrink behind two 16-head jobs, for jobs of two other rings | at most 8 cycles more than with a NOP | 0, 0 and 0 cycles | `make test` (`test_epoch_change_no_bubble_under_load`) |
-| Jobs of layers 0 and 1 on two other rings while a shrink of layer 2 (W = 1,024 to 32) remaps four rings of 22 pages, alone and behind two 16-head jobs | at most 8 cycles more than with a NOP | at most +6 cycles alone (28 jobs during the remap's table traffic, 13 of 14 rounds with `REMAP_BUSY` set throughout) and 0 behind the 16-head jobs | `make test` (`test_shrink_remap_no_bubble_other_layers`, `_under_load`) |
-| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 96 cycles during the remap against 95 before the COMMIT, doorbell to record at most 592 cycles against 493 | `make test` (`test_s5_shrink_bubble`) |
+| Jobs of layers 0 and 1 on two other rings while a shrink of layer 2 (W = 1,024 to 32) remaps four rings of 22 pages, alone, behind two 16-head jobs, and with the walker's table lines on the jobs' translation-cache lines | at most 8 cycles more than with a NOP | 0 cycles alone (26 jobs during the remap's table traffic, 12 of 14 rounds with `REMAP_BUSY` set throughout), 0 behind the 16-head jobs, and at most +4 on shared cache lines (22 jobs, 11 of 14 rounds) | `make test` (`test_shrink_remap_no_bubble_other_layers`, `_under_load`, `_shared_lines`) |
+| Other sequences' jobs while a shrink of W = 8,192 to 128 is remapped (S5) | no bubble | doorbell to the new K or V read at most 92 cycles during the remap against 95 before the COMMIT, doorbell to record at most 533 cycles against 493 | `make test` (`test_s5_shrink_bubble`) |
 | Time a copy-on-write adds to its job (8 heads, 31-row tail page, 200-cycle latency) | no target | BF16 1,940 against 1,307 cycles without the FORK (+633), FP8 1,739 against 1,326 (+413); every copy read within 14 cycles of the first, on both KV ports | `make test` (`test_cow_timing_bf16`, `_fp8`) |
 
 The interface specification's section "Performance targets" says how each
@@ -178,10 +178,12 @@ proved equal to its RTL at that configuration. Every port has half the clock on
 each side, and the reset input is timed, so recovery and removal are checked.
 Slack is given at the slow (WC) and fast (BC) corners. Every run has no unrouted
 net, no antenna violation and no macro pin off the grid, and passes every check
-of the layout flow. Every row was run on this tree with `make pnr
-PNR_UNIT=<unit> SYN_THREADS=2` and `make eqcheck PNR_UNIT=<unit>
-SYN_THREADS=2`, with `EQ_WALL=1200` for `arn_bt` and `EQ_WALL=900` for `arn_pv`
-and `arn_mrg`.
+of the layout flow. Every row was run with `make pnr PNR_UNIT=<unit>
+SYN_THREADS=2` and `make eqcheck PNR_UNIT=<unit> SYN_THREADS=2`, with
+`EQ_WALL=1200` for `arn_bt` and `EQ_WALL=900` for `arn_pv` and `arn_mrg`, on RTL
+of that block equal to this tree's. The `arn_bt` row comes from this tree, and
+the other rows from the tree before its walker lines, which changed no other
+block.
 
 | Unit | Configuration | Cells (synthesis) | Cells placed, macros, area | Setup WC, BC | Hold WC, BC | Recovery WC, removal BC | Router DRC | Equivalence | Layout check |
 |---|---|---|---|---|---|---|---|---|---|
@@ -189,7 +191,7 @@ and `arn_mrg`.
 | `arn_alloc` | default | 13,310 | 49,287, 48, 165,904 um^2 | 368.14 ps, 719.50 ps | 83.17 ps, 9.14 ps | 368.14 ps, 222.70 ps | 0 | proved | pass |
 | `arn_csr` | `CFG_LAYOUT_CSR` | 22,160 | 32,750, 2, 4,705 um^2 | 634.94 ps, 842.71 ps | 57.26 ps, 8.02 ps | 835.74 ps, 160.19 ps | 0 | proved | pass |
 | `arn_cmd` | `CFG_LAYOUT` | 40,724 | 73,724, 15, 12,995 um^2 | 207.23 ps, 628.18 ps | 67.53 ps, 6.63 ps | 622.01 ps, 147.11 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
-| `arn_bt` | `CFG_LAYOUT` | 72,676 | 86,348, 3, 15,679 um^2 | 186.84 ps, 777.80 ps | 62.96 ps, 7.34 ps | 730.87 ps, 167.41 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
+| `arn_bt` | `CFG_LAYOUT` | 87,702 | 102,937, 3, 18,104 um^2 | 140.58 ps, 738.26 ps | 65.76 ps, 12.71 ps | 517.87 ps, 165.50 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
 | `arn_app` | `CFG_LAYOUT` | 87,712 | 120,429, 48, 28,615 um^2 | 228.29 ps, 672.82 ps | 63.60 ps, 15.02 ps | 559.08 ps, 169.79 ps | 0 | proved, with an x of the reference taken as a don't-care | pass |
 | `arn_fch` | `CFG_LAYOUT_FCH` | 158,559 | 240,337, 80, 131,577 um^2 | 148.34 ps, 625.16 ps | 80.33 ps, 26.49 ps | 158.48 ps, 304.98 ps | 0 | proved | pass |
 | `arn_qk` | `CFG_LAYOUT` | 46,147 | 56,052, none, 7,516 um^2 | 517.18 ps, 846.75 ps | 53.18 ps, 18.14 ps | 891.58 ps, 151.31 ps | 0 | proved | pass |
@@ -224,7 +226,7 @@ Failing tests, listed in `dv/known_issues.txt`, where they do not fail CI:
 
 Missed targets, and checks not met or not run:
 
-- The target of no negative path before the synthesis estimate's repair is missed, by the synthesis step of `make pnr PNR_UNIT=<unit>` on this tree (`near_paths.txt`, one attempt each), in `arn_mrg` (-282.4 ps, into its output converter), `arn_fch` (-255.9 ps, the K port's tag count from its registered read beat), `arn_alloc` (-209.8 ps, from its picked request into the request stage), `arn_bt` (-137.1 ps, the job queue's head into the lookup side's table address), `arn_app` (-94.1 ps, inside its FP8 conversion) and `arn_cmd` (-9.9 ps, its control sequencer's state). `arn_hz`, `arn_csr`, `arn_qk`, `arn_smx`, `arn_pv` and `arn_sys` have none. The estimate meets 400 MHz in every unit, and every layout passes at both corners.
+- The target of no negative path before the synthesis estimate's repair is missed, by the synthesis step of `make pnr PNR_UNIT=<unit>` on this tree (`near_paths.txt`, one attempt each), in `arn_mrg` (-282.4 ps, into its output converter), `arn_fch` (-255.9 ps, the K port's tag count from its registered read beat), `arn_alloc` (-209.8 ps, from its picked request into the request stage), `arn_app` (-94.1 ps, inside its FP8 conversion), `arn_bt` (-44.4 ps, the local lookup's tail slot from its slot unit's ring length) and `arn_cmd` (-9.9 ps, its control sequencer's state). `arn_hz`, `arn_csr`, `arn_qk`, `arn_smx`, `arn_pv` and `arn_sys` have none. The estimate meets 400 MHz in every unit, and every layout passes at both corners.
 - `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
 - The long suites outside CI (`top_local_long`, `top_perf_long`, `top_resize_long`, `top_gaps_long` and `top_chunk_perf_long`) were not run on this tree. On release 1.0, `top_local_long` and `top_perf_long` ran only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
@@ -256,7 +258,8 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A table with an invalid header whose remap failed is not counted exactly in the committed count after a later window change the other way.
 - A remap clears each kept ring page that moves before it writes the page into its new slot, so a step writes up to `R_old` + `R_new` entries. After a failed clear it releases the kept pages that it had already taken out of the table.
 - During a remap, every job of a layer being remapped and every control command waits for the whole walker step, and each such job first waits for the block-table stage to empty. Only jobs of other layers run beside a step.
-- A walker step's table reads share `m_axi_sys` with the descriptor and query reads of jobs of other layers, and its lines can evict theirs from the direct-mapped translation cache, so a job that runs beside a step can find its descriptor read data behind the step's fill beats and its table lines evicted.
+- A walker step's table reads share `m_axi_sys` with the descriptor and query reads of jobs of other layers, so a job that runs beside a step can find its descriptor read data behind the step's fill beats. In probe runs of the input of `test_shrink_remap_no_bubble_shared_lines` with the rounds every 150, 200 or 250 cycles, at which the jobs fall further behind with each round even in the NOP run, jobs of the first rounds of the remap took up to 16, 20 and 12 cycles more than with the NOP. The measured jobs made the same table reads in both runs, so the translation cache is not the cause. By reasoning it is the step's own traffic on `m_axi_sys`, which every later job waits behind once the jobs queue. No test in the tree runs those rates.
+- The walker lines of the translation cache take about 15,000 cells of `arn_bt` at its layout configuration (87,702 against 72,676 before them, by the synthesis step of `make pnr PNR_UNIT=bt`).
 - A walker step starts only once the block-table stage has drained, and a job that arrives during that wait after the four that go first waits for the drain too. A step sends its entry writes only while the translation cache's write queue is empty, so a busy sys write port lengthens a remap. The total time of a remap beside such traffic was not measured.
 - A shrink returns its reservation at the end of the table's step, not at its start, and a failed remap write is reported but not retried.
 - A COMMIT taken within about 68 cycles of a write of a layer's kind, head count or window, or of `NUM_LAYERS`, waits for the grow sum before its check.
@@ -272,12 +275,12 @@ Weaknesses found by reasoning or probes, with no failing test:
 - A chunk whose new K or V read, or copy-source read, fails can still write output rows of its passes, which the interface specification allows (section "Errors"). No test looks at those outputs.
 - Control commands (COMMIT, POOL_RESIZE, OPEN, CLOSE, FORK, ABORT) are taken from a ring head only while both the job and the control paths of the command unit are idle, so a COMMIT can wait in admission behind a job that waits for queue room. Its acknowledgement bound still holds, because that job runs in the old epoch.
 - The equivalence proofs of `arn_cmd`, `arn_bt`, `arn_app`, `arn_pv` and `arn_mrg` let the netlist give any value where the reference holds an x from a read past the end of an array, so they do not show what those reads give.
-- The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Eight units repair hold to 40 or 45 ps to pass, and `arn_pv` keeps 0.83 ps, `arn_cmd` 6.63 ps and `arn_bt` 7.34 ps of hold slack there.
+- The port delays use one clock latency, the slow corner's tree, at both corners, so fast-corner hold is pessimistic on outputs and optimistic on inputs. Eight units repair hold to 40 or 45 ps to pass, and `arn_pv` keeps 0.83 ps, `arn_cmd` 6.63 ps and `arn_bt` 12.71 ps of hold slack there.
 - The via blockages over the macros stay in the routed database that the layout check reads, so the router's violation count leaves out the supply vias that meet them. Only `arn_app` and `arn_fch` were checked with the blockages deleted, because the same check of `arn_bt` ran out of memory.
 - Mutant 19 (the length of the table cache's line fills) survives the top-level smoke tests, because only the interleaved-beat tests see the wrong table entries that follow.
 - Some arithmetic concatenates literal zeros for a shift or a zero extension (`arn_app_copy`, `arn_app_cvt`, `arn_cmd_heads`), and the register images in `arn_csr` and `arn_fch_port` are built by concatenation.
 - Of the compute and merge modules whose widths were renamed, `arn_smx`, `arn_qk_dot` and the merge submodules other than `arn_mrg_sum` were not proved equal to their earlier RTL, so they rest on the tests.
-- `arn_bt` is past 600 lines of logic (688, counted without the port list, the assertion block, blank lines and comments) and `arn_app` is at 607, although the chunk passes, segments and table checks of the block-table stage and the segment appends each have modules of their own. `arn_top` holds 653 such lines, almost all of them unit instances with one port a line.
+- `arn_bt` is past 600 lines of logic (727, counted without the port list, the assertion block, blank lines and comments), and `arn_app` (629) and `arn_alloc` (607) are just past it, although the chunk passes, segments and table checks of the block-table stage, its translation cache's entry banks and writes, and the segment appends each have modules of their own. `arn_top` holds 650 such lines, almost all of them unit instances with one port a line.
 - If the first page-list lookup of a chunk's shared first segment, appended in place, fails, the tracker registration of that page, which stands for the copy source, is never closed by a read. By reasoning this can hold a page in the tracker, and no test reaches it.
 - A chunk keeps its row buffer in the append unit until its last segment is taken, so while it runs at most seven later jobs are dispatched into that unit.
 - Each pass of a chunk looks up its whole page list through the translation cache again.
