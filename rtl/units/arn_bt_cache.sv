@@ -307,8 +307,7 @@ module arn_bt_cache #(
   logic s1_resources;
   logic s1_beat_err;
 
-  // Look at the shared line and at the picked walker line side by side, and choose once the
-  // shared line's tag is known
+  // Look at the shared line and at the picked walker line side by side, and choose by the client
   line_view_t home_view;
   line_view_t side_view;
   line_view_t s1_view;
