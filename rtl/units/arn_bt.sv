@@ -604,7 +604,7 @@ module arn_bt #(
   assign acc_client = !walk_busy && port_step;
   // A background walker step keeps to the cache's walker lines. A job's own step fills the shared
   // lines, which the job reads next.
-  assign acc_aside = !walk_busy && port_step && !step_job;
+  assign acc_aside = acc_client && !step_job;
 
   arn_bt_cache #(
       .CFG         (CFG),

@@ -146,9 +146,17 @@ module arn_bt_cache #(
     logic [USER_W-1:0] user;
   } res_t;
 
-  // Walker lines take the indices from LINES on
-  function automatic logic is_side(logic [IDX_W-1:0] idx);
-    return (32'(idx) >= LINES);
+  // What the access stage sees of a line
+  function automatic line_view_t view_of(line_state_e state, logic hit, logic beat_err, logic stale,
+                                         logic [PIN_W-1:0] pins, logic [WRP_W-1:0] wr_pend);
+    view_of.state = state;
+    view_of.hit = hit;
+    view_of.beat_err = beat_err;
+    view_of.stale = stale;
+    view_of.unpinned = (pins == '0);
+    view_of.pins_full = (pins == '1);
+    view_of.unwritten = (wr_pend == '0);
+    view_of.writes_full = (wr_pend == WRP_W'(WR_DEPTH));
   endfunction
 
   // Registered input
@@ -208,7 +216,6 @@ module arn_bt_cache #(
   logic [IDX_W-1:0] s1_side;
   logic [LNUM_W-1:0] s1_lnum;
   logic s1_home_hit;
-  logic s1_on_side;
   logic home_drop;
   logic s1_line;
 
@@ -262,8 +269,7 @@ module arn_bt_cache #(
 
   assign s1_side = IDX_W'(LINES) + IDX_W'(side_pick);
   assign s1_home_hit = (state_q[s1_home] != LN_INV) && (tag_q[s1_home] == s1_tag);
-  assign s1_on_side = s1.aside;
-  assign s1_idx = s1_on_side ? s1_side : s1_home;
+  assign s1_idx = s1.aside ? s1_side : s1_home;
   assign home_drop = s1.aside && s1_home_hit;
 
   // Lines that an earlier job has written
@@ -313,25 +319,23 @@ module arn_bt_cache #(
   line_view_t s1_view;
   logic home_free;
 
-  assign home_view.state = state_q[s1_home];
-  assign home_view.hit = s1_home_hit;
-  assign home_view.beat_err = beat_err_q[s1_home][s1.lpage[3:2]];
-  assign home_view.stale = stale_q[s1_home];
-  assign home_view.unpinned = (pins_q[s1_home] == '0);
-  assign home_view.pins_full = (pins_q[s1_home] == '1);
-  assign home_view.unwritten = (wr_pend_q[s1_home] == '0);
-  assign home_view.writes_full = (wr_pend_q[s1_home] == WRP_W'(WR_DEPTH));
-
-  assign side_view.state = side_state[side_pick];
-  assign side_view.hit = (side_match != '0);
-  assign side_view.beat_err = side_beat_err_all[side_pick][s1.lpage[3:2]];
-  assign side_view.stale = side_stale[side_pick];
-  assign side_view.unpinned = (side_pins[side_pick] == '0);
-  assign side_view.pins_full = (side_pins[side_pick] == '1);
-  assign side_view.unwritten = (side_wr_pend[side_pick] == '0);
-  assign side_view.writes_full = (side_wr_pend[side_pick] == WRP_W'(WR_DEPTH));
-
-  assign s1_view = s1_on_side ? side_view : home_view;
+  assign home_view = view_of(
+      state_q[s1_home],
+      s1_home_hit,
+      beat_err_q[s1_home][s1.lpage[3:2]],
+      stale_q[s1_home],
+      pins_q[s1_home],
+      wr_pend_q[s1_home]
+  );
+  assign side_view = view_of(
+      side_state[side_pick],
+      side_match != '0,
+      side_beat_err_all[side_pick][s1.lpage[3:2]],
+      side_stale[side_pick],
+      side_pins[side_pick],
+      side_wr_pend[side_pick]
+  );
+  assign s1_view = s1.aside ? side_view : home_view;
   assign s1_state = s1_view.state;
   assign s1_beat_err = s1_view.beat_err;
   assign s1_hit = s1_view.hit;
@@ -498,7 +502,7 @@ module arn_bt_cache #(
       .WIDTH(LADDR_W)
   ) u_line_addr (
       .clk_i  (clk_i),
-      .we_i   (s1_alloc && !s1_on_side),
+      .we_i   (s1_alloc && !s1.aside),
       .waddr_i(HASH_W'(s1_idx)),
       .wdata_i(s1_laddr),
       .re_i   (1'b1),
@@ -554,8 +558,8 @@ module arn_bt_cache #(
       (wr_pend_q[wait_head.idx] == '0) && (head_state != LN_PEND) && !s1_alloc && ar_free &&
       fill_in_ready;
   // A hit on a landed shared line with nothing waiting and no earlier job's write is read at once
-  assign s1_direct = !s1.aside && !wait_valid && (state_q[s1_home] == LN_VAL) && s1_home_hit &&
-      !beat_err_q[s1_home][s1.lpage[3:2]] && !stale_q[s1_home] && !s1_hold && !side_pop &&
+  assign s1_direct = !s1.aside && !wait_valid && (home_view.state == LN_VAL) && home_view.hit &&
+      !home_view.beat_err && !home_view.stale && !s1_hold && !side_pop &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
 
   // A walker step's read takes the result stage in a cycle that the jobs' reads leave. It gives way
@@ -572,7 +576,6 @@ module arn_bt_cache #(
       !(s1_valid && !s1.write && !s1.aside && s1_fresh_q) &&
       (32'(res_count) + 32'(r1_valid_q) < RES_DEPTH);
   assign rd_en = wait_pop || side_pop || (s1_rd_go && s1_direct);
-
 
   // The shared banks read a job's entry in the access stage ahead of its hit check, and the
   // result stage takes it only for a direct read
@@ -906,7 +909,7 @@ module arn_bt_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aside_flush_i |-> !s1_valid && !side_valid && (side_busy == '0));
   a_wait_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid |-> !is_side(wait_head.idx));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid |-> (32'(wait_head.idx) < LINES));
 `endif
 
 endmodule
