@@ -230,7 +230,7 @@ Missed targets, and checks not met or not run:
 - `arn_fch`, `arn_mrg`, `arn_bt`, `arn_smx`, `arn_app` and `arn_cmd` are laid out past the layout rule's 40,000 cells a block. The fetch unit's store write queues and the merge unit's output lanes and job tables do not scale with the configuration struct, `arn_app` grew with the registers of its requests, job and settings that the port budgets need, no smaller layout configuration of `arn_bt` or `arn_cmd` was tried, and `arn_smx` passes whole. Every block passes every layout check at both corners and has an equivalence proof.
 - The long suites outside CI (`top_local_long`, `top_perf_long`, `top_resize_long`, `top_gaps_long` and `top_chunk_perf_long`) were not run on this tree. On release 1.0, `top_local_long` and `top_perf_long` ran only on Verilator (`make sim-verilator-<suite>`), because the simulator took about 85 minutes for one 130,000-cycle job.
 - No mutant has been drawn over the chunk lines, and the formal property of the design review's P5 is not written. The mutant table holds 28 rows, because the lines of rows 3 and 4 were rewritten for chunk passes (`dv/mutants_removed.tsv`).
-- A rehearsal of `.ci/run` on a clean clone of this tree with an empty HOME and all 8 cores, with nothing else running, passed in 31 min 39 s: lint 33 s, `make test` 1,856 s (every test passed but for the three listed ones), `make formal` 235 s, `make mutants` 715 s, coverage 91.9% of lines and 94.9% of branches and all 332 cover-point bins. That misses the half-hour aim by 1 min 39 s (an earlier rehearsal of the same code, beside other runs, took 32 min 34 s). The test stage grew by about 150 s over the tree before the walker lines, with the new shared-lines test and the baseline run of mutant 37's local-layer test. No rehearsal on two cores was run on this tree. `make regress` (the simulator's run of every suite) was not run on this tree.
+- A rehearsal of `.ci/run` on a clean clone of this tree (before its last change, a clean-up of the translation cache's source that changes no logic) with an empty HOME and all 8 cores, with nothing else running, passed in 31 min 39 s: lint 33 s, `make test` 1,856 s (every test passed but for the three listed ones), `make formal` 235 s, `make mutants` 715 s, coverage 91.9% of lines and 94.9% of branches and all 332 cover-point bins. That misses the half-hour aim by 1 min 39 s (an earlier rehearsal of the same code, beside other runs, took 32 min 34 s). The test stage grew by about 150 s over the tree before the walker lines, with the new shared-lines test and the baseline run of mutant 37's local-layer test. No rehearsal on two cores was run on this tree. `make regress` (the simulator's run of every suite) was not run on this tree.
 - No rehearsal of CI on all 8 cores was run on the release 1.0 tree. A two-core rehearsal passed in 41 min 28 s.
 - The allocator's `reserve` cover task (`formal/alloc_hz`) was stopped unfinished, so the refused local allocation of the weaknesses below is not shown on this allocator.
 
